@@ -1,0 +1,55 @@
+# Brayton-VPU build and check targets
+
+SHELL := /bin/bash
+BUILD := build
+RTL_F := rtl/bv_vpu.f
+TOPS := bv_vpu bv_vpu_reduced
+PYTHON ?= python3
+VENV := $(BUILD)/venv
+
+.PHONY: all ci lint test elab model regress synth pnr clean
+
+all: ci
+
+ci: lint test elab
+
+# Verilator -Wall and slang on each shipped build; waivers with reasons in rtl/bv_lint.vlt
+lint:
+	@set -e; for top in $(TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  verilator --lint-only -Wall rtl/bv_lint.vlt -f $(RTL_F) --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  slang -q -f $(RTL_F) --top $$top; \
+	done
+	@echo "lint: 2 builds clean"
+
+# Unit testbenches and top-level tests
+test:
+	$(PYTHON) dv/bv_run_tests.py
+
+# Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for top in $(TOPS); do \
+	  echo "elab: $$top"; \
+	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang -f $(RTL_F) --top $$top -D SYNTHESIS; tcl syn/bv_elab_check.tcl"; \
+	done
+	@echo "elab: 2 builds clean"
+
+# Murphi protocol models, outside CI
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in model/*.m; do \
+	  name=$$(basename $$m .m); \
+	  rumur $$m --output $(BUILD)/model/$$name.c; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  echo "model: $$name"; \
+	  timeout 300 $(BUILD)/model/$$name; \
+	done
+
+# Full Spike replay: 2,000 seeds against the 99% target
+regress:
+	$(VENV)/bin/python dv/spike/bv_spike_flow.py regress --seeds dv/cases/spike_seeds_full.txt --out $(BUILD)/spike/full
+
+clean:
+	rm -rf $(BUILD)

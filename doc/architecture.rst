@@ -1,0 +1,312 @@
+Brayton-VPU architecture
+========================
+
+Brayton-VPU executes RISC-V V 1.0 instructions for one RV64 application core. The core sends
+vector instructions in program order with their scalar operands, and the unit answers each with a
+commit response. The unit owns the vector register file and the vector CSRs. It reaches memory
+through its own AXI4 manager, after translating every page through the core's TLB. The ports and
+the protocol seen by the core are in ``interface.rst``. This document explains how the inside
+works.
+
+The default build has VLEN 512 and four 64-bit lanes, so DLEN is 256 bits. We call one
+DLEN-wide half of a register an element group (EG). The register file holds 64 EGs, and an EG is
+also the width of one AXI beat. Every execution unit moves at most one EG per cycle, and units
+chain on EGs, so a consumer can start on EG 0 of a register while its producer is still working on
+EG 1.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top module
+     - Job
+   * - Issue and decode
+     - ``bv_issue``
+     - 8-entry instruction queue, decode of one instruction per cycle, ``vtype``, ``vl``, ``vstart`` and ``vxrm`` state, the ``vsetvl`` family, legality checks, tag allocation and in-order dispatch
+   * - Commit and trap
+     - ``bv_commit``
+     - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, bus-error syndrome
+   * - Scoreboard
+     - ``bv_scoreboard``
+     - EG ranges read and written by each tag in flight, read and write progress, hazard checks for every unit's next EG
+   * - Register file
+     - ``bv_vrf``, ``bv_lane``
+     - per lane four 1R1W banks of 16 x 64 bits, read arbiter, write ports with write-through, write-slot reservation, ``v0`` shadow
+   * - Integer ALU
+     - ``bv_alu``, ``bv_alu_lane``
+     - add, logic, shifts, compares, min and max, carry ops, merges, extensions, widening and narrowing, averaging and saturating ops, ``vssra`` and ``vnclip``, one stage
+   * - Multiply and divide
+     - ``bv_mdu``, ``bv_mul_lane``, ``bv_div_lane``
+     - SEW-partitioned 64 x 64 multiplier in three stages with multiply-add, ``vmulh`` and ``vsmul``, early-out iterative divider
+   * - Floating point
+     - ``bv_fpu``, ``bv_fma_lane``, ``bv_fdiv_lane``
+     - five-stage FMA (one binary64 or two binary32 per lane) that also carries conversions, compares, sign ops, classify and the estimates, iterative divide and square root
+   * - Mask
+     - ``bv_mask``
+     - mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``
+   * - Permute and reduction
+     - ``bv_perm``
+     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, reductions
+   * - Load-store
+     - ``bv_lsu``
+     - every RVV memory instruction, the pre-translation queue, the translation port, realignment, memory ordering
+   * - Memory interface
+     - ``bv_mem_if``
+     - AXI ID allocation, 64-entry load reorder buffer (LROB), write-data buffer, bus errors
+
+The six chaining units are the ALU, the multiply and divide unit, the FPU, the mask unit, the
+permute unit and the LSU. Each has a sequencer, which is its control half. The sequencers of the
+ALU, the multiplier and the FPU sit outside the lanes and drive the same operation into every
+``bv_lane`` in the same cycle. ``bv_lane`` holds one lane's register-file banks and its ALU,
+multiplier, divider, FMA and FP divider datapaths. The mask, permute and load-store units work on
+whole EGs and cross lanes freely.
+
+Common blocks live in ``rtl/common``: the FIFO, the oldest-first and round-robin arbiters, the
+RAM wrappers ``bv_ram_1r1w`` (flops, byte enables, write-through) and ``bv_ram_1rw`` (one-port,
+mapped to the ASAP7 macro) and the reset synchronizer.
+
+Element groups and lanes
+------------------------
+
+Elements are stored in the natural byte order. Byte ``b`` of a register sits in EG ``b / 32`` of
+that register, in lane ``(b mod 32) / 8``, at byte ``b mod 8`` of the lane's 64-bit word. The
+physical EG index of byte ``b`` of register ``v`` is ``2v + b / 32``. For example, element 5 of
+``v3`` at SEW 32 is byte 20, so it is in physical EG 6, lane 2, upper half of the lane word.
+
+Element-wise arithmetic at one SEW therefore never leaves a lane. Widening, narrowing and
+extension instructions need elements from half (or a quarter, or an eighth) of a source EG, and a
+fixed shuffle in the operand stage packs those narrow elements into the low bits of each lane
+word before they enter the lane. A narrowing lane returns its narrow results packed in the low 32
+bits, and the writeback stage places two such halves into one destination EG. Mask, permute,
+reduction and memory paths cross lanes through their own shuffles.
+
+The lanes run in lockstep. A unit that issues EG ``k`` issues it in all lanes in the same cycle,
+so one sequencer controls a unit in every lane and the bank arbiter makes one decision for all
+lanes.
+
+Instruction flow
+----------------
+
+The issue port writes the 8-entry instruction queue. Decode takes the head, reads the current
+``vtype``, ``vl`` and ``vstart``, checks legality and builds a micro-op (``bv_uop_t``). The
+micro-op carries the unit and its operation, SEW, LMUL, the EEW flags for widening, narrowing and
+extension, the tail and mask policies, ``vl``, ``vstart``, the register numbers, the scalar
+operand, ``frm``, ``vxrm``, the store count for memory ordering, and the physical EG range of every
+register operand. Decode computes the ranges once so the scoreboard and the sequencers never
+need LMUL arithmetic.
+
+``vsetvl`` instructions and CSR instructions finish in decode and go straight to commit with their
+result. Illegal instructions take a tag and are reported in order with cause 2. Dispatch gives
+every other micro-op a tag from the commit window and places it in its unit's input queue, in
+program order, while the scoreboard and commit record it in the same cycle. After dispatch the
+decode copy of ``vstart`` returns to zero, because only the first instruction after a trap
+return sees a nonzero ``vstart``. A fault-only-first load stops decode until the LSU has resolved
+its final ``vl``.
+
+Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit`` keeps the
+committed copy of each. It updates them when a ``vsetvl`` or CSR tag commits and when a
+fault-only-first load commits with a trimmed ``vl``. It sets the committed ``vstart`` from every
+exception and interrupted response and clears it when any other instruction commits, except a CSR
+write to ``vstart``. Every flush reloads decode's copy from the committed copy before
+``quiesced_o`` rises or the next instruction is decoded.
+
+Each sequencer works through its instruction one EG at a time. For each EG it asks the scoreboard
+whether its sources are ready and whether it may write its destination, requests the banks
+through the arbiter into its operand queues, and issues the EG into the lane pipelines once every
+operand is present. Every pipelined unit has one fixed latency for all its operations (ALU 1,
+multiplier 3, FMA 5), and shorter internal paths are padded to it. A fixed-latency unit reserves
+the destination bank's write slot when it issues an EG, so its pipeline never stalls.
+Variable-latency writers (the dividers, the LSU, the mask and permute units) hold results in their
+own buffers and take write slots that nobody reserved. Arbitration always favours the oldest tag,
+and an older tag never waits on a younger one.
+
+Prestart, tail and masked-off elements are not written: the write carries byte enables.
+Agnostic elements are left undisturbed. Results that produce a mask (compares, ``vmadc``,
+``vmsbc``, the FP compares) are collected in a mask accumulator until an EG of mask bits is
+complete, merged with the old destination bits read as an extra operand, and written as whole EGs.
+
+The ``v0`` mask is also kept in a VLEN-bit shadow register that every sequencer reads, so masked
+instructions need no bank read for the mask. The shadow takes each write of ``v0`` in the cycle
+the banks take it.
+
+Chaining and the scoreboard
+---------------------------
+
+The scoreboard tracks hazards on physical EGs. For each tag it stores the EG ranges of its
+sources (``vs1``, ``vs2``, the old ``vd`` where it is an operand, and ``v0`` as a separate source)
+and of its destination, and two kinds of progress pointer: for each source, the lowest EG it still
+has to read, and for the destination, the lowest EG it has not yet written. A widening
+destination or a narrowing source covers twice the EGs of the other side. Writers write their
+destination EGs in increasing order and readers read their sources in increasing order.
+
+Each unit asks one question per cycle: may this tag read these source EGs and write this
+destination EG now. The answer is computed against every older tag in parallel on flops.
+
+* Read of EG ``p`` (RAW): no older tag writes ``p`` with its write pointer at or below ``p``.
+* Write of EG ``p`` (WAR): no older tag reads ``p`` with its read pointer at or below ``p``.
+* Write of EG ``p`` (WAW): no older tag writes ``p`` with its write pointer at or below ``p``.
+* Write permission: the tag is committed or is the oldest uncommitted tag.
+
+A tag never blocks itself, which makes the legal widening overlap work. A resumed instruction
+starts its pointers at the EG of ``vstart``. A writer marks its tail EGs written when it
+finishes. Segment loads and stores, whole-register moves, slides, gathers and reductions publish
+their destination only when they finish. A masked tag keeps ``v0`` as a source until it has
+issued the last EG that uses those mask bits, so a younger writer of ``v0`` waits for it (WAR)
+and its own issue waits for older writers of ``v0`` (RAW).
+
+A writer announces each write one cycle ahead, and a bank returns the new data to a read of the
+same word in the cycle of the write. The scoreboard counts an announced EG as written in the
+announce cycle, and the bank arbitration for a chained read happens in that same cycle, so the
+read lands in the write cycle. A consumer therefore reads an EG in the cycle its producer writes
+it, with no extra arbitration cycle per hop.
+
+Register file
+-------------
+
+Each lane has four banks of 16 words by 64 bits with byte enables, one read port and one write
+port each (``bv_ram_1r1w``). Physical EG ``p`` lives in word ``p >> 2`` of bank
+``p[1:0] ^ p[3:2] ^ p[5:4]`` in every lane. The XOR fold puts the same EG of two register groups
+in different banks in most cases. For example ``v0``, ``v4``, ``v8`` and ``v16`` at LMUL 4 start in
+banks 0, 2, 1 and 3.
+
+A read request names a tag, a physical EG and an operand slot. The arbiter grants at most one
+request per bank per cycle, oldest tag first, and the data arrives in the next cycle. Operand
+queues of at least two EGs per operand let a sequencer read ahead around conflicts. A
+fixed-latency unit reserves the write port of the destination bank for the cycle its result
+leaves the pipeline. A variable-latency writer raises an announce in cycle ``N``, is granted if
+no reservation and no older writer holds that bank for cycle ``N + 1``, and presents its data in
+cycle ``N + 1``.
+
+Commit, traps and interrupts
+----------------------------
+
+An instruction commits when the unit can promise that it will finish without a trap and without
+being aborted. Commit is in order, and the commit response is sent at commit. The core retires a
+vector instruction, and any younger instruction, only after that response.
+
+Only committed tags and the oldest uncommitted tag may write architectural state. Younger
+uncommitted tags may read operands, translate and send AXI reads into the LROB, but they write
+nothing to the register file, the CSRs or memory. This rule keeps traps precise while
+instructions chain.
+
+A tag commits when every older tag has committed, it is known not to fault, and the remaining
+work of every committed tag plus its own fits the commit budget. Arithmetic, mask and permute
+instructions are fault-free at dispatch. Unit-stride, whole-register and fault-only-first memory
+instructions are fault-free once their pages are translated and their ordering waits are met.
+Long instructions commit only when they complete, and while they are the oldest uncommitted tag
+they can be aborted. These are the integer divider, FP divide and square root, strided, indexed
+and segment memory instructions, ``vrgather`` and ``vrgatherei16``, and the ordered FP reductions.
+Instructions that return a scalar commit when the value is known.
+
+The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain
+of dependent committed instructions drains one latency per hop, not one cycle per EG. A memory
+instruction is charged its AXI round trip plus its EGs, and a store one round trip per write
+transaction beyond the eight that can be outstanding. The charge of a tag is released when it
+completes.
+
+A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
+faulting element finish, nothing at or past it is written, and the response carries the cause,
+``tval`` and ``vstart``. A fault-only-first load that faults past element 0 trims ``vl`` instead and
+commits normally.
+
+Every exception response, the illegal instruction included, and every interrupted response
+flushes all younger tags, the decode stage and the instruction queue. Flushed instructions get no
+response, and the core sends them again after the trap. Their outstanding AXI reads are drained
+and dropped. The exception and interrupted responses carry the ``fflags`` and ``vxsat`` accrued by
+the elements below ``vstart``, so a resumed run accrues exactly the flags of an unbroken one.
+
+An interrupt starts when the core raises ``abort_req_i``. The issue port stops accepting, decode
+stops, and the queue and decode are flushed. The oldest uncommitted tag stops at its next EG
+boundary (an iterative unit drops its partial EG), lets its in-flight EGs write, and is reported
+as interrupted. Element-path memory instructions stop at their next element, because one EG can
+hold 32 single-beat accesses. The vstart-zero instructions restart from the beginning. Younger
+tags are flushed and committed tags drain. Translation requests are not waited for: the LSU counts
+the requests outstanding at the abort and discards that many responses as they arrive. Then
+``quiesced_o`` rises.
+
+Memory
+------
+
+The LSU takes memory micro-ops in order into the 8-entry pre-translation queue. It translates
+ahead of execution with up to four requests outstanding, so unit-stride instructions commit early.
+A unit-stride access touches at most two pages, because a whole register group is at most 512
+bytes. Masked-off elements are never translated or accessed, and a page whose elements are all
+masked off cannot fault.
+
+Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
+bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
+register byte order, so a misaligned base costs one extra beat. Strided, indexed and segment
+accesses move one element per cycle through an element path as single aligned beats with byte
+strobes, and an element that crosses a beat or page boundary is split in two. Strided and indexed
+stores translate all their elements in a probe pass before the first write, because no data write
+may leave before every page of the instruction is translated. Indexed accesses always run in
+element order, which satisfies both the ordered and unordered forms.
+
+The memory interface allocates a free read ID and a contiguous run of LROB slots for each AR. R
+beats land in their slots in any ID order, and the LSU consumes slots strictly in allocation order.
+A beat for the head slot bypasses the LROB. The LROB is two one-port banks of 32 slots (even and
+odd slots) behind ``bv_ram_1rw``, with a staging register for a write that collides with the read,
+so it sustains one write and one read per cycle. The write-data buffer holds 16 beats in flops,
+with data and strobes in separate arrays of at most 4,096 bits each.
+
+Permutes and reductions
+-----------------------
+
+Slides keep the previous source EG in a register, so each source EG is read once and a slide
+moves one EG per cycle. ``vslidedown`` reads past VLMAX as zero.
+
+``vrgather`` and ``vrgatherei16`` read the whole index group and publish their destination at
+completion. For each destination EG the unit reads the index EG, then for each source EG that
+any index of it selects it reads that source EG and merges the selected bytes. Out-of-range
+indices give zero. ``vcompress`` packs active elements through a running output pointer and a
+one-EG output buffer.
+
+Integer reductions and ``vfredusum`` and ``vfwredusum`` use a fixed order, which the checker
+reproduces exactly. Inactive elements (masked off or past ``vl``) are replaced by the identity of
+the operation, which for the FP sum is -0.0, or +0.0 when rounding down. The source EGs are first
+added element by element into one EG-wide accumulator in EG order. The accumulator's elements
+are then combined by a log-step butterfly: at each step with half-width ``h`` (``h`` = E/2, E/4,
+..., 1, where E is the number of elements per EG), element ``i`` becomes ``acc[i] + acc[i + h]``
+for ``i < h``. Finally the result is ``acc[0] + vs1[0]``. Spike sums in element order, so for
+these two instructions the checker takes its expected value from this order, never from Spike.
+``vfredosum`` and ``vfwredosum`` add the active elements one at a time in element order.
+
+Pipelines and budgets
+---------------------
+
+The clock target is 400 MHz on ASAP7, 2,500 ps at the slow corner. A 32-bit add stage costs
+about 1.1 ns and a 16 x 16 multiply about 1.5 ns at that corner. The ALU stage holds one 64-bit
+SIMD add or compare with its result multiplexer, or the ``vnclip`` shift, round and saturate.
+``vnclip`` at SEW 32 is estimated at 2.3 to 2.5 ns, so the widening and narrowing shuffles sit in
+the operand stage, not in the ALU stage.
+
+Kernel A is ``vle32.v v0,(a0)``, ``vmul.vv v8,v0,v4``, ``vadd.vv v16,v16,v8``,
+``vse32.v v16,(a1)`` at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs), with aligned addresses. From the R
+handshake of the load's last beat the planned walk is: one cycle for the LROB bypass and
+realignment, one for the register write (read through by the multiplier), three multiply stages,
+one write (read through by the ALU), one ALU stage, one write (read through by the store), one
+cycle of store realignment into the write-data buffer and one for the W beat. That is 10 cycles
+against the limit of 12 to the WLAST handshake.
+
+Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
+bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed
+30-cycle memory latency and a 2-cycle TLB. It must issue 0.9 FMA EGs per cycle. Loads of later
+iterations send their reads while uncommitted, so about four iterations of loads are in flight.
+The accumulator chain on ``v16`` needs the FMA read-to-write loop (read, five stages, write: six
+cycles) to fit inside the eight EGs of one instruction, which leaves two cycles of slack.
+
+RAMs, reset and clocking
+------------------------
+
+The register-file banks (16 x 64 with byte enables, 1R1W) are flops behind ``bv_ram_1r1w``. The
+LROB banks map to ASAP7 ``fakeram7_64x256`` macros behind ``bv_ram_1rw``, each with its upper half
+unused, because ASAP7 has no 32-deep macro. The estimate tables of ``vfrec7`` and ``vfrsqrt7`` are
+constant tables generated from a Spike sweep and committed with their generator. Nothing else
+exceeds 4,096 bits.
+
+There is one clock and one reset. The reset is asserted asynchronously and released through
+``bv_rst_sync``. All control state is reset. Data registers are not, and no logic relies on an
+initial value.

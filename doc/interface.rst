@@ -1,0 +1,508 @@
+Brayton-VPU interface specification
+===================================
+
+Brayton-VPU sits beside one RV64 core. The core sends every vector instruction and every vector
+CSR instruction through the issue port, in program order and non-speculatively, together with the
+scalar operands it read. The unit answers each instruction that reaches commit with one commit
+response, in program order, and later sends one completion report for each committed instruction
+once all of its writes are done. The unit translates addresses through the core's TLB on the
+translation port and reaches memory through its own AXI4 manager port.
+
+This document gives everything that can be seen at the ports and in the CSRs. Where two requests
+can meet on one address or resource, it gives the outcome or says that the order is free.
+
+Configuration
+-------------
+
+The unit is built from one configuration struct, ``bv_cfg_t`` in ``bv_pkg``. Two configurations
+are shipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default build (``bv_vpu``)
+     - Reduced build (``bv_vpu_reduced``)
+   * - VLEN
+     - 512
+     - 128
+   * - Lanes (64 bits each), DLEN
+     - 4, 256
+     - 2, 128
+   * - Element groups (EGs) per register
+     - 2
+     - 1
+   * - Commit window (tags)
+     - 16
+     - 16
+   * - Instruction queue
+     - 8
+     - 8
+   * - Pre-translation queue
+     - 8
+     - 8
+   * - Load reorder buffer (beats)
+     - 64
+     - 64
+   * - AXI reads / writes outstanding
+     - 16 / 8
+     - 16 / 8
+   * - Translation requests outstanding
+     - 4
+     - 4
+   * - AXI data width
+     - 256
+     - 128
+   * - ELEN, supported SEW
+     - 64, 8 to 64
+     - 64, 8 to 64
+
+The unit implements RVV 1.0 with ELEN 64 and VLEN as above. Floating point covers binary32 and
+binary64. Tail-agnostic and mask-agnostic elements are always left undisturbed, which RVV 1.0
+permits, so a testbench can compare agnostic elements exactly.
+
+Top-level ports
+---------------
+
+All ports are synchronous to ``clk_i``. Every valid/ready pair follows the AXI rule: a transfer
+happens in a cycle where both are high, and a valid, once raised, stays high with its payload
+stable until the transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released through an internal two-stage synchronizer
+   * - ``issue_valid_i`` / ``issue_ready_o``
+     - in / out
+     - 1 / 1
+     - Issue handshake
+   * - ``issue_req_i``
+     - in
+     - ``bv_issue_req_t``
+     - Instruction and scalar operands (table below)
+   * - ``commit_valid_o`` / ``commit_ready_i``
+     - out / in
+     - 1 / 1
+     - Commit response handshake
+   * - ``commit_rsp_o``
+     - out
+     - ``bv_commit_rsp_t``
+     - Commit response (table below)
+   * - ``compl_valid_o``
+     - out
+     - 1
+     - Completion report strobe, one cycle per report, no back-pressure
+   * - ``compl_rpt_o``
+     - out
+     - ``bv_compl_rpt_t``
+     - Completion report (table below)
+   * - ``compl_pending_o``
+     - out
+     - 1
+     - A committed instruction has not been reported complete yet
+   * - ``abort_req_i``
+     - in
+     - 1
+     - Level from the core: stop and quiesce for an interrupt
+   * - ``quiesced_o``
+     - out
+     - 1
+     - Level: the unit is quiet and precise
+   * - ``st_drained_cnt_i``
+     - in
+     - 16
+     - Scalar stores drained to memory, modulo 2^16
+   * - ``vld_done_cnt_o``
+     - out
+     - 16
+     - Completed vector load instructions, modulo 2^16
+   * - ``vst_done_cnt_o``
+     - out
+     - 16
+     - Completed vector store instructions, modulo 2^16
+   * - ``xlat_req_valid_o`` / ``xlat_req_ready_i``
+     - out / in
+     - 1 / 1
+     - Translation request handshake
+   * - ``xlat_req_o``
+     - out
+     - ``bv_xlat_req_t``
+     - Translation request
+   * - ``xlat_rsp_valid_i`` / ``xlat_rsp_ready_o``
+     - in / out
+     - 1 / 1
+     - Translation response handshake
+   * - ``xlat_rsp_i``
+     - in
+     - ``bv_xlat_rsp_t``
+     - Translation response
+   * - ``axi_req_o``
+     - out
+     - ``bv_axi_req_t``
+     - AXI4 manager request channels (AW, W, AR with valids, B and R readies)
+   * - ``axi_rsp_i``
+     - in
+     - ``bv_axi_rsp_t``
+     - AXI4 manager response channels (B, R with valids, AW, W and AR readies)
+   * - ``bus_err_irq_o``
+     - out
+     - 1
+     - Imprecise bus-error interrupt, a level held until the syndrome CSR is written
+
+The struct types are parameters of ``bv_vpu`` with the ``bv_pkg`` types as defaults. The reduced
+build uses ``bv_axi_r_req_t`` and ``bv_axi_r_rsp_t`` with 128-bit data.
+
+Issue request
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``insn``
+     - 32
+     - Instruction bits: OP-V, LOAD-FP/STORE-FP with a vector width, or a SYSTEM CSR instruction on a vector CSR
+   * - ``rs1``
+     - 64
+     - ``x[rs1]``, or ``f[rs1]`` for ``.vf`` forms and ``vfmv.s.f`` (binary32 values NaN-boxed), or the CSR write operand
+   * - ``rs2``
+     - 64
+     - ``x[rs2]`` (stride, or AVL source of ``vsetvl``)
+   * - ``frm``
+     - 3
+     - The core's dynamic rounding mode, ``fcsr.frm``
+   * - ``st_cnt``
+     - 16
+     - Number of scalar stores earlier in program order than this instruction, committed or not, modulo 2^16
+
+Commit response
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``status``
+     - 2
+     - 0 committed, 1 exception, 2 interrupted
+   * - ``res_kind``
+     - 2
+     - 0 none, 1 ``x[rd]`` result, 2 ``f[rd]`` result, 3 new ``vl`` (written to ``x[rd]`` by ``vsetvl``)
+   * - ``res``
+     - 64
+     - Scalar result (``vsetvl`` family, ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``, CSR read value)
+   * - ``cause``
+     - 6
+     - Exception cause: 2 illegal instruction, 5 load access fault, 7 store access fault, 13 load page fault, 15 store page fault
+   * - ``tval``
+     - 64
+     - Instruction bits for cause 2, faulting virtual address otherwise
+   * - ``vstart``
+     - 10
+     - Element at which an excepted or interrupted instruction must resume
+   * - ``vs_dirty``
+     - 1
+     - The instruction may have changed vector state, so the core sets ``mstatus.VS`` to Dirty
+   * - ``fflags``
+     - 5
+     - For exception and interrupted responses, FP flags accrued by the elements below ``vstart``
+   * - ``vxsat``
+     - 1
+     - For exception and interrupted responses, saturation by the elements below ``vstart``
+
+Completion report
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``fflags``
+     - 5
+     - FP exception flags accrued by the instruction, ORed into ``fcsr.fflags`` by the core
+   * - ``vxsat``
+     - 1
+     - The instruction saturated, so ``vxsat`` has been set in the unit
+
+Translation
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``xlat_req_o.vpn``
+     - 52
+     - Virtual page number (address bits 63 to 12)
+   * - ``xlat_req_o.store``
+     - 1
+     - Translate for a store (write permission checked)
+   * - ``xlat_req_o.id``
+     - 2
+     - Sequence number of the request, incremented modulo 4 per request
+   * - ``xlat_rsp_i.ppn``
+     - 44
+     - Physical page number
+   * - ``xlat_rsp_i.page_fault``
+     - 1
+     - The access raises a page fault
+   * - ``xlat_rsp_i.access_fault``
+     - 1
+     - The access raises an access fault (PMP or PMA)
+   * - ``xlat_rsp_i.id``
+     - 2
+     - Must equal the id of the oldest request without a response
+
+Instruction flow at the ports
+-----------------------------
+
+The core sends instructions in program order. It may send any number of younger vector
+instructions before the response of an older one arrives, as far as ``issue_ready_o`` allows. The
+core retires a vector instruction and every younger instruction only after the vector
+instruction's commit response. It keeps every instruction that has had no response, because
+after an exception or interrupted response it must send them again.
+
+Every instruction that reaches commit gets exactly one commit response, in program order.
+
+* ``vsetvli``, ``vsetivli``, ``vsetvl`` and vector CSR instructions execute in decode and respond
+  with status committed and their result.
+* Arithmetic, mask and permute instructions respond when they commit. That can be before they
+  finish. Long instructions (integer divide, FP divide and square root, ``vrgather``,
+  ``vrgatherei16``, ordered FP reductions) respond only when they finish.
+* Unit-stride, whole-register, mask and fault-only-first memory instructions respond once every
+  page they touch is translated without fault and their ordering waits are met. Strided, indexed
+  and segment memory instructions respond when they finish.
+* Instructions that return a scalar (``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``)
+  respond when the value is known.
+* An illegal instruction responds with status exception, cause 2 and ``tval`` set to the
+  instruction bits, in order.
+* A precise memory fault responds with status exception, the cause, the faulting address in
+  ``tval`` and the faulting element in ``vstart``. Elements below ``vstart`` have been written.
+  No register element and no memory byte at or past ``vstart`` has been written.
+* A fault-only-first load whose first faulting element is past element 0 does not trap. It
+  responds committed and sets ``vl`` to the number of elements loaded.
+
+An exception response and an interrupted response flush every younger instruction, so those get
+no response. The core sends them again after the trap, starting with the instruction that
+trapped, with ``vstart`` restored first by a ``csrw vstart`` through the issue port.
+
+The completion report of a committed instruction arrives after its commit response, in program
+order. The core ORs ``fflags`` into ``fcsr.fflags``. Before the core reads or writes
+``fflags``, ``frm`` or ``fcsr`` it waits until ``compl_pending_o`` is low, so that no vector
+instruction still has flags to report and no vector instruction reads a stale ``frm``.
+
+The unit keeps ``vxsat``. Every read and every write of ``vxsat`` and ``vcsr``, in any CSR form,
+waits inside the unit until every older vector instruction has completed, so a read after a
+saturating instruction always sees its saturation and a ``csrwi vxsat, 0`` behind a saturating
+instruction always leaves 0.
+
+Interrupts and abort
+--------------------
+
+The core raises ``abort_req_i`` to take an interrupt and holds it until it sees ``quiesced_o``.
+From the cycle after ``abort_req_i`` rises, ``issue_ready_o`` is low and decode stops. The
+instruction queue and the decode stage are flushed, with or without an interrupted response, and
+nothing that was in them gets a response. The oldest instruction that has not committed stops at
+its next element-group boundary (element boundary for strided, indexed and segment accesses),
+lets its in-flight element groups write, and responds with status interrupted and ``vstart`` set
+to its first unwritten element. The vstart-zero instructions (reductions, ``vcompress``,
+``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop``, ``vfirst``) report ``vstart`` 0 and
+restart from the beginning. Every younger instruction is flushed. Committed instructions drain.
+
+``quiesced_o`` rises when no committed instruction can still write architectural state, the
+translation requests are accounted for and every response owed has been sent. It rises within
+96 cycles of ``abort_req_i`` with a 30-cycle memory latency, for any mix of instructions in
+flight. Outstanding translation requests are not waited for. B responses of committed stores and
+R data of flushed loads may still be outstanding when ``quiesced_o`` rises, because they change
+no architectural state. While both levels are high nothing is accepted and nothing is sent.
+When the core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit
+accepts instructions again.
+
+.. list-table:: Requests that meet at abort
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``abort_req_i`` rises in a cycle in which a commit response is transferred
+     - The response stands and its instruction is committed. The abort applies to the instructions after it.
+   * - ``abort_req_i`` rises in the cycle in which the oldest uncommitted instruction reports a fault
+     - The fault wins. The response is an exception with the fault's cause, ``tval`` and ``vstart``. The core takes the exception and keeps the interrupt pending.
+   * - ``abort_req_i`` rises while no instruction is uncommitted
+     - No interrupted response is sent. Decode and the queue are flushed, committed work drains and ``quiesced_o`` rises.
+   * - A translation response arrives after an abort
+     - It is accepted and discarded. The unit counts the requests outstanding at the abort and discards exactly that many responses, which is exact because responses come in order.
+
+Memory ordering
+---------------
+
+Vector memory instructions execute in program order with respect to each other as seen by
+memory, under the rules below. The core and the unit exchange counts, because levels cannot tell
+an older access from a younger one.
+
+* A vector memory instruction sends nothing on AXI until ``st_drained_cnt_i`` has reached its
+  ``st_cnt`` (modular comparison over 2^15).
+* A vector load waits for the B responses of every older vector store whose byte range overlaps
+  it, and of every older strided or indexed store.
+* A vector store waits for the last R beat of every older vector load whose byte range overlaps
+  it, and of every older strided or indexed load.
+* All writes use one AWID, so vector stores leave and complete in program order.
+* ``vld_done_cnt_o`` counts vector load instructions whose data has all returned and been
+  written. ``vst_done_cnt_o`` counts vector store instructions whose B responses have all
+  returned. A trapped instruction is counted once, when its resumed copy completes. A flushed
+  instruction is never counted.
+* The core tags each scalar load with the number of vector stores it sent before it, and each
+  scalar store with the numbers of vector loads and vector stores sent before it. It holds a
+  scalar load until ``vst_done_cnt_o`` reaches its tag, and a scalar store until both counts
+  reach its tags.
+* On every exception or interrupted response the core rolls its sent counts back to the vector
+  loads and stores that have received a committed response, and it removes from its scalar store
+  count the scalar stores it flushed.
+
+.. list-table:: Requests that meet on one address
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A scalar store, then a vector load of the same bytes
+     - The load sees the store (``st_cnt`` covers it, committed or not).
+   * - A vector store, then a scalar load of the same bytes
+     - The scalar load sees the vector store (it waits for ``vst_done_cnt_o``).
+   * - A vector load, then a scalar store to the same bytes
+     - The vector load sees the old data (the scalar store waits for ``vld_done_cnt_o``).
+   * - A vector load after an older overlapping vector store
+     - The load sees the stored data (it waits for the store's B responses).
+   * - Two vector stores to the same bytes
+     - The younger store's data remains (one AWID, program order).
+   * - An indexed store with repeated indices
+     - Elements are written in element order, so the highest-numbered active element's data remains, for ordered and unordered forms alike.
+   * - A vector load and an older non-overlapping vector store
+     - The order on AXI is free.
+
+AXI4 usage
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Burst type
+     - INCR for unit-stride, whole-register and mask accesses, single beats (``len`` 0) for strided, indexed and segment elements
+   * - Size
+     - Always the full data width (``size`` = 5 in the default build, 4 in the reduced build); partial beats use strobes
+   * - Address
+     - Aligned to the data width; a burst never crosses a 4 KiB boundary
+   * - Read IDs
+     - 0 to 15 from a free pool, at most 16 reads outstanding; R beats of different IDs may interleave
+   * - Write ID
+     - Always 0, at most 8 writes outstanding, W beats in AW order, ``wlast`` on the last beat
+   * - ``cache``, ``prot``
+     - ``4'b0011`` (normal, non-cacheable, bufferable), ``3'b000``
+   * - OKAY, EXOKAY
+     - Success
+   * - SLVERR, DECERR on an uncommitted load
+     - Precise load access fault (cause 5) at the first element of the beat
+   * - SLVERR, DECERR on a committed access
+     - Imprecise: the syndrome CSR latches the first error and ``bus_err_irq_o`` rises; load data is written as returned
+
+Vector CSRs
+-----------
+
+CSR instructions on the registers below arrive through the issue port. The register header
+``include/bv_csr.h`` gives the same numbers and fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Contents
+   * - 0x008
+     - ``vstart``
+     - read-write
+     - Element index at which the next vector instruction starts (10 bits)
+   * - 0x009
+     - ``vxsat``
+     - read-write
+     - Bit 0: fixed-point saturation accrued
+   * - 0x00A
+     - ``vxrm``
+     - read-write
+     - Bits 1:0: fixed-point rounding mode (0 rnu, 1 rne, 2 rdn, 3 rod)
+   * - 0x00F
+     - ``vcsr``
+     - read-write
+     - Bit 0 ``vxsat``, bits 2:1 ``vxrm``
+   * - 0xC20
+     - ``vl``
+     - read-only
+     - Vector length
+   * - 0xC21
+     - ``vtype``
+     - read-only
+     - Bit 63 ``vill``, bit 7 ``vma``, bit 6 ``vta``, bits 5:3 ``vsew``, bits 2:0 ``vlmul``
+   * - 0xC22
+     - ``vlenb``
+     - read-only
+     - VLEN/8 (64 in the default build)
+   * - 0x5C0
+     - ``vbuserr``
+     - read, write clears
+     - Bus-error syndrome (fields below)
+
+.. list-table:: ``vbuserr`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``valid``
+     - An error has been latched; ``bus_err_irq_o`` follows this bit
+   * - 1
+     - ``write``
+     - The error was on a write (B) rather than a read (R)
+   * - 3:2
+     - ``resp``
+     - The AXI response, 2 SLVERR or 3 DECERR
+   * - 63:5
+     - ``addr``
+     - Bits 63:5 of the physical address of the failing beat
+
+Only the first error is latched. Any CSR write to ``vbuserr`` clears it, whatever the value.
+
+Reset
+-----
+
+The unit has one clock and one reset. While ``rst_ni`` is low every valid and ready output is low
+and no transfer is accepted. ``rst_ni`` is released through a two-stage synchronizer, so the unit
+leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. ``issue_ready_o`` is
+high in that first cycle, and an instruction presented then is accepted.
+
+A reset drops every instruction and every outstanding translation and AXI transaction. A reset
+in mid-traffic must therefore include the TLB and the AXI subordinate, or the interconnect port
+that holds the unit's transactions. Resetting the unit alone, while the core, TLB and memory keep
+running, is defined only when ``quiesced_o`` is high or the unit has received no instruction since
+its last reset, and no AXI or translation transaction is outstanding. After such a reset the unit
+holds ``vl`` 0, ``vtype`` with ``vill`` set, ``vstart`` 0, ``vxrm`` 0 and ``vxsat`` 0, and the
+register file contents are undefined.

@@ -1,0 +1,98 @@
+Verification plan
+=================
+
+The unit is checked at two levels. A class-based SystemVerilog testbench drives the top level
+under Verilator and compares every result with one transaction-level reference model. Unit
+testbenches exist only for the hardest blocks: the scoreboard, the multiplier and divider, the
+FMA and FP divider, the memory interface, and the issue and commit pair. Expected values come
+from a model written from this specification or from an independent implementation, never from
+the design. Assertions are on in every run, and every testbench has a cycle watchdog.
+
+Top-level environment
+---------------------
+
+The testbench in ``dv/tb`` instantiates ``bv_vpu`` and surrounds it with three models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+   * - Core
+     - Sends instructions from a directed list, a seeded random stream or a Spike replay file. Sends younger instructions before older responses, retires on responses, re-sends from the trapping instruction after an exception or interrupted response with ``vstart`` restored, ORs completion flags into its ``fflags``, keeps the ordering counts in both directions and raises ``abort_req_i`` at chosen or random times.
+   * - TLB
+     - Configurable latency, up to four requests outstanding, in-order responses, page and access faults on chosen pages.
+   * - AXI memory
+     - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
+
+The reference model executes each issued instruction on an architectural copy of the vector
+state and covers integer, fixed-point, mask, permute and memory semantics. FP expected values come
+from Spike traces and from softfloat vectors. A scoreboard compares every commit response,
+scalar result, completion report and CSR value, and the register file at the end of each test,
+and prints every mismatch.
+
+Spike replay
+------------
+
+Compiled kernels are generated from seeds by ``dv/spike``, built with ``riscv64-unknown-elf-gcc``
+and run in Spike as RV64GCV with VLEN 512 and ELEN 64 with ``--log-commits``. The commit log is
+converted into a replay file that holds the initial memory, every vector instruction with its
+scalar operands, the scalar stores between them and the expected results. The core model replays
+it and the scoreboard compares every vector register, scalar result and CSR write. CI runs a fixed
+subset of seeds. ``make regress`` runs the 2,000 seeds of ``dv/cases/spike_seeds_full.txt`` and
+reports the match rate against the 99% target, with the mismatches listed.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - What is checked
+   * - Integer and fixed point
+     - Every ALU and multiply operation at every SEW and LMUL, masked and unmasked; ``vsmul``, ``vssra``, ``vssrl`` and ``vnclip`` under all four ``vxrm`` modes with ``vxsat`` exact; divide by 9 through ``vmulh`` against integer division on random SEW 32 data
+   * - Floating point
+     - Every FMA operation, compares, sign ops, classify, conversions, divide and square root in all five rounding modes with special values and exact flags (unit testbenches against softfloat)
+   * - Mask and permute
+     - Mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``, scalar moves, slides with ``vstart`` mid-register, whole-register moves
+   * - Memory
+     - Unit-stride at every EEW with misaligned bases, page crossing, faults on element 0 and later elements, masked-off faulting pages, back-pressure, reordering, error responses
+   * - Chaining
+     - A consumer reads an EG in its producer's write cycle; a ``vsetvli`` that changes SEW between chained instructions; ``v0`` hazards
+   * - Traps and interrupts
+     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs
+   * - Corner cases
+     - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
+   * - Reset
+     - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset
+   * - Performance
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - Instruction class issued
+     - ALU, multiply, divide, FP, mask, permute, unit-stride, whole-register, strided, indexed, segment, CSR, ``vsetvl``
+   * - SEW x LMUL
+     - 8, 16, 32, 64 crossed with 1/8 to 8 where legal
+   * - Policy
+     - ``vta`` x ``vma`` x masked
+   * - Commit response status
+     - committed, exception by each cause, interrupted
+   * - Chained read
+     - a read granted in its producer's announce cycle, for each producing unit
+   * - Abort timing
+     - no uncommitted tag, oldest uncommitted in each unit, translation outstanding
+   * - AXI
+     - read beats out of ID order, each channel stalled, SLVERR, DECERR, 8 writes outstanding, 16 reads outstanding
+   * - ``vxrm``
+     - each mode with and without saturation
+
+Known failures and targets not yet met are listed in ``known_issues.rst``.

@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Build and run the unit testbenches and the top-level tests under Verilator."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build"
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+             "--x-assign", "unique", "--x-initial", "unique", "-O2", "--build-jobs", "2"]
+CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
+
+
+def known_failing():
+    """Test ids named in the failing-tests table of doc/known_issues.rst."""
+    text = (ROOT / "doc" / "known_issues.rst").read_text()
+    return set(re.findall(r"``((?:unit|top):[\w.-]+)``", text))
+
+
+def build(name, filelist, top, extra):
+    mdir = BUILD / "unit" / name if name != "tb" else BUILD / "tb_ci"
+    log = mdir.with_suffix(".build.log")
+    mdir.parent.mkdir(parents=True, exist_ok=True)
+    cmd = VERILATOR + ["-f", str(filelist), "--top-module", top, "-Mdir", str(mdir),
+                       "-o", top] + extra
+    with open(log, "w") as out:
+        rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    return rc, mdir / top, log
+
+
+def run(test_id, binary, args, timeout):
+    log = BUILD / "logs" / (test_id.replace(":", "_") + ".log")
+    log.parent.mkdir(parents=True, exist_ok=True)
+    try:
+        proc = subprocess.run([str(binary)] + args, cwd=ROOT, capture_output=True,
+                              text=True, timeout=timeout)
+        output, rc = proc.stdout + proc.stderr, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        output, rc = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
+    log.write_text(output)
+    lines = [line.strip() for line in output.splitlines() if line.strip()]
+    closing = [m for m in (CLOSING.match(line) for line in lines) if m]
+    ok = rc == 0 and bool(closing) and int(closing[-1].group(2)) == 0 \
+        and int(closing[-1].group(1)) > 0
+    return ok, log
+
+
+def unit_jobs(selected):
+    jobs = []
+    for filelist in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
+        name = filelist.parent.name
+        if selected and name not in selected:
+            continue
+        jobs.append((name, filelist))
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", nargs="*", help="unit testbenches to run (default all)")
+    parser.add_argument("--top-list", default="dv/tests/ci.list")
+    parser.add_argument("--no-top", action="store_true")
+    parser.add_argument("--no-unit", action="store_true")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    expected_fail = known_failing()
+    results = []
+
+    def unit_task(job):
+        name, filelist = job
+        rc, binary, log = build(name, filelist, "tb_" + name, [])
+        if rc != 0:
+            return "unit:" + name, False, log
+        ok, log = run("unit:" + name, binary, [], args.timeout)
+        return "unit:" + name, ok, log
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
+        if not args.no_unit:
+            futures += [pool.submit(unit_task, job) for job in unit_jobs(args.unit)]
+        top_future = None
+        if not args.no_top:
+            top_future = pool.submit(build, "tb", ROOT / "dv" / "tb" / "files.f", "tb_top", [])
+        for future in futures:
+            results.append(future.result())
+        if top_future is not None:
+            rc, binary, log = top_future.result()
+            tests = []
+            for line in (ROOT / args.top_list).read_text().splitlines():
+                line = line.split("#")[0].strip()
+                if line:
+                    tests.append(line.split())
+            if rc != 0:
+                results += [("top:" + t[0], False, log) for t in tests]
+            else:
+                runs = [pool.submit(run, "top:" + t[0], binary,
+                                    ["+TEST=" + t[0]] + t[1:], args.timeout) for t in tests]
+                results += [("top:" + t[0],) + r.result() for t, r in zip(tests, runs)]
+
+    passed = failed = known = 0
+    for test_id, ok, log in results:
+        if ok:
+            state = "PASS" if test_id not in expected_fail else "PASS (listed as known issue)"
+            passed += 1
+        elif test_id in expected_fail:
+            state = "FAIL, known issue"
+            known += 1
+        else:
+            state = "FAIL"
+            failed += 1
+        print(f"{state:28s} {test_id}  ({log.relative_to(ROOT)})")
+    print(f"known issues: {known} listed tests failed as doc/known_issues.rst says")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+`verilator_config
+// Assertions sample rst_ni inside disable iff, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET
