@@ -1,0 +1,653 @@
+// Commit and trap: in-order window of tags, commit responses and completion reports.
+// The oldest uncommitted tag commits once it is known not to fault and the charge of all
+// committed, incomplete work plus its own fits the commit budget. A fault or an interrupt stop
+// on it is answered instead, and everything younger is killed and decode flushed. Committed
+// tags leave the window in order with their completion report; the committed copies of vtype,
+// vl, vstart, vxrm and vxsat that decode reloads on a flush are kept here too.
+module bv_commit
+  import bv_pkg::*;
+  import bv_ctrl_pkg::*;
+  import bv_mem_pkg::*;
+#(
+    parameter bv_cfg_t Cfg          = BvDefaultCfg,
+    parameter type     commit_rsp_t = bv_commit_rsp_t,
+    parameter type     compl_rpt_t  = bv_compl_rpt_t,
+    parameter type     uop_t        = bv_uop_t,
+    parameter type     done_t       = bv_done_t,
+    parameter type     iss2cm_t     = bv_iss2cm_t,
+    parameter type     cm2iss_t     = bv_cm2iss_t,
+    parameter type     buserr_t     = bv_buserr_t
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         disp_valid_i,
+    // Commit reads a few fields of the micro-op
+    // verilator lint_off UNUSEDSIGNAL
+    input  uop_t                         disp_uop_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  iss2cm_t                      iss2cm_i,
+    output cm2iss_t                      cm2iss_o,
+    input  done_t       [  NumUnits-1:0] done_i,
+    input  logic                         lsu_safe_valid_i,
+    input  logic        [           3:0] lsu_safe_tag_i,
+    input  logic        [  NumUnits-1:0] unit_idle_i,
+    input  buserr_t                      buserr_i,
+    output logic        [Cfg.Window-1:0] kill_o,
+    output logic        [Cfg.Window-1:0] wr_perm_o,
+    output logic        [           3:0] head_tag_o,
+    output logic                         abort_o,
+    output logic        [           3:0] abort_tag_o,
+    output logic                         commit_valid_o,
+    input  logic                         commit_ready_i,
+    output commit_rsp_t                  commit_rsp_o,
+    output logic                         compl_valid_o,
+    output compl_rpt_t                   compl_rpt_o,
+    output logic                         compl_pending_o,
+    input  logic                         abort_req_i,
+    output logic                         quiesced_o,
+    output logic                         bus_err_irq_o
+);
+
+  localparam int unsigned Window = Cfg.Window;
+  localparam int unsigned TagW = tag_w(Cfg);
+  localparam int unsigned PtrW = TagW + 1;
+  localparam int unsigned SumW = ChargeW + TagW;
+
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [PtrW-1:0] ptr_t;
+
+  // Entry contents written at dispatch
+  typedef struct packed {
+    logic               long_op;
+    logic               mem_safe;
+    logic               fof;
+    logic               returns_scalar;
+    bv_res_kind_e       res_kind;
+    logic               vs_dirty;
+    logic [ChargeW-1:0] charge;
+    logic [9:0]         vl;
+    logic [9:0]         vstart;
+    logic               keep_vstart;
+    logic               set_vtype;
+    bv_vtype_t          new_vtype;
+    logic               set_vl;
+    logic [9:0]         new_vl;
+    logic               set_vxrm;
+    logic [1:0]         new_vxrm;
+    logic               set_vstart;
+    logic [9:0]         new_vstart;
+    logic               set_vxsat;
+    logic               new_vxsat;
+    logic               clr_buserr;
+  } info_t;
+
+  // Completion status of an entry
+  typedef struct packed {
+    logic       exc;
+    logic       intr;
+    logic       trim;
+    logic [4:0] fflags;
+    logic       vxsat;
+  } status_t;
+
+  // Candidate view of the done report
+  typedef struct packed {
+    logic        exc;
+    logic        intr;
+    logic        trim;
+    logic [5:0]  cause;
+    logic [9:0]  vstart;
+    logic [4:0]  fflags;
+    logic        vxsat;
+    logic [63:0] value;   // scalar result, or tval of an exception
+  } result_t;
+
+  typedef enum logic [2:0] {
+    AbortIdle,
+    AbortWait,
+    AbortDrain,
+    AbortFlush,
+    AbortQuiet
+  } abort_state_e;
+
+  // Window
+  logic         [Window-1:0] valid_q;
+  logic         [Window-1:0] committed_q;
+  logic         [Window-1:0] done_q;
+  logic         [Window-1:0] safe_q;
+  info_t                     info_q        [Window];
+  status_t                   status_q      [Window];
+  logic         [       5:0] cause_q       [Window];
+  logic         [       9:0] stop_q        [Window];
+  logic         [      63:0] value_q       [Window];
+  ptr_t                      head_q;
+  ptr_t                      cm_q;
+  ptr_t                      tail_q;
+
+  // Committed state
+  bv_vtype_t                 arch_vtype_q;
+  logic         [       9:0] arch_vl_q;
+  logic         [       9:0] arch_vstart_q;
+  logic         [       1:0] arch_vxrm_q;
+  logic                      arch_vxsat_q;
+  logic         [      63:0] syndrome_q;
+
+  // Control
+  abort_state_e              abort_state_q;
+  logic         [Window-1:0] kill_q;
+  logic                      flush_q;
+  logic                      ff_done_q;
+  logic         [       9:0] ff_vl_q;
+  logic                      rsp_valid_q;
+  tag_t                      rsp_tag_q;
+  commit_rsp_t               rsp_q;
+  logic                      compl_valid_q;
+  compl_rpt_t                compl_q;
+
+  // Oldest uncommitted tag
+  tag_t                      cand;
+  logic                      cand_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  info_t                     cand_info;
+  // verilator lint_on UNUSEDSIGNAL
+  result_t                   cand_result;
+  tag_t                      head;
+  logic                      window_empty;
+
+  assign cand = cm_q[TagW-1:0];
+  assign cand_valid = (cm_q != tail_q);
+  assign cand_info = info_q[cand];
+  assign cand_result = '{
+          exc: status_q[cand].exc,
+          intr: status_q[cand].intr,
+          trim: status_q[cand].trim,
+          cause: cause_q[cand],
+          vstart: stop_q[cand],
+          fflags: status_q[cand].fflags,
+          vxsat: status_q[cand].vxsat,
+          value: value_q[cand]
+      };
+  assign head = head_q[TagW-1:0];
+  assign window_empty = (head_q == tail_q);
+
+  // Charge of committed, incomplete work
+  logic [SumW-1:0] charge_sum;
+
+  always_comb begin
+    charge_sum = '0;
+    for (int t = 0; t < Window; t++) begin
+      if (valid_q[t] && committed_q[t] && !done_q[t]) begin
+        charge_sum = charge_sum + SumW'(info_q[t].charge);
+      end
+    end
+  end
+
+  // Commit decision
+  logic abort_active;
+  logic abort_start;
+  logic rsp_free;
+  logic cand_fault;
+  logic cand_safe;
+  logic budget_ok;
+  logic do_commit;
+  logic do_fault;
+
+  assign abort_active = abort_req_i || (abort_state_q != AbortIdle);
+  assign abort_start = abort_req_i && (abort_state_q == AbortIdle);
+  assign rsp_free = !rsp_valid_q || commit_ready_i;
+  assign cand_fault = done_q[cand] && (cand_result.exc || cand_result.intr);
+
+  always_comb begin
+    if (done_q[cand]) begin
+      cand_safe = 1'b1;
+    end else if (cand_info.long_op || cand_info.returns_scalar || cand_info.fof) begin
+      cand_safe = 1'b0;
+    end else begin
+      cand_safe = !cand_info.mem_safe || safe_q[cand];
+    end
+  end
+
+  // Each committed tag is charged its unit's read-to-write latency plus its EG count until it
+  // completes (ALU 2, MDU 4, FPU 6, mask and permute 3, whole reduction tree 12 or 40, memory
+  // 32 for the AXI round trip), so committed work drains within the sum of the charges. The
+  // oldest uncommitted tag stops within one memory round trip alongside it and the trap path
+  // adds about 6 cycles (done, commit, kill, idle, flush, quiesced). A budget of 72 leaves 18
+  // of the 96 cycles for bank and write-slot conflicts. Kernel B (LMUL 4, 8 EGs) streams
+  // without a bubble once the running vfmacc, the next load and the next vfmacc fit together
+  // (14 + 40 + 14 = 68); at 64 the next vfmacc waits for the running one to complete, which
+  // costs about one cycle in nine.
+  assign budget_ok = done_q[cand] ||
+      ((charge_sum + SumW'(cand_info.charge)) <= SumW'(Cfg.CommitBudget));
+  assign do_fault = cand_valid && cand_fault && rsp_free;
+  // From the first cycle of abort_req_i only a tag whose done report has arrived may commit,
+  // and a fault already recorded on the candidate is answered as an exception, not aborted.
+  // A response presented before the abort stays valid until the core takes it.
+  assign do_commit = cand_valid && !cand_fault && cand_safe && budget_ok && rsp_free &&
+      (!abort_active || done_q[cand]);
+
+  // Kill set: everything younger than the candidate, and the candidate itself on a fault
+  logic [Window-1:0] younger;
+  logic [Window-1:0] kill_next;
+  tag_t              disp_tag;
+
+  assign disp_tag = disp_uop_i.tag;
+
+  always_comb begin
+    for (int t = 0; t < Window; t++) begin
+      younger[t] = valid_q[t] && !committed_q[t] && (tag_t'(t) != cand);
+    end
+    if (disp_valid_i) begin
+      younger[disp_tag] = 1'b1;
+    end
+    kill_next = '0;
+    if (do_fault || abort_start) begin
+      kill_next = younger;
+    end
+    if (do_fault) begin
+      kill_next[cand] = 1'b1;
+    end
+  end
+
+  // Retirement with the completion report
+  logic retire;
+
+  assign retire = (head_q != cm_q) && done_q[head] && !(rsp_valid_q && (rsp_tag_q == head));
+
+  // Abort sequence
+  logic quiet_ready;
+
+  assign quiet_ready = window_empty && !rsp_valid_q && (&unit_idle_i) && (kill_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_state_q <= AbortIdle;
+    end else begin
+      unique case (abort_state_q)
+        AbortIdle: begin
+          if (abort_req_i) begin
+            abort_state_q <= AbortWait;
+          end
+        end
+        AbortWait: begin
+          if (!cand_valid) begin
+            abort_state_q <= AbortDrain;
+          end
+        end
+        AbortDrain: begin
+          if (quiet_ready) begin
+            abort_state_q <= AbortFlush;
+          end
+        end
+        AbortFlush: begin
+          abort_state_q <= abort_req_i ? AbortQuiet : AbortIdle;
+        end
+        AbortQuiet: begin
+          if (!abort_req_i) begin
+            abort_state_q <= AbortIdle;
+          end
+        end
+        default: abort_state_q <= AbortIdle;
+      endcase
+    end
+  end
+
+  // Pointers, kill and flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      cm_q <= '0;
+      tail_q <= '0;
+      kill_q <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      kill_q  <= kill_next;
+      flush_q <= do_fault || abort_start || ((abort_state_q == AbortDrain) && quiet_ready);
+      if (retire) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (do_commit) begin
+        cm_q <= cm_q + 1'b1;
+      end
+      if (do_fault) begin
+        tail_q <= cm_q;
+      end else if (abort_start) begin
+        tail_q <= cand_valid ? cm_q + 1'b1 : cm_q;
+      end else if (disp_valid_i) begin
+        tail_q <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      committed_q <= '0;
+      done_q <= '0;
+      safe_q <= '0;
+    end else begin
+      if (disp_valid_i) begin
+        valid_q[disp_tag] <= 1'b1;
+        committed_q[disp_tag] <= 1'b0;
+        done_q[disp_tag] <= iss2cm_i.dec_done.valid;
+        safe_q[disp_tag] <= 1'b0;
+      end
+      for (int u = 0; u < NumUnits; u++) begin
+        if (done_i[u].valid && valid_q[done_i[u].tag]) begin
+          done_q[done_i[u].tag] <= 1'b1;
+        end
+      end
+      if (lsu_safe_valid_i && valid_q[lsu_safe_tag_i]) begin
+        safe_q[lsu_safe_tag_i] <= 1'b1;
+      end
+      if (do_commit) begin
+        committed_q[cand] <= 1'b1;
+      end
+      if (retire) begin
+        valid_q[head] <= 1'b0;
+        committed_q[head] <= 1'b0;
+      end
+      for (int t = 0; t < Window; t++) begin
+        if (kill_next[t]) begin
+          valid_q[t] <= 1'b0;
+          done_q[t]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A fault, an interrupt stop or a fault-only-first trim comes from at most one unit per
+  // cycle, so their cause, vstart and tval share one write bus into the window
+  logic                stop_valid;
+  logic                stop_exc;
+  tag_t                stop_tag;
+  logic [         5:0] stop_cause;
+  logic [         9:0] stop_vstart;
+  logic [        63:0] stop_tval;
+  logic [NumUnits-1:0] stop_req;
+
+  always_comb begin
+    stop_valid = 1'b0;
+    stop_exc = 1'b0;
+    stop_tag = '0;
+    stop_cause = '0;
+    stop_vstart = '0;
+    stop_tval = '0;
+    for (int u = 0; u < NumUnits; u++) begin
+      stop_req[u] = done_i[u].valid && valid_q[done_i[u].tag] && !kill_next[done_i[u].tag] &&
+          (done_i[u].exc || done_i[u].intr || done_i[u].vl_trim);
+    end
+    for (int u = NumUnits - 1; u >= 0; u--) begin
+      if (stop_req[u]) begin
+        stop_valid = 1'b1;
+        stop_exc = done_i[u].exc;
+        stop_tag = done_i[u].tag;
+        stop_cause = done_i[u].cause;
+        stop_vstart = done_i[u].vstart;
+        stop_tval = done_i[u].tval;
+      end
+    end
+  end
+
+  // Entry contents
+  always_ff @(posedge clk_i) begin
+    if (disp_valid_i) begin
+      info_q[disp_tag] <= '{
+          long_op: disp_uop_i.long_op,
+          mem_safe: iss2cm_i.mem_safe,
+          fof: iss2cm_i.fof,
+          returns_scalar: disp_uop_i.returns_scalar,
+          res_kind: iss2cm_i.res_kind,
+          vs_dirty: iss2cm_i.vs_dirty,
+          charge: iss2cm_i.charge,
+          vl: disp_uop_i.vl,
+          vstart: disp_uop_i.vstart,
+          keep_vstart: iss2cm_i.keep_vstart,
+          set_vtype: iss2cm_i.set_vtype,
+          new_vtype: iss2cm_i.vtype,
+          set_vl: iss2cm_i.set_vl,
+          new_vl: iss2cm_i.vl,
+          set_vxrm: iss2cm_i.set_vxrm,
+          new_vxrm: iss2cm_i.vxrm,
+          set_vstart: iss2cm_i.set_vstart,
+          new_vstart: iss2cm_i.vstart,
+          set_vxsat: iss2cm_i.set_vxsat,
+          new_vxsat: iss2cm_i.vxsat,
+          clr_buserr: iss2cm_i.clr_buserr
+      };
+      status_q[disp_tag] <= '{exc: iss2cm_i.dec_done.exc, default: '0};
+      cause_q[disp_tag] <= iss2cm_i.dec_done.cause;
+      stop_q[disp_tag] <= iss2cm_i.dec_done.vstart;
+      value_q[disp_tag] <= iss2cm_i.dec_done.exc ? iss2cm_i.dec_done.tval : iss2cm_i.dec_done.res;
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      if (done_i[u].valid && valid_q[done_i[u].tag]) begin
+        status_q[done_i[u].tag] <= '{
+            exc: done_i[u].exc,
+            intr: done_i[u].intr,
+            trim: done_i[u].vl_trim,
+            fflags: done_i[u].fflags,
+            vxsat: done_i[u].vxsat
+        };
+      end
+    end
+    if (stop_valid) begin
+      cause_q[stop_tag] <= stop_cause;
+      stop_q[stop_tag]  <= stop_vstart;
+      if (stop_exc) begin
+        value_q[stop_tag] <= stop_tval;
+      end
+    end
+
+    // Only the mask unit (vcpop, vfirst) and the permute unit (vmv.x.s, vfmv.f.s) return scalars
+    if (done_i[UnitMask].valid && done_i[UnitMask].res_valid && valid_q[done_i[UnitMask].tag]) begin
+      value_q[done_i[UnitMask].tag] <= done_i[UnitMask].res;
+    end
+    if (done_i[UnitPerm].valid && done_i[UnitPerm].res_valid && valid_q[done_i[UnitPerm].tag]) begin
+      value_q[done_i[UnitPerm].tag] <= done_i[UnitPerm].res;
+    end
+  end
+
+  // Committed copies and accrued vxsat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arch_vtype_q <= '{vill: 1'b1, default: '0};
+      arch_vl_q <= '0;
+      arch_vstart_q <= '0;
+      arch_vxrm_q <= '0;
+      arch_vxsat_q <= 1'b0;
+    end else begin
+      if (retire && status_q[head].vxsat) begin
+        arch_vxsat_q <= 1'b1;
+      end
+      if (do_fault) begin
+        arch_vstart_q <= cand_result.vstart;
+        if (cand_result.vxsat) begin
+          arch_vxsat_q <= 1'b1;
+        end
+      end
+      if (do_commit) begin
+        if (cand_info.set_vtype) begin
+          arch_vtype_q <= cand_info.new_vtype;
+        end
+        if (cand_info.set_vl) begin
+          arch_vl_q <= cand_info.new_vl;
+        end
+        if (cand_info.fof && cand_result.trim) begin
+          arch_vl_q <= cand_result.vstart;
+        end
+        if (cand_info.set_vxrm) begin
+          arch_vxrm_q <= cand_info.new_vxrm;
+        end
+        if (cand_info.set_vxsat) begin
+          arch_vxsat_q <= cand_info.new_vxsat;
+        end
+        if (cand_info.set_vstart) begin
+          arch_vstart_q <= cand_info.new_vstart;
+        end else if (!cand_info.keep_vstart) begin
+          arch_vstart_q <= '0;
+        end
+      end
+    end
+  end
+
+  // Bus-error syndrome; an error in the cycle a CSR write clears it is latched
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syndrome_q <= '0;
+    end else if (buserr_i.valid && (!syndrome_q[SynValidBit] ||
+                                    (do_commit && cand_info.clr_buserr))) begin
+      syndrome_q <= '0;
+      syndrome_q[SynValidBit] <= 1'b1;
+      syndrome_q[SynWriteBit] <= buserr_i.write;
+      syndrome_q[SynRespLsb+:2] <= buserr_i.resp;
+      syndrome_q[SynAddrW-1:0] <= buserr_i.addr[SynAddrW-1:0];
+    end else if (do_commit && cand_info.clr_buserr) begin
+      syndrome_q <= '0;
+    end
+  end
+
+  // Fault-only-first resolution for decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ff_done_q <= 1'b0;
+      ff_vl_q   <= '0;
+    end else begin
+      ff_done_q <= 1'b0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (done_i[u].valid && valid_q[done_i[u].tag] && !kill_next[done_i[u].tag] &&
+            info_q[done_i[u].tag].fof && !done_i[u].exc && !done_i[u].intr) begin
+          ff_done_q <= 1'b1;
+          ff_vl_q   <= done_i[u].vl_trim ? done_i[u].vstart : info_q[done_i[u].tag].vl;
+        end
+      end
+    end
+  end
+
+  // Commit response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_tag_q <= '0;
+      rsp_q <= '0;
+    end else if (do_commit || do_fault) begin
+      rsp_valid_q <= 1'b1;
+      rsp_tag_q <= cand;
+      rsp_q <= '0;
+      if (do_fault) begin
+        rsp_q.status <= cand_result.exc ? RspException : RspInterrupted;
+        rsp_q.cause <= cand_result.exc ? cand_result.cause : '0;
+        rsp_q.tval <= cand_result.exc ? cand_result.value : '0;
+        rsp_q.vstart <= cand_result.vstart;
+        rsp_q.vs_dirty <= cand_result.intr || (cand_result.vstart != cand_info.vstart);
+        rsp_q.fflags <= cand_result.fflags;
+        rsp_q.vxsat <= cand_result.vxsat;
+      end else begin
+        rsp_q.status <= RspCommitted;
+        rsp_q.res_kind <= cand_info.res_kind;
+        rsp_q.res <= (cand_info.res_kind == ResNone) ? '0 : cand_result.value;
+        rsp_q.vs_dirty <= cand_info.vs_dirty;
+        if (cand_info.set_vstart) begin
+          rsp_q.vstart <= cand_info.new_vstart;
+        end else if (cand_info.keep_vstart) begin
+          rsp_q.vstart <= arch_vstart_q;
+        end
+      end
+    end else if (commit_ready_i) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  // Completion report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compl_valid_q <= 1'b0;
+      compl_q <= '0;
+    end else begin
+      compl_valid_q <= retire;
+      if (retire) begin
+        compl_q.fflags <= status_q[head].fflags;
+        compl_q.vxsat  <= status_q[head].vxsat;
+      end
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    for (int t = 0; t < Window; t++) begin
+      wr_perm_o[t] = valid_q[t] && (committed_q[t] || (cand_valid && (tag_t'(t) == cand)));
+    end
+  end
+
+  assign kill_o = kill_q;
+  assign head_tag_o = 4'(head);
+  assign abort_o = (abort_state_q == AbortWait) && cand_valid && !done_q[cand];
+  assign abort_tag_o = 4'(cand);
+  assign commit_valid_o = rsp_valid_q;
+  assign commit_rsp_o = rsp_q;
+  assign compl_valid_o = compl_valid_q;
+  assign compl_rpt_o = compl_q;
+  assign compl_pending_o = (head_q != cm_q);
+  assign quiesced_o = (abort_state_q == AbortQuiet) && abort_req_i;
+  assign bus_err_irq_o = syndrome_q[SynValidBit];
+
+  always_comb begin
+    cm2iss_o = '0;
+    cm2iss_o.tag_free = ((tail_q - head_q) != PtrW'(Window)) && (kill_q == '0) && !flush_q;
+    cm2iss_o.tag_next = 4'(tail_q[TagW-1:0]);
+    cm2iss_o.flush = flush_q;
+    cm2iss_o.busy = (abort_state_q != AbortIdle);
+    cm2iss_o.trap_pending = rsp_valid_q && (rsp_q.status != RspCommitted);
+    cm2iss_o.vtype = arch_vtype_q;
+    cm2iss_o.vl = arch_vl_q;
+    cm2iss_o.vxrm = arch_vxrm_q;
+    cm2iss_o.vstart = arch_vstart_q;
+    cm2iss_o.older_done = window_empty;
+    cm2iss_o.vxsat = arch_vxsat_q;
+    cm2iss_o.buserr_syn = syndrome_q;
+    cm2iss_o.ff_done = ff_done_q;
+    cm2iss_o.ff_vl = ff_vl_q;
+  end
+
+`ifndef SYNTHESIS
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(
+      commit_rsp_o
+  ));
+  a_disp_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    disp_valid_i |-> (disp_tag == tail_q[TagW-1:0]) && cm2iss_o.tag_free);
+  a_kill_uncommitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (kill_o & committed_q) == '0);
+  a_perm_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_perm_o & ~(committed_q | valid_q)) == '0);
+  a_quiesced_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiesced_o |-> abort_req_i && window_empty && (&unit_idle_i));
+  a_no_dispatch_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (abort_state_q != AbortIdle) |-> !disp_valid_i);
+  a_window_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tail_q - head_q) <= PtrW'(Window));
+  a_commit_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cm_q - head_q) <= (tail_q - head_q));
+  a_abort_names_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_o |-> valid_q[abort_tag_o] && !committed_q[abort_tag_o] && wr_perm_o[abort_tag_o]);
+  a_scalar_units :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(done_i[UnitAlu].res_valid || done_i[UnitMdu].res_valid || done_i[UnitFpu].res_valid ||
+      done_i[UnitLsu].res_valid));
+  a_one_stop_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stop_req));
+  a_committed_no_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !cand_fault);
+  a_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_commit && !done_q[cand] |-> (charge_sum + SumW'(cand_info.charge)) <=
+      SumW'(Cfg.CommitBudget));
+`endif
+
+endmodule

@@ -1,0 +1,117 @@
+// Types and commit charges shared by issue/decode and commit
+package bv_ctrl_pkg;
+
+  import bv_pkg::*;
+
+  // Read-to-write latency charged per unit, in cycles, before the EG count is added
+  localparam int unsigned AluCharge = 2;
+  localparam int unsigned MduCharge = 4;
+  localparam int unsigned FpuCharge = 6;
+  localparam int unsigned MaskCharge = 3;
+  localparam int unsigned PermCharge = 3;
+  localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
+  localparam int unsigned IntRedCharge = 12;  // integer reduction tree, whole
+  localparam int unsigned FpRedCharge = 40;  // unordered FP reduction tree, whole
+  localparam int unsigned ChargeW = 8;
+
+  // Decode to commit, valid with disp_valid
+  typedef struct packed {
+    bv_done_t           dec_done;     // vset*, CSR and illegal instructions complete at dispatch
+    bv_res_kind_e       res_kind;     // kind of the scalar the commit response returns
+    logic               vs_dirty;     // the instruction changes vector state if it commits
+    logic [ChargeW-1:0] charge;       // commit budget charge, 0 for long instructions
+    logic               mem_safe;     // commits once the LSU names it safe
+    logic               fof;          // fault-only-first load: vl may be trimmed at completion
+    logic               keep_vstart;  // CSR instruction that leaves vstart as it is
+    logic               set_vtype;    // committed copies to update when the tag commits
+    bv_vtype_t          vtype;
+    logic               set_vl;
+    logic [9:0]         vl;
+    logic               set_vxrm;
+    logic [1:0]         vxrm;
+    logic               set_vstart;
+    logic [9:0]         vstart;
+    logic               set_vxsat;
+    logic               vxsat;
+    logic               clr_buserr;
+  } bv_iss2cm_t;
+
+  // Commit to decode
+  typedef struct packed {
+    logic        tag_free;      // a tag is available for the next dispatch
+    logic [3:0]  tag_next;
+    logic        flush;         // drop the queue and decode, reload the state below
+    logic        busy;          // decode holds during the abort sequence
+    logic        trap_pending;  // the port holds while a trap response waits
+    bv_vtype_t   vtype;
+    logic [9:0]  vl;
+    logic [1:0]  vxrm;
+    logic [9:0]  vstart;
+    logic        older_done;    // every tag in the window has completed and retired
+    logic        vxsat;         // accrued vxsat of completed instructions
+    logic [63:0] buserr_syn;    // bus-error syndrome CSR value
+    logic        ff_done;       // the fault-only-first load in flight resolved its vl
+    logic [9:0]  ff_vl;
+  } bv_cm2iss_t;
+
+  // Operand shape of an OP-V instruction, from the funct3/funct6 table
+  typedef enum logic [1:0] {
+    OpdNone = 2'd0,
+    OpdVec  = 2'd1,  // register group, EEW = SEW scaled by the shape's eew offset
+    OpdMask = 2'd2,  // one register of mask bits
+    OpdElem = 2'd3   // element 0 of one register (reduction scalar, scalar move)
+  } bv_opd_kind_e;
+
+  // Source of the uop scalar
+  typedef enum logic [2:0] {
+    ScNone = 3'd0,
+    ScX    = 3'd1,
+    ScF    = 3'd2,
+    ScSimm = 3'd3,
+    ScUimm = 3'd4
+  } bv_scalar_src_e;
+
+  // SEW rule of an FP instruction
+  typedef enum logic [1:0] {
+    FpNo      = 2'd0,
+    FpAny     = 2'd1,  // SEW 32 or 64
+    FpWide    = 2'd2,  // SEW 32: one side is binary64
+    FpIntHalf = 2'd3   // SEW 16 or 32: integer at SEW, binary at 2*SEW
+  } bv_fp_rule_e;
+
+  typedef struct packed {
+    logic              reserved;
+    bv_unit_e          unit;
+    logic [6:0]        op;
+    bv_opd_kind_e      vd_kind;
+    logic signed [2:0] vd_eew;          // log2 of EEW/SEW
+    bv_opd_kind_e      vs2_kind;
+    logic signed [2:0] vs2_eew;
+    bv_opd_kind_e      vs1_kind;
+    logic signed [2:0] vs1_eew;
+    logic              ei16;            // vs1 EEW is 16 whatever SEW is
+    logic              dst_wide;
+    logic              vs2_wide;
+    logic [1:0]        ext;
+    logic              use_vd;
+    bv_scalar_src_e    scalar_src;
+    bv_fp_rule_e       fp_rule;
+    logic              vm_zero;         // only the masked encoding exists
+    logic              vm_one;          // only the unmasked encoding exists
+    logic              no_ovl_vs1;      // vd may not overlap vs1 at all
+    logic              no_ovl_vs2;
+    logic              vstart_zero;
+    logic              long_op;
+    logic              returns_scalar;
+    logic              reduction;
+    logic              fp_reduction;
+    logic              nr_move;         // vmv<nr>r.v: no vtype dependence
+  } bv_opv_dec_t;
+
+  // Bus-error syndrome CSR layout
+  localparam int unsigned SynValidBit = 63;
+  localparam int unsigned SynWriteBit = 62;
+  localparam int unsigned SynRespLsb = 60;
+  localparam int unsigned SynAddrW = 56;
+
+endpackage
