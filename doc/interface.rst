@@ -188,6 +188,9 @@ Issue request
      - 16
      - Number of scalar stores earlier in program order than this instruction, committed or not, modulo 2^16
 
+Vector FP instructions round with ``frm``. An FP instruction issued with ``frm`` 5, 6 or 7 is an
+illegal instruction, because those values are reserved in ``fcsr``.
+
 Commit response
 ~~~~~~~~~~~~~~~
 
@@ -224,6 +227,12 @@ Commit response
    * - ``vxsat``
      - 1
      - For exception and interrupted responses, saturation by the elements below ``vstart``
+
+``vs_dirty`` is 1 for every vector instruction and ``vsetvl`` that commits, for a CSR
+instruction that writes, for an exception response that moved ``vstart`` and for every
+interrupted response. It is 0 for illegal instructions and CSR reads. A committed response
+carries ``vstart`` 0, except for a CSR instruction that leaves ``vstart`` as it was. Writes of
+``vstart`` keep its low 9 bits in the default build.
 
 Completion report
 ~~~~~~~~~~~~~~~~~
@@ -284,7 +293,9 @@ after an exception or interrupted response it must send them again.
 Every instruction that reaches commit gets exactly one commit response, in program order.
 
 * ``vsetvli``, ``vsetivli``, ``vsetvl`` and vector CSR instructions execute in decode and respond
-  with status committed and their result.
+  with status committed and their result. ``vsetvl`` with ``rd`` and ``rs1`` both ``x0`` keeps
+  ``vl`` as ``min(vl, VLMAX)`` of the new ``vtype``. Reads and writes of ``vxsat``, ``vcsr`` and
+  ``vbuserr`` wait until every older instruction has completed.
 * Arithmetic, mask and permute instructions respond when they commit. That can be before they
   finish. Long instructions (integer divide, FP divide and square root, ``vrgather``,
   ``vrgatherei16``, ordered FP reductions) respond only when they finish.
@@ -302,7 +313,8 @@ Every instruction that reaches commit gets exactly one commit response, in progr
   responds committed and sets ``vl`` to the number of elements loaded.
 
 An exception response and an interrupted response flush every younger instruction, so those get
-no response. The core sends them again after the trap, starting with the instruction that
+no response. ``issue_ready_o`` stays low from the cycle after such a response is produced until
+the core has taken it, so every instruction sent before it and not answered was flushed. The core sends them again after the trap, starting with the instruction that
 trapped, with ``vstart`` restored first by a ``csrw vstart`` through the issue port.
 
 The completion report of a committed instruction arrives after its commit response, in program
@@ -342,8 +354,10 @@ accepts instructions again.
 
    * - Case
      - Outcome
-   * - ``abort_req_i`` rises in a cycle in which a commit response is transferred
-     - The response stands and its instruction is committed. The abort applies to the instructions after it.
+   * - ``abort_req_i`` rises while a commit response is waiting on ``commit_valid_o``
+     - The response stands and its instruction is committed. From the first cycle in which ``abort_req_i`` is high, only an instruction whose work has already finished can still commit, and the abort applies to the instructions after it.
+   * - The instruction chosen for the interrupted response finishes before it reaches a boundary
+     - It commits with a committed response, and the younger instructions, already flushed, get none.
    * - ``abort_req_i`` rises in the cycle in which the oldest uncommitted instruction reports a fault
      - The fault wins. The response is an exception with the fault's cause, ``tval`` and ``vstart``. The core takes the exception and keeps the interrupt pending.
    * - ``abort_req_i`` rises while no instruction is uncommitted
@@ -476,20 +490,21 @@ CSR instructions on the registers below arrive through the issue port. The regis
    * - Bits
      - Field
      - Meaning
-   * - 0
+   * - 63
      - ``valid``
      - An error has been latched; ``bus_err_irq_o`` follows this bit
-   * - 1
+   * - 62
      - ``write``
      - The error was on a write (B) rather than a read (R)
-   * - 3:2
+   * - 61:60
      - ``resp``
      - The AXI response, 2 SLVERR or 3 DECERR
-   * - 63:5
+   * - 55:0
      - ``addr``
-     - Bits 63:5 of the physical address of the failing beat
+     - Physical address of the failing beat
 
-Only the first error is latched. Any CSR write to ``vbuserr`` clears it, whatever the value.
+Only the first error is latched. Any CSR instruction that writes ``vbuserr`` clears it, whatever
+the value. An error that arrives in the cycle of the clearing write is latched after the clear.
 
 Reset
 -----

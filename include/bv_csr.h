@@ -30,12 +30,12 @@
 #define BV_VTYPE_VMA        (1ull << 7)
 #define BV_VTYPE_VILL       (1ull << 63)
 
-/* vbuserr: write any value to clear */
-#define BV_VBUSERR_VALID      (1ull << 0)
-#define BV_VBUSERR_WRITE      (1ull << 1)
-#define BV_VBUSERR_RESP_SHIFT 2
+/* vbuserr: any write clears it */
+#define BV_VBUSERR_VALID      (1ull << 63)
+#define BV_VBUSERR_WRITE      (1ull << 62)
+#define BV_VBUSERR_RESP_SHIFT 60
 #define BV_VBUSERR_RESP_MASK  (0x3ull << BV_VBUSERR_RESP_SHIFT)
-#define BV_VBUSERR_ADDR_MASK  (~0x1full)
+#define BV_VBUSERR_ADDR_MASK  ((1ull << 56) - 1)
 
 /* Sizes of the default build */
 #define BV_VLEN  512
