@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test elab model regress synth pnr clean
+.PHONY: all ci lint test fpu-vectors elab model regress clean
 
 all: ci
 
@@ -24,8 +24,14 @@ lint:
 	@echo "lint: 2 builds clean"
 
 # Unit testbenches and top-level tests
-test:
+test: fpu-vectors
 	$(PYTHON) dv/bv_run_tests.py
+
+# softfloat and Spike expected values for the FP lane testbenches
+fpu-vectors:
+	$(PYTHON) dv/unit/fma/bv_gen_fma_vectors.py
+	$(PYTHON) dv/unit/fma/bv_gen_est_vectors.py
+	$(PYTHON) dv/unit/fdiv/bv_gen_fdiv_vectors.py
 
 # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 elab:
