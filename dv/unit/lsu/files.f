@@ -1,0 +1,19 @@
+dv/unit/memif/waiver.vlt
++incdir+rtl/pkg
+rtl/pkg/bv_pkg.sv
+rtl/lsu/bv_mem_pkg.sv
+rtl/lsu/bv_lsu_pkg.sv
+rtl/common/bv_fifo.sv
+rtl/common/bv_age_arb.sv
+rtl/common/bv_ram_1rw.sv
+rtl/lsu/bv_lsu_mask.sv
+rtl/lsu/bv_lsu_xlat.sv
+rtl/lsu/bv_lsu_ar.sv
+rtl/lsu/bv_lsu_ldwb.sv
+rtl/lsu/bv_lsu_store.sv
+rtl/lsu/bv_lsu_bq.sv
+rtl/lsu/bv_lsu.sv
+rtl/memif/bv_wbuf.sv
+rtl/memif/bv_lrob.sv
+rtl/memif/bv_mem_if.sv
+dv/unit/lsu/tb_lsu.sv

@@ -1,0 +1,602 @@
+// Unit testbench of bv_mem_if with random bursts against an AXI subordinate model
+// The models keep their state in blocking updates inside a clocked process, sample the reset
+// synchronously and mix field widths freely, so these lint rules are waived for this file.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off SYNCASYNCNET */
+module tb_memif;
+
+  import bv_pkg::*;
+  import bv_mem_pkg::*;
+
+  // BV_TB_REDUCED selects the proof-size configuration with 128-bit AXI data
+`ifdef BV_TB_REDUCED
+  localparam bv_cfg_t Cfg = BvReducedCfg;
+  typedef bv_axi_r_req_t axi_req_t;
+  typedef bv_axi_r_rsp_t axi_rsp_t;
+`else
+  localparam bv_cfg_t Cfg = BvDefaultCfg;
+  typedef bv_axi_req_t axi_req_t;
+  typedef bv_axi_rsp_t axi_rsp_t;
+`endif
+  localparam int unsigned DataW = dlen(Cfg);
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned MaxReads = Cfg.MaxReads;
+  localparam int unsigned MaxWrites = Cfg.MaxWrites;
+  localparam longint unsigned ReadBase = 64'h8000_0000;
+  localparam longint unsigned WriteBase = 64'h9000_0000;
+  localparam int unsigned ReadPages = 8;
+  localparam int unsigned WritePages = 2;
+  localparam int unsigned Watchdog = 400000;
+
+  typedef logic [DataW-1:0] beat_t;
+  typedef logic [BeatBytes-1:0] strb_t;
+
+  // Test phases
+  typedef enum int {
+    PhaseRandom,
+    PhaseLimits,
+    PhaseReset,
+    PhaseAfterReset,
+    PhaseDrain,
+    PhaseDone
+  } phase_e;
+
+  logic        clk;
+  logic        rst_n;
+  bv_lsu2mem_t lsu2mem;
+  bv_mem2lsu_t mem2lsu;
+  axi_req_t    axi_req;
+  axi_rsp_t    axi_rsp;
+  bv_buserr_t  buserr;
+
+  bv_mem_if #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .lsu2mem_i(lsu2mem),
+      .mem2lsu_o(mem2lsu),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .buserr_o (buserr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) begin
+        $display("%0t ERROR: %s", $time, what);
+      end
+    end
+  endfunction
+
+  // Read memory contents, a fixed function of the address
+  function automatic beat_t pattern(longint unsigned addr);
+    beat_t data;
+    for (int w = 0; w < DataW / 64; w++) begin
+      data[w*64+:64] = (addr + 64'(w * 8)) * 64'h9e37_79b9_7f4a_7c15 ^ 64'h0123_4567_89ab_cdef;
+    end
+    return data;
+  endfunction
+
+  // Read bursts sent by the LSU side, by serial number
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    logic [3:0]      tag;
+    bit              killed;
+  } rd_burst_t;
+
+  rd_burst_t rd_bursts  [int];
+  int        rd_serial;
+  int        rd_expect  [$];  // serial of each expected beat, in allocation order
+  int        rd_beat_idx[$];
+  int        rd_to_axi  [$];  // accepted bursts waiting for their AR on the bus
+
+  // Subordinate read state, per AXI ID
+  typedef struct {
+    int              serial;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     sent;
+    longint unsigned ready_at;
+  } sub_rd_t;
+
+  sub_rd_t sub_rd             [$];
+  int      sub_rd_outstanding;
+  int      max_rd_outstanding;
+
+  // Write bursts
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+  } wr_burst_t;
+
+  wr_burst_t             wr_pending         [ $];  // LSU side, waiting to be pushed
+  wr_burst_t             sub_aw             [ $];  // AW received, W not complete
+  longint unsigned       sub_b_at           [ $];  // B due times, in order
+  longint unsigned       sub_b_addr         [ $];
+  int                    sub_w_beat;
+  int                    sub_wr_outstanding;
+  int                    max_wr_outstanding;
+  int                    b_expected;
+  int                    b_seen;
+  byte unsigned          ref_mem            [longint unsigned];
+  byte unsigned          sub_mem            [longint unsigned];
+
+  // LSU-side write stream state
+  wr_burst_t             w_cur;
+  int                    w_cur_beat;
+  bit                    w_cur_active;
+
+  // Stimulus knobs
+  phase_e                phase;
+  longint unsigned       cycle;
+  int unsigned           rd_lat_min;
+  int unsigned           rd_lat_span;
+  int unsigned           reads_sent;
+  int unsigned           writes_sent;
+  int unsigned           beats_delivered;
+  int unsigned           rd_errors;
+  int unsigned           wr_errors;
+  bit                    first_after_reset;
+  bit                    r_active;
+  int                    r_pick;
+  bit                    sub_rd_ids         [16];
+  logic            [3:0] sub_rd_id_of       [ $];
+  wr_burst_t             wr_sent_q          [ $];
+
+  function automatic longint unsigned pick_addr(longint unsigned base, int unsigned pages,
+                                                int unsigned len);
+    longint unsigned page;
+    int unsigned     beat;
+    page = base + 64'($urandom_range(pages - 1)) * 4096;
+    beat = $urandom_range(4096 / BeatBytes - 1 - len);
+    return page + 64'(beat * BeatBytes);
+  endfunction
+
+  // One synchronous process drives the LSU side and the subordinate and checks both
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lsu2mem <= first_request();
+      w_cur.addr = WriteBase;
+      w_cur.len  = 0;
+      w_cur_beat = 0;
+      wr_sent_q.delete();
+      sub_rd_id_of.delete();
+      foreach (sub_rd_ids[i]) sub_rd_ids[i] = 1'b0;
+      axi_rsp <= '0;
+      rd_expect.delete();
+      rd_beat_idx.delete();
+      rd_to_axi.delete();
+      sub_rd.delete();
+      wr_pending.delete();
+      sub_aw.delete();
+      sub_b_at.delete();
+      sub_b_addr.delete();
+      sub_rd_outstanding = 0;
+      sub_wr_outstanding = 0;
+      sub_w_beat         = 0;
+      w_cur_active       = 1'b1;
+      b_expected         = 0;
+      b_seen             = 0;
+      r_active           = 1'b0;
+      ref_mem.delete();
+      sub_mem.delete();
+      first_after_reset = 1'b1;
+    end else begin
+      cycle++;
+      stimulus_and_check();
+    end
+  end
+
+  // Outputs must be quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(
+          !mem2lsu.ar_ready && !mem2lsu.aw_ready && !mem2lsu.w_ready && !mem2lsu.r_valid
+            && !axi_req.ar_valid && !axi_req.aw_valid && !axi_req.w_valid
+            && !axi_req.r_ready && !axi_req.b_ready,
+          "ready or valid high in reset");
+    end
+  end
+
+  task automatic stimulus_and_check();
+    bv_lsu2mem_t           next_req;
+    axi_rsp_t              next_rsp;
+    bit                    kill_now      [16];
+    bit                    exp_err;
+    bit                    exp_err_write;
+    longint unsigned       exp_err_addr;
+    logic            [1:0] exp_err_resp;
+
+    next_req = lsu2mem;
+    next_rsp = axi_rsp;
+    next_req.kill = '0;
+    for (int t = 0; t < 16; t++) begin
+      kill_now[t] = lsu2mem.kill[t];
+    end
+    exp_err = 1'b0;
+    exp_err_write = 1'b0;
+    exp_err_addr = 0;
+    exp_err_resp = 2'b00;
+
+    // Kills apply to every burst of the tag accepted up to this cycle
+    if (lsu2mem.ar_valid && mem2lsu.ar_ready) begin
+      rd_burst_t b;
+      b.addr   = lsu2mem.ar_addr;
+      b.len    = lsu2mem.ar_len;
+      b.tag    = lsu2mem.ar_tag;
+      b.killed = 1'b0;
+      rd_bursts[rd_serial] = b;
+      rd_to_axi.push_back(rd_serial);
+      for (int i = 0; i <= int'(b.len); i++) begin
+        rd_expect.push_back(rd_serial);
+        rd_beat_idx.push_back(i);
+      end
+      rd_serial++;
+      reads_sent++;
+      next_req.ar_valid = 1'b0;
+    end
+    if (first_after_reset) begin
+      check(lsu2mem.ar_valid && mem2lsu.ar_ready,
+            "read not accepted in the first cycle after reset");
+      check(lsu2mem.aw_valid && mem2lsu.aw_ready,
+            "write not accepted in the first cycle after reset");
+      first_after_reset = 1'b0;
+    end
+    foreach (rd_bursts[s]) begin
+      if (kill_now[rd_bursts[s].tag]) begin
+        rd_bursts[s].killed = 1'b1;
+      end
+    end
+
+    // In-order delivery to the LSU
+    while (rd_expect.size() > 0 && rd_bursts[rd_expect[0]].killed) begin
+      void'(rd_expect.pop_front());
+      void'(rd_beat_idx.pop_front());
+    end
+    if (mem2lsu.r_valid && lsu2mem.r_ready) begin
+      if (rd_expect.size() == 0) begin
+        check(1'b0, "beat delivered with none expected");
+      end else begin
+        rd_burst_t b;
+        longint unsigned a;
+        b = rd_bursts[rd_expect[0]];
+        a = b.addr + 64'(rd_beat_idx[0] * BeatBytes);
+        check(mem2lsu.r_data[DataW-1:0] == pattern(a) && mem2lsu.r_tag == b.tag, $sformatf(
+              "read data at %h", a));
+        void'(rd_expect.pop_front());
+        void'(rd_beat_idx.pop_front());
+        beats_delivered++;
+      end
+    end
+
+    // Subordinate: AR
+    if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      sub_rd_t r;
+      check(rd_to_axi.size() > 0, "AR without an accepted request");
+      if (rd_to_axi.size() > 0) begin
+        r.serial = rd_to_axi.pop_front();
+        check(
+            axi_req.ar.addr == rd_bursts[r.serial].addr
+              && axi_req.ar.len == 8'(rd_bursts[r.serial].len)
+              && axi_req.ar.size == 3'($clog2(
+            BeatBytes)) && axi_req.ar.burst == 2'b01, "AR fields");
+        r.addr     = axi_req.ar.addr;
+        r.len      = axi_req.ar.len;
+        r.sent     = 0;
+        r.ready_at = cycle + rd_lat_min + $urandom_range(rd_lat_span);
+        sub_rd.push_back(r);
+        sub_ids_check(axi_req.ar.id);
+        sub_rd_ids[axi_req.ar.id] = 1'b1;
+        sub_rd_id_of.push_back(axi_req.ar.id);
+        sub_rd_outstanding++;
+        if (sub_rd_outstanding > max_rd_outstanding) max_rd_outstanding = sub_rd_outstanding;
+        check(sub_rd_outstanding <= int'(MaxReads), "more than the read limit outstanding");
+      end
+    end
+    next_rsp.ar_ready = ($urandom_range(99) < 70);
+
+    // Subordinate: R, interleaving beats of different IDs
+    if (axi_rsp.r_valid && axi_req.r_ready) begin
+      int k;
+      rd_burst_t b;
+      longint unsigned a;
+      k = r_pick;
+      b = rd_bursts[sub_rd[k].serial];
+      a = sub_rd[k].addr + 64'(sub_rd[k].sent * BeatBytes);
+      if (axi_rsp.r.resp[1] && !b.killed) begin
+        exp_err = 1'b1;
+        exp_err_write = 1'b0;
+        exp_err_addr = a;
+        exp_err_resp = axi_rsp.r.resp;
+      end
+      sub_rd[k].sent++;
+      if (axi_rsp.r.last) begin
+        sub_rd_ids[sub_rd_id_of[k]] = 1'b0;
+        sub_rd.delete(k);
+        sub_rd_id_of.delete(k);
+        sub_rd_outstanding--;
+      end
+      r_active = 1'b0;
+      next_rsp.r_valid = 1'b0;
+    end
+    if (!r_active && sub_rd.size() > 0 && ($urandom_range(99) < 80)) begin
+      int cand[$];
+      for (int i = 0; i < sub_rd.size(); i++) begin
+        if (sub_rd[i].ready_at <= cycle) begin
+          cand.push_back(i);
+        end
+      end
+      if (cand.size() > 0) begin
+        int k;
+        int e;
+        k = cand[$urandom_range(cand.size()-1)];
+        r_pick = k;
+        r_active = 1'b1;
+        next_rsp.r_valid = 1'b1;
+        next_rsp.r.id = sub_rd_id_of[k];
+        next_rsp.r.data = pattern(sub_rd[k].addr + 64'(sub_rd[k].sent * BeatBytes));
+        next_rsp.r.last = (sub_rd[k].sent == sub_rd[k].len);
+        e = $urandom_range(199);
+        next_rsp.r.resp = (e == 0) ? 2'b10 : ((e == 1) ? 2'b11 : 2'b00);
+        if (next_rsp.r.resp[1]) rd_errors++;
+      end
+    end
+
+    // Subordinate: AW, W, B on the one write ID
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      wr_burst_t w;
+      w.addr = axi_req.aw.addr;
+      w.len  = axi_req.aw.len;
+      check(axi_req.aw.id == '0, "AW ID not zero");
+      check(wr_sent_q.size() > 0 && wr_sent_q[0].addr == w.addr && wr_sent_q[0].len == w.len,
+            "AW out of program order");
+      if (wr_sent_q.size() > 0) void'(wr_sent_q.pop_front());
+      sub_aw.push_back(w);
+      sub_wr_outstanding++;
+      if (sub_wr_outstanding > max_wr_outstanding) max_wr_outstanding = sub_wr_outstanding;
+      check(sub_wr_outstanding <= int'(MaxWrites), "more than the write limit outstanding");
+    end
+    if (axi_req.w_valid && axi_rsp.w_ready) begin
+      check(sub_aw.size() > 0, "W before its AW");
+      if (sub_aw.size() > 0) begin
+        longint unsigned a;
+        a = sub_aw[0].addr + 64'(sub_w_beat * BeatBytes);
+        for (int i = 0; i < int'(BeatBytes); i++) begin
+          if (axi_req.w.strb[i]) sub_mem[a+64'(i)] = axi_req.w.data[i*8+:8];
+        end
+        check(axi_req.w.last == (sub_w_beat == int'(sub_aw[0].len)), "WLAST placement");
+        if (axi_req.w.last) begin
+          sub_b_at.push_back(cycle + 64'($urandom_range(rd_lat_min + rd_lat_span)));
+          sub_b_addr.push_back(sub_aw[0].addr);
+          void'(sub_aw.pop_front());
+          sub_w_beat = 0;
+        end else begin
+          sub_w_beat++;
+        end
+      end
+    end
+    next_rsp.aw_ready = ($urandom_range(99) < 60);
+    next_rsp.w_ready  = ($urandom_range(99) < 75);
+    if (axi_rsp.b_valid && axi_req.b_ready && sub_b_at.size() > 0) begin
+      if (axi_rsp.b.resp[1]) begin
+        exp_err = 1'b1;
+        exp_err_write = 1'b1;
+        exp_err_addr = sub_b_addr[0];
+        exp_err_resp = axi_rsp.b.resp;
+      end
+      void'(sub_b_at.pop_front());
+      void'(sub_b_addr.pop_front());
+      sub_wr_outstanding--;
+      next_rsp.b_valid = 1'b0;
+    end
+    if (!next_rsp.b_valid && sub_b_at.size() > 0 && sub_b_at[0] <= cycle) begin
+      int e;
+      next_rsp.b_valid = ($urandom_range(99) < 70);
+      next_rsp.b.id = '0;
+      e = $urandom_range(99);
+      next_rsp.b.resp = (e == 0) ? 2'b10 : ((e == 1) ? 2'b11 : 2'b00);
+      if (next_rsp.b_valid && next_rsp.b.resp[1]) wr_errors++;
+    end
+    if (mem2lsu.b_done) begin
+      b_seen++;
+    end
+
+    // Bus error report
+    check(buserr.valid == exp_err, $sformatf(
+          "bus error valid %0d, expected %0d", buserr.valid, exp_err));
+    if (exp_err && buserr.valid) begin
+      check(
+          buserr.write == exp_err_write && buserr.addr == exp_err_addr && buserr.resp == exp_err_resp,
+          "bus error syndrome");
+    end
+
+    // LSU side: reads
+    if (!next_req.ar_valid && phase != PhaseDrain && phase != PhaseDone && ($urandom_range(
+            99
+        ) < 50)) begin
+      int unsigned len;
+      len = $urandom_range((phase == PhaseLimits) ? 1 : 15);
+      next_req.ar_valid = 1'b1;
+      next_req.ar_len = 4'(len);
+      next_req.ar_addr = pick_addr(ReadBase, ReadPages, len);
+      next_req.ar_tag = 4'($urandom_range(15));
+    end
+    next_req.r_ready = ($urandom_range(99) < 75);
+
+    // LSU side: writes, AW then beats, pushed only with room for two
+    if (lsu2mem.aw_valid && mem2lsu.aw_ready) begin
+      next_req.aw_valid = 1'b0;
+      wr_sent_q.push_back(w_cur);
+      b_expected++;
+    end
+    if (lsu2mem.w_valid) begin
+      longint unsigned a;
+      a = w_cur.addr + 64'(w_cur_beat * BeatBytes);
+      for (int i = 0; i < int'(BeatBytes); i++) begin
+        if (lsu2mem.w_strb[i]) ref_mem[a+64'(i)] = lsu2mem.w_data[i*8+:8];
+      end
+      if (lsu2mem.w_last) begin
+        w_cur_active = 1'b0;
+      end else begin
+        w_cur_beat++;
+      end
+    end
+    next_req.w_valid = 1'b0;
+    if (!w_cur_active && !next_req.aw_valid && phase != PhaseDrain && phase != PhaseDone
+        && ($urandom_range(
+            99
+        ) < 30)) begin
+      int unsigned len;
+      len = $urandom_range((phase == PhaseLimits) ? 1 : 15);
+      w_cur.len = len;
+      w_cur.addr = pick_addr(WriteBase, WritePages, len);
+      w_cur_beat = 0;
+      w_cur_active = 1'b1;
+      next_req.aw_valid = 1'b1;
+      next_req.aw_addr = w_cur.addr;
+      next_req.aw_len = 4'(len);
+      writes_sent++;
+    end else if (w_cur_active && mem2lsu.w_ready && ($urandom_range(99) < 85)) begin
+      beat_t d;
+      strb_t s;
+      for (int i = 0; i < int'(DataW / 32); i++) d[i*32+:32] = $urandom;
+      s = strb_t'({$urandom, $urandom});
+      if ($urandom_range(3) == 0) s = '1;
+      next_req.w_valid = 1'b1;
+      next_req.w_data = '0;
+      next_req.w_strb = '0;
+      next_req.w_data[DataW-1:0] = d;
+      next_req.w_strb[BeatBytes-1:0] = s;
+      next_req.w_last = (w_cur_beat == int'(w_cur.len));
+    end
+
+    // Random kills
+    if ($urandom_range(99) < 5) begin
+      next_req.kill[$urandom_range(15)] = 1'b1;
+    end
+
+    lsu2mem <= next_req;
+    axi_rsp <= next_rsp;
+  endtask
+
+  // An ID is reused only after its previous burst has completed
+  function automatic void sub_ids_check(logic [3:0] id);
+    check(!sub_rd_ids[id], $sformatf("read ID %0d reused while outstanding", id));
+  endfunction
+
+  // Sequence of phases
+  initial begin
+    rst_n = 1'b0;
+    passed = 0;
+    failed = 0;
+    rd_serial = 0;
+    cycle = 0;
+    phase = PhaseRandom;
+    rd_lat_min = 1;
+    rd_lat_span = 12;
+    max_rd_outstanding = 0;
+    max_wr_outstanding = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Random traffic with reordering and backpressure
+    repeat (20000) @(posedge clk);
+
+    // Long latency fills every read ID and write slot
+    phase = PhaseLimits;
+    rd_lat_min = 60;
+    rd_lat_span = 40;
+    repeat (8000) @(posedge clk);
+    check(max_rd_outstanding == int'(MaxReads), $sformatf(
+          "read limit reached (%0d)", max_rd_outstanding));
+    check(max_wr_outstanding == int'(MaxWrites), $sformatf(
+          "write limit reached (%0d)", max_wr_outstanding));
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    phase = PhaseReset;
+    rd_lat_min = 1;
+    rd_lat_span = 12;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    phase = PhaseAfterReset;
+    repeat (15000) @(posedge clk);
+
+    // Drain and compare memory
+    phase = PhaseDrain;
+    wait_drain();
+    phase = PhaseDone;
+    compare_memory();
+    check(b_seen == b_expected, $sformatf("B responses %0d, expected %0d", b_seen, b_expected));
+    $display(
+        "reads %0d, writes %0d, beats %0d, read errors %0d, write errors %0d, max reads %0d, max writes %0d",
+        reads_sent, writes_sent, beats_delivered, rd_errors, wr_errors, max_rd_outstanding,
+        max_wr_outstanding);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_memif failed");
+    $finish;
+  end
+
+  // Reset drops the driver state and presents one read and one write for the first cycle
+  function automatic bv_lsu2mem_t first_request();
+    bv_lsu2mem_t req;
+    req = '0;
+    req.ar_valid = 1'b1;
+    req.ar_addr = ReadBase;
+    req.ar_len = 4'd3;
+    req.ar_tag = 4'd1;
+    req.aw_valid = 1'b1;
+    req.aw_addr = WriteBase;
+    req.aw_len = 4'd0;
+    return req;
+  endfunction
+
+  task automatic wait_drain();
+    int unsigned guard;
+    guard = 0;
+    while ((rd_expect.size() != 0 || sub_rd.size() != 0 || sub_aw.size() != 0 || sub_b_at.size() != 0
+            || w_cur_active || lsu2mem.ar_valid || lsu2mem.aw_valid) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (20) @(posedge clk);
+    check(guard < 20000, "traffic did not drain");
+  endtask
+
+  task automatic compare_memory();
+    int unsigned mism;
+    mism = 0;
+    foreach (ref_mem[a]) begin
+      if (!sub_mem.exists(a) || sub_mem[a] != ref_mem[a]) mism++;
+    end
+    check(mism == 0, $sformatf("%0d memory bytes differ", mism));
+    check(ref_mem.size() > 0, "no bytes written after reset");
+  endtask
+
+  initial begin
+    #(Watchdog * 10);
+    $display("watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_memif hung");
+  end
+
+endmodule

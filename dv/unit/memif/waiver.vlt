@@ -1,0 +1,4 @@
+`verilator_config
+// The shared package holds constants and helpers that this unit does not use
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bv_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/bv_pkg.sv"

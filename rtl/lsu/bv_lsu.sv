@@ -1,0 +1,1004 @@
+// Load-store unit. Memory uops enter the pre-translation queue in order, and a translation
+// pointer checks their masks and translates their pages ahead of execution. A ready pointer
+// applies the ordering rules and reports unit-stride accesses safe. Two issue pointers hand
+// ready loads to the read burst generator and ready stores to the store sequencer, each in
+// order, and the writeback engine takes load beats back in order and reports from the head.
+module bv_lsu #(
+    parameter bv_pkg::bv_cfg_t Cfg        = bv_pkg::BvDefaultCfg,
+    parameter type             uop_t      = bv_pkg::bv_uop_t,
+    parameter type             done_t     = bv_pkg::bv_done_t,
+    parameter type             xlat_req_t = bv_pkg::bv_xlat_req_t,
+    parameter type             xlat_rsp_t = bv_pkg::bv_xlat_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic uop_valid_i,
+    output logic uop_ready_o,
+    input  uop_t uop_i,
+
+    // Commit control
+    input logic [Cfg.Window-1:0] kill_i,
+    input logic [Cfg.Window-1:0] wr_perm_i,
+    input logic [           3:0] head_tag_i,
+    input logic                  abort_i,
+    input logic [           3:0] abort_tag_i,
+
+    // Scoreboard
+    output bv_pkg::bv_sb_query_t   sb_query_o,
+    input  logic                   sb_ok_i,
+    output bv_pkg::bv_sb_rd_prog_t sb_rd_prog_o,
+    output bv_pkg::bv_sb_fin_t     sb_fin_o,
+
+    // Register file, of which stores use only the vd read slot
+    output bv_pkg::bv_vrf_rd_req_t [bv_pkg::NumOperands-1:0]                        vrf_rd_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   [bv_pkg::NumOperands-1:0]                        vrf_rd_gnt_i,
+    input  logic                   [bv_pkg::NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bv_pkg::bv_vrf_wr_ann_t                                                  vrf_wr_ann_o,
+    input  logic                                                                    vrf_wr_gnt_i,
+    output logic                   [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
+    output logic                   [bv_pkg::dlen(Cfg)/8-1:0]                        vrf_wr_be_o,
+    input  logic                   [           Cfg.Vlen-1:0]                        v0_i,
+
+    // Completion
+    output done_t       done_o,
+    output logic        idle_o,
+    output logic        safe_valid_o,
+    output logic  [3:0] safe_tag_o,
+
+    // Ordering sideband
+    input  logic [15:0] st_drained_cnt_i,
+    output logic [15:0] vld_done_cnt_o,
+    output logic [15:0] vst_done_cnt_o,
+
+    // Translation
+    output logic      xlat_req_valid_o,
+    input  logic      xlat_req_ready_i,
+    output xlat_req_t xlat_req_o,
+    input  logic      xlat_rsp_valid_i,
+    output logic      xlat_rsp_ready_o,
+    input  xlat_rsp_t xlat_rsp_i,
+
+    // Memory interface
+    output bv_mem_pkg::bv_lsu2mem_t lsu2mem_o,
+    input  bv_mem_pkg::bv_mem2lsu_t mem2lsu_i
+);
+
+  import bv_pkg::*;
+  import bv_lsu_pkg::*;
+
+  localparam int unsigned Depth = Cfg.PtqDepth;
+  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned PtrW = IdxW + 1;
+  localparam int unsigned DataW = dlen(Cfg);
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned VlenBytesLog = $clog2(Cfg.Vlen / 8);
+  localparam int unsigned EgsLog = $clog2(egs_per_reg(Cfg));
+  localparam int unsigned BqDepth = 16;
+  localparam int unsigned QueryWb = 0;
+  localparam int unsigned QueryStore = 1;
+  localparam int unsigned QueryPrep = 2;
+  localparam int unsigned Queriers = 3;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [IdxW-1:0] idx_t;
+
+
+  // Entries and limits are read field by field, so many of their bits have no reader here
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Queue
+  bv_lsu_entry_t  [   Depth-1:0]      ptq_q;
+  logic           [   Depth-1:0]      vld_q;
+  ptr_t                               head_q;
+  ptr_t                               tail_q;
+  ptr_t                               xl_q;
+  ptr_t                               sf_q;
+  ptr_t                               ld_q;
+  ptr_t                               st_q;
+  ptr_t                               wb_q;
+  ptr_t                               count;
+  logic           [   Depth-1:0]      killed;
+  ptr_t                               survivors;
+  logic                               intake;
+  bv_lsu_entry_t                      in_entry;
+
+  // Translation pointer
+  idx_t                               xl_idx;
+  bv_lsu_entry_t                      xl_e;
+  logic                               xl_live;
+  logic                               prep_need_query;
+  logic                               prep_we;
+  logic                               prep_act_a;
+  logic                               prep_act_b;
+  logic           [   ElemW-1:0]      prep_first_a;
+  logic           [   ElemW-1:0]      prep_first_b;
+  logic                               xreq_valid;
+  logic                               xreq_ready;
+  logic                               xreq_page;
+  logic           [        51:0]      xreq_vpn;
+  logic                               xl_adv;
+  logic                               xl_quick;
+  logic                               act_a_now;
+  logic                               act_b_now;
+  logic           [        63:0]      page_b_va;  // only the page number is used
+  logic                               xrsp_valid;
+  idx_t                               xrsp_idx;
+  logic                               xrsp_page;
+  logic           [    PpnW-1:0]      xrsp_ppn;
+  logic                               xrsp_pf;
+  logic                               xrsp_af;
+  logic                               rewind;
+  idx_t                               rewind_idx;
+
+  // Ready pointer
+  idx_t                               sf_idx;
+  bv_lsu_entry_t                      sf_e;
+  bv_lsu_limit_t                      sf_lim;
+  logic                               sf_live;
+  logic                               sf_trans_done;
+  logic                               sf_st_ok;
+  logic                               sf_order_ok;
+  logic           [        15:0]      st_gap;
+  logic                               sf_adv;
+  logic                               sf_ready;
+  logic                               safe_q;
+  logic           [         3:0]      safe_tag_q;
+
+  // Issue pointer
+  idx_t                               ld_idx;
+  bv_lsu_entry_t                      ld_e;
+  bv_lsu_limit_t                      ld_lim;
+  logic                               ld_live;
+  logic                               ld_abort_now;
+  logic                               ld_adv;
+  logic                               ld_skip_abort;
+  logic                               ld_none;
+  logic                               ar_start;
+  idx_t                               st_idx_q;
+  bv_lsu_entry_t                      st_e;
+  bv_lsu_limit_t                      st_lim;
+  logic                               st_live;
+  logic                               st_abort_now;
+  logic                               st_adv;
+  logic                               st_skip_abort;
+  logic                               st_none;
+  logic                               st_start;
+
+  // Read burst generator
+  logic                               ar_busy;
+  idx_t                               ar_idx;
+  logic                               ar_req;
+  logic           [   BeatW-1:0]      ar_last;
+  logic                               ar_done;
+  logic                               ar_stopped;
+  logic                               ar_abort;
+  logic                               ar_kill;
+
+  // Writeback
+  idx_t                               wb_idx;
+  bv_lsu_entry_t                      wb_e;
+  bv_lsu_limit_t                      wb_lim;
+  logic                               wb_live;
+  ptr_t                               wb_cand;
+  logic                               wb_start;
+  logic                               wb_skip;
+  logic                               wb_busy;
+  idx_t                               wb_eng_idx;
+  bv_lsu_entry_t                      wb_eng_e;
+  bv_lsu_limit_t                      wb_eng_lim;
+  logic                               wb_fin;
+  logic                               wb_wrote;
+  logic           [   ByteW-1:0]      wb_written_end;
+  logic                               wb_kill;
+  logic                               wb_q_req;
+  logic           [         6:0]      wb_q_eg;
+  logic                               wb_q_masked;
+  logic                               wb_ann_valid;
+  logic           [         6:0]      wb_ann_eg;
+
+  // Store sequencer
+  logic                               st_busy;
+  idx_t                               st_idx;
+  bv_lsu_entry_t                      st_eng_e;
+  logic                               st_fin;
+  logic                               st_stopped;
+  logic           [   ByteW-1:0]      st_stop_byte;
+  logic                               st_abort;
+  logic                               st_kill;
+  logic                               st_q_req;
+  logic           [         6:0]      st_q_eg;
+  logic                               st_q_masked;
+  logic                               st_rd_valid;
+  logic           [         6:0]      st_rd_eg;
+  logic                               st_aw_valid;
+  logic                               st_aw_fire;
+
+  // Query arbitration
+  logic           [Queriers-1:0]      q_req;
+  logic           [Queriers-1:0][3:0] q_tag;
+  logic           [Queriers-1:0]      q_gnt;
+
+  // Completion
+  idx_t                               head_idx;
+  bv_lsu_entry_t                      head_e;
+  bv_lsu_limit_t                      head_lim;
+  logic                               pop;
+  done_t                              done_q;
+  bv_sb_fin_t                         fin_q;
+  bv_sb_rd_prog_t                     prog_q;
+  logic           [        15:0]      vld_cnt_q;
+
+  // Store completion
+  logic                               bq_full;
+  logic                               bq_hit;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ptr_t rel(ptr_t p, ptr_t head);
+    return p - head;
+  endfunction
+
+  // Position of queue slot i from the head, computed in slot width so it wraps
+  function automatic ptr_t slot_rel(idx_t i, idx_t head);
+    idx_t d;
+    d = i - head;
+    return ptr_t'(d);
+  endfunction
+
+  function automatic logic overlap(logic [63:0] alo, logic [63:0] ahi, logic [63:0] blo,
+                                   logic [63:0] bhi);
+    return (alo < bhi) && (blo < ahi);
+  endfunction
+
+  // Entry fields from a uop
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bv_lsu_entry_t make_entry(uop_t u);
+    bv_lsu_entry_t e;
+    logic [63:0] first_va;
+    logic [63:0] last_va;
+    logic [63:0] page_b;
+    e = '0;
+    e.tag = u.tag;
+    e.store = u.mem.store;
+    e.illegal = (u.mem.mop != MopUnit)
+                || (((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof)) && (u.mem.nf != '0));
+    e.fof = (u.mem.umop == UmopFof);
+    e.masked = !u.vm && ((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof));
+    e.eew = (u.mem.umop == UmopMask) ? 2'd0 : u.mem.eew;
+    unique case (u.mem.umop)
+      UmopMask:  e.evl = ElemW'((u.vl + 10'd7) >> 3);
+      UmopWhole: e.evl = ElemW'(((ByteW'(u.mem.nf) + 1'b1) << VlenBytesLog) >> e.eew);
+      default:   e.evl = ElemW'(u.vl);
+    endcase
+    e.vstart    = ElemW'(u.vstart);
+    e.empty     = (e.vstart >= e.evl);
+    e.base      = u.scalar;
+    e.eg0       = 7'(u.vd) << EgsLog;
+    e.st_cnt    = u.st_cnt;
+    e.rs        = ByteW'(e.vstart) << e.eew;
+    e.re        = ByteW'(e.evl) << e.eew;
+    first_va    = e.base + 64'(e.rs);
+    last_va     = e.base + 64'(e.re) - 64'd1;
+    page_b      = {last_va[63:PageBits], PageBits'(0)};
+    e.two_pages = !e.empty && (first_va[63:PageBits] != last_va[63:PageBits]);
+    e.split     = ByteW'(page_b - e.base);
+    e.lo        = first_va;
+    e.hi        = e.base + 64'(e.re);
+    return e;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Clamp a pointer into the surviving entries after kills and the head pop
+  function automatic ptr_t clamp(ptr_t p, ptr_t head, ptr_t live, logic popped);
+    ptr_t r;
+    r = p - head;
+    if (r > live) begin
+      r = live;
+    end
+    if (popped && (r == '0)) begin
+      r = 1;
+    end
+    return head + r;
+  endfunction
+
+  assign count = tail_q - head_q;
+
+  // Kills, which always take the youngest entries
+  always_comb begin
+    survivors = '0;
+    for (int i = 0; i < Depth; i++) begin
+      killed[i] = vld_q[i] && kill_i[ptq_q[i].tag];
+      if (vld_q[i] && !killed[i]) begin
+        survivors = survivors + 1'b1;
+      end
+    end
+  end
+
+  // Intake
+  assign uop_ready_o = rst_ni && (count != ptr_t'(Depth));
+  assign intake      = uop_valid_i && (count != ptr_t'(Depth));
+  assign in_entry    = make_entry(uop_i);
+
+  // Translation pointer: mask check, then one request per active page
+  assign xl_idx      = idx_t'(xl_q);
+  assign xl_e        = ptq_q[xl_idx];
+  assign xl_live     = (rel(xl_q, head_q) < count) && vld_q[xl_idx] && !killed[xl_idx];
+
+  bv_lsu_mask #(
+      .Cfg(Cfg)
+  ) u_mask (
+      .v0_i     (v0_i),
+      .masked_i (xl_e.masked),
+      .empty_i  (xl_e.empty),
+      .cross_i  (xl_e.two_pages),
+      .eew_i    (xl_e.eew),
+      .vstart_i (xl_e.vstart),
+      .evl_i    (xl_e.evl),
+      .split_i  (xl_e.split),
+      .act_a_o  (prep_act_a),
+      .act_b_o  (prep_act_b),
+      .first_a_o(prep_first_a),
+      .first_b_o(prep_first_b)
+  );
+
+  assign prep_need_query = xl_live && !xl_e.illegal && !xl_e.prepped && xl_e.masked && !xl_e.empty;
+  assign prep_we         = xl_live && !xl_e.illegal && !xl_e.prepped
+                           && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
+  assign page_b_va = xl_e.base + 64'(xl_e.split);
+
+  // An unmasked entry is checked and sends its first request in one cycle. A masked one waits
+  // a cycle for the v0 check, to keep the scoreboard answer off the request path.
+  assign xl_quick = !xl_e.prepped && !prep_need_query;
+  assign act_a_now = xl_e.prepped ? xl_e.act_a : (xl_quick && !xl_e.empty);
+  assign act_b_now = xl_e.prepped ? xl_e.act_b : (xl_quick && !xl_e.empty && xl_e.two_pages);
+
+  always_comb begin
+    xreq_valid = 1'b0;
+    xreq_page  = 1'b0;
+    xreq_vpn   = xl_e.lo[63:PageBits];
+    xl_adv     = 1'b0;
+    if (xl_live) begin
+      if (xl_e.illegal) begin
+        xl_adv = 1'b1;
+      end else if (xl_e.prepped || xl_quick) begin
+        if (act_a_now && !xl_e.sent[0]) begin
+          xreq_valid = 1'b1;
+          xl_adv     = xreq_ready && !act_b_now;
+        end else if (act_b_now && !xl_e.sent[1]) begin
+          xreq_valid = 1'b1;
+          xreq_page  = 1'b1;
+          xreq_vpn   = page_b_va[63:PageBits];
+          xl_adv     = xreq_ready;
+        end else begin
+          xl_adv = 1'b1;
+        end
+      end
+    end
+  end
+
+  bv_lsu_xlat #(
+      .Cfg       (Cfg),
+      .xlat_req_t(xlat_req_t),
+      .xlat_rsp_t(xlat_rsp_t)
+  ) u_xlat (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .req_valid_i       (xreq_valid),
+      .req_ready_o       (xreq_ready),
+      .req_idx_i         (xl_idx),
+      .req_page_i        (xreq_page),
+      .req_tag_i         (xl_e.tag),
+      .req_vpn_i         (xreq_vpn),
+      .req_store_i       (xl_e.store),
+      .abort_i           (abort_i),
+      .kill_i            (kill_i),
+      .xlat_req_valid_o  (xlat_req_valid_o),
+      .xlat_req_ready_i  (xlat_req_ready_i),
+      .xlat_req_o        (xlat_req_o),
+      .xlat_rsp_valid_i  (xlat_rsp_valid_i),
+      .xlat_rsp_ready_o  (xlat_rsp_ready_o),
+      .xlat_rsp_i        (xlat_rsp_i),
+      .rsp_valid_o       (xrsp_valid),
+      .rsp_idx_o         (xrsp_idx),
+      .rsp_page_o        (xrsp_page),
+      .rsp_ppn_o         (xrsp_ppn),
+      .rsp_page_fault_o  (xrsp_pf),
+      .rsp_access_fault_o(xrsp_af),
+      .rewind_o          (rewind),
+      .rewind_idx_o      (rewind_idx)
+  );
+
+  // Ready pointer: translation complete and ordering waits met, in program order
+  assign sf_idx = idx_t'(sf_q);
+  assign sf_e = ptq_q[sf_idx];
+  assign sf_lim = entry_limit(sf_e);
+  assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
+  assign st_gap = sf_e.st_cnt - st_drained_cnt_i;
+  assign sf_st_ok = (st_gap == '0) || st_gap[15];
+  assign sf_trans_done = sf_e.prepped && (!sf_e.act_a || sf_e.got[0]) && (!sf_e.act_b || sf_e.got[1]);
+
+  // A load waits for older overlapping stores, a store for older overlapping loads
+  always_comb begin
+    sf_order_ok = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      logic older;
+      logic other_kind;
+      logic hit;
+      older      = vld_q[i] && (slot_rel(idx_t'(i), idx_t'(head_q)) < rel(sf_q, head_q));
+      other_kind = !ptq_q[i].illegal && !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
+      hit        = overlap(ptq_q[i].lo, ptq_q[i].hi, sf_e.lo, sf_e.hi);
+      if (older && other_kind && hit) begin
+        sf_order_ok = 1'b0;
+      end
+    end
+    if (!sf_e.store && bq_hit) begin
+      sf_order_ok = 1'b0;
+    end
+  end
+
+  always_comb begin
+    sf_adv   = 1'b0;
+    sf_ready = 1'b0;
+    if (sf_live) begin
+      if (sf_e.illegal || sf_e.aborting || sf_e.finished) begin
+        sf_adv = 1'b1;
+      end else if (sf_trans_done && sf_st_ok && sf_order_ok) begin
+        sf_adv   = 1'b1;
+        sf_ready = 1'b1;
+      end
+    end
+  end
+
+  // Load issue pointer. A load may pass older stores because the ready pointer has already
+  // checked that their ranges do not meet.
+  assign ld_idx       = idx_t'(ld_q);
+  assign ld_e         = ptq_q[ld_idx];
+  assign ld_lim       = ld_e.lim;
+  assign ld_live      = (rel(ld_q, head_q) < count) && vld_q[ld_idx] && !killed[ld_idx];
+  assign ld_abort_now = ld_e.aborting || (abort_i && (abort_tag_i == ld_e.tag));
+
+  always_comb begin
+    ld_adv        = 1'b0;
+    ar_start      = 1'b0;
+    ld_skip_abort = 1'b0;
+    ld_none       = 1'b0;
+    if (ld_live && !(ar_busy && (ar_idx == ld_idx))) begin
+      if (ld_e.illegal || ld_e.store || ld_e.issued) begin
+        ld_adv = 1'b1;
+      end else if (ld_abort_now) begin
+        ld_skip_abort = 1'b1;
+        ld_adv        = 1'b1;
+      end else if (ld_e.ready) begin
+        if (ld_lim.none) begin
+          ld_none = 1'b1;
+          ld_adv  = 1'b1;
+        end else begin
+          ar_start = 1'b1;
+        end
+      end
+    end
+    if (ar_done && (ar_idx == ld_idx)) begin
+      ld_adv = 1'b1;
+    end
+  end
+
+  // Store issue pointer, starting each store once it may write
+  assign st_idx_q     = idx_t'(st_q);
+  assign st_e         = ptq_q[st_idx_q];
+  assign st_lim       = st_e.lim;
+  assign st_live      = (rel(st_q, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
+  assign st_abort_now = st_e.aborting || (abort_i && (abort_tag_i == st_e.tag));
+
+  always_comb begin
+    st_adv        = 1'b0;
+    st_start      = 1'b0;
+    st_skip_abort = 1'b0;
+    st_none       = 1'b0;
+    if (st_live && !(st_busy && (st_idx == st_idx_q))) begin
+      if (st_e.illegal || !st_e.store || st_e.issued) begin
+        st_adv = 1'b1;
+      end else if (st_abort_now) begin
+        st_skip_abort = 1'b1;
+        st_adv        = 1'b1;
+      end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
+        if (st_lim.none) begin
+          st_none = 1'b1;
+          st_adv  = 1'b1;
+        end else begin
+          st_start = 1'b1;
+        end
+      end
+    end
+    if (st_fin && (st_idx == st_idx_q)) begin
+      st_adv = 1'b1;
+    end
+  end
+
+  assign ar_abort = ptq_q[ar_idx].aborting || (abort_i && (abort_tag_i == ptq_q[ar_idx].tag));
+  assign ar_kill  = kill_i[ptq_q[ar_idx].tag];
+
+  bv_lsu_ar #(
+      .Cfg(Cfg)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (ar_start),
+      .start_idx_i(ld_idx),
+      .start_tag_i(ld_e.tag),
+      .base_i     (ld_e.base[11:0]),
+      .r0_i       (ld_lim.r0),
+      .rlim_i     (ld_lim.rlim),
+      .none_i     (ld_lim.none),
+      .cross_i    (ld_e.two_pages),
+      .split_i    (ld_e.split),
+      .ppn_i      (ld_e.ppn),
+      .abort_i    (ar_abort),
+      .kill_i     (ar_kill),
+      .ar_valid_o (lsu2mem_o.ar_valid),
+      .ar_ready_i (mem2lsu_i.ar_ready),
+      .ar_addr_o  (lsu2mem_o.ar_addr),
+      .ar_len_o   (lsu2mem_o.ar_len),
+      .ar_tag_o   (lsu2mem_o.ar_tag),
+      .busy_o     (ar_busy),
+      .idx_o      (ar_idx),
+      .req_o      (ar_req),
+      .last_o     (ar_last),
+      .done_o     (ar_done),
+      .stopped_o  (ar_stopped)
+  );
+
+  // Writeback pointer over the loads, starting the next one in the cycle the last one ends
+  assign wb_cand = wb_q + ptr_t'(wb_fin);
+  assign wb_idx  = idx_t'(wb_cand);
+  assign wb_e    = ptq_q[wb_idx];
+  assign wb_lim  = wb_e.lim;
+  assign wb_live = (rel(wb_cand, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
+
+  always_comb begin
+    wb_start = 1'b0;
+    wb_skip  = 1'b0;
+    if (wb_live && (!wb_busy || wb_fin)) begin
+      if (wb_e.illegal || wb_e.store || wb_e.finished) begin
+        wb_skip = 1'b1;
+      end else if (wb_e.any_req || wb_e.issued) begin
+        wb_start = 1'b1;
+      end
+    end
+  end
+
+  assign wb_eng_e   = ptq_q[wb_eng_idx];
+  assign wb_eng_lim = wb_eng_e.lim;
+  assign wb_kill    = kill_i[wb_eng_e.tag];
+
+  bv_lsu_ldwb #(
+      .Cfg(Cfg)
+  ) u_ldwb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (wb_start),
+      .start_idx_i   (wb_idx),
+      .tag_i         (wb_e.tag),
+      .offset_i      (wb_e.base[$clog2(BeatBytes)-1:0]),
+      .rs_i          (wb_e.rs),
+      .r0_i          (wb_lim.r0),
+      .rlim_i        (wb_lim.rlim),
+      .eew_i         (wb_e.eew),
+      .masked_i      (wb_e.masked),
+      .eg0_i         (wb_e.eg0),
+      .issued_i      (wb_eng_e.issued),
+      .stopped_i     (wb_eng_e.stopped),
+      .any_req_i     (wb_eng_e.any_req),
+      .last_req_i    (wb_eng_e.last_req),
+      .kill_i        (wb_kill),
+      .v0_i          (v0_i),
+      .r_valid_i     (mem2lsu_i.r_valid),
+      .r_data_i      (mem2lsu_i.r_data[DataW-1:0]),
+      .r_tag_i       (mem2lsu_i.r_tag),
+      .r_ready_o     (lsu2mem_o.r_ready),
+      .q_req_o       (wb_q_req),
+      .q_eg_o        (wb_q_eg),
+      .q_masked_o    (wb_q_masked),
+      .q_gnt_i       (q_gnt[QueryWb]),
+      .sb_ok_i       (sb_ok_i),
+      .wr_ann_valid_o(wb_ann_valid),
+      .wr_ann_eg_o   (wb_ann_eg),
+      .wr_gnt_i      (vrf_wr_gnt_i),
+      .wr_data_o     (vrf_wr_data_o),
+      .wr_be_o       (vrf_wr_be_o),
+      .busy_o        (wb_busy),
+      .idx_o         (wb_eng_idx),
+      .fin_o         (wb_fin),
+      .wrote_o       (wb_wrote),
+      .written_end_o (wb_written_end)
+  );
+
+  assign vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+
+  // Store sequencer
+  assign st_eng_e = ptq_q[st_idx];
+  assign st_abort = st_eng_e.aborting || (abort_i && (abort_tag_i == st_eng_e.tag));
+  assign st_kill = kill_i[st_eng_e.tag];
+
+  bv_lsu_store #(
+      .Cfg(Cfg)
+  ) u_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (st_start),
+      .start_idx_i(st_idx_q),
+      .base_i     (st_e.base[11:0]),
+      .rs_i       (st_e.rs),
+      .r0_i       (st_lim.r0),
+      .rlim_i     (st_lim.rlim),
+      .eew_i      (st_e.eew),
+      .masked_i   (st_e.masked),
+      .eg0_i      (st_e.eg0),
+      .cross_i    (st_e.two_pages),
+      .split_i    (st_e.split),
+      .ppn_i      (st_e.ppn),
+      .abort_i    (st_abort),
+      .kill_i     (st_kill),
+      .v0_i       (v0_i),
+      .q_req_o    (st_q_req),
+      .q_eg_o     (st_q_eg),
+      .q_masked_o (st_q_masked),
+      .q_gnt_i    (q_gnt[QueryStore]),
+      .sb_ok_i    (sb_ok_i),
+      .rd_valid_o (st_rd_valid),
+      .rd_eg_o    (st_rd_eg),
+      .rd_gnt_i   (vrf_rd_gnt_i[OpndVd]),
+      .rd_data_i  (vrf_rd_data_i[OpndVd]),
+      .aw_valid_o (st_aw_valid),
+      .aw_ready_i (mem2lsu_i.aw_ready),
+      .aw_addr_o  (lsu2mem_o.aw_addr),
+      .aw_len_o   (lsu2mem_o.aw_len),
+      .w_valid_o  (lsu2mem_o.w_valid),
+      .w_room_i   (mem2lsu_i.w_ready),
+      .w_data_o   (lsu2mem_o.w_data[DataW-1:0]),
+      .w_strb_o   (lsu2mem_o.w_strb[BeatBytes-1:0]),
+      .w_last_o   (lsu2mem_o.w_last),
+      .busy_o     (st_busy),
+      .idx_o      (st_idx),
+      .fin_o      (st_fin),
+      .stopped_o  (st_stopped),
+      .stop_byte_o(st_stop_byte)
+  );
+
+  if (DataW < bv_mem_pkg::MemDataW) begin : g_pad_wdata
+    assign lsu2mem_o.w_data[bv_mem_pkg::MemDataW-1:DataW] = '0;
+    assign lsu2mem_o.w_strb[bv_mem_pkg::MemStrbW-1:BeatBytes] = '0;
+  end
+
+  assign lsu2mem_o.aw_valid = st_aw_valid;
+  assign lsu2mem_o.kill     = kill_i;
+  assign st_aw_fire         = st_aw_valid && mem2lsu_i.aw_ready;
+
+  always_comb begin
+    vrf_rd_req_o = '0;
+    vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_eng_e.tag, eg: st_rd_eg};
+  end
+
+  // Scoreboard query, oldest requester first
+  assign q_req[QueryWb]    = wb_q_req;
+  assign q_req[QueryStore] = st_q_req;
+  assign q_req[QueryPrep]  = prep_need_query;
+  assign q_tag[QueryWb]    = wb_eng_e.tag;
+  assign q_tag[QueryStore] = st_eng_e.tag;
+  assign q_tag[QueryPrep]  = xl_e.tag;
+
+  bv_age_arb #(
+      .N   (Queriers),
+      .TagW(4)
+  ) u_query_arb (
+      .req_i (q_req),
+      .tag_i (q_tag),
+      .head_i(head_tag_i),
+      .gnt_o (q_gnt)
+  );
+
+  always_comb begin
+    sb_query_o = '0;
+    if (q_gnt[QueryWb]) begin
+      sb_query_o.valid  = 1'b1;
+      sb_query_o.tag    = wb_eng_e.tag;
+      sb_query_o.rd_use = {wb_q_masked, 3'b000};
+      sb_query_o.wr_use = 1'b1;
+      sb_query_o.eg_wr  = wb_q_eg;
+    end else if (q_gnt[QueryStore]) begin
+      sb_query_o.valid    = 1'b1;
+      sb_query_o.tag      = st_eng_e.tag;
+      sb_query_o.rd_use   = {st_q_masked, 3'b100};
+      sb_query_o.eg_vd_rd = st_q_eg;
+    end else if (q_gnt[QueryPrep]) begin
+      sb_query_o.valid  = 1'b1;
+      sb_query_o.tag    = xl_e.tag;
+      sb_query_o.rd_use = 4'b1000;
+    end
+  end
+
+  // Completion from the head, only with write permission, so a reported tag is never flushed
+  // and the counts never include flushed work
+  assign head_idx = idx_t'(head_q);
+  assign head_e = ptq_q[head_idx];
+  assign head_lim = head_e.lim;
+  assign pop      = (count != '0) && vld_q[head_idx] && !killed[head_idx] && head_e.finished
+                    && wr_perm_i[head_e.tag];
+
+  // Store completion in program order
+  bv_lsu_bq #(
+      .Depth(BqDepth)
+  ) u_bq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (st_start || st_none),
+      .push_lo_i    (st_e.lo),
+      .push_hi_i    (st_e.hi),
+      .push_sealed_i(st_none),
+      .push_count_i (!st_lim.fault),
+      .full_o       (bq_full),
+      .burst_i      (st_aw_fire),
+      .seal_i       (st_fin),
+      .seal_count_i (!st_stopped && !st_eng_e.lim.fault),
+      .b_done_i     (mem2lsu_i.b_done),
+      .chk_lo_i     (sf_e.lo),
+      .chk_hi_i     (sf_e.hi),
+      .chk_hit_o    (bq_hit),
+      .done_cnt_o   (vst_done_cnt_o)
+  );
+
+  // Queue state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptq_q  <= '0;
+      vld_q  <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      xl_q   <= '0;
+      sf_q   <= '0;
+      ld_q   <= '0;
+      st_q   <= '0;
+      wb_q   <= '0;
+    end else begin
+      // Pointers
+      head_q <= head_q + ptr_t'(pop);
+      tail_q <= head_q + survivors + ptr_t'(intake);
+      if (rewind && (slot_rel(rewind_idx, idx_t'(head_q)) < rel(xl_q, head_q))) begin
+        xl_q <= clamp(head_q + slot_rel(rewind_idx, idx_t'(head_q)), head_q, survivors, pop);
+      end else begin
+        xl_q <= clamp(xl_q + ptr_t'(xl_adv), head_q, survivors, pop);
+      end
+      sf_q <= clamp(sf_q + ptr_t'(sf_adv), head_q, survivors, pop);
+      ld_q <= clamp(ld_q + ptr_t'(ld_adv), head_q, survivors, pop);
+      st_q <= clamp(st_q + ptr_t'(st_adv), head_q, survivors, pop);
+      wb_q <= clamp(wb_cand + ptr_t'(wb_skip), head_q, survivors, pop);
+
+      for (int i = 0; i < Depth; i++) begin
+        if (killed[i]) begin
+          vld_q[i] <= 1'b0;
+        end
+        if (vld_q[i] && abort_i && (abort_tag_i == ptq_q[i].tag)) begin
+          ptq_q[i].aborting <= 1'b1;
+        end
+        if (rewind) begin
+          ptq_q[i].sent <= ptq_q[i].sent & ptq_q[i].got;
+        end
+      end
+      if (pop) begin
+        vld_q[head_idx] <= 1'b0;
+      end
+
+      // Mask check and translation
+      if (prep_we) begin
+        ptq_q[xl_idx].prepped <= 1'b1;
+        ptq_q[xl_idx].act_a   <= prep_act_a;
+        ptq_q[xl_idx].act_b   <= prep_act_b;
+        ptq_q[xl_idx].first_a <= prep_first_a;
+        ptq_q[xl_idx].first_b <= prep_first_b;
+      end
+      if (xreq_valid && xreq_ready && !rewind) begin
+        ptq_q[xl_idx].sent[xreq_page] <= 1'b1;
+      end
+      if (xrsp_valid) begin
+        ptq_q[xrsp_idx].got[xrsp_page]          <= 1'b1;
+        ptq_q[xrsp_idx].ppn[xrsp_page]          <= xrsp_ppn;
+        ptq_q[xrsp_idx].page_fault[xrsp_page]   <= xrsp_pf;
+        ptq_q[xrsp_idx].access_fault[xrsp_page] <= xrsp_af;
+      end
+
+      // Ready and issue
+      if (sf_ready) begin
+        ptq_q[sf_idx].ready <= 1'b1;
+        ptq_q[sf_idx].lim   <= sf_lim;
+      end
+      if (sf_adv) begin
+        ptq_q[sf_idx].safe_seen <= 1'b1;
+      end
+      if (ar_req) begin
+        ptq_q[ar_idx].any_req  <= 1'b1;
+        ptq_q[ar_idx].last_req <= ar_last;
+      end
+      if (ar_done) begin
+        ptq_q[ar_idx].issued  <= 1'b1;
+        ptq_q[ar_idx].stopped <= ar_stopped;
+      end
+      if (ld_none) begin
+        ptq_q[ld_idx].issued <= 1'b1;
+      end
+      if (ld_skip_abort) begin
+        ptq_q[ld_idx].issued  <= 1'b1;
+        ptq_q[ld_idx].stopped <= 1'b1;
+      end
+      if (st_skip_abort) begin
+        ptq_q[st_idx_q].issued     <= 1'b1;
+        ptq_q[st_idx_q].stopped    <= 1'b1;
+        ptq_q[st_idx_q].finished   <= 1'b1;
+        ptq_q[st_idx_q].result     <= EndIntr;
+        ptq_q[st_idx_q].vstart_out <= st_e.vstart;
+      end
+      if (st_none) begin
+        ptq_q[st_idx_q].issued     <= 1'b1;
+        ptq_q[st_idx_q].finished   <= 1'b1;
+        ptq_q[st_idx_q].result     <= st_lim.fault ? EndExc : EndNormal;
+        ptq_q[st_idx_q].vstart_out <= st_lim.fault ? st_lim.fault_elem : st_e.vstart;
+      end
+
+      // Load and store completion
+      if (wb_fin) begin
+        ptq_q[wb_eng_idx].finished <= 1'b1;
+        if (wb_eng_e.stopped) begin
+          ptq_q[wb_eng_idx].result     <= EndIntr;
+          ptq_q[wb_eng_idx].vstart_out <= wb_eng_e.vstart;
+          if (wb_wrote && (ElemW'(wb_written_end >> wb_eng_e.eew) > wb_eng_e.vstart)) begin
+            ptq_q[wb_eng_idx].vstart_out <= ElemW'(wb_written_end >> wb_eng_e.eew);
+          end
+        end else if (wb_eng_lim.fault) begin
+          ptq_q[wb_eng_idx].result     <= (wb_eng_e.fof && (wb_eng_lim.fault_elem != '0))
+                                          ? EndTrim : EndExc;
+          ptq_q[wb_eng_idx].vstart_out <= wb_eng_lim.fault_elem;
+        end else begin
+          ptq_q[wb_eng_idx].result     <= EndNormal;
+          ptq_q[wb_eng_idx].vstart_out <= wb_eng_e.vstart;
+        end
+      end
+      if (st_fin) begin
+        ptq_q[st_idx].issued   <= 1'b1;
+        ptq_q[st_idx].finished <= 1'b1;
+        if (st_stopped) begin
+          ptq_q[st_idx].stopped    <= 1'b1;
+          ptq_q[st_idx].result     <= EndIntr;
+          ptq_q[st_idx].vstart_out <= st_eng_e.vstart;
+          if (ElemW'(st_stop_byte >> st_eng_e.eew) > st_eng_e.vstart) begin
+            ptq_q[st_idx].vstart_out <= ElemW'(st_stop_byte >> st_eng_e.eew);
+          end
+        end else if (st_eng_e.lim.fault) begin
+          ptq_q[st_idx].result     <= EndExc;
+          ptq_q[st_idx].vstart_out <= st_eng_e.lim.fault_elem;
+        end else begin
+          ptq_q[st_idx].result     <= EndNormal;
+          ptq_q[st_idx].vstart_out <= st_eng_e.vstart;
+        end
+      end
+
+      // New entry
+      if (intake) begin
+        ptq_q[idx_t'(head_q+survivors)] <= in_entry;
+        vld_q[idx_t'(head_q+survivors)] <= 1'b1;
+        if (in_entry.illegal) begin
+          ptq_q[idx_t'(head_q+survivors)].finished   <= 1'b1;
+          ptq_q[idx_t'(head_q+survivors)].result     <= EndExc;
+          ptq_q[idx_t'(head_q+survivors)].vstart_out <= in_entry.vstart;
+        end
+      end
+    end
+  end
+
+  // Completion report, safe pulse, counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q     <= '0;
+      fin_q      <= '0;
+      prog_q     <= '0;
+      safe_q     <= 1'b0;
+      safe_tag_q <= '0;
+      vld_cnt_q  <= '0;
+    end else begin
+      done_q <= '0;
+      fin_q  <= '0;
+      if (pop) begin
+        done_q.valid  <= 1'b1;
+        done_q.tag    <= head_e.tag;
+        done_q.vstart <= head_e.vstart_out;
+        fin_q.valid   <= 1'b1;
+        fin_q.tag     <= head_e.tag;
+        unique case (head_e.result)
+          EndExc: begin
+            done_q.exc   <= 1'b1;
+            done_q.cause <= head_e.illegal ? CauseIllegal : head_lim.cause;
+            done_q.tval  <= head_e.illegal ? '0 : head_lim.tval;
+          end
+          EndIntr: done_q.intr <= 1'b1;
+          EndTrim: done_q.vl_trim <= 1'b1;
+          default: ;
+        endcase
+        if (!head_e.store && !head_e.illegal
+            && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
+          vld_cnt_q <= vld_cnt_q + 1'b1;
+        end
+      end
+
+      prog_q <= '0;
+      if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
+        prog_q.valid   <= 1'b1;
+        prog_q.tag     <= st_eng_e.tag;
+        prog_q.opnd    <= OpndVd;
+        prog_q.next_eg <= st_rd_eg + 1'b1;
+      end
+
+      safe_q     <= sf_ready && !sf_lim.fault;
+      safe_tag_q <= sf_e.tag;
+
+    end
+  end
+
+  assign done_o         = done_q;
+  assign sb_fin_o       = fin_q;
+  assign sb_rd_prog_o   = prog_q;
+  assign safe_valid_o   = safe_q && !kill_i[safe_tag_q];
+  assign safe_tag_o     = safe_tag_q;
+  assign vld_done_cnt_o = vld_cnt_q;
+  assign idle_o         = (count == '0) && !done_q.valid;
+
+`ifndef SYNTHESIS
+  // The assertions sample the reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Killed entries are the youngest ones
+  logic kill_suffix;
+  always_comb begin
+    kill_suffix = 1'b1;
+    for (int r = 1; r < Depth; r++) begin
+      if (ptr_t'(r) < count && killed[idx_t'(head_q + ptr_t'(r - 1))]
+          && !killed[idx_t'(head_q + ptr_t'(r))]) begin
+        kill_suffix = 1'b0;
+      end
+    end
+  end
+
+  ptr_t xl_pos;
+  ptr_t sf_pos;
+  ptr_t ld_pos;
+  ptr_t st_pos;
+  ptr_t wb_pos;
+  logic ptrs_in_range;
+  assign xl_pos = xl_q - head_q;
+  assign sf_pos = sf_q - head_q;
+  assign ld_pos = ld_q - head_q;
+  assign st_pos = st_q - head_q;
+  assign wb_pos = wb_q - head_q;
+  assign ptrs_in_range = (xl_pos <= count) && (sf_pos <= count) && (ld_pos <= count) && (st_pos <= count)
+      && (wb_pos <= count);
+
+  a_kill_suffix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_suffix);
+  a_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= ptr_t'(Depth));
+  a_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ptrs_in_range);
+  a_aw_with_permission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
+  a_w_with_permission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu2mem_o.w_valid |-> wr_perm_i[st_eng_e.tag]);
+  a_ann_with_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vrf_wr_ann_o.valid |-> wb_busy && vld_q[wb_eng_idx]);
+  a_uop_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitLsu);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,237 @@
+// Load writeback. It takes the beats of one load in order from the LROB, realigns them into
+// register order with one beat held back when the base is misaligned, and writes each element
+// group through the scoreboard and the variable-latency write port. Byte enables cover
+// prestart, tail, masked-off and faulting elements.
+module bv_lsu_ldwb #(
+    parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry to write back
+    input logic                                   start_i,
+    input logic [                            2:0] start_idx_i,
+    input logic [                            3:0] tag_i,
+    input logic [$clog2(bv_pkg::dlen(Cfg)/8)-1:0] offset_i,     // base offset within a beat
+    input logic [          bv_lsu_pkg::ByteW-1:0] rs_i,
+    input logic [          bv_lsu_pkg::ByteW-1:0] r0_i,
+    input logic [          bv_lsu_pkg::ByteW-1:0] rlim_i,
+    input logic [                            1:0] eew_i,
+    input logic                                   masked_i,
+    input logic [                            6:0] eg0_i,
+
+    // Progress of the burst generator on this entry
+    input logic                         issued_i,
+    input logic                         stopped_i,
+    input logic                         any_req_i,
+    input logic [bv_lsu_pkg::BeatW-1:0] last_req_i,
+    input logic                         kill_i,
+
+    input logic [Cfg.Vlen-1:0] v0_i,
+
+    // Beats in allocation order
+    input  logic                         r_valid_i,
+    input  logic [bv_pkg::dlen(Cfg)-1:0] r_data_i,
+    input  logic [                  3:0] r_tag_i,
+    output logic                         r_ready_o,
+
+    // Scoreboard query through the unit arbiter
+    output logic       q_req_o,
+    output logic [6:0] q_eg_o,
+    output logic       q_masked_o,
+    input  logic       q_gnt_i,
+    input  logic       sb_ok_i,
+
+    // Register file write
+    output logic                           wr_ann_valid_o,
+    output logic [                    6:0] wr_ann_eg_o,
+    input  logic                           wr_gnt_i,
+    output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
+
+    // Entry done: written_end is the first byte of the first element group not written
+    output logic                         busy_o,
+    output logic [                  2:0] idx_o,
+    output logic                         fin_o,
+    output logic                         wrote_o,
+    output logic [bv_lsu_pkg::ByteW-1:0] written_end_o
+);
+
+  import bv_lsu_pkg::*;
+
+  localparam int unsigned DataW = bv_pkg::dlen(Cfg);
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+
+  logic                 busy_q;
+  logic [          2:0] idx_q;
+  logic [          3:0] tag_q;
+  logic [BeatShift-1:0] offset_q;
+  logic [    ByteW-1:0] rs_q;
+  logic [    ByteW-1:0] rlim_q;
+  logic [          1:0] eew_q;
+  logic                 masked_q;
+  logic [          6:0] eg0_q;
+  logic [    BeatW-1:0] k0_q;
+  logic [    BeatW-1:0] k1_q;
+  logic [    BeatW-1:0] j1_q;
+  logic [    BeatW-1:0] beat_q;  // next beat to take
+  logic                 flush_done_q;
+  logic                 wrote_q;
+  logic [    BeatW-1:0] next_eg_q;  // first EG not yet written
+  logic [    DataW-1:0] prev_q;  // last beat taken, rotated into register order
+  logic [    DataW-1:0] wdata_q;
+  logic [BeatBytes-1:0] wbe_q;
+
+  logic                 have_beat;
+  logic                 emit_beat;
+  logic                 flush;
+  logic                 finish;
+  logic                 flush_next;
+  logic                 last_take;
+  logic [    BeatW-1:0] emit_k;
+  logic [    BeatW-1:0] k;
+  logic                 emit;
+  logic                 go;
+  logic                 take;
+  logic [    DataW-1:0] cur_rot;
+  logic [    DataW-1:0] eg_data;
+  logic [BeatBytes-1:0] eg_be;
+  logic [    ByteW-1:0] start_first;
+  logic [    ByteW-1:0] start_last;
+
+  // Where the beats fall
+  assign start_first = ByteW'(offset_i) + r0_i;
+  assign start_last = ByteW'(offset_i) + rlim_i - 1'b1;
+
+  // Step of this cycle: take a beat (and maybe write the EG it completes) or flush the last EG
+  assign have_beat = busy_q && any_req_i && (beat_q <= last_req_i);
+  assign emit_k = (offset_q == '0) ? beat_q : beat_q - 1'b1;
+  assign emit_beat = have_beat && ((offset_q == '0) || (beat_q > k0_q));
+  assign flush     = busy_q && !have_beat && issued_i && !stopped_i && any_req_i
+                     && (offset_q != '0) && (j1_q <= k1_q) && !flush_done_q;
+  assign flush_next = (offset_q != '0) && !stopped_i && (j1_q <= k1_q) && !flush_done_q;
+  assign last_take = take && issued_i && (beat_q == last_req_i);
+
+  // The entry ends in the cycle of its last write, so the next one can start right after
+  assign finish    = busy_q && ((!have_beat && issued_i && !flush) || (last_take && !flush_next)
+                                || (flush && go));
+  assign emit = (emit_beat && r_valid_i) || flush;
+  assign k = flush ? j1_q : emit_k;
+
+  assign q_req_o = emit;
+  assign q_eg_o = eg0_q + 7'(k);
+  assign q_masked_o = masked_q;
+  assign wr_ann_valid_o = emit && q_gnt_i && sb_ok_i;
+  assign wr_ann_eg_o = q_eg_o;
+  assign go = wr_ann_valid_o && wr_gnt_i;
+  assign take = have_beat && r_valid_i && (!emit_beat || go);
+  assign r_ready_o = take;
+
+  // Realignment
+  assign cur_rot = DataW'(rot_down(256'(r_data_i), 5'(offset_q), BeatBytes));
+
+  always_comb begin
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (flush || ((offset_q != '0) && (i < BeatBytes - int'(offset_q)))) begin
+        eg_data[i*8+:8] = prev_q[i*8+:8];
+      end else begin
+        eg_data[i*8+:8] = cur_rot[i*8+:8];
+      end
+    end
+  end
+
+  // Byte enables of EG k
+  assign eg_be = BeatBytes'(eg_byte_enable(
+      512'(v0_i), k, rs_q, rlim_q, eew_q, masked_q, BeatShift
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      idx_q        <= '0;
+      tag_q        <= '0;
+      offset_q     <= '0;
+      rs_q         <= '0;
+      rlim_q       <= '0;
+      eew_q        <= '0;
+      masked_q     <= 1'b0;
+      eg0_q        <= '0;
+      k0_q         <= '0;
+      k1_q         <= '0;
+      j1_q         <= '0;
+      beat_q       <= '0;
+      flush_done_q <= 1'b0;
+      wrote_q      <= 1'b0;
+      next_eg_q    <= '0;
+    end else begin
+      if (start_i) begin
+        busy_q       <= 1'b1;
+        idx_q        <= start_idx_i;
+        tag_q        <= tag_i;
+        offset_q     <= offset_i;
+        rs_q         <= rs_i;
+        rlim_q       <= rlim_i;
+        eew_q        <= eew_i;
+        masked_q     <= masked_i;
+        eg0_q        <= eg0_i;
+        k0_q         <= BeatW'(r0_i >> BeatShift);
+        k1_q         <= BeatW'((rlim_i - 1'b1) >> BeatShift);
+        j1_q         <= BeatW'(start_last >> BeatShift);
+        beat_q       <= BeatW'(start_first >> BeatShift);
+        flush_done_q <= 1'b0;
+        wrote_q      <= 1'b0;
+        next_eg_q    <= '0;
+      end else if (busy_q) begin
+        if (kill_i || finish) begin
+          busy_q <= 1'b0;
+        end
+        if (take) begin
+          beat_q <= beat_q + 1'b1;
+        end
+        if (go) begin
+          wrote_q   <= 1'b1;
+          next_eg_q <= k + 1'b1;
+          if (flush) begin
+            flush_done_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Data registers
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      prev_q <= cur_rot;
+    end
+    if (go) begin
+      wdata_q <= eg_data;
+      wbe_q   <= eg_be;
+    end
+  end
+
+  assign wr_data_o     = wdata_q;
+  assign wr_be_o       = wbe_q;
+  assign busy_o        = busy_q;
+  assign idx_o         = idx_q;
+  assign fin_o         = finish && !kill_i;
+  assign wrote_o       = wrote_q || go;
+  assign written_end_o = ByteW'(go ? BeatW'(k + 1'b1) : next_eg_q) << BeatShift;
+
+`ifndef SYNTHESIS
+  // The assertions sample the reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q || finish);
+  a_beat_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> r_tag_i == tag_q);
+  a_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_q && r_valid_i && (r_tag_i == tag_q) && !kill_i |-> have_beat);
+  a_eg_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go && wrote_q |-> k == next_eg_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

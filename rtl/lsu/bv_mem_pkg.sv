@@ -1,0 +1,49 @@
+// Types between the load-store unit and the memory interface
+package bv_mem_pkg;
+
+  // Widths of the default configuration, of which the reduced one uses the low bits
+  localparam int unsigned MemDataW = 256;
+  localparam int unsigned MemStrbW = MemDataW / 8;
+  localparam int unsigned MemBurstW = 4;  // beats minus one, at most 16 beats
+
+  // Bus error seen on a committed access
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    logic [1:0]  resp;
+    logic [63:0] addr;
+  } bv_buserr_t;
+
+  // Load-store unit to memory interface
+  typedef struct packed {
+    // read burst, beat-aligned physical address, never crossing 4 KiB
+    logic                 ar_valid;
+    logic [63:0]          ar_addr;
+    logic [MemBurstW-1:0] ar_len;
+    logic [3:0]           ar_tag;
+    // in-order read data
+    logic                 r_ready;
+    // write burst and its data beats, in program order
+    logic                 aw_valid;
+    logic [63:0]          aw_addr;
+    logic [MemBurstW-1:0] aw_len;
+    logic                 w_valid;
+    logic [MemDataW-1:0]  w_data;
+    logic [MemStrbW-1:0]  w_strb;
+    logic                 w_last;
+    // tags flushed this cycle
+    logic [15:0]          kill;
+  } bv_lsu2mem_t;
+
+  // Memory interface to load-store unit
+  typedef struct packed {
+    logic                ar_ready;  // a read ID and len + 1 LROB slots are free
+    logic                aw_ready;
+    logic                w_ready;   // room for two more beats, as w_valid has no handshake
+    logic                r_valid;   // next beat in allocation order
+    logic [MemDataW-1:0] r_data;
+    logic [3:0]          r_tag;
+    logic                b_done;    // one write burst completed, in program order
+  } bv_mem2lsu_t;
+
+endpackage
