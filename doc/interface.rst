@@ -363,7 +363,11 @@ accepts instructions again.
    * - ``abort_req_i`` rises while no instruction is uncommitted
      - No interrupted response is sent. Decode and the queue are flushed, committed work drains and ``quiesced_o`` rises.
    * - A translation response arrives after an abort
-     - It is accepted and discarded. The unit counts the requests outstanding at the abort and discards exactly that many responses, which is exact because responses come in order.
+     - It is accepted and discarded. The unit counts the requests outstanding at the abort and discards exactly that many responses, which is exact because responses come in order. A response that arrives in the cycle ``abort_req_i`` rises is still used.
+   * - A unit-stride store is interrupted in the middle of a burst
+     - The rest of the burst already announced on AW goes out with all strobes low. ``vstart`` is the element holding the first byte not sent, so that element may be partly written and is written again on resume.
+   * - A unit-stride load is interrupted
+     - It sends no more reads, writes the EGs whose reads were already sent, and reports ``vstart`` at the first element of the first unwritten EG.
 
 Memory ordering
 ---------------
@@ -378,6 +382,9 @@ an older access from a younger one.
   it, and of every older strided or indexed store.
 * A vector store waits for the last R beat of every older vector load whose byte range overlaps
   it, and of every older strided or indexed load.
+* Overlap is decided on virtual byte ranges from the element at ``vstart`` to the last body
+  element, ignoring masks. Two virtual pages that map to one physical page are not detected as
+  overlapping, so software must not alias them between vector loads and stores in flight.
 * All writes use one AWID, so vector stores leave and complete in program order.
 * ``vld_done_cnt_o`` counts vector load instructions whose data has all returned and been
   written. ``vst_done_cnt_o`` counts vector store instructions whose B responses have all
@@ -410,6 +417,8 @@ an older access from a younger one.
      - Elements are written in element order, so the highest-numbered active element's data remains, for ordered and unordered forms alike.
    * - A vector load and an older non-overlapping vector store
      - The order on AXI is free.
+   * - A vector store and an older vector load of the same bytes
+     - The store waits until the load has written its register, so the load sees the old data.
 
 AXI4 usage
 ----------
@@ -433,10 +442,10 @@ AXI4 usage
      - ``4'b0011`` (normal, non-cacheable, bufferable), ``3'b000``
    * - OKAY, EXOKAY
      - Success
-   * - SLVERR, DECERR on an uncommitted load
-     - Precise load access fault (cause 5) at the first element of the beat
-   * - SLVERR, DECERR on a committed access
-     - Imprecise: the syndrome CSR latches the first error and ``bus_err_irq_o`` rises; load data is written as returned
+   * - SLVERR, DECERR on a unit-stride, whole-register or mask access
+     - Imprecise: the syndrome CSR latches the first error and ``bus_err_irq_o`` rises, and load data is written as returned. These reads are sent only once the instruction is known not to fault, so it will commit unless an older instruction traps, in which case the error is dropped with the flushed load.
+   * - SLVERR and DECERR in the same cycle on R and B
+     - The B error is latched first
 
 Vector CSRs
 -----------
