@@ -1,0 +1,11 @@
++incdir+rtl/pkg
+rtl/pkg/bv_pkg.sv
+rtl/mask/bv_xlane_port.sv
+rtl/perm/bv_perm_pkg.sv
+rtl/perm/bv_perm_setup.sv
+rtl/perm/bv_perm_slide.sv
+rtl/perm/bv_perm_red.sv
+rtl/perm/bv_perm_gather.sv
+rtl/perm/bv_perm.sv
+dv/unit/mask/tb_xlane_vrf.sv
+dv/unit/perm/tb_perm.sv

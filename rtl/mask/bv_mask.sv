@@ -1,0 +1,478 @@
+// Mask unit: mask logic, vcpop, vfirst, vmsbf, vmsif, vmsof, viota and vid.
+// The sequencer walks the destination EGs of one instruction in order (source EGs for vcpop and
+// vfirst) and hands one step per cycle to the register-file port; the datapath computes each
+// step when its operands come back, carrying the count or the found flag from EG to EG. Four
+// contexts let the next instructions issue while earlier ones drain their writes, and each
+// context reports as soon as its last write is done. Mask destinations are merged with the old
+// vd bits, SEW destinations use byte enables.
+module bv_mask
+  import bv_pkg::*;
+#(
+    parameter bv_cfg_t Cfg      = BvDefaultCfg,
+    parameter type     uop_t    = bv_uop_t,
+    parameter type     done_t   = bv_done_t,
+    parameter type     query_t  = bv_sb_query_t,
+    parameter type     prog_t   = bv_sb_rd_prog_t,
+    parameter type     fin_t    = bv_sb_fin_t,
+    parameter type     rd_req_t = bv_vrf_rd_req_t,
+    parameter type     wr_ann_t = bv_vrf_wr_ann_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic uop_valid_i,
+    output logic uop_ready_o,
+    input  uop_t uop_i,
+
+    // Commit control
+    input logic [Cfg.Window-1:0] kill_i,
+    // One tag runs at a time in program order, so the unit needs no age compare
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [           3:0] head_tag_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                  abort_i,
+    input logic [           3:0] abort_tag_i,
+
+    // Scoreboard
+    output query_t sb_query_o,
+    input  logic   sb_ok_i,
+    output prog_t  sb_rd_prog_o,
+    output fin_t   sb_fin_o,
+
+    // Register file
+    output rd_req_t [        NumOperands-1:0]                        vrf_rd_req_o,
+    input  logic    [        NumOperands-1:0]                        vrf_rd_gnt_i,
+    input  logic    [        NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    output wr_ann_t                                                  vrf_wr_ann_o,
+    input  logic                                                     vrf_wr_gnt_i,
+    output logic    [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
+    output logic    [bv_pkg::dlen(Cfg)/8-1:0]                        vrf_wr_be_o,
+    input  logic    [           Cfg.Vlen-1:0]                        v0_i,
+
+    // Completion
+    output done_t done_o,
+    output logic  idle_o
+);
+
+  localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
+  localparam int unsigned DlenBytes = Dlen / 8;
+  localparam int unsigned DlenLog2 = $clog2(Dlen);
+  localparam int unsigned EprLog2 = $clog2(bv_pkg::egs_per_reg(Cfg));
+  localparam int unsigned StepW = 5;  // up to 16 EGs of a register group
+  localparam int unsigned CountW = 11;  // counts and element indices up to VLEN
+  localparam int unsigned LogW = 4;
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned CtxW = $clog2(NumCtx);
+
+  typedef enum logic [2:0] {
+    KindLogic,
+    KindCpop,
+    KindFirst,
+    KindSet,
+    KindIota,
+    KindId
+  } kind_e;
+
+  // One instruction in the unit
+  typedef struct packed {
+    logic             valid;
+    logic             issued_all;   // every step handed to the port
+    logic             aborting;     // abort seen, stop at the next EG boundary
+    logic             stopped;      // stopped by abort before its last step
+    logic [9:0]       stop_vstart;
+    kind_e            kind;
+    logic [LogW-1:0]  elem_log;     // log2 of elements per EG
+    logic [StepW-1:0] step_last;
+    logic [63:0]      scalar;       // vcpop and vfirst result so far
+    uop_t             uop;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic             first;
+    logic [StepW-1:0] step;
+  } step_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t                              ctx_q                                 [NumCtx];
+  // verilator lint_on UNUSEDSIGNAL
+  uop_t                              pend_uop_q;
+  logic                              pend_valid_q;
+  logic                              pend_abort_q;
+  logic  [       CtxW-1:0]           issue_q;  // context that issues steps
+
+  // Step sequencer
+  logic  [      StepW-1:0]           step_q;
+  logic                              first_q;
+  logic                              presented_q;
+  logic                              issuing;
+  logic                              step_valid;
+  logic                              step_ready;
+  logic  [NumOperands-1:0]           step_rd_use;
+  logic  [NumOperands-1:0][     6:0] step_rd_eg;
+  step_t                             step_info;
+  ctx_t                              issue_ctx;
+
+  // Port results
+  logic                              out_valid;
+  step_t                             out_info;
+  logic  [NumOperands-1:0][Dlen-1:0] out_opnd;
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t                              out_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              res_valid;
+  logic  [            6:0]           res_eg;
+  logic  [       Dlen-1:0]           res_data;
+  logic  [  DlenBytes-1:0]           res_be;
+  logic  [ Cfg.Window-1:0]           port_busy;
+
+  // Carried state
+  logic  [     CountW-1:0]           count_q;
+  logic                              found_q;
+  logic  [     CountW-1:0]           first_q_index;
+  logic  [     CountW-1:0]           count_next;
+  logic                              found_next;
+  logic  [     CountW-1:0]           first_next;
+
+  // Take and report
+  logic                              kill_pend;
+  logic                              pend_abort;
+  logic                              take;
+  logic  [       CtxW-1:0]           take_ctx;
+  logic                              take_free;
+  logic                              report;
+  logic  [       CtxW-1:0]           report_ctx;
+  logic  [     NumCtx-1:0]           ctx_finished;
+  logic  [     NumCtx-1:0]           ctx_killed;
+
+  // Setup values of the pending uop
+  kind_e                             setup_kind;
+  logic  [       LogW-1:0]           setup_elem_log;
+  logic  [      StepW-1:0]           setup_first;
+  logic  [      StepW-1:0]           setup_last;
+  logic                              setup_empty;
+
+  function automatic logic [6:0] reg_eg(logic [4:0] vreg, logic [StepW-1:0] index);
+    return 7'((32'(vreg) << EprLog2) + 32'(index));
+  endfunction
+
+  // Dispatch and kill
+  assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
+  // Nothing is accepted while the unit is in reset
+  assign uop_ready_o = rst_ni && (!pend_valid_q || take);
+  assign pend_abort  = pend_abort_q || (abort_i && (abort_tag_i == pend_uop_q.tag));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_abort_q <= 1'b0;
+    end else begin
+      if (take || kill_pend) begin
+        pend_valid_q <= 1'b0;
+        pend_abort_q <= 1'b0;
+      end else if (pend_valid_q && abort_i && (abort_tag_i == pend_uop_q.tag)) begin
+        pend_abort_q <= 1'b1;
+      end
+      if (uop_valid_i && uop_ready_o && !kill_i[uop_i.tag]) begin
+        pend_valid_q <= 1'b1;
+        pend_abort_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (uop_valid_i && uop_ready_o) begin
+      pend_uop_q <= uop_i;
+    end
+  end
+
+  always_comb begin
+    setup_kind     = KindLogic;
+    setup_elem_log = LogW'(DlenLog2);
+    setup_first    = '0;
+    case (pend_uop_q.op.mask)
+      MskCpop:  setup_kind = KindCpop;
+      MskFirst: setup_kind = KindFirst;
+      MskSbf, MskSif, MskSof: setup_kind = KindSet;
+      MskIota:  setup_kind = KindIota;
+      MskId:    setup_kind = KindId;
+      default:  setup_kind = KindLogic;
+    endcase
+    if ((setup_kind == KindIota) || (setup_kind == KindId)) begin
+      setup_elem_log = LogW'(DlenLog2 - 3) - LogW'(pend_uop_q.sew);
+    end
+    if ((setup_kind == KindLogic) || (setup_kind == KindId)) begin
+      setup_first = StepW'(32'(pend_uop_q.vstart) >> setup_elem_log);
+    end
+    setup_last  = StepW'((32'(pend_uop_q.vl) - 1) >> setup_elem_log);
+    setup_empty = (pend_uop_q.vl == '0) || (pend_uop_q.vstart >= pend_uop_q.vl);
+  end
+
+  // A new instruction takes a free context once the issuing one has handed out its last step
+  assign issue_ctx = ctx_q[issue_q];
+  assign issuing = issue_ctx.valid && !issue_ctx.issued_all && !issue_ctx.stopped;
+  assign take      = pend_valid_q && !kill_pend && take_free
+      && (!issuing || (step_valid && step_ready && (step_q == issue_ctx.step_last)));
+
+  always_comb begin
+    take_free = 1'b0;
+    take_ctx  = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (!ctx_q[c].valid) begin
+        take_free = 1'b1;
+        take_ctx  = CtxW'(c);
+      end
+    end
+  end
+
+  // A context reports once every write of it has happened, in any order between contexts
+  always_comb begin
+    report     = 1'b0;
+    report_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      ctx_killed[c] = ctx_q[c].valid && kill_i[ctx_q[c].uop.tag];
+      ctx_finished[c] = ctx_q[c].valid && !ctx_killed[c]
+          && (ctx_q[c].issued_all || ctx_q[c].stopped) && !port_busy[ctx_q[c].uop.tag]
+          && !((issue_q == CtxW'(c)) && presented_q);
+      if (ctx_finished[c]) begin
+        report     = 1'b1;
+        report_ctx = CtxW'(c);
+      end
+    end
+  end
+
+  // Contexts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        ctx_q[c] <= '0;
+      end
+      issue_q     <= '0;
+      step_q      <= '0;
+      first_q     <= 1'b0;
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= step_valid && !step_ready && !kill_i[issue_ctx.uop.tag];
+
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ctx_q[c].valid && abort_i && (abort_tag_i == ctx_q[c].uop.tag)) begin
+          ctx_q[c].aborting <= 1'b1;
+        end
+        if (ctx_killed[c] || (report && (report_ctx == CtxW'(c)))) begin
+          ctx_q[c].valid <= 1'b0;
+        end
+      end
+
+      // Steps
+      if (step_valid && step_ready) begin
+        first_q <= 1'b0;
+        if (step_q == issue_ctx.step_last) begin
+          ctx_q[issue_q].issued_all <= 1'b1;
+        end else begin
+          step_q <= step_q + 1'b1;
+        end
+      end else if (issuing && issue_ctx.aborting && !presented_q) begin
+        ctx_q[issue_q].stopped     <= 1'b1;
+        ctx_q[issue_q].stop_vstart <= stop_vstart(issue_ctx, step_q);
+      end
+
+      // Scalar results
+      if (out_valid) begin
+        ctx_q[out_info.ctx].scalar <= (out_ctx.kind == KindCpop) ? 64'(count_next)
+            : (found_next ? 64'(first_next) : '1);
+      end
+
+      if (take) begin
+        ctx_q[take_ctx].valid       <= 1'b1;
+        ctx_q[take_ctx].issued_all  <= setup_empty;
+        ctx_q[take_ctx].aborting    <= pend_abort;
+        ctx_q[take_ctx].stopped     <= 1'b0;
+        ctx_q[take_ctx].stop_vstart <= '0;
+        ctx_q[take_ctx].kind        <= setup_kind;
+        ctx_q[take_ctx].elem_log    <= setup_elem_log;
+        ctx_q[take_ctx].step_last   <= setup_last;
+        ctx_q[take_ctx].scalar      <= (setup_kind == KindFirst) ? '1 : '0;
+        ctx_q[take_ctx].uop         <= pend_uop_q;
+        issue_q                     <= take_ctx;
+        step_q                      <= setup_first;
+        first_q                     <= 1'b1;
+        presented_q                 <= 1'b0;
+      end
+    end
+  end
+
+  // First unwritten element when an abort stops the issue
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [9:0] stop_vstart(ctx_t c, logic [StepW-1:0] step);
+    // verilator lint_on UNUSEDSIGNAL
+    logic [31:0] element;
+    element = 32'(step) << c.elem_log;
+    if (c.uop.vstart_zero) begin
+      return '0;
+    end
+    return (element > 32'(c.uop.vstart)) ? 10'(element) : c.uop.vstart;
+  endfunction
+
+  assign step_valid = issuing && (!issue_ctx.aborting || presented_q);
+
+  always_comb begin
+    step_rd_use = '0;
+    step_rd_eg = '0;
+    step_rd_eg[OpndVs1] = reg_eg(issue_ctx.uop.vs1, step_q);
+    step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q);
+    step_rd_eg[OpndVd] = reg_eg(issue_ctx.uop.vd, step_q);
+    case (issue_ctx.kind)
+      KindLogic: step_rd_use = 3'b111;
+      KindCpop, KindFirst: step_rd_use = 3'b010;
+      KindSet: step_rd_use = 3'b110;
+      KindIota: begin
+        step_rd_use = 3'b010;
+        step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q >> (32'(issue_ctx.uop.sew) + 32'd3));
+      end
+      default: step_rd_use = 3'b000;
+    endcase
+  end
+
+  assign step_info.ctx   = issue_q;
+  assign step_info.first = first_q;
+  assign step_info.step  = step_q;
+
+  bv_xlane_port #(
+      .Cfg     (Cfg),
+      .step_t  (step_t),
+      .query_t (query_t),
+      .prog_t  (prog_t),
+      .rd_req_t(rd_req_t),
+      .wr_ann_t(wr_ann_t)
+  ) u_port (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill_i),
+      .step_valid_i (step_valid),
+      .step_ready_o (step_ready),
+      .step_tag_i   (issue_ctx.uop.tag),
+      .step_rd_use_i(step_rd_use),
+      .step_rd_eg_i (step_rd_eg),
+      .step_v0_i    (!issue_ctx.uop.vm),
+      .step_prog_i  (3'b011),
+      .step_info_i  (step_info),
+      .out_valid_o  (out_valid),
+      .out_info_o   (out_info),
+      .out_opnd_o   (out_opnd),
+      .res_valid_i  (res_valid),
+      .res_tag_i    (out_ctx.uop.tag),
+      .res_eg_i     (res_eg),
+      .res_data_i   (res_data),
+      .res_be_i     (res_be),
+      .busy_o       (port_busy),
+      .sb_query_o   (sb_query_o),
+      .sb_ok_i      (sb_ok_i),
+      .sb_rd_prog_o (sb_rd_prog_o),
+      .vrf_rd_req_o (vrf_rd_req_o),
+      .vrf_rd_gnt_i (vrf_rd_gnt_i),
+      .vrf_rd_data_i(vrf_rd_data_i),
+      .vrf_wr_ann_o (vrf_wr_ann_o),
+      .vrf_wr_gnt_i (vrf_wr_gnt_i),
+      .vrf_wr_data_o(vrf_wr_data_o),
+      .vrf_wr_be_o  (vrf_wr_be_o)
+  );
+
+  // Datapath, in the context of the returning step
+  assign out_ctx = ctx_q[out_info.ctx];
+
+  bv_mask_dp #(
+      .Cfg(Cfg)
+  ) u_dp (
+      .op_i      (out_ctx.uop.op.mask),
+      .sew_i     (out_ctx.uop.sew),
+      .vm_i      (out_ctx.uop.vm),
+      .vl_i      (out_ctx.uop.vl),
+      .vstart_i  (out_ctx.uop.vstart),
+      .elem_log_i(out_ctx.elem_log),
+      .step_i    (out_info.step),
+      .vs1_i     (out_opnd[OpndVs1]),
+      .vs2_i     (out_opnd[OpndVs2]),
+      .vd_i      (out_opnd[OpndVd]),
+      .v0_i      (v0_i),
+      .count_i   (out_info.first ? '0 : count_q),
+      .found_i   (out_info.first ? 1'b0 : found_q),
+      .first_i   (out_info.first ? '0 : first_q_index),
+      .data_o    (res_data),
+      .be_o      (res_be),
+      .count_o   (count_next),
+      .found_o   (found_next),
+      .first_o   (first_next)
+  );
+
+  assign res_valid = out_valid && (out_ctx.kind != KindCpop) && (out_ctx.kind != KindFirst);
+  assign res_eg    = reg_eg(out_ctx.uop.vd, out_info.step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q       <= '0;
+      found_q       <= 1'b0;
+      first_q_index <= '0;
+    end else if (out_valid) begin
+      count_q       <= count_next;
+      found_q       <= found_next;
+      first_q_index <= first_next;
+    end
+  end
+
+  // Report and release
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t report_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign report_entry = ctx_q[report_ctx];
+
+  always_comb begin
+    done_o   = '0;
+    sb_fin_o = '0;
+    if (report) begin
+      done_o.valid   = 1'b1;
+      done_o.tag     = report_entry.uop.tag;
+      sb_fin_o.valid = 1'b1;
+      sb_fin_o.tag   = report_entry.uop.tag;
+      if (report_entry.stopped) begin
+        done_o.intr   = 1'b1;
+        done_o.vstart = report_entry.stop_vstart;
+      end else if ((report_entry.kind == KindCpop) || (report_entry.kind == KindFirst)) begin
+        done_o.res_valid = 1'b1;
+        done_o.res       = report_entry.scalar;
+      end
+    end
+  end
+
+  always_comb begin
+    idle_o = !pend_valid_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_q[c].valid) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_report_after_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |-> !port_busy[done_o.tag]);
+  a_step_in_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid |-> step_q <= issue_ctx.step_last);
+  a_no_dispatch_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_ready_o);
+  a_unit_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitMask);
+  a_step_context_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> out_ctx.valid);
+  for (genvar a = 0; a < NumCtx; a++) begin : g_tags
+    for (genvar b = a + 1; b < NumCtx; b++) begin : g_pair
+      a_distinct_tags :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctx_q[a].valid && ctx_q[b].valid |-> ctx_q[a].uop.tag != ctx_q[b].uop.tag);
+    end
+  end
+`endif
+
+endmodule

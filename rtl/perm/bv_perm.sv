@@ -1,0 +1,694 @@
+// Permute and reduction unit: scalar moves, slides, whole-register moves, gathers, compress and
+// integer reductions. The sequencer walks the destination EGs in order and reads each source EG
+// once where it can: a slide keeps the previous source EG, so one destination EG needs one new
+// read, and a priming step fetches the first. Four contexts let the next instruction issue
+// while earlier ones drain their writes. A reduction runs alone: it folds every source EG into
+// an accumulator EG, reduces that with a log-step butterfly and writes element 0 of vd.
+module bv_perm
+  import bv_pkg::*;
+  import bv_perm_pkg::*;
+#(
+    parameter bv_cfg_t Cfg      = BvDefaultCfg,
+    parameter type     uop_t    = bv_uop_t,
+    parameter type     done_t   = bv_done_t,
+    parameter type     query_t  = bv_sb_query_t,
+    parameter type     prog_t   = bv_sb_rd_prog_t,
+    parameter type     fin_t    = bv_sb_fin_t,
+    parameter type     rd_req_t = bv_vrf_rd_req_t,
+    parameter type     wr_ann_t = bv_vrf_wr_ann_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic uop_valid_i,
+    output logic uop_ready_o,
+    input  uop_t uop_i,
+
+    // Commit control
+    input logic [Cfg.Window-1:0] kill_i,
+    // One tag runs at a time in program order, so the unit needs no age compare
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [           3:0] head_tag_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                  abort_i,
+    input logic [           3:0] abort_tag_i,
+
+    // Scoreboard
+    output query_t sb_query_o,
+    input  logic   sb_ok_i,
+    output prog_t  sb_rd_prog_o,
+    output fin_t   sb_fin_o,
+
+    // Register file
+    output rd_req_t [        NumOperands-1:0]                        vrf_rd_req_o,
+    input  logic    [        NumOperands-1:0]                        vrf_rd_gnt_i,
+    input  logic    [        NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    output wr_ann_t                                                  vrf_wr_ann_o,
+    input  logic                                                     vrf_wr_gnt_i,
+    output logic    [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
+    output logic    [bv_pkg::dlen(Cfg)/8-1:0]                        vrf_wr_be_o,
+    input  logic    [           Cfg.Vlen-1:0]                        v0_i,
+
+    // Completion
+    output done_t done_o,
+    output logic  idle_o
+);
+
+  localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
+  localparam int unsigned DlenBytes = Dlen / 8;
+  localparam int unsigned DlenLog2 = $clog2(Dlen);
+  localparam int unsigned EprLog2 = $clog2(bv_pkg::egs_per_reg(Cfg));
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned CtxW = $clog2(NumCtx);
+
+  // One instruction in the unit
+  typedef struct packed {
+    logic             valid;
+    logic             issued_all;   // every step handed to the port
+    logic             aborting;     // abort seen, stop at the next EG boundary
+    logic             stopped;      // stopped by abort before its last step
+    logic [9:0]       stop_vstart;
+    bv_perm_kind_e    kind;
+    logic [LogW-1:0]  elem_log;     // log2 of elements per EG
+    logic [ElemW-1:0] vlmax;
+    logic [ElemW-1:0] offset;       // slide amount, clipped to VLMAX
+    logic [StepW:0]   group_egs;
+    logic [StepW-1:0] step_last;
+    logic [StepW-1:0] sub_last;
+    logic [1:0]       index_steps;  // gather: index EGs per destination EG
+    logic [63:0]      scalar;       // vmv.x.s and vfmv.f.s result
+    uop_t             uop;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic             first;      // first step of the instruction
+    logic             last;       // last step of the instruction
+    logic             prime;      // fetches the first source EG, writes nothing
+    logic             src_valid;  // the source EG lies inside the register group
+    logic [StepW-1:0] step;
+    logic             index;      // gather: loads indices
+    logic             flush;      // compress: writes the partial EG
+    logic             dest_last;  // gather: last source EG of the destination
+    logic [StepW-1:0] sub;        // gather: source or index EG
+  } step_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t                                      ctx_q                                 [NumCtx];
+  // verilator lint_on UNUSEDSIGNAL
+  uop_t                                      pend_uop_q;
+  logic                                      pend_valid_q;
+  logic                                      pend_abort_q;
+  logic          [       CtxW-1:0]           issue_q;  // context that issues steps
+
+  // Setup values
+  bv_perm_kind_e                             setup_kind;
+  logic          [       LogW-1:0]           setup_elem_log;
+  logic          [      ElemW-1:0]           setup_vlmax;
+  logic          [      ElemW-1:0]           setup_offset;
+  logic          [        StepW:0]           setup_group_egs;
+  logic          [      StepW-1:0]           setup_first;
+  logic          [      StepW-1:0]           setup_last;
+  logic                                      setup_empty;
+  logic                                      setup_prime;
+  logic          [      StepW-1:0]           setup_sub_last;
+  logic          [            1:0]           setup_index_steps;
+
+  // Step sequencer
+  logic          [      StepW-1:0]           step_q;
+  logic          [      StepW-1:0]           sub_q;
+  logic                                      prime_q;
+  logic                                      first_q;
+  logic                                      presented_q;
+  logic                                      issuing;
+  logic                                      last_step;
+  logic                                      step_valid;
+  logic                                      step_ready;
+  logic          [NumOperands-1:0]           step_rd_use;
+  logic          [NumOperands-1:0][     6:0] step_rd_eg;
+  step_t                                     step_info;
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t                                      issue_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed   [      StepW+1:0]           src_index;
+  logic                                      src_in_group;
+  logic          [      StepW-1:0]           gather_index_eg;
+  logic          [      StepW-1:0]           gather_src;
+
+  // Port results
+  logic                                      out_valid;
+  step_t                                     out_info;
+  // The old-vd slot is never read by this unit
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [NumOperands-1:0][Dlen-1:0] out_opnd;
+  ctx_t                                      out_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                      res_valid;
+  logic          [            3:0]           res_tag;
+  logic          [            6:0]           res_eg;
+  logic          [       Dlen-1:0]           res_data;
+  logic          [  DlenBytes-1:0]           res_be;
+  logic          [ Cfg.Window-1:0]           port_busy;
+
+  logic          [       Dlen-1:0]           src_prev_q;
+  logic          [       Dlen-1:0]           src_new;
+  logic          [       Dlen-1:0]           slide_data;
+  logic          [  DlenBytes-1:0]           slide_be;
+  logic          [           63:0]           elem0;
+
+  // Reduction
+  logic                                      red_fold_q;
+  logic          [       CtxW-1:0]           red_ctx_q;
+  logic                                      red_fold_done;
+  logic          [       Dlen-1:0]           red_data;
+  logic          [  DlenBytes-1:0]           red_be;
+  logic                                      red_running;
+
+  // Take and report
+  logic                                      kill_pend;
+  logic                                      pend_abort;
+  logic                                      take;
+  logic          [       CtxW-1:0]           take_ctx;
+  logic                                      take_free;
+  logic                                      report;
+  logic          [       CtxW-1:0]           report_ctx;
+  logic          [     NumCtx-1:0]           ctx_finished;
+  logic          [     NumCtx-1:0]           ctx_killed;
+
+  function automatic logic [6:0] reg_eg(logic [4:0] vreg, logic [StepW-1:0] index);
+    return 7'((32'(vreg) << EprLog2) + 32'(index));
+  endfunction
+
+  // Dispatch and kill
+  assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
+  // Nothing is accepted while the unit is in reset
+  assign uop_ready_o = rst_ni && (!pend_valid_q || take);
+  assign pend_abort  = pend_abort_q || (abort_i && (abort_tag_i == pend_uop_q.tag));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_abort_q <= 1'b0;
+    end else begin
+      if (take || kill_pend) begin
+        pend_valid_q <= 1'b0;
+        pend_abort_q <= 1'b0;
+      end else if (pend_valid_q && abort_i && (abort_tag_i == pend_uop_q.tag)) begin
+        pend_abort_q <= 1'b1;
+      end
+      if (uop_valid_i && uop_ready_o && !kill_i[uop_i.tag]) begin
+        pend_valid_q <= 1'b1;
+        pend_abort_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (uop_valid_i && uop_ready_o) begin
+      pend_uop_q <= uop_i;
+    end
+  end
+
+  // Setup values of the pending uop
+  bv_perm_setup #(
+      .Cfg  (Cfg),
+      .uop_t(uop_t)
+  ) u_setup (
+      .uop_i        (pend_uop_q),
+      .kind_o       (setup_kind),
+      .elem_log_o   (setup_elem_log),
+      .vlmax_o      (setup_vlmax),
+      .offset_o     (setup_offset),
+      .group_egs_o  (setup_group_egs),
+      .first_o      (setup_first),
+      .last_o       (setup_last),
+      .sub_last_o   (setup_sub_last),
+      .index_steps_o(setup_index_steps),
+      .prime_o      (setup_prime),
+      .empty_o      (setup_empty)
+  );
+
+  // Nothing is taken behind a reduction, because its fold follows its steps and uses the write port
+  always_comb begin
+    red_running = red_fold_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_q[c].valid && (ctx_q[c].kind == KindReduce)) begin
+        red_running = 1'b1;
+      end
+    end
+  end
+
+  // A new instruction takes a free context once the issuing one hands out its last step
+  assign issue_ctx = ctx_q[issue_q];
+  assign issuing = issue_ctx.valid && !issue_ctx.issued_all && !issue_ctx.stopped;
+  assign last_step = !prime_q && (sub_q == issue_ctx.sub_last) && (step_q == issue_ctx.step_last);
+  assign take      = pend_valid_q && !kill_pend && take_free && !red_running
+      && (!issuing || (step_valid && step_ready && last_step));
+
+  always_comb begin
+    take_free = 1'b0;
+    take_ctx  = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (!ctx_q[c].valid) begin
+        take_free = 1'b1;
+        take_ctx  = CtxW'(c);
+      end
+    end
+  end
+
+  // A context reports once every write of it has happened, in any order between contexts
+  always_comb begin
+    report     = 1'b0;
+    report_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      ctx_killed[c] = ctx_q[c].valid && kill_i[ctx_q[c].uop.tag];
+      ctx_finished[c] = ctx_q[c].valid && !ctx_killed[c]
+          && (ctx_q[c].issued_all || ctx_q[c].stopped) && !port_busy[ctx_q[c].uop.tag]
+          && !((issue_q == CtxW'(c)) && presented_q)
+          && !(red_fold_q && (red_ctx_q == CtxW'(c)));
+      if (ctx_finished[c]) begin
+        report     = 1'b1;
+        report_ctx = CtxW'(c);
+      end
+    end
+  end
+
+  // First unwritten element when an abort stops the issue
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [9:0] stop_vstart(ctx_t c, logic [StepW-1:0] step);
+    // verilator lint_on UNUSEDSIGNAL
+    logic [31:0] element;
+    element = 32'(step) << c.elem_log;
+    if (c.uop.vstart_zero || (c.kind == KindReduce) || (c.kind == KindCompress)) begin
+      return '0;
+    end
+    return (element > 32'(c.uop.vstart)) ? 10'(element) : c.uop.vstart;
+  endfunction
+
+  // Contexts and the step sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        ctx_q[c] <= '0;
+      end
+      issue_q     <= '0;
+      step_q      <= '0;
+      sub_q       <= '0;
+      prime_q     <= 1'b0;
+      first_q     <= 1'b0;
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= step_valid && !step_ready && !kill_i[issue_ctx.uop.tag];
+
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ctx_q[c].valid && abort_i && (abort_tag_i == ctx_q[c].uop.tag)) begin
+          ctx_q[c].aborting <= 1'b1;
+        end
+        if (ctx_killed[c] || (report && (report_ctx == CtxW'(c)))) begin
+          ctx_q[c].valid <= 1'b0;
+        end
+      end
+
+      // Steps
+      if (step_valid && step_ready) begin
+        first_q <= 1'b0;
+        if (prime_q) begin
+          prime_q <= 1'b0;
+        end else if (sub_q != issue_ctx.sub_last) begin
+          sub_q <= sub_q + 1'b1;
+        end else if (step_q == issue_ctx.step_last) begin
+          sub_q                     <= '0;
+          ctx_q[issue_q].issued_all <= 1'b1;
+        end else begin
+          sub_q  <= '0;
+          step_q <= step_q + 1'b1;
+        end
+      end else if (issuing && issue_ctx.aborting && !presented_q) begin
+        ctx_q[issue_q].stopped     <= 1'b1;
+        ctx_q[issue_q].stop_vstart <= stop_vstart(issue_ctx, step_q);
+      end
+
+      // Scalar results
+      if (out_valid && (out_ctx.kind == KindToScalar)) begin
+        ctx_q[out_info.ctx].scalar <= elem0;
+      end
+
+      if (take) begin
+        ctx_q[take_ctx].valid       <= 1'b1;
+        ctx_q[take_ctx].issued_all  <= setup_empty;
+        ctx_q[take_ctx].aborting    <= pend_abort;
+        ctx_q[take_ctx].stopped     <= 1'b0;
+        ctx_q[take_ctx].stop_vstart <= '0;
+        ctx_q[take_ctx].kind        <= setup_kind;
+        ctx_q[take_ctx].elem_log    <= setup_elem_log;
+        ctx_q[take_ctx].vlmax       <= setup_vlmax;
+        ctx_q[take_ctx].offset      <= setup_offset;
+        ctx_q[take_ctx].group_egs   <= setup_group_egs;
+        ctx_q[take_ctx].step_last   <= setup_last;
+        ctx_q[take_ctx].sub_last    <= setup_sub_last;
+        ctx_q[take_ctx].index_steps <= setup_index_steps;
+        ctx_q[take_ctx].scalar      <= '0;
+        ctx_q[take_ctx].uop         <= pend_uop_q;
+        issue_q                     <= take_ctx;
+        step_q                      <= setup_first;
+        sub_q                       <= '0;
+        prime_q                     <= setup_prime;
+        first_q                     <= 1'b1;
+        presented_q                 <= 1'b0;
+      end
+    end
+  end
+
+  assign step_valid = issuing && (!issue_ctx.aborting || presented_q);
+
+  // Source EG of the next step: the one the slide adds to its window
+  always_comb begin
+    logic signed [StepW+1:0] shift_egs;
+    shift_egs = (StepW + 2)'(32'(issue_ctx.offset) >> issue_ctx.elem_log);
+    src_index = (StepW + 2)'(step_q);
+    if (issue_ctx.kind == KindSlide) begin
+      case (issue_ctx.uop.op.perm)
+        PrmSlideup, PrmSlide1up:
+        src_index = prime_q ? src_index - shift_egs - 1 : src_index - shift_egs;
+        default: src_index = prime_q ? src_index + shift_egs : src_index + shift_egs + 1;
+      endcase
+    end
+    src_in_group = (src_index >= 0) && (src_index < $signed({1'b0, issue_ctx.group_egs}));
+  end
+
+  // Gather sub-steps: index EGs of vs1 first, then every source EG of vs2
+  assign gather_index_eg = (issue_ctx.uop.op.perm == PrmRgatherei16)
+      ? StepW'(((32'(step_q) << issue_ctx.elem_log) >> (DlenLog2 - 4)) + 32'(sub_q)) : step_q;
+  assign gather_src = sub_q - StepW'(issue_ctx.index_steps);
+
+  always_comb begin
+    step_rd_use = '0;
+    step_rd_eg = '0;
+    step_rd_eg[OpndVs1] = reg_eg(issue_ctx.uop.vs1, '0);
+    step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q);
+    step_rd_eg[OpndVd] = reg_eg(issue_ctx.uop.vd, '0);
+    case (issue_ctx.kind)
+      KindToScalar, KindCopy: step_rd_use[OpndVs2] = 1'b1;
+      KindSlide: begin
+        step_rd_use[OpndVs2] = src_in_group;
+        step_rd_eg[OpndVs2]  = reg_eg(issue_ctx.uop.vs2, StepW'(src_index));
+      end
+      KindReduce: begin
+        step_rd_use[OpndVs2] = 1'b1;
+        step_rd_use[OpndVs1] = (step_q == '0);
+      end
+      KindGather: begin
+        if (sub_q < StepW'(issue_ctx.index_steps)) begin
+          step_rd_use[OpndVs1] = 1'b1;
+          step_rd_eg[OpndVs1]  = reg_eg(issue_ctx.uop.vs1, gather_index_eg);
+        end else begin
+          step_rd_use[OpndVs2] = 1'b1;
+          step_rd_eg[OpndVs2]  = reg_eg(issue_ctx.uop.vs2, gather_src);
+        end
+      end
+      KindGatherScalar: begin
+        step_rd_use[OpndVs2] = (issue_ctx.uop.scalar < 64'(issue_ctx.vlmax));
+        step_rd_eg[OpndVs2] =
+            reg_eg(issue_ctx.uop.vs2, StepW'(issue_ctx.uop.scalar >> issue_ctx.elem_log));
+      end
+      KindCompress: begin
+        step_rd_use[OpndVs2] = (step_q != issue_ctx.step_last);
+        step_rd_use[OpndVs1] = (step_q != issue_ctx.step_last);
+        step_rd_eg[OpndVs1] = reg_eg(issue_ctx.uop.vs1, step_q >> (32'(issue_ctx.uop.sew) + 32'd3));
+      end
+      default: step_rd_use = '0;
+    endcase
+  end
+
+  always_comb begin
+    step_info           = '0;
+    step_info.ctx       = issue_q;
+    step_info.first     = first_q;
+    step_info.last      = last_step;
+    step_info.prime     = prime_q;
+    step_info.src_valid = src_in_group || (issue_ctx.kind != KindSlide);
+    step_info.step      = step_q;
+    step_info.index     = (issue_ctx.kind == KindGather) && (sub_q < StepW'(issue_ctx.index_steps));
+    step_info.flush     = (issue_ctx.kind == KindCompress) && (step_q == issue_ctx.step_last);
+    step_info.dest_last = (sub_q == issue_ctx.sub_last);
+    case (issue_ctx.kind)
+      KindGather: step_info.sub = step_info.index ? gather_index_eg : gather_src;
+      KindGatherScalar: step_info.sub = StepW'(issue_ctx.uop.scalar >> issue_ctx.elem_log);
+      default: step_info.sub = step_q;
+    endcase
+  end
+
+  bv_xlane_port #(
+      .Cfg     (Cfg),
+      .step_t  (step_t),
+      .query_t (query_t),
+      .prog_t  (prog_t),
+      .rd_req_t(rd_req_t),
+      .wr_ann_t(wr_ann_t)
+  ) u_port (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .kill_i(kill_i),
+      .step_valid_i(step_valid),
+      .step_ready_o(step_ready),
+      .step_tag_i(issue_ctx.uop.tag),
+      .step_rd_use_i(step_rd_use),
+      .step_rd_eg_i(step_rd_eg),
+      .step_v0_i    (!issue_ctx.uop.vm && (issue_ctx.kind != KindCopy)
+                   && (issue_ctx.kind != KindToScalar)),
+      // A gather sweeps vs2 once per destination EG, so only its indices release early
+      .step_prog_i((issue_ctx.kind == KindGather) ? 3'b001 : 3'b011),
+      .step_info_i(step_info),
+      .out_valid_o(out_valid),
+      .out_info_o(out_info),
+      .out_opnd_o(out_opnd),
+      .res_valid_i(res_valid),
+      .res_tag_i(res_tag),
+      .res_eg_i(res_eg),
+      .res_data_i(res_data),
+      .res_be_i(res_be),
+      .busy_o(port_busy),
+      .sb_query_o(sb_query_o),
+      .sb_ok_i(sb_ok_i),
+      .sb_rd_prog_o(sb_rd_prog_o),
+      .vrf_rd_req_o(vrf_rd_req_o),
+      .vrf_rd_gnt_i(vrf_rd_gnt_i),
+      .vrf_rd_data_i(vrf_rd_data_i),
+      .vrf_wr_ann_o(vrf_wr_ann_o),
+      .vrf_wr_gnt_i(vrf_wr_gnt_i),
+      .vrf_wr_data_o(vrf_wr_data_o),
+      .vrf_wr_be_o(vrf_wr_be_o)
+  );
+
+  // Datapaths, in the context of the returning step
+  assign out_ctx = ctx_q[out_info.ctx];
+
+  // Slides, scalar moves and copies
+  assign src_new = out_info.src_valid ? out_opnd[OpndVs2] : '0;
+
+  bv_perm_slide #(
+      .Cfg(Cfg)
+  ) u_slide (
+      .op_i      (out_ctx.uop.op.perm),
+      .sew_i     (out_ctx.uop.sew),
+      .vm_i      (out_ctx.uop.vm),
+      .vl_i      (out_ctx.uop.vl),
+      .vstart_i  (out_ctx.uop.vstart),
+      .vlmax_i   (out_ctx.vlmax),
+      .offset_i  (out_ctx.offset),
+      .elem_log_i(out_ctx.elem_log),
+      .step_i    (out_info.step),
+      .scalar_i  (out_ctx.uop.scalar),
+      .src_new_i (src_new),
+      .src_prev_i(out_info.first ? '0 : src_prev_q),
+      .v0_i      (v0_i),
+      .data_o    (slide_data),
+      .be_o      (slide_be)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid) begin
+      src_prev_q <= src_new;
+    end
+  end
+
+  // Element 0 to a scalar register: sign-extended for x, NaN-boxed for f
+  always_comb begin
+    logic [63:0] source;
+    logic        boxed;
+    source = 64'(out_opnd[OpndVs2]);
+    boxed  = (out_ctx.uop.op.perm == PrmFmvFS);
+    case (out_ctx.uop.sew)
+      2'd0: elem0 = boxed ? {56'hff_ffff_ffff_ffff, source[7:0]} : {{56{source[7]}}, source[7:0]};
+      2'd1: elem0 = boxed ? {48'hffff_ffff_ffff, source[15:0]} : {{48{source[15]}}, source[15:0]};
+      2'd2: elem0 = boxed ? {32'hffff_ffff, source[31:0]} : {{32{source[31]}}, source[31:0]};
+      default: elem0 = source;
+    endcase
+  end
+
+  // Reductions
+  bv_perm_red #(
+      .Cfg(Cfg)
+  ) u_red (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .op_i        (out_ctx.uop.op.perm),
+      .sew_i       (out_ctx.uop.sew),
+      .vm_i        (out_ctx.uop.vm),
+      .vl_i        (out_ctx.uop.vl),
+      .elem_log_i  (out_ctx.elem_log),
+      .step_valid_i(out_valid && (out_ctx.kind == KindReduce)),
+      .step_first_i(out_info.first),
+      .step_i      (out_info.step),
+      .vs1_i       (out_opnd[OpndVs1][63:0]),
+      .vs2_i       (out_opnd[OpndVs2]),
+      .v0_i        (v0_i),
+      .fold_i      (red_fold_q),
+      .done_o      (red_fold_done),
+      .data_o      (red_data),
+      .be_o        (red_be)
+  );
+
+  // The fold starts after the last step and ends with the one write of the result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      red_fold_q <= 1'b0;
+      red_ctx_q  <= '0;
+    end else if (red_fold_q && (ctx_killed[red_ctx_q] || red_fold_done)) begin
+      red_fold_q <= 1'b0;
+    end else if (out_valid && (out_ctx.kind == KindReduce) && out_info.last
+                 && !kill_i[out_ctx.uop.tag]) begin
+      red_fold_q <= 1'b1;
+      red_ctx_q  <= out_info.ctx;
+    end
+  end
+
+  // Gather and compress
+  logic                 gather_push;
+  logic [    StepW-1:0] gather_dest;
+  logic [     Dlen-1:0] gather_data;
+  logic [DlenBytes-1:0] gather_be;
+  logic                 gather_step;
+
+  assign gather_step = out_valid && ((out_ctx.kind == KindGather)
+      || (out_ctx.kind == KindGatherScalar) || (out_ctx.kind == KindCompress));
+
+  bv_perm_gather #(
+      .Cfg(Cfg)
+  ) u_gather (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .op_i        (out_ctx.uop.op.perm),
+      .sew_i       (out_ctx.uop.sew),
+      .vm_i        (out_ctx.uop.vm),
+      .vl_i        (out_ctx.uop.vl),
+      .vstart_i    (out_ctx.uop.vstart),
+      .vlmax_i     (out_ctx.vlmax),
+      .elem_log_i  (out_ctx.elem_log),
+      .scalar_i    (out_ctx.uop.scalar),
+      .v0_i        (v0_i),
+      .step_valid_i(gather_step),
+      .step_first_i(out_info.first),
+      .step_index_i(out_info.index),
+      .step_flush_i(out_info.flush),
+      .step_last_i (out_info.dest_last),
+      .step_dest_i (out_info.step),
+      .step_src_i  (out_info.sub),
+      .vs1_i       (out_opnd[OpndVs1]),
+      .vs2_i       (out_opnd[OpndVs2]),
+      .push_o      (gather_push),
+      .push_dest_o (gather_dest),
+      .push_data_o (gather_data),
+      .push_be_o   (gather_be)
+  );
+
+  // Result to the write queue
+  always_comb begin
+    res_valid = 1'b0;
+    res_tag   = out_ctx.uop.tag;
+    res_eg    = reg_eg(out_ctx.uop.vd, out_info.step);
+    res_data  = slide_data;
+    res_be    = slide_be;
+    if (red_fold_q) begin
+      res_valid = red_fold_done && !ctx_killed[red_ctx_q];
+      res_tag   = ctx_q[red_ctx_q].uop.tag;
+      res_eg    = reg_eg(ctx_q[red_ctx_q].uop.vd, '0);
+      res_data  = red_data;
+      res_be    = red_be;
+    end else if (out_valid) begin
+      case (out_ctx.kind)
+        KindSlide: res_valid = !out_info.prime;
+        KindFromScalar, KindCopy: res_valid = 1'b1;
+        KindGather, KindGatherScalar, KindCompress: begin
+          res_valid = gather_push;
+          res_eg    = reg_eg(out_ctx.uop.vd, gather_dest);
+          res_data  = gather_data;
+          res_be    = gather_be;
+        end
+        default: res_valid = 1'b0;
+      endcase
+    end
+  end
+
+  // Report and release
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t report_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign report_entry = ctx_q[report_ctx];
+
+  always_comb begin
+    done_o   = '0;
+    sb_fin_o = '0;
+    if (report) begin
+      done_o.valid   = 1'b1;
+      done_o.tag     = report_entry.uop.tag;
+      sb_fin_o.valid = 1'b1;
+      sb_fin_o.tag   = report_entry.uop.tag;
+      if (report_entry.kind == KindIllegal) begin
+        done_o.exc   = 1'b1;
+        done_o.cause = CauseIllegal;
+      end else if (report_entry.stopped) begin
+        done_o.intr   = 1'b1;
+        done_o.vstart = report_entry.stop_vstart;
+      end else if (report_entry.kind == KindToScalar) begin
+        done_o.res_valid = 1'b1;
+        done_o.res       = report_entry.scalar;
+      end
+    end
+  end
+
+  always_comb begin
+    idle_o = !pend_valid_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_q[c].valid) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_report_after_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |-> !port_busy[done_o.tag]);
+  a_no_dispatch_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_ready_o);
+  a_unit_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitPerm);
+  a_step_context_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> out_ctx.valid);
+  a_slide_source_in_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid && step_rd_use[OpndVs2] && (issue_ctx.kind == KindSlide) |-> src_in_group);
+  a_fold_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) red_fold_q |-> !out_valid);
+  for (genvar a = 0; a < NumCtx; a++) begin : g_tags
+    for (genvar b = a + 1; b < NumCtx; b++) begin : g_pair
+      a_distinct_tags :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctx_q[a].valid && ctx_q[b].valid |-> ctx_q[a].uop.tag != ctx_q[b].uop.tag);
+    end
+  end
+`endif
+
+endmodule
