@@ -85,7 +85,6 @@ package bv_pkg;
     return $clog2(cfg.Vlen) + 1;
   endfunction
 
-  localparam int unsigned XLEN = 64;
   localparam int unsigned NumBanks = 4;
   localparam int unsigned PageBits = 12;
   localparam int unsigned NumUnits = 6;

@@ -1,0 +1,2 @@
++define+BV_REDUCED
+-f dv/tb/files.f
