@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors elab model regress clean
+.PHONY: all ci lint test fpu-vectors spike-ci elab model regress clean
 
 all: ci
 
@@ -23,9 +23,14 @@ lint:
 	done
 	@echo "lint: 2 builds clean"
 
-# Unit testbenches and top-level tests
-test: fpu-vectors
-	$(PYTHON) dv/bv_run_tests.py
+SPIKE_CI_CLASSES := alu,mul,fixp,mask,perm,red,mem
+
+# Unit testbenches, top-level tests and the CI subset of Spike replays
+test: fpu-vectors spike-ci
+	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci
+
+spike-ci:
+	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_ci.txt --classes $(SPIKE_CI_CLASSES) --out $(BUILD)/spike/ci -j 4
 
 # softfloat and Spike expected values for the FP lane testbenches
 fpu-vectors:
@@ -50,12 +55,13 @@ model:
 	  rumur $$m --output $(BUILD)/model/$$name.c; \
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  echo "model: $$name"; \
-	  timeout 300 $(BUILD)/model/$$name; \
+	  timeout 300 $(BUILD)/model/$$name -t 4; \
 	done
 
 # Full Spike replay: 2,000 seeds against the 99% target
 regress:
-	$(VENV)/bin/python dv/spike/bv_spike_flow.py regress --seeds dv/cases/spike_seeds_full.txt --out $(BUILD)/spike/full
+	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_regress.txt --out $(BUILD)/spike/regress -j 4
+	$(PYTHON) dv/bv_run_tests.py --no-unit --top-list /dev/null --vtrace-dir $(BUILD)/spike/regress --target 99
 
 clean:
 	rm -rf $(BUILD)

@@ -23,37 +23,37 @@ First review
      - ``vsetvli e32,m4``, a long ``vlse32.v v8``, ``vsetvli e8,m1``, ``vadd``. The ``vlse32`` faults or is aborted after decode already moved to e8,m1, so the handler saves the wrong ``vtype`` and ``vl`` and the resumed load runs at SEW 8. A younger ``csrwi vxrm`` does the same.
      - data corruption
      - Commit keeps committed ``vtype``, ``vl``, ``vxrm`` and ``vstart`` and every flush reloads decode from them.
-     - ``unit:ctrl`` (flush restore); ``top:dr1_flush_restore``
+     - ``unit:ctrl`` (flush restore); ``top:dr1``
    * - DR-2
      - A faulting instruction with a younger ``vadd`` still in the instruction queue: the ``vadd`` runs after the trap, sends an unexpected response and runs again when re-sent. An illegal instruction flushed nothing either.
      - data corruption, duplicated response, hang
      - Every exception, illegal included, and every interrupt flushes younger tags, decode and the queue. Flushed instructions get no response.
-     - ``unit:ctrl`` (response counting); ``top:dr2_queue_flush``
+     - ``unit:ctrl`` (response counting); ``top:dr2``
    * - DR-3
      - LMUL 8 ``vfdiv`` with a divide by zero at element 3 is interrupted at ``vstart`` 40. DZ only reached the core through completion reports of committed instructions, so the resumed run never sets it. The same holds for ``vxsat``.
      - wrong architectural result
      - Exception and interrupted responses carry the ``fflags`` and ``vxsat`` accrued below ``vstart``.
-     - ``unit:ctrl`` (accrual below vstart); ``top:dr3_flags_on_abort``
+     - ``unit:ctrl`` (accrual below vstart); ``top:dr3``
    * - DR-4
      - ``viota.m`` uncommitted under a full budget, interrupted after 4 EGs and reported with ``vstart`` 32. RVV requires ``vstart`` 0 for ``viota`` and its kin, so the resume traps or computes a wrong prefix.
      - wrong result or spurious trap
      - The vstart-zero instructions, reductions and ``vcompress`` restart from 0 on abort, and decode raises illegal instruction when ``vstart`` is nonzero.
-     - ``unit:ctrl`` (illegal on nonzero vstart); ``top:dr4_vstart_zero``
+     - ``unit:ctrl`` (illegal on nonzero vstart); ``top:dr4``
    * - DR-5
      - ``vsadd.vv`` that saturates late, ``csrwi vxsat,0``, ``csrr a0,vxsat``: the write runs in decode before the ``vsadd`` completes, which then sets ``vxsat`` again, and the read returns 1.
      - wrong result
      - Every read and write of ``vxsat`` and ``vcsr`` waits for every older instruction to complete.
-     - ``unit:ctrl`` (CSR wait); ``top:dr5_vxsat_order``
+     - ``unit:ctrl`` (CSR wait); ``top:dr5``
    * - DR-6
      - LMUL 8 ``vle32 v16``, masked ``vfadd.vv v8,v8,v16,v0.t``, independent ``vmseq.vx v0,v24,a1``: the ``vmseq`` overwrites ``v0`` while the chained ``vfadd`` still needs the old mask.
      - data corruption
      - ``v0`` is a separate tracked source of every ``v0`` reader, released when the last EG that uses those bits issues. The shadow takes writes with the banks.
-     - ``unit:sb`` (v0 WAR); ``top:dr6_v0_war``
+     - ``unit:sb`` (v0 WAR); ``top:dr6``
    * - DR-7
      - A scalar store in the core's store buffer and a vector load that waits for it while the core holds the store behind the pending load: hang. Or ``vle32``, ``vse32``, ``lw`` reading old memory because a pending-store level was low.
      - hang, data corruption
      - Counts in both directions: completed vector loads and stores out, and the core tags scalar accesses with the vector loads and stores sent before them.
-     - ``top:dr7_scalar_vector_order``
+     - ``top:dr7``
    * - DR-8
      - Kernel B stepped by 128 bytes at LMUL 4 means ``vl`` 32 (4 EGs per instruction). The six-cycle FMA accumulator loop then caps it at 0.67 EG per cycle.
      - requirement missed
@@ -63,22 +63,22 @@ First review
      - ``vfredusum.vs`` at SEW 32 on {2^24, 1, 1, -2^24}: Spike sums in order and gets 0, the butterfly gets 1, so trace comparison fails on correct hardware.
      - requirement missed
      - The butterfly stays. ``architecture.rst`` fixes the tree order and identity, and the checker takes these two instructions' expected values from an independent implementation in that order.
-     - ``top:dr9_fredusum_order``
+     - ``top:dr9``
    * - DR-10
      - Oldest uncommitted ``vsse8.v`` at LMUL 1 aborted just after element 0 of EG 1: stopping at the EG boundary needs 31 more single-beat writes against 8 outstanding, about 100 to 124 cycles.
      - requirement missed (96-cycle bound)
      - Element-path instructions stop at the next element or segment.
-     - ``top:irq_latency``
+     - ``top:dr10``; ``top:intr_latency``
    * - DR-11
      - Committed ``vse32 v1``, ``vle32 v2``, ``vse32 v3``, ``vle32 v4`` to one address wait a full round trip each (about 130 cycles) while the budget charged 8 EG-cycles. A committed load followed by 14 page-crossing committed stores needs about 128 cycles.
      - requirement missed (96-cycle bound)
      - Memory instructions commit only after their ordering waits are met and are charged their round trips, stores per write transaction against the 8-write limit.
-     - ``top:irq_latency``
+     - ``top:dr11``; ``top:intr_latency``
    * - DR-12
      - Abort while four translation requests are outstanding and the TLB misses: waiting for them can take hundreds of cycles.
      - requirement missed when the TLB misses
      - On abort the LSU stops requesting, counts the requests outstanding and discards that many responses, without waiting for them before ``quiesced_o``.
-     - ``top:dr12_slow_tlb_abort``
+     - ``top:dr12``
    * - DR-13
      - The write-data buffer at 16 x (256 + 32) bits is 4,608 bits, above the flop limit, and the LROB's even and odd banks cannot share one macro.
      - minor
@@ -106,24 +106,24 @@ Second review
      - At SEW 32, LMUL 1, ``vl`` 16, a ``vle32ff.v`` trims ``vl`` to 5 and commits. The committed ``vl`` stays 16 because only ``vsetvl`` and CSR tags updated it, so a later fault flushes decode back to ``vl`` 16. The committed ``vstart`` had the same gap.
      - data corruption
      - A committing fault-only-first load updates the committed ``vl``. Exception and interrupted responses set the committed ``vstart``, and every other commit clears it, except a CSR write to ``vstart``.
-     - ``unit:ctrl`` (fault-only-first then fault); ``top:rv1_ff_then_fault``; ``model/bv_commit_pipe.m``
+     - ``unit:ctrl`` (fault-only-first then fault); ``top:rev1``; ``model/bv_commit_pipe.m``
    * - DR-16
      - Three ``vse32.v`` are sent, an interrupt stops the first and flushes the others, and all three are sent again. The core's sent count becomes 16 while the unit completes 13, so the next scalar load waits for a count that never comes.
      - hang
      - On every exception or abort the core rolls its sent counts back to the instructions that received a committed response, and a trapped instruction is counted once, when its resumed copy completes. ``interface.rst`` states this.
-     - ``top:rv2_count_rollback``; ``model/bv_protocol.m``
+     - ``top:rev2``; ``model/bv_protocol.m``
    * - DR-17
      - ``vdiv.vv``, ``sw t0,(a0)``, ``vle32.v v8,(a0)``: the store count carried by the load omitted the uncommitted ``sw``, so the load read memory before the store drained and received stale data.
      - data corruption
      - The carried count covers every scalar store earlier in program order, committed or not. The core rolls back the uncommitted ones on a trap.
-     - ``top:rv3_uncommitted_store``; ``model/bv_protocol.m``
+     - ``top:rev3``; ``model/bv_protocol.m``
    * - DR-18
      - The budget charged one cycle per EG. A load and fifteen dependent ``vfmacc.vf v16,fa0,v8`` at ``vl`` 8 all commit, and draining them takes about 30 + 15 x 6 = 120 cycles after an abort.
      - requirement missed (96-cycle bound)
      - Each tag is charged its unit's full read-to-write latency plus its EGs, and each reduction its whole tree latency. A tag stays uncommitted and abortable while the total exceeds the budget.
-     - ``unit:ctrl`` (budget); ``top:rv4_dependent_budget``
+     - ``unit:ctrl`` (budget); ``top:rev4``
    * - DR-19
      - An abort while every tag is committed, with a ``csrr vxsat`` waiting in decode and a ``vfmacc.vf`` queued behind it. Nothing triggered a flush, so the two ran inside the handler and again on return.
      - data corruption
      - ``abort_req_i`` always flushes decode and the queue before ``quiesced_o`` rises, and the core re-sends every instruction without a response.
-     - ``unit:ctrl`` (abort with no uncommitted tag); ``top:rv5_abort_flushes_queue``; ``model/bv_protocol.m``
+     - ``unit:ctrl`` (abort with no uncommitted tag); ``top:rev5``; ``model/bv_protocol.m``

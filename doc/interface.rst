@@ -66,7 +66,9 @@ Top-level ports
 
 All ports are synchronous to ``clk_i``. Every valid/ready pair follows the AXI rule: a transfer
 happens in a cycle where both are high, and a valid, once raised, stays high with its payload
-stable until the transfer.
+stable until the transfer. There is one exception. The core may drop ``issue_valid_i`` without a
+transfer in the cycle it takes an exception or interrupted response, and while ``abort_req_i`` is
+high, because the instruction it was offering has been flushed.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +399,9 @@ an older access from a younger one.
 * On every exception or interrupted response the core rolls its sent counts back to the vector
   loads and stores that have received a committed response, and it removes from its scalar store
   count the scalar stores it flushed.
+* The core sends a vector instruction only after every older scalar load has its data. The counts
+  above cover older scalar stores only, so without this rule a vector store could overwrite a
+  location before an older scalar load had read it.
 
 .. list-table:: Requests that meet on one address
    :header-rows: 1

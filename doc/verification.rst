@@ -95,4 +95,57 @@ Cover points
    * - ``vxrm``
      - each mode with and without saturation
 
+Protocol models
+---------------
+
+Two Murphi models check the commit, abort, flush and translation rules at the smallest sizes at
+which requests collide. ``model/bv_protocol.m`` holds the messages between the core and the unit
+(four instructions, a two-tag window, two translation requests). ``model/bv_commit_pipe.m`` steps
+the commit window cycle by cycle (four instructions, three tags, two elements per register). Each
+file states at its head what it leaves out. ``make model`` runs both with rumur; the last run
+explored 5,885,114 and 3,234,539 states with no error. Every ``cover`` statement in them was hit.
+
+Each counterexample found while the rules were settled is covered by a top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 20
+
+   * - Case
+     - Counterexample without the rule
+     - Test
+   * - P1
+     - A slow scalar load, then a vector store to the same word sent before the load had its data: the store wins
+     - core model rule, ``top:dr7``
+   * - P2
+     - A load counted done at its last R beat, then aborted before commit: a younger scalar store drains early
+     - ``top:rev2``
+   * - P3
+     - ``st_cnt`` counting only drained stores: a load reads before an older scalar store drains
+     - ``top:rev3``
+   * - P4
+     - No rollback of the core's sent counts after an abort: the re-sent store and load wait on each other
+     - ``top:rev2``
+   * - P5
+     - No discard of translation responses after an abort: a stale response is matched to a new request
+     - ``top:dr12``
+   * - P6
+     - An issue accepted while an exception response waits: a response for a flushed instruction
+     - ``top:dr2``
+   * - P7
+     - Translation requests out of program order: a response matched to the wrong request
+     - ``top:dr12``, ``unit:lsu``
+   * - C1
+     - Committed ``vl`` not updated by a fault-only-first commit
+     - ``top:rev1``, ``unit:ctrl``
+   * - C2
+     - Committed ``vstart`` not cleared by later commits
+     - ``top:fault_resume``, ``unit:ctrl``
+   * - C3
+     - No reload of decode state on a flush
+     - ``top:dr1``
+   * - C4
+     - An abort that finds only committed tags and a non-empty queue: no response and no ``quiesced_o``
+     - ``top:rev5``, ``unit:ctrl``
+
 Known failures and targets not yet met are listed in ``known_issues.rst``.

@@ -67,6 +67,8 @@ def main():
     parser.add_argument("--no-unit", action="store_true")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--vtrace-dir", help="also replay every .vtrace file in this folder")
+    parser.add_argument("--target", type=float, help="required match rate of the replays, percent")
     args = parser.parse_args()
 
     expected_fail = known_failing()
@@ -96,11 +98,16 @@ def main():
                 line = line.split("#")[0].strip()
                 if line:
                     tests.append(line.split())
+            if args.vtrace_dir:
+                for trace in sorted(Path(args.vtrace_dir).glob("*.vtrace")):
+                    tests.append(["vtrace_" + trace.stem, "+TEST=vtrace",
+                                  "+VTRACE=" + str(trace.resolve())])
             if rc != 0:
                 results += [("top:" + t[0], False, log) for t in tests]
             else:
                 runs = [pool.submit(run, "top:" + t[0], binary,
-                                    ["+TEST=" + t[0]] + t[1:], args.timeout) for t in tests]
+                                    ([] if t[0].startswith("vtrace_") else ["+TEST=" + t[0]])
+                                    + t[1:], args.timeout) for t in tests]
                 results += [("top:" + t[0],) + r.result() for t, r in zip(tests, runs)]
 
     passed = failed = known = 0
@@ -116,6 +123,16 @@ def main():
             failed += 1
         print(f"{state:28s} {test_id}  ({log.relative_to(ROOT)})")
     print(f"known issues: {known} listed tests failed as doc/known_issues.rst says")
+    if args.target is not None:
+        replays = [ok for test_id, ok, _ in results if test_id.startswith("top:vtrace_")]
+        rate = 100.0 * sum(replays) / max(1, len(replays))
+        print(f"replay match rate: {rate:.2f}% of {len(replays)} against the target of "
+              f"{args.target}%")
+        for test_id, ok, log in results:
+            if test_id.startswith("top:vtrace_") and not ok:
+                print(f"mismatch: {test_id} ({log.relative_to(ROOT)})")
+        print(f"{sum(replays)} passed, {len(replays) - sum(replays)} failed")
+        return 0 if replays and rate >= args.target else 1
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 

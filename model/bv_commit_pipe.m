@@ -13,7 +13,7 @@ const
   KEEP_VL_ON_FOF: false;       -- committed vl not updated when a fault-only-first load trims vl
   KEEP_VSTART: false;          -- committed vstart not cleared by later commits
   NO_RELOAD: false;            -- flush leaves decode's vtype, vl and vxrm as they are
-  QUEUE_SILENT_ON_ABORT: false; -- abort with no uncommitted tag leaves the queue without a response
+  QUEUE_KEPT_ON_ABORT: false;   -- abort with no uncommitted tag leaves the queue as it is
 
 type
   idx_t: 0..N-1;
@@ -373,12 +373,8 @@ ruleset g0: boolean; g1: boolean; g2: boolean; fe: el_t; ab: boolean do
           undefine win[win_n];
         endif;
       endif;
-    elsif abort_seen & iq_n > 0 & !QUEUE_SILENT_ON_ABORT then
-      -- no uncommitted tag: the oldest queued instruction takes the interrupt
-      rsp_valid := true;
-      rsp_status := INTERRUPTED;
-      rsp_idx := iq[0];
-      rsp_vstart := c_vstart;
+    elsif abort_seen & iq_n > 0 & !QUEUE_KEPT_ON_ABORT then
+      -- no uncommitted tag: the queue is flushed with no response and the core re-sends it
       flush := true;
       undefine iq;
       iq_n := 0;
@@ -459,7 +455,8 @@ ruleset g0: boolean; g1: boolean; g2: boolean; fe: el_t; ab: boolean do
       trap := false;
       abort_req := false;
     elsif abort_req & quiesced & !trap & !rsp_valid then
-      assert responded = pc "accepted instruction without a response at quiesced";
+      -- re-send every instruction that had no response
+      pc := responded;
       abort_req := false;
     endif;
   end;
