@@ -465,9 +465,11 @@ module bv_decode
       u.vstart_zero  = opv.vstart_zero;
       returns_scalar = opv.returns_scalar;
       if (opv.nr_move) begin
-        u.sew  = vtype_i.vill ? 2'd0 : vtype_i.vsew[1:0];
+        // The permute unit takes the register count minus one from the simm5 field
+        u.scalar = 64'(rs1_field);
+        u.sew = vtype_i.vill ? 2'd0 : vtype_i.vsew[1:0];
         u.lmul = regs_log(nr_regs[3:1]);
-        u.vl   = 10'((int'(nr_regs) * Cfg.Vlen) >> (3 + int'(u.sew)));
+        u.vl = 10'((int'(nr_regs) * Cfg.Vlen) >> (3 + int'(u.sew)));
       end
       if (opv.vd_kind != OpdNone) begin
         u.rng_vd = make_range(rd_field, opv_vd_regs);

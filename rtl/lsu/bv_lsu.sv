@@ -270,7 +270,6 @@ module bv_lsu #(
     e.masked = !u.vm && ((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof));
     e.eew = (u.mem.umop == UmopMask) ? 2'd0 : u.mem.eew;
     unique case (u.mem.umop)
-      UmopMask:  e.evl = ElemW'((u.vl + 10'd7) >> 3);
       UmopWhole: e.evl = ElemW'(((ByteW'(u.mem.nf) + 1'b1) << VlenBytesLog) >> e.eew);
       default:   e.evl = ElemW'(u.vl);
     endcase

@@ -424,7 +424,8 @@ module tb_lsu;
     u.mem.nf    = 3'(in.nf);
     u.mem.eew   = 2'(in.eew);
     u.vm        = in.vm;
-    u.vl        = 10'(in.vl);
+    // Decode passes the effective element count of mask and whole-register accesses
+    u.vl        = (in.umop == UmopMask || in.umop == UmopWhole) ? 10'(insn_evl(in)) : 10'(in.vl);
     u.vstart    = 10'(vstart);
     u.vd        = 5'(in.vd);
     u.use_v0    = !in.vm;
