@@ -1,0 +1,419 @@
+// Scoreboard testbench: random producer and consumer streams against a per-EG bitmap model
+module tb_sb;
+  import bv_pkg::*;
+
+  localparam bv_cfg_t Cfg = BvDefaultCfg;
+  localparam int unsigned NumEgs = num_egs(Cfg);
+  localparam int unsigned V0Egs = egs_per_reg(Cfg);
+  localparam int unsigned DlenBits = dlen(Cfg);
+  localparam int unsigned Cycles = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  logic                          disp_valid;
+  bv_uop_t                       disp_uop;
+  logic           [        15:0] kill;
+  logic           [        15:0] wr_perm;
+  logic           [         3:0] head_tag;
+  bv_sb_query_t   [NumUnits-1:0] query;
+  logic           [NumUnits-1:0] ok;
+  bv_sb_rd_prog_t [NumUnits-1:0] rd_prog;
+  bv_vrf_wr_ann_t [NumUnits-1:0] wr_ann;
+  logic           [NumUnits-1:0] wr_gnt;
+  bv_vrf_wr_ann_t [NumUnits-1:0] fix_ann;
+  bv_sb_fin_t     [NumUnits-1:0] fin;
+
+  bv_scoreboard #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .disp_valid_i(disp_valid),
+      .disp_uop_i  (disp_uop),
+      .kill_i      (kill),
+      .wr_perm_i   (wr_perm),
+      .head_tag_i  (head_tag),
+      .query_i     (query),
+      .ok_o        (ok),
+      .rd_prog_i   (rd_prog),
+      .wr_ann_i    (wr_ann),
+      .wr_gnt_i    (wr_gnt),
+      .fix_ann_i   (fix_ann),
+      .fin_i       (fin)
+  );
+
+  // Model: per tag, the EGs still to be written and, per source, still to be read
+  typedef struct {
+    bit        live;
+    bit        finished;
+    bv_unit_e  unit;
+    bit        ordered;
+    bit [63:0] wr_pend;
+    bit [63:0] rd_pend[NumOperands];
+    int        rd_lo[NumOperands];
+    int        rd_hi[NumOperands];
+    int        wr_lo;
+    int        wr_hi;
+    bit        v0_live;
+    bit        perm;
+  } entry_t;
+
+  entry_t model[16];
+  int head = 0;
+  int next_tag = 0;
+  int n_pass = 0;
+  int n_fail = 0;
+  int n_ok_true = 0;
+
+  function automatic int age(int t);
+    return (t - head + 16) % 16;
+  endfunction
+
+  function automatic int in_flight();
+    return (next_tag - head + 16) % 16;
+  endfunction
+
+  // EG of element vstart at 2^eew_log bits per element, found by walking the EGs
+  function automatic int start_eg(int lo, int hi, int vstart, int eew_log);
+    int eg = lo;
+    int first_bit = vstart * (1 << eew_log);
+    while ((eg < hi) && ((eg + 1 - lo) * DlenBits <= first_bit)) eg++;
+    return eg;
+  endfunction
+
+  function automatic bv_eg_range_t rand_range(int max_cnt);
+    bv_eg_range_t r;
+    int cnt = 1 + ($urandom % max_cnt);
+    r.lo  = 7'($urandom % (NumEgs - cnt + 1));
+    r.cnt = 6'(cnt);
+    return r;
+  endfunction
+
+  task automatic model_dispatch(bv_uop_t u);
+    entry_t e;
+    int sew_log = int'(u.sew) + 3;
+    int eew[NumOperands];
+    bv_eg_range_t rngs[NumOperands];
+    bit uses[NumOperands];
+    bit known;
+    e.finished = 0;
+    e.wr_pend  = '0;
+    for (int s = 0; s < NumOperands; s++) e.rd_pend[s] = '0;
+    e.live = (u.unit != UnitNone);
+    e.unit = u.unit;
+    e.ordered = (u.unit != UnitPerm) && !((u.unit == UnitLsu) && (u.mem.nf != 0));
+    known = (u.unit == UnitAlu) || (u.unit == UnitMdu) || (u.unit == UnitFpu);
+    rngs[0] = u.rng_vs1;
+    rngs[1] = u.rng_vs2;
+    rngs[2] = u.rng_vd;
+    uses[0] = u.use_vs1;
+    uses[1] = u.use_vs2;
+    uses[2] = u.use_vd;
+    eew[0] = sew_log;
+    eew[1] = u.vs2_wide ? sew_log + 1 : sew_log - int'(u.ext);
+    eew[2] = u.dst_mask ? 0 : sew_log + int'(u.dst_wide);
+    for (int s = 0; s < NumOperands; s++) begin
+      e.rd_lo[s] = rngs[s].lo;
+      e.rd_hi[s] = uses[s] ? int'(rngs[s].lo) + int'(rngs[s].cnt) : int'(rngs[s].lo);
+      begin
+        int st = known ? start_eg(e.rd_lo[s], e.rd_hi[s], u.vstart, eew[s]) : e.rd_lo[s];
+        for (int p = st; p < e.rd_hi[s]; p++) e.rd_pend[s][p] = 1'b1;
+      end
+    end
+    e.wr_lo = u.rng_vd.lo;
+    e.wr_hi = int'(u.rng_vd.lo) + int'(u.rng_vd.cnt);
+    begin
+      int st = known ? start_eg(e.wr_lo, e.wr_hi, u.vstart, eew[2]) : e.wr_lo;
+      for (int p = st; p < e.wr_hi; p++) e.wr_pend[p] = 1'b1;
+    end
+    e.v0_live = u.use_v0;
+    e.perm = 1'b0;
+    model[u.tag] = e;
+  endtask
+
+  // Expected answer, with this cycle's announces counted as written
+  function automatic bit expect_ok(int u, bv_sb_query_t q, bit [63:0] byp[16],
+                                   bit [63:0] byp_lsu[16]);
+    int qa = age(q.tag);
+    bit res = 1'b1;
+    int egs[NumOperands];
+    egs[0] = q.eg_vs1;
+    egs[1] = q.eg_vs2;
+    egs[2] = q.eg_vd_rd;
+    for (int t = 0; t < 16; t++) begin
+      bit [63:0] pend;
+      if (!model[t].live || t == q.tag || age(t) >= qa) continue;
+      pend = model[t].wr_pend & ~byp[t];
+      if (u != int'(UnitLsu)) pend = pend & ~byp_lsu[t];
+      for (int s = 0; s < NumOperands; s++) begin
+        if (q.rd_use[s] && pend[egs[s]]) res = 1'b0;
+      end
+      if (q.rd_use[3]) begin
+        for (int p = 0; p < V0Egs; p++) if (pend[p]) res = 1'b0;
+      end
+      if (q.wr_use) begin
+        for (int s = 0; s < NumOperands; s++) if (model[t].rd_pend[s][q.eg_wr]) res = 1'b0;
+        if (model[t].v0_live && q.eg_wr < V0Egs) res = 1'b0;
+        if (model[t].wr_pend[q.eg_wr]) res = 1'b0;
+      end
+    end
+    if (q.wr_use && !model[q.tag].perm) res = 1'b0;
+    return res && q.valid;
+  endfunction
+
+  function automatic int lowest(bit [63:0] v);
+    for (int p = 0; p < 64; p++) if (v[p]) return p;
+    return -1;
+  endfunction
+
+  int just_disp = -1;
+
+  function automatic int pick_tag(int u);
+    int cand[$];
+    for (int t = 0; t < 16; t++) begin
+      if (t != just_disp && model[t].live && !model[t].finished && model[t].unit == bv_unit_e'(u))
+        cand.push_back(t);
+    end
+    if (cand.size() == 0) return -1;
+    return cand[$urandom%cand.size()];
+  endfunction
+
+  bit [63:0] byp[16];
+  bit [63:0] byp_lsu[16];
+
+  initial begin
+    int seed = 7;
+    void'($urandom(seed));
+    disp_valid = 0;
+    disp_uop = '0;
+    kill = '0;
+    wr_perm = '0;
+    query = '0;
+    rd_prog = '0;
+    wr_ann = '0;
+    wr_gnt = '0;
+    fix_ann = '0;
+    fin = '0;
+    head_tag = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int cyc = 0; cyc < Cycles; cyc++) begin
+      @(negedge clk);
+      disp_valid = 0;
+      disp_uop = '0;
+      kill = '0;
+      query = '0;
+      rd_prog = '0;
+      wr_ann = '0;
+      wr_gnt = '0;
+      fix_ann = '0;
+      fin = '0;
+      for (int t = 0; t < 16; t++) begin
+        byp[t] = '0;
+        byp_lsu[t] = '0;
+      end
+      just_disp = -1;
+
+      // Retire finished tags at the head
+      while (in_flight() > 0 && (model[head].finished || !model[head].live)) begin
+        model[head].live = 0;
+        head = (head + 1) % 16;
+      end
+      head_tag = 4'(head);
+
+      // Write permission: the oldest live tag and, at random, tags whose older ones have it
+      for (int i = 0; i < in_flight(); i++) begin
+        automatic int t = (head + i) % 16;
+        if (i == 0 || (model[(t+15)%16].perm && ($urandom % 4 == 0))) model[t].perm = 1;
+      end
+      for (int t = 0; t < 16; t++) wr_perm[t] = model[t].perm;
+
+      // Dispatch
+      if (in_flight() < 14 && ($urandom % 3 == 0)) begin
+        automatic bv_uop_t u = '0;
+        u.tag = 4'(next_tag);
+        u.unit = bv_unit_e'($urandom % NumUnits);
+        u.sew = 2'($urandom % 4);
+        u.use_vs1 = ($urandom % 2);
+        u.use_vs2 = ($urandom % 4 != 0);
+        u.use_vd = ($urandom % 4 == 0);
+        u.use_v0 = ($urandom % 4 == 0);
+        u.dst_wide = ($urandom % 6 == 0);
+        u.dst_mask = !u.dst_wide && ($urandom % 6 == 0);
+        u.mem.nf = (u.unit == UnitLsu && $urandom % 4 == 0) ? 3'd1 : 3'd0;
+        u.rng_vs1 = rand_range(8);
+        u.rng_vs2 = rand_range(8);
+        u.rng_vd = rand_range(8);
+        u.vstart = ($urandom % 3 == 0) ? 10'($urandom % 128) : 10'd0;
+        disp_valid = 1;
+        disp_uop = u;
+        model_dispatch(u);
+        model[u.tag].perm = 0;
+        just_disp = next_tag;
+        next_tag = (next_tag + 1) % 16;
+      end
+
+      // Producers, consumers and finishes, one per unit
+      for (int u = 0; u < NumUnits; u++) begin
+        automatic int t = pick_tag(u);
+        automatic int action = $urandom % 8;
+        if (t < 0) continue;
+        if (action < 3 && model[t].wr_pend != '0) begin
+          automatic int eg = lowest(model[t].wr_pend) + (($urandom % 4 == 0) ? 1 : 0);
+          automatic bit fixed = (u <= int'(UnitFpu)) && ($urandom % 2 == 0);
+          if (eg >= model[t].wr_hi) eg = model[t].wr_hi - 1;
+          if (fixed) begin
+            fix_ann[u].valid = 1;
+            fix_ann[u].tag = 4'(t);
+            fix_ann[u].eg = 7'(eg);
+          end else begin
+            wr_ann[u].valid = 1;
+            wr_ann[u].tag = 4'(t);
+            wr_ann[u].eg = 7'(eg);
+            wr_gnt[u] = ($urandom % 3 != 0);
+          end
+          if (model[t].ordered && (fixed || wr_gnt[u])) begin
+            for (int p = 0; p <= eg; p++) begin
+              if (model[t].wr_pend[p]) begin
+                if (fixed) byp[t][p] = 1;
+                else if (u == int'(UnitLsu)) byp_lsu[t][p] = 1;
+              end
+            end
+          end
+        end else if (action < 6) begin
+          automatic int s = $urandom % NumOperands;
+          if (model[t].rd_pend[s] != '0) begin
+            automatic int nxt = lowest(model[t].rd_pend[s]) + 1 + ($urandom % 2);
+            if (nxt > model[t].rd_hi[s]) nxt = model[t].rd_hi[s];
+            rd_prog[u].valid = 1;
+            rd_prog[u].tag = 4'(t);
+            rd_prog[u].opnd = 2'(s);
+            rd_prog[u].next_eg = 7'(nxt);
+          end else if (model[t].v0_live) begin
+            rd_prog[u].valid = 1;
+            rd_prog[u].tag = 4'(t);
+            rd_prog[u].opnd = 2'd3;
+            rd_prog[u].release_v0 = 1;
+          end
+        end else if (action == 6 && ($urandom % 4 == 0)) begin
+          fin[u].valid = 1;
+          fin[u].tag   = 4'(t);
+        end
+      end
+
+      // Queries from every unit
+      for (int u = 0; u < NumUnits; u++) begin
+        automatic int t = pick_tag(u);
+        if (t < 0 || $urandom % 4 == 0) continue;
+        query[u].valid = 1;
+        query[u].tag = 4'(t);
+        query[u].rd_use = 4'($urandom % 16);
+        query[u].eg_vs1 = 7'($urandom % NumEgs);
+        query[u].eg_vs2 = 7'($urandom % NumEgs);
+        query[u].eg_vd_rd = 7'($urandom % NumEgs);
+        query[u].wr_use = ($urandom % 2);
+        query[u].eg_wr = 7'($urandom % NumEgs);
+      end
+
+      // Flush of the youngest tags now and then
+      if (in_flight() > 3 && ($urandom % 200 == 0)) begin
+        automatic int n = 1 + ($urandom % 3);
+        for (int i = 0; i < n; i++) begin
+          automatic int t = (next_tag + 15) % 16;
+          kill[t]  = 1;
+          next_tag = t;
+        end
+        disp_valid = 0;
+        for (int u = 0; u < NumUnits; u++) begin
+          if (kill[fin[u].tag]) fin[u] = '0;
+          if (kill[rd_prog[u].tag]) rd_prog[u] = '0;
+          if (kill[wr_ann[u].tag]) begin
+            wr_ann[u] = '0;
+            wr_gnt[u] = 0;
+          end
+          if (kill[fix_ann[u].tag]) fix_ann[u] = '0;
+          if (kill[query[u].tag]) query[u] = '0;
+        end
+      end
+
+      // Check the answers of this cycle
+      #1;
+      for (int u = 0; u < NumUnits; u++) begin
+        automatic bit exp = expect_ok(u, query[u], byp, byp_lsu);
+        if (ok[u] !== exp) begin
+          n_fail++;
+          if (n_fail < 20) begin
+            $display("cycle %0d unit %0d tag %0d: ok %b, model %b head %0d q %p perm %b", cyc, u,
+                     query[u].tag, ok[u], exp, head, query[u], wr_perm);
+            for (int t = 0; t < 16; t++)
+            if (model[t].live)
+              $display(
+                  "  t%0d age %0d unit %0d wr %h rd %h %h %h v0 %b fin %b",
+                  t,
+                  age(
+                      t
+                  ),
+                  model[t].unit,
+                  model[t].wr_pend,
+                  model[t].rd_pend[0],
+                  model[t].rd_pend[1],
+                  model[t].rd_pend[2],
+                  model[t].v0_live,
+                  model[t].finished
+              );
+          end
+        end else if (query[u].valid) begin
+          n_pass++;
+          if (exp) n_ok_true++;
+        end
+      end
+
+      // Apply the cycle's events to the model
+      for (int t = 0; t < 16; t++) begin
+        if (kill[t]) model[t].live = 0;
+      end
+      for (int u = 0; u < NumUnits; u++) begin
+        if (rd_prog[u].valid) begin
+          automatic int t = rd_prog[u].tag;
+          if (rd_prog[u].opnd != 2'd3) begin
+            for (int p = 0; p < int'(rd_prog[u].next_eg); p++)
+            model[t].rd_pend[rd_prog[u].opnd][p] = 0;
+          end
+          if (rd_prog[u].release_v0) model[t].v0_live = 0;
+        end
+        if (fix_ann[u].valid && model[fix_ann[u].tag].ordered) begin
+          for (int p = 0; p <= int'(fix_ann[u].eg); p++) model[fix_ann[u].tag].wr_pend[p] = 0;
+        end
+        if (wr_ann[u].valid && wr_gnt[u] && model[wr_ann[u].tag].ordered) begin
+          for (int p = 0; p <= int'(wr_ann[u].eg); p++) model[wr_ann[u].tag].wr_pend[p] = 0;
+        end
+        if (fin[u].valid) begin
+          model[fin[u].tag].wr_pend = '0;
+          for (int s = 0; s < NumOperands; s++) model[fin[u].tag].rd_pend[s] = '0;
+          model[fin[u].tag].v0_live  = 0;
+          model[fin[u].tag].finished = 1;
+        end
+      end
+    end
+
+    $display("queries answered ok: %0d of %0d", n_ok_true, n_pass + n_fail);
+    if ((n_pass < Cycles) || (n_ok_true < (n_pass + n_fail) / 20)) begin
+      $display("too few granted queries to exercise the scoreboard");
+      n_fail++;
+    end
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) $fatal(1, "scoreboard mismatches");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(Cycles * 10 + 100000);
+    $display("0 passed, 1 failed");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,136 @@
+// Integer ALU unit: the sequencer that drives the one-stage ALU datapath of every lane
+module bv_alu
+  import bv_pkg::*;
+  import bv_seq_pkg::*;
+#(
+    parameter  bv_cfg_t     Cfg      = BvDefaultCfg,
+    parameter  type         uop_t    = bv_uop_t,
+    parameter  type         query_t  = bv_sb_query_t,
+    parameter  type         prog_t   = bv_sb_rd_prog_t,
+    parameter  type         fin_t    = bv_sb_fin_t,
+    parameter  type         rd_req_t = bv_vrf_rd_req_t,
+    parameter  type         wr_ann_t = bv_vrf_wr_ann_t,
+    parameter  type         done_t   = bv_done_t,
+    parameter  type         ctl_t    = bv_lane_ctl_t,
+    parameter  type         opnd_t   = bv_lane_opnd_t,
+    parameter  type         res_t    = bv_lane_res_t,
+    parameter  int unsigned Latency  = 1,
+    localparam int unsigned Dlen     = dlen(Cfg),
+    localparam int unsigned Lanes    = Cfg.Lanes
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                uop_valid_i,
+    output logic                                uop_ready_o,
+    input  uop_t                                uop_i,
+    input  logic    [ Cfg.Window-1:0]           kill_i,
+    input  logic                                abort_i,
+    input  logic    [            3:0]           abort_tag_i,
+    // Scoreboard
+    output query_t                              sb_query_o,
+    input  logic                                sb_ok_i,
+    output prog_t                               sb_rd_prog_o,
+    output fin_t                                sb_fin_o,
+    // Register file
+    output rd_req_t [NumOperands-1:0]           vrf_rd_req_o,
+    input  logic    [NumOperands-1:0]           vrf_rd_gnt_i,
+    input  logic    [NumOperands-1:0][Dlen-1:0] vrf_rd_data_i,
+    output wr_ann_t                             vrf_wr_ann_o,
+    input  logic                                vrf_wr_gnt_i,
+    output wr_ann_t                             vrf_wr_fix_o,
+    output logic    [       Dlen-1:0]           vrf_wr_data_o,
+    output logic    [     Dlen/8-1:0]           vrf_wr_be_o,
+    output logic                                resv_valid_o,
+    output logic    [            6:0]           resv_eg_o,
+    input  logic                                resv_gnt_i,
+    input  logic    [   Cfg.Vlen-1:0]           v0_i,
+    // Lane datapaths
+    output ctl_t                                lane_ctl_o,
+    output opnd_t   [      Lanes-1:0]           lane_opnd_o,
+    input  res_t    [      Lanes-1:0]           lane_res_i,
+    // Commit
+    output done_t                               done_o,
+    output logic                                idle_o
+);
+
+  // Only the operation of the micro-op decides its class
+  /* verilator lint_off UNUSEDSIGNAL */
+  uop_t         class_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bv_op_class_t op_class;
+
+  // Carry-in and merge read v0 as an operand, so every body element is active
+  always_comb begin
+    op_class = '0;
+    unique case (class_uop.op.alu)
+      AluMerge, AluAdc, AluSbc, AluMadc, AluMsbc: op_class.v0_operand = 1'b1;
+      default: op_class.v0_operand = 1'b0;
+    endcase
+  end
+
+  ctl_t              unused_iter_ctl;
+  opnd_t [Lanes-1:0] unused_iter_opnd;
+  logic              unused_iter_kill;
+
+  bv_seq #(
+      .Cfg     (Cfg),
+      .uop_t   (uop_t),
+      .query_t (query_t),
+      .prog_t  (prog_t),
+      .fin_t   (fin_t),
+      .rd_req_t(rd_req_t),
+      .wr_ann_t(wr_ann_t),
+      .done_t  (done_t),
+      .ctl_t   (ctl_t),
+      .opnd_t  (opnd_t),
+      .res_t   (res_t),
+      .Latency (Latency),
+      .HasIter (1'b0)
+  ) u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .uop_valid_i  (uop_valid_i),
+      .uop_ready_o  (uop_ready_o),
+      .uop_i        (uop_i),
+      .class_uop_o  (class_uop),
+      .class_i      (op_class),
+      .kill_i       (kill_i),
+      .abort_i      (abort_i),
+      .abort_tag_i  (abort_tag_i),
+      .sb_query_o   (sb_query_o),
+      .sb_ok_i      (sb_ok_i),
+      .sb_rd_prog_o (sb_rd_prog_o),
+      .sb_fin_o     (sb_fin_o),
+      .vrf_rd_req_o (vrf_rd_req_o),
+      .vrf_rd_gnt_i (vrf_rd_gnt_i),
+      .vrf_rd_data_i(vrf_rd_data_i),
+      .vrf_wr_ann_o (vrf_wr_ann_o),
+      .vrf_wr_gnt_i (vrf_wr_gnt_i),
+      .vrf_wr_fix_o (vrf_wr_fix_o),
+      .vrf_wr_data_o(vrf_wr_data_o),
+      .vrf_wr_be_o  (vrf_wr_be_o),
+      .resv_valid_o (resv_valid_o),
+      .resv_eg_o    (resv_eg_o),
+      .resv_gnt_i   (resv_gnt_i),
+      .v0_i         (v0_i),
+      .pipe_ctl_o   (lane_ctl_o),
+      .pipe_opnd_o  (lane_opnd_o),
+      .pipe_res_i   (lane_res_i),
+      .iter_ctl_o   (unused_iter_ctl),
+      .iter_opnd_o  (unused_iter_opnd),
+      .iter_kill_o  (unused_iter_kill),
+      .iter_ready_i ('1),
+      .iter_res_i   ('0),
+      .done_o       (done_o),
+      .idle_o       (idle_o)
+  );
+
+`ifndef SYNTHESIS
+  a_no_iter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !unused_iter_ctl.valid && !vrf_wr_ann_o.valid);
+  a_uop_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitAlu);
+`endif
+
+endmodule

@@ -1,0 +1,112 @@
+// Checker of the chaining invariant: no element group is read before its producer writes it.
+// For every tag we keep the EGs it still has to write, cleared by granted announces (writers go
+// in increasing EG order), by fin and by kill, and check every read grant against all older tags.
+// A read granted in the announce cycle passes, because the bank forwards the write to it.
+// Producers dispatched with a nonzero vstart are left out, since they never write the EGs below
+// vstart. The module holds no logic for synthesis.
+module bv_sb_check
+  import bv_pkg::*;
+#(
+    parameter bv_cfg_t Cfg      = BvDefaultCfg,
+    parameter type     uop_t    = bv_uop_t,
+    parameter type     rd_req_t = bv_vrf_rd_req_t,
+    parameter type     wr_ann_t = bv_vrf_wr_ann_t,
+    parameter type     fin_t    = bv_sb_fin_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic disp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input uop_t disp_uop_i,  // tag, unit, vstart and destination range only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.Window-1:0] kill_i,
+    input logic [3:0] head_tag_i,
+    input rd_req_t [NumUnits-1:0][NumOperands-1:0] rd_req_i,
+    input logic [NumUnits-1:0][NumOperands-1:0] rd_gnt_i,
+    input wr_ann_t [NumUnits-1:0] wr_ann_i,
+    input logic [NumUnits-1:0] wr_gnt_i,
+    input wr_ann_t [NumUnits-1:0] fix_ann_i,
+    input fin_t [NumUnits-1:0] fin_i
+);
+
+`ifndef SYNTHESIS
+  localparam int unsigned Window = Cfg.Window;
+  localparam int unsigned NumEgs = num_egs(Cfg);
+
+  logic [Window-1:0][NumEgs-1:0] pend_q;
+  logic [Window-1:0][NumEgs-1:0] pend_now;
+  logic [Window-1:0]             ordered_q;
+
+  // This cycle's announces count as written
+  always_comb begin
+    pend_now = pend_q;
+    for (int u = 0; u < NumUnits; u++) begin
+      for (int p = 0; p < NumEgs; p++) begin
+        if (fix_ann_i[u].valid && ordered_q[fix_ann_i[u].tag] && (p <= int'(fix_ann_i[u].eg))) begin
+          pend_now[fix_ann_i[u].tag][p] = 1'b0;
+        end
+        if (wr_ann_i[u].valid && wr_gnt_i[u] && ordered_q[wr_ann_i[u].tag] &&
+            (p <= int'(wr_ann_i[u].eg))) begin
+          pend_now[wr_ann_i[u].tag][p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q    <= '0;
+      ordered_q <= '0;
+    end else begin
+      pend_q <= pend_now;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (fin_i[u].valid) begin
+          pend_q[fin_i[u].tag] <= '0;
+        end
+      end
+      for (int t = 0; t < Window; t++) begin
+        if (kill_i[t]) begin
+          pend_q[t] <= '0;
+        end
+      end
+      if (disp_valid_i) begin
+        pend_q[disp_uop_i.tag] <= '0;
+        ordered_q[disp_uop_i.tag] <= (disp_uop_i.unit != UnitPerm) &&
+            !((disp_uop_i.unit == UnitLsu) && (disp_uop_i.mem.nf != 3'd0));
+        if ((disp_uop_i.unit != UnitNone) && (disp_uop_i.vstart == '0)) begin
+          for (int p = 0; p < NumEgs; p++) begin
+            if ((p >= int'(disp_uop_i.rng_vd.lo)) &&
+                (p < int'(disp_uop_i.rng_vd.lo) + int'(disp_uop_i.rng_vd.cnt))) begin
+              pend_q[disp_uop_i.tag][p] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_read
+    for (genvar s = 0; s < NumOperands; s++) begin : g_slot
+      logic early;
+
+      always_comb begin
+        early = 1'b0;
+        for (int t = 0; t < Window; t++) begin
+          if ((4'(t) != rd_req_i[u][s].tag) &&
+              (4'(4'(t) - head_tag_i) < 4'(rd_req_i[u][s].tag - head_tag_i)) &&
+              pend_now[t][rd_req_i[u][s].eg[$clog2(
+                  NumEgs
+              )-1:0]]) begin
+            early = 1'b1;
+          end
+        end
+      end
+
+      a_no_early_read :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_req_i[u][s].valid && rd_gnt_i[u][s] |-> !early);
+    end
+  end
+`endif
+
+endmodule

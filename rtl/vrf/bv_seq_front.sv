@@ -1,0 +1,465 @@
+// Read front of a pipelined unit's sequencer.
+// The front takes one micro-op at a time and walks its steps in order, one step per cycle. For
+// each step it asks the scoreboard, requests the operand EGs that are still missing, and hands
+// the step to the operand buffer once every read is granted. It also reports read progress and
+// stops an aborted instruction at the next step where a stop leaves whole EGs behind.
+module bv_seq_front
+  import bv_pkg::*;
+  import bv_seq_pkg::*;
+#(
+    parameter bv_cfg_t Cfg      = BvDefaultCfg,
+    parameter type     uop_t    = bv_uop_t,
+    parameter type     query_t  = bv_sb_query_t,
+    parameter type     prog_t   = bv_sb_rd_prog_t,
+    parameter type     rd_req_t = bv_vrf_rd_req_t,
+    parameter type     step_t   = bv_step_t
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Input queue
+    input  logic                           uop_valid_i,
+    output logic                           uop_ready_o,
+    input  uop_t                           uop_i,
+    input  bv_op_class_t                   class_i,
+    // Flush and abort stop
+    input  logic         [ Cfg.Window-1:0] kill_i,
+    input  logic                           stop_valid_i,
+    input  logic         [            3:0] stop_tag_i,
+    // Scoreboard
+    output query_t                         sb_query_o,
+    input  logic                           sb_ok_i,
+    output prog_t                          sb_rd_prog_o,
+    input  logic                           fin_valid_i,
+    input  logic         [            3:0] fin_tag_i,
+    // Register file reads
+    output rd_req_t      [NumOperands-1:0] rd_req_o,
+    input  logic         [NumOperands-1:0] rd_gnt_i,
+    // Operand buffer
+    input  logic                           buf_free_i,
+    output logic                           push_o,
+    output step_t                          push_step_o,
+    output logic                           abandon_o,
+    output logic                           idle_o
+);
+
+  localparam int unsigned DlenLog = $clog2(dlen(Cfg));
+  localparam int unsigned StepW = 6;
+  localparam int unsigned ElemW = 10;
+
+  typedef logic [StepW-1:0] step_idx_t;
+  typedef logic [ElemW-1:0] elem_t;
+  typedef logic [6:0] eg_t;
+
+  typedef struct packed {
+    eg_t vs1;
+    eg_t vs2;
+    eg_t vd;
+  } step_egs_t;
+
+  // Current instruction
+  logic                           cur_valid_q;
+  uop_t                           cur_uop_q;
+  bv_op_class_t                   cur_class_q;
+  step_idx_t                      step_q;
+  step_idx_t                      first_step_q;
+  step_idx_t                      last_step_q;
+  logic                           empty_q;
+  logic         [NumOperands-1:0] granted_q;
+
+  // Per-instruction shape
+  logic                           wide;
+  logic                           narrow;
+  logic                           mask_dst;
+  logic         [            3:0] work_log;
+  logic         [            3:0] elems_log;
+  logic         [            1:0] shift_vs1;
+  logic         [            1:0] shift_vs2;
+
+  // Working width of a step: the destination EEW when widening, the source EEW when narrowing
+  // Only some fields of the micro-op matter in these helpers
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [3:0] work_log_of(uop_t uop);
+    return 4'(uop.sew) + 4'd3 + 4'(uop.dst_wide | uop.vs2_wide);
+  endfunction
+
+  function automatic logic [1:0] vs2_shift_of(uop_t uop);
+    logic [1:0] shift;
+    shift = uop.ext;
+    if (uop.vs2_wide) begin
+      shift = 2'd0;
+    end else if (uop.dst_wide) begin
+      shift = 2'd1;
+    end
+    return shift;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic step_egs_t egs_of(uop_t uop, step_idx_t step, logic [3:0] elems_lg);
+    step_egs_t egs;
+    elem_t     elem;
+    elem = elem_t'(step) << elems_lg;
+    egs.vs1 = uop.rng_vs1.lo + (eg_t'(step) >> (uop.dst_wide | uop.vs2_wide));
+    egs.vs2 = uop.rng_vs2.lo + (eg_t'(step) >> vs2_shift_of(uop));
+    if (uop.dst_mask) begin
+      egs.vd = uop.rng_vd.lo + eg_t'(elem >> DlenLog);
+    end else if (uop.vs2_wide && !uop.dst_wide) begin
+      egs.vd = uop.rng_vd.lo + (eg_t'(step) >> 1);
+    end else begin
+      egs.vd = uop.rng_vd.lo + eg_t'(step);
+    end
+    return egs;
+  endfunction
+
+  assign wide      = cur_uop_q.dst_wide | cur_uop_q.vs2_wide;
+  assign narrow    = cur_uop_q.vs2_wide && !cur_uop_q.dst_wide;
+  assign mask_dst  = cur_uop_q.dst_mask;
+  assign work_log  = work_log_of(cur_uop_q);
+  assign elems_log = 4'(DlenLog) - work_log;
+  assign shift_vs1 = {1'b0, wide};
+  assign shift_vs2 = vs2_shift_of(cur_uop_q);
+
+  // Step shape
+  step_egs_t                   egs;
+  step_egs_t                   egs_next;
+  elem_t                       elem0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_t                       elem_next;  // offset inside an EG only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        first;
+  logic                        last;
+  logic                        mask_first;
+  logic                        writes;
+  logic                        boundary;
+  logic      [NumOperands-1:0] need;
+  logic                        stop_hit;
+  logic                        killed;
+  logic                        term;
+
+  assign egs        = egs_of(cur_uop_q, step_q, elems_log);
+  assign egs_next   = egs_of(cur_uop_q, step_q + 1'b1, elems_log);
+  assign elem0      = elem_t'(step_q) << elems_log;
+  assign elem_next  = (elem_t'(step_q) + 1'b1) << elems_log;
+  assign first      = (step_q == first_step_q);
+  assign last       = (step_q == last_step_q);
+  assign mask_first = mask_dst && (first || (elem0[DlenLog-1:0] == '0));
+
+  always_comb begin
+    writes = 1'b1;
+    if (mask_dst) begin
+      writes = last || (elem_next[DlenLog-1:0] == '0);
+    end else if (narrow) begin
+      writes = last || step_q[0];
+    end
+    boundary = 1'b1;
+    if (mask_dst) begin
+      boundary = mask_first;
+    end else if (narrow) begin
+      boundary = first || !step_q[0];
+    end
+  end
+
+  assign need[OpndVs1] = cur_uop_q.use_vs1;
+  assign need[OpndVs2] = cur_uop_q.use_vs2;
+  assign need[OpndVd]  = cur_uop_q.use_vd && (!mask_dst || mask_first);
+
+  assign stop_hit      = stop_valid_i && (stop_tag_i == cur_uop_q.tag) && boundary;
+  assign killed        = kill_i[cur_uop_q.tag];
+  assign term          = empty_q || stop_hit;
+
+  // Query and reads. After a refused query for several operands we ask for one of them alone
+  // (without the write check) in the next cycle, so an operand that does not wait on a producer
+  // is read ahead and the chained one needs a single bank when its producer announces.
+  logic [NumOperands-1:0] missing;
+  logic [NumOperands-1:0] single;
+  logic [NumOperands-1:0] ask_rd;
+  logic                   asking;
+  logic                   partial;
+  logic                   partial_q;
+  logic [            1:0] rotate_q;
+  logic                   all_granted;
+  logic                   step_done;
+
+  assign missing = need & ~granted_q;
+  assign asking  = cur_valid_q && !killed && !term && buf_free_i;
+
+  always_comb begin
+    single = '0;
+    for (int k = NumOperands - 1; k >= 0; k--) begin
+      logic [2:0] s;
+      s = 3'(rotate_q) + 3'(k);
+      if (s >= 3'(NumOperands)) begin
+        s = s - 3'(NumOperands);
+      end
+      if (missing[s[1:0]]) begin
+        single         = '0;
+        single[s[1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign partial = partial_q && ((missing & (missing - 1'b1)) != '0);
+  assign ask_rd  = partial ? single : missing;
+
+  always_comb begin
+    sb_query_o          = '0;
+    sb_query_o.valid    = asking;
+    sb_query_o.tag      = cur_uop_q.tag;
+    sb_query_o.rd_use   = {cur_uop_q.use_v0 && !partial, ask_rd};
+    sb_query_o.eg_vs1   = egs.vs1;
+    sb_query_o.eg_vs2   = egs.vs2;
+    sb_query_o.eg_vd_rd = egs.vd;
+    sb_query_o.wr_use   = writes && !partial;
+    sb_query_o.eg_wr    = egs.vd;
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumOperands; s++) begin
+      rd_req_o[s]       = '0;
+      rd_req_o[s].valid = asking && sb_ok_i && ask_rd[s];
+      rd_req_o[s].tag   = cur_uop_q.tag;
+    end
+    rd_req_o[OpndVs1].eg = egs.vs1;
+    rd_req_o[OpndVs2].eg = egs.vs2;
+    rd_req_o[OpndVd].eg  = egs.vd;
+  end
+
+  assign all_granted = ((missing & ~(rd_gnt_i &{NumOperands{sb_ok_i}})) == '0);
+  assign step_done   = cur_valid_q && !killed && buf_free_i &&
+      (term || (sb_ok_i && !partial && all_granted));
+  assign push_o = step_done;
+  assign abandon_o = cur_valid_q && (killed || (stop_hit && (granted_q != '0)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_q <= 1'b0;
+      rotate_q  <= '0;
+    end else begin
+      partial_q <= asking && !partial && !sb_ok_i;
+      if (partial) begin
+        rotate_q <= (rotate_q == 2'(NumOperands - 1)) ? '0 : rotate_q + 1'b1;
+      end
+    end
+  end
+
+  // Step record
+  always_comb begin
+    push_step_o                = '0;
+    push_step_o.tag            = cur_uop_q.tag;
+    push_step_o.ctl.tag        = cur_uop_q.tag;
+    push_step_o.ctl.op         = cur_uop_q.op;
+    push_step_o.ctl.sew        = cur_uop_q.sew;
+    push_step_o.ctl.dst_wide   = cur_uop_q.dst_wide;
+    push_step_o.ctl.vs2_wide   = cur_uop_q.vs2_wide;
+    push_step_o.ctl.ext        = cur_uop_q.ext;
+    push_step_o.ctl.use_scalar = cur_uop_q.use_scalar;
+    push_step_o.ctl.scalar     = cur_uop_q.scalar;
+    push_step_o.ctl.frm        = cur_uop_q.frm;
+    push_step_o.ctl.vxrm       = cur_uop_q.vxrm;
+    push_step_o.step           = step_q;
+    push_step_o.dst_eg         = egs.vd;
+    push_step_o.wr             = writes && !term;
+    push_step_o.last           = last || term;
+    push_step_o.term           = term;
+    push_step_o.intr           = stop_hit && !empty_q;
+    push_step_o.vstart         = (first || empty_q) ? cur_uop_q.vstart : elem0;
+    push_step_o.need           = term ? '0 : need;
+    push_step_o.shift_vs1      = shift_vs1;
+    push_step_o.shift_vs2      = shift_vs2;
+    push_step_o.narrow         = narrow;
+    push_step_o.dst_mask       = mask_dst;
+    push_step_o.mask_first     = mask_first;
+    push_step_o.iter           = cur_class_q.iter && !term;
+    push_step_o.boundary       = boundary;
+    push_step_o.elem0          = elem0;
+    push_step_o.vl             = cur_uop_q.vl;
+    push_step_o.first_elem     = cur_uop_q.vstart;
+    push_step_o.vm             = cur_uop_q.vm;
+    push_step_o.v0_operand     = cur_class_q.v0_operand;
+  end
+
+  // Instruction load
+  logic            finish;
+  logic            load;
+  uop_t            new_uop;
+  logic      [3:0] new_elems_log;
+  step_idx_t       new_first;
+  step_idx_t       new_last;
+  logic            new_empty;
+
+  assign finish        = cur_valid_q && (killed || (step_done && (last || term)));
+  assign uop_ready_o   = !cur_valid_q || finish;
+  assign load          = uop_valid_i && uop_ready_o;
+  assign new_uop       = uop_i;
+  assign new_elems_log = 4'(DlenLog) - work_log_of(new_uop);
+  assign new_first     = step_idx_t'(new_uop.vstart >> new_elems_log);
+  assign new_last      = step_idx_t'((new_uop.vl - 1'b1) >> new_elems_log);
+  assign new_empty     = (new_uop.vstart >= new_uop.vl);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q  <= 1'b0;
+      step_q       <= '0;
+      first_step_q <= '0;
+      last_step_q  <= '0;
+      empty_q      <= 1'b0;
+      granted_q    <= '0;
+    end else begin
+      if (load) begin
+        cur_valid_q  <= 1'b1;
+        step_q       <= new_first;
+        first_step_q <= new_first;
+        last_step_q  <= new_last;
+        empty_q      <= new_empty;
+        granted_q    <= '0;
+      end else if (finish) begin
+        cur_valid_q <= 1'b0;
+        granted_q   <= '0;
+      end else if (step_done) begin
+        step_q    <= step_q + 1'b1;
+        granted_q <= '0;
+      end else if (asking && sb_ok_i) begin
+        granted_q <= granted_q | (rd_gnt_i & ask_rd);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      cur_uop_q   <= uop_i;
+      cur_class_q <= class_i;
+    end
+  end
+
+  assign idle_o = !cur_valid_q;
+
+  // Read progress, one operand per cycle in rotation; v0 is released after the last step. When
+  // the front moves on to the next instruction, what the previous one has not reported yet is
+  // kept aside and sent first, so a younger writer of its last source EGs need not wait for fin.
+  logic [            3:0] prog_dirty_q;
+  logic [            3:0] prog_set;
+  logic [            3:0] prog_pick;
+  logic [            3:0] rr_pick;
+  logic [            3:0] old_pick;
+  logic [            3:0] prog_tag_q;
+  eg_t  [NumOperands-1:0] prog_eg_q;
+  logic [            3:0] old_dirty_q;
+  logic [            3:0] old_tag_q;
+  eg_t  [NumOperands-1:0] old_eg_q;
+  logic                   switch_tag;
+  logic [NumOperands-1:0] slot_used;
+  eg_t  [NumOperands-1:0] prog_eg_new;
+
+  assign slot_used = {cur_uop_q.use_vd, cur_uop_q.use_vs2, cur_uop_q.use_vs1};
+  assign prog_eg_new[OpndVs1] = last ? egs.vs1 + 1'b1 : egs_next.vs1;
+  assign prog_eg_new[OpndVs2] = last ? egs.vs2 + 1'b1 : egs_next.vs2;
+  assign prog_eg_new[OpndVd] = last ? egs.vd + 1'b1 : egs_next.vd;
+  assign prog_set = (step_done && !term) ? {cur_uop_q.use_v0 && last, slot_used} : 4'b0000;
+  assign switch_tag = (prog_set != '0) && (prog_tag_q != cur_uop_q.tag);
+
+  bv_rr_arb #(
+      .N(4)
+  ) u_prog_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (prog_dirty_q & {4{old_dirty_q == '0}}),
+      .advance_i(1'b1),
+      .gnt_o    (rr_pick)
+  );
+
+  always_comb begin
+    old_pick = '0;
+    for (int k = 3; k >= 0; k--) begin
+      if (old_dirty_q[k]) begin
+        old_pick    = '0;
+        old_pick[k] = 1'b1;
+      end
+    end
+  end
+
+  assign prog_pick = (old_dirty_q != '0) ? '0 : rr_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_dirty_q <= '0;
+      prog_tag_q   <= '0;
+      prog_eg_q    <= '0;
+      old_dirty_q  <= '0;
+      old_tag_q    <= '0;
+      old_eg_q     <= '0;
+    end else begin
+      old_dirty_q <= old_dirty_q & ~old_pick;
+      if (switch_tag) begin
+        old_dirty_q <= prog_dirty_q & ~prog_pick;
+        old_tag_q   <= prog_tag_q;
+        old_eg_q    <= prog_eg_q;
+      end
+      if (prog_set != '0) begin
+        prog_tag_q <= cur_uop_q.tag;
+        for (int s = 0; s < NumOperands; s++) begin
+          if (prog_set[s]) begin
+            prog_eg_q[s] <= prog_eg_new[s];
+          end
+        end
+        if (switch_tag) begin
+          prog_dirty_q <= prog_set;
+        end else begin
+          prog_dirty_q <= (prog_dirty_q & ~prog_pick) | prog_set;
+        end
+      end else begin
+        prog_dirty_q <= prog_dirty_q & ~prog_pick;
+      end
+      // Nothing is reported for a tag after its fin, which releases everything anyway
+      if ((kill_i[prog_tag_q] || (fin_valid_i && (fin_tag_i == prog_tag_q))) && (prog_set == '0)) begin
+        prog_dirty_q <= '0;
+      end
+      if ((kill_i[old_tag_q] || (fin_valid_i && (fin_tag_i == old_tag_q))) && !switch_tag) begin
+        old_dirty_q <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    sb_rd_prog_o = '0;
+    if (old_dirty_q != '0) begin
+      sb_rd_prog_o.valid = 1'b1;
+      sb_rd_prog_o.tag   = old_tag_q;
+      sb_rd_prog_o.opnd  = 2'd3;
+      for (int s = 0; s < NumOperands; s++) begin
+        if (old_pick[s]) begin
+          sb_rd_prog_o.opnd    = 2'(s);
+          sb_rd_prog_o.next_eg = old_eg_q[s];
+        end
+      end
+      sb_rd_prog_o.release_v0 = old_pick[3];
+    end else begin
+      sb_rd_prog_o.valid = (prog_pick != '0);
+      sb_rd_prog_o.tag   = prog_tag_q;
+      sb_rd_prog_o.opnd  = 2'd3;
+      for (int s = 0; s < NumOperands; s++) begin
+        if (prog_pick[s]) begin
+          sb_rd_prog_o.opnd    = 2'(s);
+          sb_rd_prog_o.next_eg = prog_eg_q[s];
+        end
+      end
+      sb_rd_prog_o.release_v0 = prog_pick[3];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_step_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && !empty_q |-> step_q <= last_step_q);
+  a_grant_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_gnt_i & ~{rd_req_o[2].valid, rd_req_o[1].valid, rd_req_o[0].valid}) == '0);
+  a_query_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_query_o.valid |-> !$isunknown(
+      sb_query_o
+  ));
+  a_uop_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load && !new_empty |-> (new_uop.vl - 1'b1) >> new_elems_log < (1 << StepW));
+`endif
+
+endmodule

@@ -1,0 +1,352 @@
+// Register file control: read arbitration, write slots and the v0 shadow.
+// The banks themselves sit in bv_lane; this block makes one decision per bank for all lanes.
+// Each bank grants one read per cycle to the oldest requesting tag (other requests for the same
+// EG ride along) and returns the data a cycle later. Fixed-latency pipelines reserve their write
+// slot at issue and always win it; the LSU takes a free slot next, then the other variable
+// writers oldest first. The v0 shadow follows every write of v0 and forwards the write cycle.
+module bv_vrf
+  import bv_pkg::*;
+#(
+    parameter  bv_cfg_t     Cfg        = BvDefaultCfg,
+    parameter  type         rd_req_t   = bv_vrf_rd_req_t,
+    parameter  type         wr_ann_t   = bv_vrf_wr_ann_t,
+    // Fixed pipeline latency of each unit, 0 for units without reservations
+    parameter  int unsigned AluLatency = 1,
+    parameter  int unsigned MduLatency = 3,
+    parameter  int unsigned FpuLatency = 5,
+    localparam int unsigned Dlen       = dlen(Cfg),
+    localparam int unsigned Lanes      = Cfg.Lanes,
+    localparam int unsigned Words      = num_egs(Cfg) / NumBanks,
+    localparam int unsigned AddrW      = $clog2(Words)
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic    [         3:0]                            head_tag_i,
+    // Reads
+    input  rd_req_t [NumUnits-1:0][NumOperands-1:0]           rd_req_i,
+    output logic    [NumUnits-1:0][NumOperands-1:0]           rd_gnt_o,
+    output logic    [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] rd_data_o,
+    // Writes
+    input  wr_ann_t [NumUnits-1:0]                            wr_ann_i,
+    output logic    [NumUnits-1:0]                            wr_gnt_o,
+    input  wr_ann_t [NumUnits-1:0]                            wr_fix_i,
+    input  logic    [NumUnits-1:0][       Dlen-1:0]           wr_data_i,
+    input  logic    [NumUnits-1:0][     Dlen/8-1:0]           wr_be_i,
+    // Write-slot reservation of the fixed-latency pipelines
+    input  logic    [NumUnits-1:0]                            resv_valid_i,
+    input  logic    [NumUnits-1:0][            6:0]           resv_eg_i,
+    output logic    [NumUnits-1:0]                            resv_gnt_o,
+    output logic    [Cfg.Vlen-1:0]                            v0_o,
+    // Bank ports, address shared by all lanes
+    output logic    [NumBanks-1:0]                            bank_rd_en_o,
+    output logic    [NumBanks-1:0][      AddrW-1:0]           bank_rd_addr_o,
+    input  logic    [   Lanes-1:0][   NumBanks-1:0][    63:0] bank_rd_data_i,
+    output logic    [NumBanks-1:0]                            bank_wr_en_o,
+    output logic    [NumBanks-1:0][      AddrW-1:0]           bank_wr_addr_o,
+    output logic    [   Lanes-1:0][   NumBanks-1:0][     7:0] bank_wr_be_o,
+    output logic    [   Lanes-1:0][   NumBanks-1:0][    63:0] bank_wr_data_o
+);
+
+  localparam int unsigned NumReq = NumUnits * NumOperands;
+  localparam int unsigned EgW = eg_w(Cfg);
+  localparam int unsigned V0Egs = egs_per_reg(Cfg);
+  localparam int unsigned MaxLatency = 8;
+  localparam int unsigned UnitW = $clog2(NumUnits);
+
+  typedef logic [1:0] bank_t;
+
+  // The EG fields carry the default-configuration width
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_t bank_of(logic [6:0] eg);
+    logic [5:0] p;
+    p = 6'(eg[EgW-1:0]);
+    return p[1:0] ^ p[3:2] ^ p[5:4];
+  endfunction
+
+  function automatic logic [AddrW-1:0] word_of(logic [6:0] eg);
+    return eg[AddrW+1:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned latency_of(int unsigned u);
+    case (u)
+      int'(UnitAlu): return AluLatency;
+      int'(UnitMdu): return MduLatency;
+      int'(UnitFpu): return FpuLatency;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Read arbitration, oldest tag per bank
+  rd_req_t [NumReq-1:0]      req_flat;
+  logic    [NumReq-1:0][3:0] req_tag;
+  bank_t   [NumReq-1:0]      req_bank;
+  bank_t   [NumReq-1:0]      rd_bank_q;
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_req
+    assign req_flat[r] = rd_req_i[r/NumOperands][r%NumOperands];
+    assign req_tag[r]  = req_flat[r].tag;
+    assign req_bank[r] = bank_of(req_flat[r].eg);
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_rd_bank
+    logic [NumReq-1:0] bank_req;
+    logic [NumReq-1:0] bank_win;
+    logic [       6:0] win_eg;
+
+    for (genvar r = 0; r < NumReq; r++) begin : g_bank_req
+      assign bank_req[r] = req_flat[r].valid && (req_bank[r] == bank_t'(b));
+    end
+
+    bv_age_arb #(
+        .N   (NumReq),
+        .TagW(4)
+    ) u_rd_arb (
+        .req_i (bank_req),
+        .tag_i (req_tag),
+        .head_i(head_tag_i),
+        .gnt_o (bank_win)
+    );
+
+    always_comb begin
+      win_eg = '0;
+      for (int r = 0; r < NumReq; r++) begin
+        if (bank_win[r]) begin
+          win_eg = req_flat[r].eg;
+        end
+      end
+    end
+
+    assign bank_rd_en_o[b]   = (bank_req != '0);
+    assign bank_rd_addr_o[b] = word_of(win_eg);
+  end
+
+  // Requests for the winning EG of a bank share its read
+  logic [NumBanks-1:0][6:0] bank_win_eg;
+  logic [NumBanks-1:0]      bank_busy;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_win_eg
+    assign bank_win_eg[b] = g_rd_bank[b].win_eg;
+    assign bank_busy[b]   = bank_rd_en_o[b];
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_gnt
+    assign rd_gnt_o[r/NumOperands][r%NumOperands] = req_flat[r].valid &&
+        bank_busy[req_bank[r]] && (bank_win_eg[req_bank[r]] == req_flat[r].eg);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_bank_q[r] <= '0;
+      end else if (req_flat[r].valid) begin
+        rd_bank_q[r] <= req_bank[r];
+      end
+    end
+
+    for (genvar j = 0; j < Lanes; j++) begin : g_rd_lane
+      assign rd_data_o[r/NumOperands][r%NumOperands][j*64+:64] = bank_rd_data_i[j][rd_bank_q[r]];
+    end
+  end
+
+  // Write-slot reservations: bit i of a bank holds the write cycle i + 1 ahead
+  logic [NumBanks-1:0][MaxLatency-1:0] resv_q;
+  logic [NumBanks-1:0][MaxLatency-1:0] resv_d;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      resv_d[b] = resv_q[b] >> 1;
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      resv_gnt_o[u] = 1'b0;
+      if (resv_valid_i[u] && (latency_of(u) != 0)) begin
+        resv_gnt_o[u] = !resv_q[bank_of(resv_eg_i[u])][latency_of(u)-1];
+        if (resv_gnt_o[u] && (latency_of(u) >= 2)) begin
+          resv_d[bank_of(resv_eg_i[u])][latency_of(u)-2] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_q <= '0;
+    end else begin
+      resv_q <= resv_d;
+    end
+  end
+
+  // Write-slot grant in the announce cycle
+  logic [NumBanks-1:0]            wq_valid_q;
+  logic [NumBanks-1:0][UnitW-1:0] wq_unit_q;
+  logic [NumBanks-1:0][      6:0] wq_eg_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_wr_bank
+    logic [NumUnits-1:0]      fix_hit;
+    logic [NumUnits-1:0]      var_req;
+    logic [NumUnits-1:0]      var_win;
+    logic [NumUnits-1:0][3:0] var_tag;
+    logic                     lsu_hit;
+    logic                     take;
+    logic [   UnitW-1:0]      take_unit;
+    logic [         6:0]      take_eg;
+
+    for (genvar u = 0; u < NumUnits; u++) begin : g_wr_unit
+      assign fix_hit[u] = wr_fix_i[u].valid && (bank_of(wr_fix_i[u].eg) == bank_t'(b));
+      assign var_req[u] = (u != int'(UnitLsu)) && wr_ann_i[u].valid && !wr_fix_i[u].valid &&
+          (bank_of(
+          wr_ann_i[u].eg
+      ) == bank_t'(b));
+      assign var_tag[u] = wr_ann_i[u].tag;
+    end
+
+    assign lsu_hit = wr_ann_i[UnitLsu].valid && (bank_of(wr_ann_i[UnitLsu].eg) == bank_t'(b));
+
+    bv_age_arb #(
+        .N   (NumUnits),
+        .TagW(4)
+    ) u_wr_arb (
+        .req_i (var_req & {NumUnits{(fix_hit == '0) && !lsu_hit}}),
+        .tag_i (var_tag),
+        .head_i(head_tag_i),
+        .gnt_o (var_win)
+    );
+
+    always_comb begin
+      take = 1'b0;
+      take_unit = '0;
+      take_eg = '0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (var_win[u]) begin
+          take = 1'b1;
+          take_unit = UnitW'(u);
+          take_eg = wr_ann_i[u].eg;
+        end
+      end
+      if (lsu_hit && (fix_hit == '0)) begin
+        take = 1'b1;
+        take_unit = UnitW'(UnitLsu);
+        take_eg = wr_ann_i[UnitLsu].eg;
+      end
+      for (int u = 0; u < NumUnits; u++) begin
+        if (fix_hit[u]) begin
+          take = 1'b1;
+          take_unit = UnitW'(u);
+          take_eg = wr_fix_i[u].eg;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wq_valid_q[b] <= 1'b0;
+        wq_unit_q[b]  <= '0;
+        wq_eg_q[b]    <= '0;
+      end else begin
+        wq_valid_q[b] <= take;
+        wq_unit_q[b]  <= take_unit;
+        wq_eg_q[b]    <= take_eg;
+      end
+    end
+
+    assign bank_wr_en_o[b]   = wq_valid_q[b];
+    assign bank_wr_addr_o[b] = word_of(wq_eg_q[b]);
+
+    for (genvar j = 0; j < Lanes; j++) begin : g_wr_lane
+      assign bank_wr_data_o[j][b] = wr_data_i[wq_unit_q[b]][j*64+:64];
+      assign bank_wr_be_o[j][b]   = wr_be_i[wq_unit_q[b]][j*8+:8];
+    end
+
+  end
+
+  logic [NumBanks-1:0]            bank_take;
+  logic [NumBanks-1:0]            bank_fix;
+  logic [NumBanks-1:0][UnitW-1:0] bank_take_unit;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_take
+    assign bank_take[b]      = g_wr_bank[b].take;
+    assign bank_fix[b]       = (g_wr_bank[b].fix_hit != '0);
+    assign bank_take_unit[b] = g_wr_bank[b].take_unit;
+  end
+
+  // The LSU grant looks only at fixed writes, so the scoreboard can count an LSU announce as
+  // written without a path through the other variable writers
+  bank_t [NumUnits-1:0] ann_bank;
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_wr_gnt
+    assign ann_bank[u] = bank_of(wr_ann_i[u].eg);
+    if (u == int'(UnitLsu)) begin : g_lsu
+      assign wr_gnt_o[u] = wr_ann_i[u].valid && !bank_fix[ann_bank[u]];
+    end else begin : g_var
+      assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid && bank_take[ann_bank[u]] &&
+          (bank_take_unit[ann_bank[u]] == UnitW'(u));
+    end
+  end
+
+  // v0 shadow with the write cycle forwarded
+  logic [Cfg.Vlen-1:0] v0_q;
+  logic [Cfg.Vlen-1:0] v0_d;
+
+  always_comb begin
+    v0_d = v0_q;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int e = 0; e < V0Egs; e++) begin
+        if (wq_valid_q[b] && (32'(wq_eg_q[b]) == e)) begin
+          for (int j = 0; j < Lanes; j++) begin
+            for (int k = 0; k < 8; k++) begin
+              if (bank_wr_be_o[j][b][k]) begin
+                v0_d[e*Dlen+j*64+k*8+:8] = bank_wr_data_o[j][b][k*8+:8];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v0_q <= '0;
+    end else begin
+      v0_q <= v0_d;
+    end
+  end
+
+  assign v0_o = v0_d;
+
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
+    a_one_fix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(g_wr_bank[b].fix_hit));
+  end
+  for (genvar u = 0; u < NumUnits; u++) begin : g_sva_unit
+    // A fixed announce follows a granted reservation of the same bank
+    if (latency_of(u) >= 2) begin : g_resv_check
+      a_fix_reserved :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fix_i[u].valid |-> resv_q[bank_of(
+          wr_fix_i[u].eg
+      )][0]);
+    end
+    if (latency_of(u) == 0) begin : g_no_fix
+      a_no_fix :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_fix_i[u].valid);
+    end
+    // A unit has at most one write in flight per cycle
+    a_ann_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        wr_ann_i[u].valid
+    ) && !$isunknown(
+        wr_fix_i[u].valid
+    ));
+  end
+  for (genvar r = 0; r < NumReq; r++) begin : g_sva_req
+    a_gnt_req :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt_o[r/NumOperands][r%NumOperands] |-> req_flat[r].valid);
+    a_eg_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_flat[r].valid |-> 32'(req_flat[r].eg) < num_egs(
+        Cfg
+    ));
+  end
+`endif
+
+endmodule
