@@ -1,6 +1,7 @@
 # Tree-order reference for vfredusum and vfwredusum
 import softfloatpy as sf
 
+VLEN = 512
 DLEN = 256
 
 _ADD = {32: (sf.Float32, sf.f32_add), 64: (sf.Float64, sf.f64_add)}
