@@ -65,6 +65,7 @@ def main():
     parser.add_argument("--top-list", default="dv/tests/ci.list")
     parser.add_argument("--no-top", action="store_true")
     parser.add_argument("--no-unit", action="store_true")
+    parser.add_argument("--only", nargs="*", help="top-level tests to run (default the whole list)")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--vtrace-dir", help="also replay every .vtrace file in this folder")
@@ -96,7 +97,7 @@ def main():
             tests = []
             for line in (ROOT / args.top_list).read_text().splitlines():
                 line = line.split("#")[0].strip()
-                if line:
+                if line and (not args.only or line.split()[0] in args.only):
                     tests.append(line.split())
             if args.vtrace_dir:
                 for trace in sorted(Path(args.vtrace_dir).glob("*.vtrace")):
