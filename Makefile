@@ -7,11 +7,11 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors spike-ci elab model regress clean
+.PHONY: all ci lint test fpu-vectors spike-ci elab mutants model regress clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Verilator -Wall and slang on each shipped build; waivers with reasons in rtl/bv_lint.vlt
 lint:
@@ -46,6 +46,12 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang -f $(RTL_F) --top $$top -D SYNTHESIS; tcl syn/bv_elab_check.tcl"; \
 	done
 	@echo "elab: 2 builds clean"
+
+# One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
+# The permute unit's rows wait until its own tests all pass (unit:perm_abort fails).
+# M03 and M20 are waived as equivalent: see doc/known_issues.rst.
+mutants: fpu-vectors
+	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold rtl/perm --waive M03 M20
 
 # Murphi protocol models, outside CI
 model:

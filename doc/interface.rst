@@ -338,7 +338,8 @@ instruction queue and the decode stage are flushed, with or without an interrupt
 nothing that was in them gets a response. The oldest instruction that has not committed stops at
 its next element-group boundary (element boundary for strided, indexed and segment accesses),
 lets its in-flight element groups write, and responds with status interrupted and ``vstart`` set
-to its first unwritten element. The vstart-zero instructions (reductions, ``vcompress``,
+to its first unwritten element. An instruction that has not issued an element group when the
+abort reaches it stops before its first one and reports its own ``vstart``. The vstart-zero instructions (reductions, ``vcompress``,
 ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop``, ``vfirst``) report ``vstart`` 0 and
 restart from the beginning. Every younger instruction is flushed. Committed instructions drain.
 

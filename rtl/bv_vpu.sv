@@ -84,6 +84,8 @@ module bv_vpu
   bv_done_t       [NumUnits-1:0]                            done;
   logic                                                     lsu_safe_valid;
   logic           [         3:0]                            lsu_safe_tag;
+  logic                                                     lsu_land_valid;
+  logic           [         3:0]                            lsu_land_tag;
   bv_buserr_t                                               buserr;
 
   // Scoreboard
@@ -181,6 +183,8 @@ module bv_vpu
       .done_i          (done),
       .lsu_safe_valid_i(lsu_safe_valid),
       .lsu_safe_tag_i  (lsu_safe_tag),
+      .lsu_land_valid_i(lsu_land_valid),
+      .lsu_land_tag_i  (lsu_land_tag),
       .unit_idle_i     (unit_idle),
       .buserr_i        (buserr),
       .kill_o          (kill),
@@ -340,6 +344,8 @@ module bv_vpu
       .idle_o          (unit_idle[UnitLsu]),
       .safe_valid_o    (lsu_safe_valid),
       .safe_tag_o      (lsu_safe_tag),
+      .land_valid_o    (lsu_land_valid),
+      .land_tag_o      (lsu_land_tag),
       .st_drained_cnt_i(st_drained_cnt_i),
       .vld_done_cnt_o  (vld_done_cnt_o),
       .vst_done_cnt_o  (vst_done_cnt_o),

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants/mutants.tsv and run them against their tests."""
 import argparse
+import concurrent.futures
 import csv
 import re
 import shutil
@@ -64,7 +65,10 @@ def draw(args):
                               input="\n".join(pool), capture_output=True, text=True,
                               check=True).stdout.splitlines()
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
-    next_id = len(rows) + 1
+    if args.kind:
+        want = {"control": 0, "data": 0}
+        want[args.kind] = args.count
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for entry in shuffled:
         rel, number, kind, old, new, test = entry.split("\t")
         if want[kind] == 0:
@@ -97,13 +101,18 @@ def run_one(row):
     work = ROOT / "build" / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for folder in ("rtl", "dv", "doc", "build/fpu"):
-        shutil.copytree(ROOT / folder, work / folder)
+    for folder in ("rtl", "dv", "doc", "build/fpu", "build/spike/ci"):
+        if (ROOT / folder).exists():
+            shutil.copytree(ROOT / folder, work / folder)
     target = work / row["file"]
     lines = target.read_text().splitlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # the line may have moved: take the nearest line with the same text
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not places:
+            return "line gone"
+        index = min(places, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("\n".join(lines) + "\n")
     kind, name = row["test"].split(":")
@@ -123,10 +132,16 @@ def run_one(row):
 
 def run(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    held = [row for row in rows if any(row["file"].startswith(d) for d in args.hold or [])]
+    for row in held:
+        print(f"{row['id']}  held back        {row['file']}:{row['line']}  its unit's own tests "
+              "do not all pass yet")
+    rows = [row for row in rows if row not in held]
     waived = set(args.waive or [])
     survivors = 0
-    for row in rows:
-        outcome = run_one(row)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(run_one, rows))
+    for row, outcome in zip(rows, outcomes):
         if outcome == "survived" and row["id"] in waived:
             outcome = "survived, waived"
         elif outcome != "killed":
@@ -142,10 +157,13 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, required=True)
+    p_draw.add_argument("--kind", choices=["control", "data"])
     p_draw.add_argument("files", nargs="+", help="rtl/file.sv=unit:test")
     p_run = sub.add_parser("run")
     p_run.add_argument("--ids", nargs="*")
     p_run.add_argument("--waive", nargs="*")
+    p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--hold", nargs="*", help="RTL folders whose rows wait for their unit")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args)

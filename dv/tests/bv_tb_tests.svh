@@ -46,11 +46,9 @@ class bv_tb_test;
 
   // Reset of the unit together with the core, TLB and AXI models
   task reset_dut(int cycles);
+    // Reset falls together with the withdrawn request, so no offer is dropped before it
+    vif.rst_n = 0;
     env.idle_drive();
-    if (vif.rst_n !== 1'b0) begin
-      @(negedge vif.clk);
-      vif.rst_n = 0;
-    end
     for (int c = 0; c < cycles; c++) begin
       @(negedge vif.clk);
       env.cycle++;

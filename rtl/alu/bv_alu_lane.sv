@@ -230,9 +230,8 @@ module bv_alu_lane #(
         subtract = 1'b1;
       end
       AluMslt, AluMsle, AluMsgt: begin
-        res_sel   = ResMask;
-        subtract  = 1'b1;
-        signed_op = 1'b1;
+        res_sel  = ResMask;
+        subtract = 1'b1;
       end
       AluZext:               res_sel = ResExtend;
       AluSext: begin

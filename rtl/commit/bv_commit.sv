@@ -30,6 +30,8 @@ module bv_commit
     input  done_t       [  NumUnits-1:0] done_i,
     input  logic                         lsu_safe_valid_i,
     input  logic        [           3:0] lsu_safe_tag_i,
+    input  logic                         lsu_land_valid_i,
+    input  logic        [           3:0] lsu_land_tag_i,
     input  logic        [  NumUnits-1:0] unit_idle_i,
     input  buserr_t                      buserr_i,
     output logic        [Cfg.Window-1:0] kill_o,
@@ -115,6 +117,7 @@ module bv_commit
   logic         [Window-1:0] committed_q;
   logic         [Window-1:0] done_q;
   logic         [Window-1:0] safe_q;
+  logic         [Window-1:0] landed_q;
   info_t                     info_q        [Window];
   status_t                   status_q      [Window];
   logic         [       5:0] cause_q       [Window];
@@ -171,16 +174,26 @@ module bv_commit
   assign window_empty = (head_q == tail_q);
 
   // Charge of committed, incomplete work
+  function automatic logic [ChargeW-1:0] live_charge(logic [ChargeW-1:0] charge, logic landed);
+    if (landed && (charge >= ChargeW'(MemCharge))) begin
+      return charge - ChargeW'(MemCharge - MemLandedCharge);
+    end
+    return charge;
+  endfunction
+
   logic [SumW-1:0] charge_sum;
+  logic [ChargeW-1:0] cand_charge;
 
   always_comb begin
     charge_sum = '0;
     for (int t = 0; t < Window; t++) begin
       if (valid_q[t] && committed_q[t] && !done_q[t]) begin
-        charge_sum = charge_sum + SumW'(info_q[t].charge);
+        charge_sum = charge_sum + SumW'(live_charge(info_q[t].charge, landed_q[t]));
       end
     end
   end
+
+  assign cand_charge = live_charge(cand_info.charge, landed_q[cand]);
 
   // Commit decision
   logic abort_active;
@@ -207,17 +220,8 @@ module bv_commit
     end
   end
 
-  // Each committed tag is charged its unit's read-to-write latency plus its EG count until it
-  // completes (ALU 2, MDU 4, FPU 6, mask and permute 3, whole reduction tree 12 or 40, memory
-  // 32 for the AXI round trip), so committed work drains within the sum of the charges. The
-  // oldest uncommitted tag stops within one memory round trip alongside it and the trap path
-  // adds about 6 cycles (done, commit, kill, idle, flush, quiesced). A budget of 72 leaves 18
-  // of the 96 cycles for bank and write-slot conflicts. Kernel B (LMUL 4, 8 EGs) streams
-  // without a bubble once the running vfmacc, the next load and the next vfmacc fit together
-  // (14 + 40 + 14 = 68); at 64 the next vfmacc waits for the running one to complete, which
-  // costs about one cycle in nine.
-  assign budget_ok = done_q[cand] ||
-      ((charge_sum + SumW'(cand_info.charge)) <= SumW'(Cfg.CommitBudget));
+  // The charges and the budget are derived next to their definitions in bv_ctrl_pkg
+  assign budget_ok = done_q[cand] || ((charge_sum + SumW'(cand_charge)) <= SumW'(Cfg.CommitBudget));
   assign do_fault = cand_valid && cand_fault && rsp_free;
   // From the first cycle of abort_req_i only a tag whose done report has arrived may commit,
   // and a fault already recorded on the candidate is answered as an exception, not aborted.
@@ -325,12 +329,14 @@ module bv_commit
       committed_q <= '0;
       done_q <= '0;
       safe_q <= '0;
+      landed_q <= '0;
     end else begin
       if (disp_valid_i) begin
         valid_q[disp_tag] <= 1'b1;
         committed_q[disp_tag] <= 1'b0;
         done_q[disp_tag] <= iss2cm_i.dec_done.valid;
         safe_q[disp_tag] <= 1'b0;
+        landed_q[disp_tag] <= 1'b0;
       end
       for (int u = 0; u < NumUnits; u++) begin
         if (done_i[u].valid && valid_q[done_i[u].tag]) begin
@@ -339,6 +345,9 @@ module bv_commit
       end
       if (lsu_safe_valid_i && valid_q[lsu_safe_tag_i]) begin
         safe_q[lsu_safe_tag_i] <= 1'b1;
+      end
+      if (lsu_land_valid_i && valid_q[lsu_land_tag_i]) begin
+        landed_q[lsu_land_tag_i] <= 1'b1;
       end
       if (do_commit) begin
         committed_q[cand] <= 1'b1;
@@ -646,8 +655,11 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !cand_fault);
   a_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    do_commit && !done_q[cand] |-> (charge_sum + SumW'(cand_info.charge)) <=
+    do_commit && !done_q[cand] |-> (charge_sum + SumW'(cand_charge)) <=
       SumW'(Cfg.CommitBudget));
+  a_land_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_land_valid_i |-> valid_q[lsu_land_tag_i]);
 `endif
 
 endmodule

@@ -3,6 +3,19 @@ package bv_ctrl_pkg;
 
   import bv_pkg::*;
 
+  // Commit charges. Every committed, incomplete tag is charged its unit's read-to-write latency
+  // plus its EG count, because it moves one EG per cycle once older work is out of its way, so
+  // committed work drains within the sum of the charges. Commit keeps that sum within
+  // CommitBudget (72). On an interrupt the oldest uncommitted tag stops at its next EG boundary
+  // within one memory round trip alongside the committed work, and the trap path adds about 6
+  // cycles (done, commit, kill, idle, flush, quiesced), which leaves 18 of the 96 cycles for
+  // bank and write-slot conflicts.
+  //
+  // A load is charged the AXI round trip until the last beat of every one of its bursts has
+  // landed in the LROB, and from then on only realignment and write. Kernel B (8 EGs) then
+  // keeps the running vfmacc, the load being written, the next vfmacc and the load after it
+  // committed together (14 + 10 + 14 + 10 = 48).
+
   // Read-to-write latency charged per unit, in cycles, before the EG count is added
   localparam int unsigned AluCharge = 2;
   localparam int unsigned MduCharge = 4;
@@ -10,6 +23,7 @@ package bv_ctrl_pkg;
   localparam int unsigned MaskCharge = 3;
   localparam int unsigned PermCharge = 3;
   localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
+  localparam int unsigned MemLandedCharge = 2;  // load with all its data in the LROB
   localparam int unsigned IntRedCharge = 12;  // integer reduction tree, whole
   localparam int unsigned FpRedCharge = 40;  // unordered FP reduction tree, whole
   localparam int unsigned ChargeW = 8;

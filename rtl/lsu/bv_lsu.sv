@@ -48,6 +48,8 @@ module bv_lsu #(
     output logic        idle_o,
     output logic        safe_valid_o,
     output logic  [3:0] safe_tag_o,
+    output logic        land_valid_o,
+    output logic  [3:0] land_tag_o,
 
     // Ordering sideband
     input  logic [15:0] st_drained_cnt_i,
@@ -231,6 +233,14 @@ module bv_lsu #(
   bv_sb_fin_t                         fin_q;
   bv_sb_rd_prog_t                     prog_q;
   logic           [        15:0]      vld_cnt_q;
+
+  // Landed loads
+  logic           [   Depth-1:0]      land_hit;
+  logic           [   Depth-1:0]      land_ready;
+  logic                               land_pick_valid;
+  idx_t                               land_pick;
+  logic                               land_q;
+  logic           [         3:0]      land_tag_q;
 
   // Store completion
   logic                               bq_full;
@@ -719,6 +729,27 @@ module bv_lsu #(
     end
   end
 
+  // A load whose bursts have all landed is reported to commit, which then charges only its
+  // writeback. One report per cycle, lowest slot first.
+  always_comb begin
+    land_pick_valid = 1'b0;
+    land_pick       = '0;
+    for (int i = 0; i < Depth; i++) begin
+      land_hit[i] = mem2lsu_i.land && vld_q[i] && !ptq_q[i].store
+                    && (ptq_q[i].tag == mem2lsu_i.land_tag);
+      land_ready[i] = vld_q[i] && !killed[i] && !ptq_q[i].store && !ptq_q[i].illegal
+                      && ptq_q[i].issued && !ptq_q[i].stopped && ptq_q[i].any_req
+                      && !ptq_q[i].land_seen && !ptq_q[i].finished
+                      && (ptq_q[i].landed == ptq_q[i].bursts);
+    end
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (land_ready[i]) begin
+        land_pick_valid = 1'b1;
+        land_pick       = idx_t'(i);
+      end
+    end
+  end
+
   // Completion from the head, only with write permission, so a reported tag is never flushed
   // and the counts never include flushed work
   assign head_idx = idx_t'(head_q);
@@ -819,6 +850,15 @@ module bv_lsu #(
       if (ar_req) begin
         ptq_q[ar_idx].any_req  <= 1'b1;
         ptq_q[ar_idx].last_req <= ar_last;
+        ptq_q[ar_idx].bursts   <= ptq_q[ar_idx].bursts + 1'b1;
+      end
+      for (int i = 0; i < Depth; i++) begin
+        if (land_hit[i]) begin
+          ptq_q[i].landed <= ptq_q[i].landed + 1'b1;
+        end
+      end
+      if (land_pick_valid) begin
+        ptq_q[land_pick].land_seen <= 1'b1;
       end
       if (ar_done) begin
         ptq_q[ar_idx].issued  <= 1'b1;
@@ -903,6 +943,8 @@ module bv_lsu #(
       prog_q     <= '0;
       safe_q     <= 1'b0;
       safe_tag_q <= '0;
+      land_q     <= 1'b0;
+      land_tag_q <= '0;
       vld_cnt_q  <= '0;
     end else begin
       done_q <= '0;
@@ -939,6 +981,8 @@ module bv_lsu #(
 
       safe_q     <= sf_ready && !sf_lim.fault;
       safe_tag_q <= sf_e.tag;
+      land_q     <= land_pick_valid;
+      land_tag_q <= ptq_q[land_pick].tag;
 
     end
   end
@@ -948,6 +992,8 @@ module bv_lsu #(
   assign sb_rd_prog_o   = prog_q;
   assign safe_valid_o   = safe_q && !kill_i[safe_tag_q];
   assign safe_tag_o     = safe_tag_q;
+  assign land_valid_o   = land_q && !kill_i[land_tag_q];
+  assign land_tag_o     = land_tag_q;
   assign vld_done_cnt_o = vld_cnt_q;
   assign idle_o         = (count == '0) && !done_q.valid;
 
@@ -995,6 +1041,11 @@ module bv_lsu #(
   a_ann_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vrf_wr_ann_o.valid |-> wb_busy && vld_q[wb_eng_idx]);
+  a_one_land_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_hit));
+  a_land_after_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    land_pick_valid |-> ptq_q[land_pick].bursts != '0);
   a_uop_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitLsu);
   /* verilator lint_on SYNCASYNCNET */

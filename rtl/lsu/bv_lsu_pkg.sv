@@ -8,6 +8,7 @@ package bv_lsu_pkg;
   localparam int unsigned BeatW = 6;  // beat index relative to the base beat
   localparam int unsigned PpnW = 44;
   localparam int unsigned MaxBeats = 16;
+  localparam int unsigned BurstCntW = 3;  // read bursts of one access, at most 4
 
   // How an entry ends
   typedef enum logic [1:0] {
@@ -70,6 +71,9 @@ package bv_lsu_pkg;
     logic                 stopped;       // stopped early by an abort
     logic [BeatW-1:0]     last_req;      // last beat requested, valid once a beat was requested
     logic                 any_req;
+    logic [BurstCntW-1:0] bursts;        // read bursts sent
+    logic [BurstCntW-1:0] landed;        // read bursts whose last beat arrived
+    logic                 land_seen;     // reported to commit as landed
     logic                 finished;
     bv_lsu_end_e          result;
     logic [ElemW-1:0]     vstart_out;

@@ -44,6 +44,8 @@ package bv_mem_pkg;
     logic [MemDataW-1:0] r_data;
     logic [3:0]          r_tag;
     logic                b_done;    // one write burst completed, in program order
+    logic                land;      // the last beat of a live read burst arrived
+    logic [3:0]          land_tag;
   } bv_mem2lsu_t;
 
 endpackage

@@ -27,6 +27,10 @@ module bv_lrob #(
     input logic [                     1:0] beat_resp_i,
     input logic                            beat_last_i,
 
+    // Last beat of a live burst
+    output logic       land_valid_o,
+    output logic [3:0] land_tag_o,
+
     // Error on a beat of a live burst
     output logic        err_valid_o,
     output logic [ 1:0] err_resp_o,
@@ -145,23 +149,30 @@ module bv_lrob #(
   endfunction
 
   // Allocation
-  assign run_count       = run_wr_q - run_rd_q;
-  assign run_full        = (run_count == (IdW + 1)'(Runs));
-  assign run_empty       = (run_count == '0);
-  assign slot_used       = slot_alloc_q - slot_launch_q;
-  assign slot_free       = (SlotW + 1)'(Slots) - slot_used;
-  assign alloc_ready_o   = !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
-  assign alloc           = alloc_valid_i && !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
-  assign alloc_id_o      = run_wr_q[IdW-1:0];
+  assign run_count     = run_wr_q - run_rd_q;
+  assign run_full      = (run_count == (IdW + 1)'(Runs));
+  assign run_empty     = (run_count == '0);
+  assign slot_used     = slot_alloc_q - slot_launch_q;
+  assign slot_free     = (SlotW + 1)'(Slots) - slot_used;
+  assign alloc_ready_o = !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
+  assign alloc         = alloc_valid_i && !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
+  assign alloc_id_o    = run_wr_q[IdW-1:0];
 
   // Incoming beat
-  assign beat_slot       = run_base_q[beat_id_i] + SlotW'(run_cnt_q[beat_id_i]);
-  assign beat_bank       = beat_slot[0];
-  assign beat_killed     = run_killed_q[beat_id_i] || kill_i[run_tag_q[beat_id_i]];
+  assign beat_slot     = run_base_q[beat_id_i] + SlotW'(run_cnt_q[beat_id_i]);
+  assign beat_bank     = beat_slot[0];
+  assign beat_killed   = run_killed_q[beat_id_i] || kill_i[run_tag_q[beat_id_i]];
 
-  assign err_valid_o     = beat_valid_i && beat_resp_i[1] && !beat_killed;
-  assign err_resp_o      = beat_resp_i;
-  assign err_addr_o      = run_addr_q[beat_id_i] + 64'({run_cnt_q[beat_id_i], OffW'(0)});
+  assign err_valid_o   = beat_valid_i && beat_resp_i[1] && !beat_killed;
+  assign err_resp_o    = beat_resp_i;
+  assign err_addr_o    = run_addr_q[beat_id_i] + 64'({run_cnt_q[beat_id_i], OffW'(0)});
+
+  // Burst complete
+  logic beat_final;
+
+  assign beat_final      = (run_cnt_q[beat_id_i] == (LenW + 1)'(run_len_q[beat_id_i]));
+  assign land_valid_o    = beat_valid_i && !beat_killed && beat_final;
+  assign land_tag_o      = run_tag_q[beat_id_i];
 
   // Launch in allocation order
   assign launch_run      = run_rd_q[IdW-1:0];

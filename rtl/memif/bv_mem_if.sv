@@ -123,6 +123,8 @@ module bv_mem_if #(
       .beat_data_i  (DataW'(axi_rsp_i.r.data)),
       .beat_resp_i  (axi_rsp_i.r.resp),
       .beat_last_i  (axi_rsp_i.r.last),
+      .land_valid_o (mem2lsu_o.land),
+      .land_tag_o   (mem2lsu_o.land_tag),
       .err_valid_o  (rd_err_valid),
       .err_resp_o   (rd_err_resp),
       .err_addr_o   (rd_err_addr),

@@ -80,11 +80,11 @@ module bv_uop_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CntW'(Depth));
   a_push_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> push_ready_o);
-  // A waiting head stays put; it may only vanish through a flush
+  // A waiting head stays valid and unchanged unless a flush kills it
   a_pop_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o && !pop_ready_i |=> $stable(
       pop_uop_o
-  ));
+  ) && (pop_valid_o || kill_i[pop_uop_o.tag]));
 `endif
 
 endmodule

@@ -3,7 +3,9 @@
 // Each bank grants one read per cycle to the oldest requesting tag (other requests for the same
 // EG ride along) and returns the data a cycle later. Fixed-latency pipelines reserve their write
 // slot at issue and always win it; the LSU takes a free slot next, then the other variable
-// writers oldest first. The v0 shadow follows every write of v0 and forwards the write cycle.
+// writers oldest first. A variable writer that meets a fixed write on its bank is still granted
+// when the bank's one-entry write buffer will be free, and the buffer drains in the next cycle
+// the port is idle. The v0 shadow follows every write of v0 and forwards the write cycle.
 module bv_vrf
   import bv_pkg::*;
 #(
@@ -121,6 +123,56 @@ module bv_vrf
     assign bank_rd_addr_o[b] = word_of(win_eg);
   end
 
+  // Write slots and the write buffer of each bank
+  logic [NumBanks-1:0]                  wq_valid_q;
+  logic [NumBanks-1:0][UnitW-1:0]       wq_unit_q;
+  logic [NumBanks-1:0][      6:0]       wq_eg_q;
+  logic [NumBanks-1:0]                  wq2_valid_q;
+  logic [NumBanks-1:0][UnitW-1:0]       wq2_unit_q;
+  logic [NumBanks-1:0][      6:0]       wq2_eg_q;
+  logic [NumBanks-1:0]                  wbuf_valid_q;
+  logic [NumBanks-1:0][      6:0]       wbuf_eg_q;
+  logic [NumBanks-1:0][Lanes-1:0][63:0] wbuf_data_q;
+  logic [NumBanks-1:0][Lanes-1:0][ 7:0] wbuf_be_q;
+
+  // Read data with the buffered and arriving writes laid over it, oldest first. The bank itself
+  // forwards only its port write, so a held write must be visible here too.
+  logic [NumBanks-1:0][AddrW-1:0]       rd_word_q;
+  logic [NumBanks-1:0][Lanes-1:0][63:0] bank_data;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_rd_word
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_word_q[b] <= '0;
+      end else if (bank_rd_en_o[b]) begin
+        rd_word_q[b] <= bank_rd_addr_o[b];
+      end
+    end
+
+    for (genvar j = 0; j < Lanes; j++) begin : g_rd_merge
+      always_comb begin
+        bank_data[b][j] = bank_rd_data_i[j][b];
+        for (int k = 0; k < 8; k++) begin
+          if (wbuf_valid_q[b] && (word_of(
+                  wbuf_eg_q[b]
+              ) == rd_word_q[b]) && wbuf_be_q[b][j][k]) begin
+            bank_data[b][j][k*8+:8] = wbuf_data_q[b][j][k*8+:8];
+          end
+          if (wq_valid_q[b] && (word_of(
+                  wq_eg_q[b]
+              ) == rd_word_q[b]) && wr_be_i[wq_unit_q[b]][j*8+k]) begin
+            bank_data[b][j][k*8+:8] = wr_data_i[wq_unit_q[b]][j*64+k*8+:8];
+          end
+          if (wq2_valid_q[b] && (word_of(
+                  wq2_eg_q[b]
+              ) == rd_word_q[b]) && wr_be_i[wq2_unit_q[b]][j*8+k]) begin
+            bank_data[b][j][k*8+:8] = wr_data_i[wq2_unit_q[b]][j*64+k*8+:8];
+          end
+        end
+      end
+    end
+  end
+
   // Requests for the winning EG of a bank share its read
   logic [NumBanks-1:0][6:0] bank_win_eg;
   logic [NumBanks-1:0]      bank_busy;
@@ -143,7 +195,7 @@ module bv_vrf
     end
 
     for (genvar j = 0; j < Lanes; j++) begin : g_rd_lane
-      assign rd_data_o[r/NumOperands][r%NumOperands][j*64+:64] = bank_rd_data_i[j][rd_bank_q[r]];
+      assign rd_data_o[r/NumOperands][r%NumOperands][j*64+:64] = bank_data[rd_bank_q[r]][j];
     end
   end
 
@@ -174,11 +226,8 @@ module bv_vrf
     end
   end
 
-  // Write-slot grant in the announce cycle
-  logic [NumBanks-1:0]            wq_valid_q;
-  logic [NumBanks-1:0][UnitW-1:0] wq_unit_q;
-  logic [NumBanks-1:0][      6:0] wq_eg_q;
-
+  // Write-slot grant in the announce cycle. The first slot goes to the port (or to the buffer
+  // when it is draining) and the second slot always goes to the buffer.
   for (genvar b = 0; b < NumBanks; b++) begin : g_wr_bank
     logic [NumUnits-1:0]      fix_hit;
     logic [NumUnits-1:0]      var_req;
@@ -188,6 +237,16 @@ module bv_vrf
     logic                     take;
     logic [   UnitW-1:0]      take_unit;
     logic [         6:0]      take_eg;
+    logic                     second_free;
+    logic                     take2;
+    logic [   UnitW-1:0]      take2_unit;
+    logic [         6:0]      take2_eg;
+    logic                     var_take;
+    logic [   UnitW-1:0]      var_unit;
+    logic [         6:0]      var_eg;
+    logic                     buf_in_valid;
+    logic [   UnitW-1:0]      buf_in_unit;
+    logic [         6:0]      buf_in_eg;
 
     for (genvar u = 0; u < NumUnits; u++) begin : g_wr_unit
       assign fix_hit[u] = wr_fix_i[u].valid && (bank_of(wr_fix_i[u].eg) == bank_t'(b));
@@ -200,71 +259,124 @@ module bv_vrf
 
     assign lsu_hit = wr_ann_i[UnitLsu].valid && (bank_of(wr_ann_i[UnitLsu].eg) == bank_t'(b));
 
+    // The buffer is empty next cycle unless a write lands on top of a draining or filling one
+    assign second_free = !(wq_valid_q[b] && (wq2_valid_q[b] || wbuf_valid_q[b]));
+
     bv_age_arb #(
         .N   (NumUnits),
         .TagW(4)
     ) u_wr_arb (
-        .req_i (var_req & {NumUnits{(fix_hit == '0) && !lsu_hit}}),
+        .req_i (var_req & {NumUnits{((fix_hit == '0) || second_free) && !lsu_hit}}),
         .tag_i (var_tag),
         .head_i(head_tag_i),
         .gnt_o (var_win)
     );
 
     always_comb begin
-      take = 1'b0;
-      take_unit = '0;
-      take_eg = '0;
+      var_take = 1'b0;
+      var_unit = '0;
+      var_eg   = '0;
       for (int u = 0; u < NumUnits; u++) begin
         if (var_win[u]) begin
-          take = 1'b1;
-          take_unit = UnitW'(u);
-          take_eg = wr_ann_i[u].eg;
+          var_take = 1'b1;
+          var_unit = UnitW'(u);
+          var_eg   = wr_ann_i[u].eg;
         end
       end
-      if (lsu_hit && (fix_hit == '0)) begin
-        take = 1'b1;
-        take_unit = UnitW'(UnitLsu);
-        take_eg = wr_ann_i[UnitLsu].eg;
+      if (lsu_hit) begin
+        var_take = 1'b1;
+        var_unit = UnitW'(UnitLsu);
+        var_eg   = wr_ann_i[UnitLsu].eg;
       end
+
+      take       = var_take;
+      take_unit  = var_unit;
+      take_eg    = var_eg;
+      take2      = 1'b0;
+      take2_unit = '0;
+      take2_eg   = '0;
       for (int u = 0; u < NumUnits; u++) begin
         if (fix_hit[u]) begin
-          take = 1'b1;
+          take      = 1'b1;
           take_unit = UnitW'(u);
-          take_eg = wr_fix_i[u].eg;
+          take_eg   = wr_fix_i[u].eg;
         end
+      end
+      if ((fix_hit != '0) && var_take && second_free) begin
+        take2      = 1'b1;
+        take2_unit = var_unit;
+        take2_eg   = var_eg;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wq_valid_q[b] <= 1'b0;
-        wq_unit_q[b]  <= '0;
-        wq_eg_q[b]    <= '0;
+        wq_valid_q[b]  <= 1'b0;
+        wq_unit_q[b]   <= '0;
+        wq_eg_q[b]     <= '0;
+        wq2_valid_q[b] <= 1'b0;
+        wq2_unit_q[b]  <= '0;
+        wq2_eg_q[b]    <= '0;
       end else begin
-        wq_valid_q[b] <= take;
-        wq_unit_q[b]  <= take_unit;
-        wq_eg_q[b]    <= take_eg;
+        wq_valid_q[b]  <= take;
+        wq_unit_q[b]   <= take_unit;
+        wq_eg_q[b]     <= take_eg;
+        wq2_valid_q[b] <= take2;
+        wq2_unit_q[b]  <= take2_unit;
+        wq2_eg_q[b]    <= take2_eg;
       end
     end
 
-    assign bank_wr_en_o[b]   = wq_valid_q[b];
-    assign bank_wr_addr_o[b] = word_of(wq_eg_q[b]);
+    // Write buffer: a held write goes to the port first, and the write that arrives meanwhile
+    // takes its place, so writes to one EG reach the bank in order
+    assign buf_in_valid = wbuf_valid_q[b] ? wq_valid_q[b] : wq2_valid_q[b];
+    assign buf_in_unit  = wbuf_valid_q[b] ? wq_unit_q[b] : wq2_unit_q[b];
+    assign buf_in_eg    = wbuf_valid_q[b] ? wq_eg_q[b] : wq2_eg_q[b];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wbuf_valid_q[b] <= 1'b0;
+        wbuf_eg_q[b]    <= '0;
+      end else begin
+        wbuf_valid_q[b] <= buf_in_valid;
+        if (buf_in_valid) begin
+          wbuf_eg_q[b] <= buf_in_eg;
+        end
+      end
+    end
 
     for (genvar j = 0; j < Lanes; j++) begin : g_wr_lane
-      assign bank_wr_data_o[j][b] = wr_data_i[wq_unit_q[b]][j*64+:64];
-      assign bank_wr_be_o[j][b]   = wr_be_i[wq_unit_q[b]][j*8+:8];
+      always_ff @(posedge clk_i) begin
+        if (buf_in_valid) begin
+          wbuf_data_q[b][j] <= wr_data_i[buf_in_unit][j*64+:64];
+          wbuf_be_q[b][j]   <= wr_be_i[buf_in_unit][j*8+:8];
+        end
+      end
+
+      assign bank_wr_data_o[j][b] = wbuf_valid_q[b] ? wbuf_data_q[b][j] :
+          wr_data_i[wq_unit_q[b]][j*64+:64];
+      assign bank_wr_be_o[j][b] = wbuf_valid_q[b] ? wbuf_be_q[b][j] : wr_be_i[wq_unit_q[b]][j*8+:8];
     end
+
+    assign bank_wr_en_o[b]   = wq_valid_q[b] || wbuf_valid_q[b];
+    assign bank_wr_addr_o[b] = wbuf_valid_q[b] ? word_of(wbuf_eg_q[b]) : word_of(wq_eg_q[b]);
 
   end
 
   logic [NumBanks-1:0]            bank_take;
   logic [NumBanks-1:0]            bank_fix;
   logic [NumBanks-1:0][UnitW-1:0] bank_take_unit;
+  logic [NumBanks-1:0]            bank_take2;
+  logic [NumBanks-1:0][UnitW-1:0] bank_take2_unit;
+  logic [NumBanks-1:0]            bank_second_free;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_take
-    assign bank_take[b]      = g_wr_bank[b].take;
-    assign bank_fix[b]       = (g_wr_bank[b].fix_hit != '0);
-    assign bank_take_unit[b] = g_wr_bank[b].take_unit;
+    assign bank_take[b]        = g_wr_bank[b].take;
+    assign bank_fix[b]         = (g_wr_bank[b].fix_hit != '0);
+    assign bank_take_unit[b]   = g_wr_bank[b].take_unit;
+    assign bank_take2[b]       = g_wr_bank[b].take2;
+    assign bank_take2_unit[b]  = g_wr_bank[b].take2_unit;
+    assign bank_second_free[b] = g_wr_bank[b].second_free;
   end
 
   // The LSU grant looks only at fixed writes, so the scoreboard can count an LSU announce as
@@ -274,10 +386,12 @@ module bv_vrf
   for (genvar u = 0; u < NumUnits; u++) begin : g_wr_gnt
     assign ann_bank[u] = bank_of(wr_ann_i[u].eg);
     if (u == int'(UnitLsu)) begin : g_lsu
-      assign wr_gnt_o[u] = wr_ann_i[u].valid && !bank_fix[ann_bank[u]];
+      assign wr_gnt_o[u] = wr_ann_i[u].valid &&
+          (!bank_fix[ann_bank[u]] || bank_second_free[ann_bank[u]]);
     end else begin : g_var
-      assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid && bank_take[ann_bank[u]] &&
-          (bank_take_unit[ann_bank[u]] == UnitW'(u));
+      assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid &&
+          ((bank_take[ann_bank[u]] && (bank_take_unit[ann_bank[u]] == UnitW'(u))) ||
+           (bank_take2[ann_bank[u]] && (bank_take2_unit[ann_bank[u]] == UnitW'(u))));
     end
   end
 
@@ -290,11 +404,16 @@ module bv_vrf
     for (int b = 0; b < NumBanks; b++) begin
       for (int e = 0; e < V0Egs; e++) begin
         if (wq_valid_q[b] && (32'(wq_eg_q[b]) == e)) begin
-          for (int j = 0; j < Lanes; j++) begin
-            for (int k = 0; k < 8; k++) begin
-              if (bank_wr_be_o[j][b][k]) begin
-                v0_d[e*Dlen+j*64+k*8+:8] = bank_wr_data_o[j][b][k*8+:8];
-              end
+          for (int k = 0; k < Dlen / 8; k++) begin
+            if (wr_be_i[wq_unit_q[b]][k]) begin
+              v0_d[e*Dlen+k*8+:8] = wr_data_i[wq_unit_q[b]][k*8+:8];
+            end
+          end
+        end
+        if (wq2_valid_q[b] && (32'(wq2_eg_q[b]) == e)) begin
+          for (int k = 0; k < Dlen / 8; k++) begin
+            if (wr_be_i[wq2_unit_q[b]][k]) begin
+              v0_d[e*Dlen+k*8+:8] = wr_data_i[wq2_unit_q[b]][k*8+:8];
             end
           end
         end
@@ -316,6 +435,13 @@ module bv_vrf
   for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
     a_one_fix :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(g_wr_bank[b].fix_hit));
+    // At most one write waits for the port
+    a_buf_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wq2_valid_q[b] |-> wq_valid_q[b] &&
+        !wbuf_valid_q[b]);
+    a_second_units :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wq2_valid_q[b] |-> wq2_unit_q[b] !=
+        wq_unit_q[b]);
   end
   for (genvar u = 0; u < NumUnits; u++) begin : g_sva_unit
     // A fixed announce follows a granted reservation of the same bank

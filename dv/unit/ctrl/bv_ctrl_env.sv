@@ -34,6 +34,8 @@ module bv_ctrl_env
   bv_done_t       [NumUnits-1:0] done;
   logic                          lsu_safe_valid;
   logic           [         3:0] lsu_safe_tag;
+  logic                          lsu_land_valid;
+  logic           [         3:0] lsu_land_tag;
   logic           [NumUnits-1:0] unit_idle;
   bv_buserr_t                    buserr;
   logic           [  Window-1:0] kill;
@@ -78,6 +80,8 @@ module bv_ctrl_env
       .done_i          (done),
       .lsu_safe_valid_i(lsu_safe_valid),
       .lsu_safe_tag_i  (lsu_safe_tag),
+      .lsu_land_valid_i(lsu_land_valid),
+      .lsu_land_tag_i  (lsu_land_tag),
       .unit_idle_i     (unit_idle),
       .buserr_i        (buserr),
       .kill_o          (kill),
@@ -519,6 +523,10 @@ module bv_ctrl_env
     return (u.unit == UnitLsu) && (u.mem.mop == MopUnit) && (u.mem.umop != UmopFof) &&
         ((u.mem.nf == 0) || (u.mem.umop == UmopWhole));
   endfunction
+
+  // Loads keep their round-trip charge here, because the budget checks below count it
+  assign lsu_land_valid = 1'b0;
+  assign lsu_land_tag   = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -55,6 +55,7 @@ module tb_lsu;
     int         vstart;
     bit         committed;
     bit         safe;
+    bit         landed;
     bit         done;
   } win_t;
 
@@ -95,6 +96,8 @@ module tb_lsu;
   logic                                        idle;
   logic                                        safe_valid;
   logic           [            3:0]            safe_tag;
+  logic                                        land_valid;
+  logic           [            3:0]            land_tag;
   logic           [           15:0]            st_drained;
   logic           [           15:0]            vld_done_cnt;
   logic           [           15:0]            vst_done_cnt;
@@ -139,6 +142,8 @@ module tb_lsu;
       .idle_o          (idle),
       .safe_valid_o    (safe_valid),
       .safe_tag_o      (safe_tag),
+      .land_valid_o    (land_valid),
+      .land_tag_o      (land_tag),
       .st_drained_cnt_i(st_drained),
       .vld_done_cnt_o  (vld_done_cnt),
       .vst_done_cnt_o  (vst_done_cnt),
@@ -814,6 +819,7 @@ module tb_lsu;
         w.vstart    = uop.vstart;
         w.committed = 1'b0;
         w.safe      = 1'b0;
+        w.landed    = 1'b0;
         w.done      = 1'b0;
         win.push_back(w);
         if (first_disp_cycle == 0) first_disp_cycle = cycle;
@@ -822,6 +828,18 @@ module tb_lsu;
         next_disp++;
         next_vstart = -1;
         next_tag    = next_tag + 1'b1;
+      end
+
+      // Landed loads
+      if (land_valid) begin
+        int p;
+        p = win_pos(land_tag);
+        check(p >= 0, "landed for a tag not in flight");
+        if (p >= 0) begin
+          check(!prog[win[p].insn].store, "landed for a store");
+          check(!win[p].landed && !win[p].done, "landed twice or after done");
+          win[p].landed = 1'b1;
+        end
       end
 
       // Safe pulses

@@ -220,6 +220,8 @@ module tb_memif;
     axi_rsp_t              next_rsp;
     bit                    kill_now      [16];
     bit                    exp_err;
+    bit                    exp_land;
+    logic            [3:0] exp_land_tag;
     bit                    exp_err_write;
     longint unsigned       exp_err_addr;
     logic            [1:0] exp_err_resp;
@@ -313,6 +315,8 @@ module tb_memif;
     next_rsp.ar_ready = ($urandom_range(99) < 70);
 
     // Subordinate: R, interleaving beats of different IDs
+    exp_land = 1'b0;
+    exp_land_tag = '0;
     if (axi_rsp.r_valid && axi_req.r_ready) begin
       int k;
       rd_burst_t b;
@@ -327,6 +331,10 @@ module tb_memif;
         exp_err_resp = axi_rsp.r.resp;
       end
       sub_rd[k].sent++;
+      if (axi_rsp.r.last && !b.killed) begin
+        exp_land = 1'b1;
+        exp_land_tag = b.tag;
+      end
       if (axi_rsp.r.last) begin
         sub_rd_ids[sub_rd_id_of[k]] = 1'b0;
         sub_rd.delete(k);
@@ -336,6 +344,10 @@ module tb_memif;
       r_active = 1'b0;
       next_rsp.r_valid = 1'b0;
     end
+
+    // Burst landing report, in the cycle of the last beat
+    check(mem2lsu.land == exp_land && (!exp_land || mem2lsu.land_tag == exp_land_tag),
+          "burst landing report");
     if (!r_active && sub_rd.size() > 0 && ($urandom_range(99) < 80)) begin
       int cand[$];
       for (int i = 0; i < sub_rd.size(); i++) begin

@@ -752,6 +752,56 @@ module tb_perm;
     ) : 32'(u.vl)));
   endfunction
 
+  // Abort held from before dispatch: nothing may issue, vstart comes back unchanged
+  task automatic run_abort_early();
+    vrf_t            m;
+    vrf_t            start_regs;
+    bv_uop_t         u;
+    logic     [63:0] expect_res;
+    logic            ok;
+    logic            all_ok;
+    bv_done_t        d;
+    m = random_vrf();
+    u = random_uop();
+    u.tag = next_tag;
+    next_tag++;
+    prepare(m, u);
+    load_vrf(m);
+    start_regs = m;
+    expect_res = model(m, u);
+    reports.delete();
+    abort_tag = u.tag;
+    abort     = 1'b1;
+    dispatch(u);
+    wait_reports(1);
+    abort = 1'b0;
+    d = reports.pop_front();
+    all_ok = 1'b1;
+    if (d.intr && (d.vstart != (u.vstart_zero ? 10'd0 : u.vstart))) begin
+      $display("ERROR: abort before the first step reported vstart %0d for %s", d.vstart, describe(
+               u));
+      all_ok = 1'b0;
+    end
+    if (d.intr) begin
+      check_regs(start_regs, {"abort before the first step of ", describe(u)}, ok);
+      all_ok &= ok;
+      u.tag = next_tag;
+      next_tag++;
+      dispatch(u);
+      wait_reports(1);
+      d = reports.pop_front();
+    end
+    check_report(u, d, expect_res, ok);
+    all_ok &= ok;
+    check_regs(m, {"resume after an early abort of ", describe(u)}, ok);
+    all_ok &= ok;
+    if (all_ok) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+  endtask
+
   // Abort at a random cycle, then resume from the reported vstart
   task automatic run_abort();
     vrf_t            m;
@@ -1022,6 +1072,11 @@ module tb_perm;
     force_lmul = -1;
     force_vm   = -1;
 
+`ifdef BV_TB_EARLY_ABORT
+    for (int unsigned iter = 0; iter < 200; iter++) begin
+      run_abort_early();
+    end
+`else
     for (int unsigned iter = 0; iter < NumIters; iter++) begin
       int unsigned kind;
       gnt_percent = (iter < 100) ? 100 : $urandom_range(100, 30);
@@ -1044,6 +1099,7 @@ module tb_perm;
       failed += vrf_errors;
     end
     report_coverage();
+`endif
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_perm failed");

@@ -1,0 +1,13 @@
++define+BV_TB_EARLY_ABORT
++incdir+rtl/pkg
+rtl/pkg/bv_pkg.sv
+rtl/mask/bv_xlane_port.sv
+rtl/perm/bv_perm_pkg.sv
+rtl/perm/bv_perm_setup.sv
+rtl/perm/bv_perm_slide.sv
+rtl/perm/bv_perm_red.sv
+rtl/perm/bv_perm_gather.sv
+rtl/perm/bv_perm.sv
+dv/unit/mask/tb_xlane_vrf.sv
+dv/unit/perm/tb_perm.sv
+dv/unit/perm_abort/tb_perm_abort.sv

@@ -1,0 +1,110 @@
+# Brayton-VPU
+
+Brayton-VPU is a RISC-V V 1.0 vector unit for one RV64 application core, written in
+SystemVerilog. It has VLEN 512, four 64-bit lanes (DLEN 256), integer SEW 8 to 64 and IEEE 754
+binary32 and binary64 arithmetic. Six functional units chain on element groups, and traps are
+precise with `vstart` restart. The unit has an issue port to the core, a translation port to the
+core's TLB, an ordering sideband and one AXI4 manager with 256-bit data.
+
+```
+            issue port                      commit response / completion report
+                |                                        ^
+                v                                        |
+        +---------------+   micro-ops, tags     +-----------------+
+        |   bv_issue    |---------------------->|    bv_commit    |<-- abort_req / quiesced
+        | queue, decode |                       | window, traps   |
+        +-------+-------+                       +--------+--------+
+                | dispatch                               ^ done reports
+   +------------+-------------+-------------+------------+--------------+
+   v            v             v             v            v              v
++------+    +------+      +------+      +-------+    +-------+     +---------+   translation
+|bv_alu|    |bv_mdu|      |bv_fpu|      |bv_mask|    |bv_perm|     | bv_lsu  |<-> port
++--+---+    +--+---+      +--+---+      +---+---+    +---+---+     +----+----+
+   |  sequencers drive the lanes           |            |              |
+   v           v             v              |            |         +----+-----+
++-----------------------------------+       |            |         | bv_mem_if|<-> AXI4
+| bv_lane x 4: VRF banks, ALU, MUL, |<------+------------+---------+  LROB,   |
+| DIV, FMA, FDIV datapaths          |   bv_vrf read arbiter,       |  W buffer|
++-----------------------------------+   write ports, v0 shadow     +----------+
+          bv_scoreboard: per-EG RAW / WAR / WAW checks for every unit
+```
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file; `rtl/bv_vpu.f` lists the sources of both builds |
+| `include/bv_csr.h` | CSR numbers and fields seen by software |
+| `doc/` | Specification (`interface.rst`, `architecture.rst`), test plan, design review, known issues |
+| `dv/` | Top-level testbench, unit testbenches, Spike trace flow, mutation table |
+| `model/` | Murphi models of the commit, abort and translation protocol |
+| `syn/` | Elaboration checks run by `make elab` |
+
+The shipped builds are `bv_vpu` (default configuration) and `bv_vpu_reduced` (VLEN 128, two
+lanes, 128-bit AXI), which is the size used for proofs and the reduced smoke test.
+
+## Running
+
+The test command is
+
+```
+make ci
+```
+
+which runs `make lint` (Verilator `-Wall` and slang on both builds), `make test` (unit
+testbenches, top-level tests and a CI subset of Spike replays under Verilator with assertions
+on), `make elab` (Yosys elaboration of both builds with no latch, loop, undriven or multiply
+driven net) and `make mutants` (the one-line faults of `dv/mutants/mutants.tsv`, each run
+against its test). Tests listed in `doc/known_issues.rst` are run and reported as known
+failures without failing the command. `.ci/run`
+installs the packages these use and then runs the same command. `make model` runs the Murphi
+models with rumur and `make regress` runs the full Spike replay; neither is part of CI.
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3. The Spike flow uses
+the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
+packages `spike` and `softfloatpy`.
+
+## Features
+
+Built and tested at the top level:
+
+- Issue queue of 8 and decode of the whole RVV 1.0 instruction set, with every legality check,
+  `vsetvl` family, vector CSRs and the custom bus-error syndrome CSR `vbuserr` (0x5C0).
+- 16-tag commit window with in-order commit responses and completion reports, precise
+  exceptions, flush with restore of the committed `vtype`, `vl`, `vxrm` and `vstart`, and
+  interrupt abort with `quiesced` (worst case seen in the tests: 68 cycles against the 96 limit).
+- Scoreboard chaining on element groups with RAW, WAR and WAW checks, `v0` as its own source,
+  and same-cycle write-through so a consumer reads an EG in its producer's write cycle.
+- Integer ALU (one stage), SEW-partitioned 64 x 64 multiplier (three stages), early-out
+  divider, five-stage binary32/binary64 FMA with conversions, compares, sign ops, classify,
+  `vfrec7` and `vfrsqrt7`, and an iterative FP divide and square root.
+- Fixed point (`vsmul`, `vssra`, `vssrl`, `vnclip`, averaging and saturating ops) under all four
+  `vxrm` modes with exact `vxsat`.
+- Mask unit (mask logic, `vcpop`, `vfirst`, `vmsbf`, `vmsif`, `vmsof`, `viota`, `vid`) and
+  permute unit (scalar moves, slides, whole-register moves, `vrgather`, `vrgatherei16`,
+  `vcompress`, integer reductions with a log-step butterfly).
+- Unit-stride, mask, whole-register and fault-only-first loads and stores with realignment,
+  page crossing, precise page and access faults, the ordering counts in both directions,
+  16 reads and 8 writes outstanding on AXI and a 64-entry load reorder buffer.
+
+Not built yet (see `doc/known_issues.rst`): strided, indexed and segment accesses and the FP
+reductions. They are answered with an illegal-instruction exception.
+
+## Measured results
+
+Figures from `make test` on the default build unless stated otherwise.
+
+| Target | Required | Measured | Where |
+|---|---|---|---|
+| Kernel A, last R beat to WLAST | at most 12 cycles | KA_FIG | `top:kernel_a` |
+| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | KB_FIG | `top:kernel_b` |
+| Interrupt to `quiesced` | at most 96 cycles | 68 cycles worst seen | `top:rev4`, `top:dr11`, `top:dr12` |
+| Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
+| Spike replays, CI subset (10 seeds, implemented classes) | all match | 10 of 10 | `make test` |
+| Spike replays, 2,000 seeds | 99% | not run on the design | `make regress` |
+| Murphi models | no error | no error (5,885,114 and 3,234,539 states) | `make model` |
+| 400 MHz on ASAP7 | no negative slack | not run | `make synth`, `make pnr` (not written) |
+
+Per-unit synthesis estimates from the unit designers (Yosys and OpenSTA on ASAP7 RVT at the
+slow corner, without placement, so not sign-off figures): FMA lane stages at most 2.42 ns, the
+multiplier stages at most 1.38 ns, the ALU lane 1.51 ns and the divider lane 1.19 ns.
