@@ -76,19 +76,21 @@ module bv_fpu
   end
 
   bv_seq #(
-      .Cfg     (Cfg),
-      .uop_t   (uop_t),
-      .query_t (query_t),
-      .prog_t  (prog_t),
-      .fin_t   (fin_t),
-      .rd_req_t(rd_req_t),
-      .wr_ann_t(wr_ann_t),
-      .done_t  (done_t),
-      .ctl_t   (ctl_t),
-      .opnd_t  (opnd_t),
-      .res_t   (res_t),
-      .Latency (Latency),
-      .HasIter (1'b1)
+      .Cfg       (Cfg),
+      .uop_t     (uop_t),
+      .query_t   (query_t),
+      .prog_t    (prog_t),
+      .fin_t     (fin_t),
+      .rd_req_t  (rd_req_t),
+      .wr_ann_t  (wr_ann_t),
+      .done_t    (done_t),
+      .ctl_t     (ctl_t),
+      .opnd_t    (opnd_t),
+      .res_t     (res_t),
+      .Latency   (Latency),
+      .HasIter   (1'b1),
+      // Six queued uops let dispatch run ahead to the loads of later iterations (Kernel B)
+      .QueueDepth(6)
   ) u_seq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
