@@ -178,7 +178,10 @@ queues of at least two EGs per operand let a sequencer read ahead around conflic
 fixed-latency unit reserves the write port of the destination bank for the cycle its result
 leaves the pipeline. A variable-latency writer raises an announce in cycle ``N``, is granted if
 no reservation and no older writer holds that bank for cycle ``N + 1``, and presents its data in
-cycle ``N + 1``.
+cycle ``N + 1``. Each bank also has a one-entry write buffer. A variable-latency writer that meets
+a reserved write on its bank is still granted when the buffer will be free, and its data waits in
+the buffer until the port is idle. The port drains the buffer first, so writes to one EG reach
+the bank in order, and a read sees the buffered data and both arriving writes, oldest first.
 
 Commit, traps and interrupts
 ----------------------------
@@ -288,6 +291,98 @@ SIMD add or compare with its result multiplexer, or the ``vnclip`` shift, round 
 ``vnclip`` at SEW 32 is estimated at 2.3 to 2.5 ns, so the widening and narrowing shuffles sit in
 the operand stage, not in the ALU stage.
 
+The pipeline registers of the multiplier and the FMA are placed where the fewest bits are live
+within each stage's delay budget, the method of the study of packed-SIMD functional unit
+synthesis (section 3.2.3). The same study's extend, arithmetic, shift and extract-with-saturation
+chain, with one multiplier serving n operands of b/n bits, is the shape of the SEW-partitioned
+multiplier and of the shared rounding and saturation block behind ``vsmul``, ``vssra`` and
+``vnclip``. The counts below are flop bits per lane.
+
+.. list-table:: Multiplier cuts (``bv_mul_lane``)
+   :header-rows: 1
+
+   * - Cut
+     - Position
+     - Live bits
+   * - 1
+     - After radix-4 Booth partial products and eight levels of 3:2 compressors (34 rows down to 2)
+     - 329 (two tree rows of 128 and 122 bits, 64-bit addend, 14 control, valid)
+   * - 2
+     - After the 3:2 level that adds the addend or the ``vsmul`` rounding row
+     - 270 (two rows of 255 bits, 14 control, valid)
+   * - 3
+     - Result, after the 128-bit partitioned carry-propagate add, selection and saturation
+     - 66 (64 data, ``vxsat``, valid)
+
+Cutting stage 1 earlier would keep more bits: 3,308 before compression, 645 after five levels
+and 407 after seven.
+
+.. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
+   :header-rows: 1
+
+   * - Cut
+     - Position
+     - binary64
+     - binary32
+   * - 1
+     - After unpack, Booth and tree, with the exponent difference
+     - 304
+     - 157
+   * - 2
+     - After addend alignment and merge into sum and carry rows
+     - 358
+     - 181
+   * - 3
+     - After the add with leading-zero anticipation
+     - 199
+     - 108
+   * - 4
+     - After normalization (56-bit window, sticky, exponent)
+     - 85
+     - 53
+   * - 5
+     - Output with flags
+     - 70
+     - 38
+
+A cut right after the raw Booth rows would keep about 1,511 bits at binary64.
+
+The table below gives the cycle of each step of a chained hop, counted from the producer's
+announce cycle A (the producer writes in A + 1).
+
+.. list-table:: Chained hop timing
+   :header-rows: 1
+
+   * - Consumer
+     - Query and read grant
+     - Read data
+     - Issue
+     - Announce
+     - Write
+   * - ALU
+     - A
+     - A + 1
+     - A + 2
+     - A + 2
+     - A + 3
+   * - Multiplier
+     - A
+     - A + 1
+     - A + 2
+     - A + 4
+     - A + 5
+   * - FMA
+     - A
+     - A + 1
+     - A + 2
+     - A + 6
+     - A + 7
+
+The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
+bypass covers announces of the fixed pipelines and of the LSU. Consumers of mask, permute and
+divider results are granted one cycle later, because those writers are granted in the announce
+cycle itself.
+
 Kernel A is ``vle32.v v0,(a0)``, ``vmul.vv v8,v0,v4``, ``vadd.vv v16,v16,v8``,
 ``vse32.v v16,(a1)`` at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs), with aligned addresses. From the R
 handshake of the load's last beat the planned walk is: one cycle for the LROB bypass and
@@ -301,7 +396,8 @@ bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations
 30-cycle memory latency and a 2-cycle TLB. It must issue 0.9 FMA EGs per cycle. Loads of later
 iterations send their reads while uncommitted, so about four iterations of loads are in flight.
 The accumulator chain on ``v16`` needs the FMA read-to-write loop (read, five stages, write: six
-cycles) to fit inside the eight EGs of one instruction, which leaves two cycles of slack.
+cycles) to fit inside the eight EGs of one instruction, which leaves two cycles of slack. The FPU input queue holds six micro-ops, so dispatch can run ahead to the loads of later
+iterations while earlier ``vfmacc`` instructions wait for their data.
 
 RAMs, reset and clocking
 ------------------------

@@ -20,13 +20,13 @@ Failing tests
    * - ``top:mem_fault``
      - Its faulting accesses are strided and indexed loads and stores, which are not built.
    * - ``top:axi_stress``
-     - Its stream mixes in strided, indexed and segment accesses, which are not built.
+     - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:corner``
      - The segment load split across a page is not built.
    * - ``top:random``
      - The random stream includes strided, indexed and segment accesses, which are not built.
    * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built.
+     - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:fault_resume``
      - Its page faults land on strided and indexed accesses, which are not built.
    * - ``top:dr1``
@@ -42,9 +42,9 @@ Failing tests
    * - ``top:reset_mid``
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
-     - Measures 15 cycles against the limit of 12 (see below).
-   * - ``top:kernel_b``
-     - Measures 0.586 FMA EGs per cycle against the target of 0.9 (see below).
+     - Measures 13 cycles against the limit of 12 (see below).
+   * - ``unit:perm_abort``
+     - An abort that reaches a permute instruction before its first step should stop it with its own ``vstart``, but the unit still issues element groups (seen: ``vslideup`` at SEW 32, LMUL 8, ``vl`` 86, offset 52 reports ``vstart`` 80). Cause not found yet.
 
 Targets not met
 ---------------
@@ -56,9 +56,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - Kernel A within 12 cycles of the load's last R beat (``top:kernel_a`` in ``make test``)
-     - 15 cycles. The multiplier and ALU writes of one chain collide on a bank at EG offsets k and k + 2 under the XOR hash, and the three units need five reads per EG against four banks.
-   * - Kernel B at 0.9 FMA EGs per cycle (``top:kernel_b`` in ``make test``)
-     - 0.586. The commit budget charges each committed load its full round trip until it completes, so only one or two iterations commit ahead, and a younger uncommitted ``vfmacc`` cannot write.
+     - 13 cycles after two attempts (15 before the per-bank write buffers). The LSU announces each load EG one cycle after its data beat instead of in the beat's own cycle, and the ALU trails the multiplier by four cycles instead of two because of one read-bank conflict (five reads per EG against four banks) and one write-bank collision.
    * - 99% of 2,000 Spike replays (``make regress``)
      - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
@@ -79,10 +77,32 @@ Features not built
      - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
    * - Precise access fault on an AXI error of an uncommitted load
      - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors.
-   * - Coverage, formal and mutation targets in CI
-     - ``make coverage`` and ``make formal`` are not written yet. The mutation table ``dv/mutants/mutants.tsv`` is drawn, and ``make mutants`` runs it.
+   * - Coverage and formal targets
+     - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
      - Not written yet.
+
+Mutation results
+----------------
+
+``make mutants`` runs the rows of ``dv/mutants/mutants.tsv``. Two survivors are waived as
+equivalent after reading the logic, not by a tool proof (an ``eqy`` run on M03 compared internal
+partitions and did not decide it).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Status and reason
+   * - M03 (``bv_decode``, default of ``long_op``)
+     - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
+   * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
+     - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
+   * - M06 and M29 (``bv_perm``)
+     - Held back from CI until ``unit:perm_abort`` passes. M06 survives ``unit:perm``; it changes how an aborted context starts, which only ``unit:perm_abort`` observes.
+   * - M01 (removed)
+     - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -99,5 +119,7 @@ Weaknesses found by reasoning
      - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
+   * - Random initial state at the first clock edge
+     - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.

@@ -18,7 +18,8 @@ CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
 def known_failing():
     """Test ids named in the failing-tests table of doc/known_issues.rst."""
     text = (ROOT / "doc" / "known_issues.rst").read_text()
-    return set(re.findall(r"``((?:unit|top):[\w.-]+)``", text))
+    table = re.search(r"Failing tests\n-+\n(.*?)(?:\n[^\n]+\n-{3,}\n|\Z)", text, re.S).group(1)
+    return set(re.findall(r"^   \* - ``((?:unit|top):[\w.-]+)``", table, re.MULTILINE))
 
 
 def build(name, filelist, top, extra):

@@ -72,7 +72,7 @@ Built and tested at the top level:
   `vsetvl` family, vector CSRs and the custom bus-error syndrome CSR `vbuserr` (0x5C0).
 - 16-tag commit window with in-order commit responses and completion reports, precise
   exceptions, flush with restore of the committed `vtype`, `vl`, `vxrm` and `vstart`, and
-  interrupt abort with `quiesced` (worst case seen in the tests: 68 cycles against the 96 limit).
+  interrupt abort with `quiesced` (worst case seen in the tests: 70 cycles against the 96 limit).
 - Scoreboard chaining on element groups with RAW, WAR and WAW checks, `v0` as its own source,
   and same-cycle write-through so a consumer reads an EG in its producer's write cycle.
 - Integer ALU (one stage), SEW-partitioned 64 x 64 multiplier (three stages), early-out
@@ -96,9 +96,9 @@ Figures from `make test` on the default build unless stated otherwise.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Kernel A, last R beat to WLAST | at most 12 cycles | KA_FIG | `top:kernel_a` |
-| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | KB_FIG | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 68 cycles worst seen | `top:rev4`, `top:dr11`, `top:dr12` |
+| Kernel A, last R beat to WLAST | at most 12 cycles | 13 cycles (missed, see known issues) | `top:kernel_a` |
+| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
+| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:dr3`, `top:dr4`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (10 seeds, implemented classes) | all match | 10 of 10 | `make test` |
 | Spike replays, 2,000 seeds | 99% | not run on the design | `make regress` |
