@@ -132,10 +132,11 @@ def run_one(row):
 
 def run(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
-    held = [row for row in rows if any(row["file"].startswith(d) for d in args.hold or [])]
+    held = [row for row in rows if any(row["file"].startswith(d) for d in args.hold or [])
+            or row["id"] in (args.hold_ids or [])]
     for row in held:
-        print(f"{row['id']}  held back        {row['file']}:{row['line']}  its unit's own tests "
-              "do not all pass yet")
+        print(f"{row['id']}  held back        {row['file']}:{row['line']}  "
+              "see doc/known_issues.rst")
     rows = [row for row in rows if row not in held]
     waived = set(args.waive or [])
     survivors = 0
@@ -164,6 +165,7 @@ def main():
     p_run.add_argument("--waive", nargs="*")
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--hold", nargs="*", help="RTL folders whose rows wait for their unit")
+    p_run.add_argument("--hold-ids", nargs="*", help="rows that wait for a new test")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args)
