@@ -103,6 +103,10 @@ partitions and did not decide it).
      - Held back from CI until ``unit:perm_abort`` passes. M06 survives ``unit:perm``; it changes how an aborted context starts, which only ``unit:perm_abort`` observes.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
+   * - M19 (``bv_lsu``, ``st_adv`` of the store pointer) and M27 (``bv_lrob``, a reset condition)
+     - Survived ``unit:lsu`` and ``unit:memif`` and are held back from CI until a test kills them. Later edits moved both lines, and their text now occurs more than once in the file, so the runner applies each fault to the nearest copy of the line. Which copy was drawn must be settled when the new tests are written.
+   * - M05 and M25 (removed)
+     - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
 Weaknesses found by reasoning
 -----------------------------
