@@ -148,8 +148,11 @@ def run(args):
         elif outcome != "killed":
             survivors += 1
         print(f"{row['id']}  {outcome:18s} {row['file']}:{row['line']}  {row['test']}")
-    killed = len(rows) - survivors
-    print(f"{killed} passed, {survivors} failed")
+    waived_count = sum(1 for row, outcome in zip(rows, outcomes)
+                       if outcome == "survived" and row["id"] in waived)
+    killed = len(rows) - survivors - waived_count
+    print(f"mutants: {killed} killed, {waived_count} waived as equivalent, {len(held)} held back")
+    print(f"{killed + waived_count} passed, {survivors} failed")
     return 0 if survivors == 0 and rows else 1
 
 
