@@ -85,6 +85,11 @@ package bv_pkg;
     return $clog2(cfg.Vlen) + 1;
   endfunction
 
+  // Field widths of the shared structs below, sized for the default (largest) configuration.
+  // A module derives its own widths from its Cfg, and bv_vpu checks that they fit.
+  localparam int unsigned UopTagW = tag_w(BvDefaultCfg);
+  localparam int unsigned UopCntW = BvDefaultCfg.CntW;
+
   localparam int unsigned NumBanks = 4;
   localparam int unsigned PageBits = 12;
   localparam int unsigned NumUnits = 6;
@@ -249,10 +254,9 @@ package bv_pkg;
     logic [1:0] eew;      // data EEW for unit and strided, index EEW for indexed, log2 bytes
   } bv_mem_t;
 
-  // Micro-op sent from dispatch to one unit, the scoreboard and commit.
-  // Widths are those of the default configuration; the reduced one uses the low bits.
+  // Micro-op sent from dispatch to one unit, the scoreboard and commit
   typedef struct packed {
-    logic [3:0]   tag;
+    logic [UopTagW-1:0] tag;
     bv_unit_e     unit;
     bv_op_u       op;
     bv_mem_t      mem;
@@ -283,7 +287,7 @@ package bv_pkg;
     logic         vstart_zero; // restart from element 0 after an abort
     logic         long_op;     // commits only at completion
     logic         returns_scalar;
-    logic [15:0]  st_cnt;      // scalar stores older in program order
+    logic [UopCntW-1:0] st_cnt;  // scalar stores older in program order
     bv_eg_range_t rng_vs1;
     bv_eg_range_t rng_vs2;
     bv_eg_range_t rng_vd;      // written range, also read when use_vd
@@ -292,14 +296,14 @@ package bv_pkg;
   // Read request from a unit to the register file, one per operand slot
   typedef struct packed {
     logic       valid;
-    logic [3:0] tag;
+    logic [UopTagW-1:0] tag;
     logic [6:0] eg;
   } bv_vrf_rd_req_t;
 
   // Write announce from a unit, the cycle before its data
   typedef struct packed {
     logic       valid;
-    logic [3:0] tag;
+    logic [UopTagW-1:0] tag;
     logic [6:0] eg;
   } bv_vrf_wr_ann_t;
 
@@ -307,7 +311,7 @@ package bv_pkg;
   // ok comes back in the same cycle and already includes write permission.
   typedef struct packed {
     logic       valid;
-    logic [3:0] tag;
+    logic [UopTagW-1:0] tag;
     logic [3:0] rd_use;   // vs1, vs2, vd, v0 (bit order of bv_opnd_e, then v0)
     logic [6:0] eg_vs1;
     logic [6:0] eg_vs2;
@@ -320,7 +324,7 @@ package bv_pkg;
   // release drops the whole operand, used for v0 and at finish
   typedef struct packed {
     logic       valid;
-    logic [3:0] tag;
+    logic [UopTagW-1:0] tag;
     logic [1:0] opnd;
     logic [6:0] next_eg;
     logic       release_v0;
@@ -329,13 +333,13 @@ package bv_pkg;
   // Unit finished every read and write of the tag
   typedef struct packed {
     logic       valid;
-    logic [3:0] tag;
+    logic [UopTagW-1:0] tag;
   } bv_sb_fin_t;
 
   // Report from a unit to commit: completion, fault, interrupt stop, scalar result
   typedef struct packed {
     logic        valid;
-    logic [3:0]  tag;
+    logic [UopTagW-1:0] tag;
     logic        exc;        // precise exception at vstart
     logic [5:0]  cause;
     logic [63:0] tval;
@@ -351,7 +355,7 @@ package bv_pkg;
   // Per-lane control of the lane datapaths (ALU, multiplier, FMA), same for all lanes
   typedef struct packed {
     logic        valid;
-    logic [3:0]  tag;
+    logic [UopTagW-1:0] tag;
     bv_op_u      op;
     logic [1:0]  sew;
     logic        dst_wide;
@@ -390,7 +394,7 @@ package bv_pkg;
     logic [63:0] rs1;        // x[rs1], or f[rs1] NaN-boxed for .vf forms
     logic [63:0] rs2;        // x[rs2]
     logic [2:0]  frm;
-    logic [15:0] st_cnt;     // scalar stores older in program order, modulo 2^16
+    logic [UopCntW-1:0] st_cnt;  // scalar stores older in program order, modulo 2^CntW
   } bv_issue_req_t;
 
   // Commit response, one per instruction that reaches commit, in order
