@@ -6,6 +6,7 @@ rtl/alu/bv_simd_pkg.sv
 rtl/lsu/bv_lsu_pkg.sv
 rtl/vrf/bv_seq_pkg.sv
 rtl/perm/bv_perm_pkg.sv
+rtl/fpu/bv_fred_pkg.sv
 rtl/alu/bv_alu.sv
 rtl/alu/bv_alu_lane.sv
 rtl/alu/bv_fxp_round.sv
