@@ -43,8 +43,6 @@ Failing tests
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
      - Measures 13 cycles against the limit of 12 (see below).
-   * - ``unit:perm_abort``
-     - An abort that reaches a permute instruction before its first step should stop it with its own ``vstart``, but the unit still issues element groups (seen: ``vslideup`` at SEW 32, LMUL 8, ``vl`` 86, offset 52 reports ``vstart`` 80). Cause not found yet.
 
 Targets not met
 ---------------
@@ -99,8 +97,6 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
-   * - M06 and M29 (``bv_perm``)
-     - Held back from CI until ``unit:perm_abort`` passes. M06 survives ``unit:perm``; it changes how an aborted context starts, which only ``unit:perm_abort`` observes.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer) and M27 (``bv_lrob``, a reset condition)

@@ -120,6 +120,7 @@ module bv_perm
   logic          [      StepW-1:0]           sub_q;
   logic                                      prime_q;
   logic                                      first_q;
+  logic                                      written_q;
   logic                                      presented_q;
   logic                                      issuing;
   logic                                      last_step;
@@ -274,16 +275,17 @@ module bv_perm
     end
   end
 
-  // First unwritten element when an abort stops the issue
+  // First unwritten element when an abort stops the issue. A vslideup starts at the EG of its
+  // offset, so until a step that writes has gone it still reports its own vstart.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [9:0] stop_vstart(ctx_t c, logic [StepW-1:0] step);
+  function automatic logic [9:0] stop_vstart(ctx_t c, logic [StepW-1:0] step, logic written);
     // verilator lint_on UNUSEDSIGNAL
     logic [31:0] element;
     element = 32'(step) << c.elem_log;
     if (c.uop.vstart_zero || (c.kind == KindReduce) || (c.kind == KindCompress)) begin
       return '0;
     end
-    return (element > 32'(c.uop.vstart)) ? 10'(element) : c.uop.vstart;
+    return (written && (element > 32'(c.uop.vstart))) ? 10'(element) : c.uop.vstart;
   endfunction
 
   // Contexts and the step sequencer
@@ -297,6 +299,7 @@ module bv_perm
       sub_q       <= '0;
       prime_q     <= 1'b0;
       first_q     <= 1'b0;
+      written_q   <= 1'b0;
       presented_q <= 1'b0;
     end else begin
       presented_q <= step_valid && !step_ready && !kill_i[issue_ctx.uop.tag];
@@ -312,7 +315,8 @@ module bv_perm
 
       // Steps
       if (step_valid && step_ready) begin
-        first_q <= 1'b0;
+        first_q   <= 1'b0;
+        written_q <= written_q || !prime_q;
         if (prime_q) begin
           prime_q <= 1'b0;
         end else if (sub_q != issue_ctx.sub_last) begin
@@ -326,7 +330,7 @@ module bv_perm
         end
       end else if (issuing && issue_ctx.aborting && !presented_q) begin
         ctx_q[issue_q].stopped     <= 1'b1;
-        ctx_q[issue_q].stop_vstart <= stop_vstart(issue_ctx, step_q);
+        ctx_q[issue_q].stop_vstart <= stop_vstart(issue_ctx, step_q, written_q);
       end
 
       // Scalar results
@@ -355,6 +359,7 @@ module bv_perm
         sub_q                       <= '0;
         prime_q                     <= setup_prime;
         first_q                     <= 1'b1;
+        written_q                   <= 1'b0;
         presented_q                 <= 1'b0;
       end
     end
