@@ -37,6 +37,7 @@ fpu-vectors:
 	$(PYTHON) dv/unit/fma/bv_gen_fma_vectors.py
 	$(PYTHON) dv/unit/fma/bv_gen_est_vectors.py
 	$(PYTHON) dv/unit/fdiv/bv_gen_fdiv_vectors.py
+	$(PYTHON) dv/unit/fred/bv_gen_fred_vectors.py
 
 # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 elab:

@@ -29,6 +29,9 @@ rtl/fpu/bv_fp_cvt.sv
 rtl/fpu/bv_fp_est.sv
 rtl/fpu/bv_fp_lzc.sv
 rtl/fpu/bv_fp_misc.sv
+rtl/fpu/bv_fred_add.sv
+rtl/fpu/bv_fred_core.sv
+rtl/fpu/bv_fred_widen.sv
 rtl/fpu/bv_fpu.sv
 rtl/fpu/bv_frec7_table.sv
 rtl/fpu/bv_frsqrt7_table.sv
