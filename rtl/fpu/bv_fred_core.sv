@@ -1,8 +1,8 @@
 // IEEE 754 addition, minimumNumber and maximumNumber for one format in three stages.
-// Stage 1 orders the operands by exponent and aligns the smaller one to guard, round and sticky
-// bits, stage 2 adds and counts leading zeros, and stage 3 normalizes and rounds. Min and max
-// pick their operand in stage 1 and send it through the adder plus zero, which is exact, so the
-// later stages need no path of their own.
+// Stage 1 orders the operands by exponent, aligns the smaller one to guard, round and sticky
+// bits and adds, stage 2 normalizes and stage 3 rounds. Min and max pick their operand in
+// stage 1 and send it through the adder plus zero, which is exact, so the later stages need no
+// path of their own.
 module bv_fred_core #(
     parameter int unsigned ExpW = 11,
     parameter int unsigned ManW = 52,
@@ -203,14 +203,46 @@ module bv_fred_core #(
     end
   end
 
+  // Significand add. A difference can only go negative when the exponents are equal, and then
+  // the compound adder gives its magnitude as the complement of the plain sum.
+  logic [Prec-1:0] big_sig;
+  logic [SumW-1:0] big_row;
+  logic [SumW-1:0] small_row;
+  logic [SumW-1:0] sum_plain;
+  logic [SumW-1:0] sum_plus_one;
+  logic negative;
+  logic [SumW-1:0] magnitude;
+
+  assign big_sig   = min_max ? picked.sig : op_big.sig;
+  assign big_row   = {1'b0, big_sig, 3'b000};
+  assign small_row = min_max ? '0 : {1'b0, small_aligned, small_sticky};
+
+  bv_fp_add #(
+      .Width(SumW)
+  ) u_add (
+      .a_i      (big_row),
+      .b_i      (eff_sub ? ~small_row : small_row),
+      .sum_o    (sum_plain),
+      .sum_inc_o(sum_plus_one)
+  );
+
+  assign negative = eff_sub & sum_plus_one[SumW-1];
+
+  always_comb begin
+    if (!eff_sub) begin
+      magnitude = sum_plain;
+    end else if (negative) begin
+      magnitude = ~sum_plain;
+    end else begin
+      magnitude = sum_plus_one;
+    end
+  end
+
   // Stage 1 registers
   logic s1_valid_q;
-  logic [Prec-1:0] s1_big_q;
-  logic [AlignW-1:0] s1_small_q;
-  logic s1_sticky_q;
+  logic [SumW-1:0] s1_mag_q;
   logic [ExpW-1:0] s1_exp_q;
   logic s1_sign_q;
-  logic s1_eff_sub_q;
   logic s1_zero_sign_q;
   logic [2:0] s1_rm_q;
   logic s1_special_q;
@@ -228,12 +260,9 @@ module bv_fred_core #(
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      s1_big_q          <= min_max ? picked.sig : op_big.sig;
-      s1_small_q        <= min_max ? '0 : small_aligned;
-      s1_sticky_q       <= ~min_max & small_sticky;
+      s1_mag_q          <= magnitude;
       s1_exp_q          <= min_max ? picked.exp : op_big.exp;
-      s1_sign_q         <= min_max ? picked.sign : op_big.sign;
-      s1_eff_sub_q      <= eff_sub;
+      s1_sign_q         <= (min_max ? picked.sign : op_big.sign) ^ negative;
       s1_zero_sign_q    <= zero_sign;
       s1_rm_q           <= rm_i;
       s1_special_q      <= special;
@@ -244,58 +273,50 @@ module bv_fred_core #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: significand add and leading-zero count
+  // Stage 2: normalization
 
-  // A difference can only go negative when the exponents are equal, and then the compound
-  // adder gives its magnitude as the complement of the plain sum
-  logic [SumW-1:0] big_row;
-  logic [SumW-1:0] small_row;
-  logic [SumW-1:0] sum_plain;
-  logic [SumW-1:0] sum_plus_one;
-  logic negative;
-  logic [SumW-1:0] magnitude;
+  // The leading one goes to the top of the sum, where the exponent is exp + 1 - zeros. Where
+  // that would fall below 1 the shift stops at exponent 1 instead and the result is subnormal.
+  // Both shifts run in parallel, and the compare only picks one.
+  localparam int unsigned NormExpW = ExpW + 2;
+
   logic [CountW-1:0] lead_zeros;
   logic mag_zero;
-
-  assign big_row   = {1'b0, s1_big_q, 3'b000};
-  assign small_row = {1'b0, s1_small_q, s1_sticky_q};
-
-  bv_fp_add #(
-      .Width(SumW)
-  ) u_add (
-      .a_i      (big_row),
-      .b_i      (s1_eff_sub_q ? ~small_row : small_row),
-      .sum_o    (sum_plain),
-      .sum_inc_o(sum_plus_one)
-  );
-
-  assign negative = s1_eff_sub_q & sum_plus_one[SumW-1];
-
-  always_comb begin
-    if (!s1_eff_sub_q) begin
-      magnitude = sum_plain;
-    end else if (negative) begin
-      magnitude = ~sum_plain;
-    end else begin
-      magnitude = sum_plus_one;
-    end
-  end
+  logic use_limit;
+  logic [NormExpW-1:0] exp_norm;
+  logic [SumW-1:0] shifted_zeros;
+  logic [SumW-1:0] shifted_limit;
+  logic [SumW-1:0] normalized;
+  logic [ExpW-1:0] exp_field;
 
   bv_fp_lzc #(
       .Width (SumW),
       .CountW(CountW)
   ) u_lzc (
-      .value_i(magnitude),
+      .value_i(s1_mag_q),
       .count_o(lead_zeros),
       .zero_o (mag_zero)
   );
 
-  // Stage 2 registers
+  assign use_limit = NormExpW'(lead_zeros) > NormExpW'(s1_exp_q);
+  assign exp_norm = NormExpW'(s1_exp_q) + NormExpW'(1) - NormExpW'(lead_zeros);
+  assign shifted_zeros = s1_mag_q << lead_zeros;
+
+  // A limited shift is below the zero count, which is at most SumW, so its low bits suffice
+  assign shifted_limit = s1_mag_q << s1_exp_q[CountW-1:0];
+  assign normalized = use_limit ? shifted_limit : shifted_zeros;
+  assign exp_field = use_limit ? '0 : exp_norm[ExpW-1:0];
+
+  logic unused_normalized;
+  assign unused_normalized = ^{normalized[SumW-1], exp_norm[NormExpW-1:ExpW]};
+
+  // Stage 2 registers: the exponent field and fraction, ready for the rounding increment
   logic s2_valid_q;
-  logic [SumW-1:0] s2_mag_q;
-  logic [CountW-1:0] s2_zeros_q;
+  logic [FmtW-2:0] s2_bits_q;
+  logic s2_guard_q;
+  logic s2_sticky_q;
+  logic s2_exp_max_q;
   logic s2_zero_q;
-  logic [ExpW-1:0] s2_exp_q;
   logic s2_sign_q;
   logic s2_zero_sign_q;
   logic [2:0] s2_rm_q;
@@ -314,11 +335,12 @@ module bv_fred_core #(
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_mag_q          <= magnitude;
-      s2_zeros_q        <= lead_zeros;
+      s2_bits_q         <= {exp_field, normalized[SumW-2-:ManW]};
+      s2_guard_q        <= normalized[SumW-Prec-1];
+      s2_sticky_q       <= |normalized[SumW-Prec-2:0];
+      s2_exp_max_q      <= ~use_limit & (exp_norm[ExpW-1:0] == ExpW'(ExpMax));
       s2_zero_q         <= mag_zero;
-      s2_exp_q          <= s1_exp_q;
-      s2_sign_q         <= s1_sign_q ^ negative;
+      s2_sign_q         <= s1_sign_q;
       s2_zero_sign_q    <= s1_zero_sign_q;
       s2_rm_q           <= s1_rm_q;
       s2_special_q      <= s1_special_q;
@@ -329,40 +351,7 @@ module bv_fred_core #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: normalization, rounding and flags
-
-  // The leading one goes to the top of the sum, where the exponent is exp + 1 - zeros. Where
-  // that would fall below 1 the shift stops at exponent 1 instead and the result is subnormal.
-  // Both shifts start from registered amounts, and the compare only picks one.
-  localparam int unsigned NormExpW = ExpW + 2;
-
-  logic use_limit;
-  logic [NormExpW-1:0] exp_norm;
-  logic [SumW-1:0] shifted_zeros;
-  logic [SumW-1:0] shifted_limit;
-  logic [SumW-1:0] normalized;
-  logic [Prec-1:0] sig;
-  logic guard;
-  logic sticky;
-  logic [ExpW-1:0] exp_field;
-  logic exp_at_max;
-
-  assign use_limit = NormExpW'(s2_zeros_q) > NormExpW'(s2_exp_q);
-  assign exp_norm = NormExpW'(s2_exp_q) + NormExpW'(1) - NormExpW'(s2_zeros_q);
-  assign shifted_zeros = s2_mag_q << s2_zeros_q;
-
-  // A limited shift is below the zero count, which is at most SumW, so its low bits suffice
-  assign shifted_limit = s2_mag_q << s2_exp_q[CountW-1:0];
-  assign normalized = use_limit ? shifted_limit : shifted_zeros;
-
-  assign sig = normalized[SumW-1-:Prec];
-  assign guard = normalized[SumW-Prec-1];
-  assign sticky = |normalized[SumW-Prec-2:0];
-  assign exp_field = use_limit ? '0 : exp_norm[ExpW-1:0];
-  assign exp_at_max = ~use_limit & (exp_norm[ExpW-1:0] == ExpW'(ExpMax));
-
-  logic unused_exp_norm;
-  assign unused_exp_norm = ^exp_norm[NormExpW-1:ExpW];
+  // Stage 3: rounding and flags
 
   function automatic logic round_up(logic [2:0] rm, logic sign, logic lsb, logic round_bit,
                                     logic sticky_bit);
@@ -377,7 +366,6 @@ module bv_fred_core #(
 
   logic increment;
   logic inexact;
-  logic [FmtW-2:0] magnitude_bits;
   logic [FmtW-2:0] magnitude_plus_one;
   logic [FmtW-2:0] unused_magnitude_sum;
   logic [FmtW-2:0] rounded;
@@ -386,26 +374,22 @@ module bv_fred_core #(
   logic [FmtW-1:0] result;
   logic [4:0] flags;
 
-  logic unused_hidden;
-  assign unused_hidden = sig[Prec-1];
-
-  assign increment = round_up(s2_rm_q, s2_sign_q, sig[0], guard, sticky);
-  assign inexact = guard | sticky;
-  assign magnitude_bits = {exp_field, sig[ManW-1:0]};
+  assign increment = round_up(s2_rm_q, s2_sign_q, s2_bits_q[0], s2_guard_q, s2_sticky_q);
+  assign inexact   = s2_guard_q | s2_sticky_q;
 
   // The increment carries into the exponent field, which covers rounding up to the smallest
   // normal and to infinity
   bv_fp_add #(
       .Width(FmtW - 1)
   ) u_round (
-      .a_i      (magnitude_bits),
+      .a_i      (s2_bits_q),
       .b_i      ('0),
       .sum_o    (unused_magnitude_sum),
       .sum_inc_o(magnitude_plus_one)
   );
 
-  assign rounded = increment ? magnitude_plus_one : magnitude_bits;
-  assign overflow = exp_at_max | (rounded[FmtW-2-:ExpW] == ExpW'(ExpMax));
+  assign rounded = increment ? magnitude_plus_one : s2_bits_q;
+  assign overflow = s2_exp_max_q | (rounded[FmtW-2-:ExpW] == ExpW'(ExpMax));
   assign overflow_to_inf = (s2_rm_q == RmRtz) ? 1'b0 :
                            (s2_rm_q == RmRdn) ? s2_sign_q :
                            (s2_rm_q == RmRup) ? ~s2_sign_q : 1'b1;
