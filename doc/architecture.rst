@@ -347,6 +347,40 @@ and 407 after seven.
 
 A cut right after the raw Booth rows would keep about 1,511 bits at binary64.
 
+The permute unit sums, and takes minima and maxima of, FP elements through ``bv_fred_add``, one
+64-bit slice per word of an EG. A slice holds one binary64 core and two binary32 cores of
+``bv_fred_core``, and ``dbl_i`` selects which of them take the pair. It accepts a pair every cycle
+and answers three cycles later. Stage 1 orders the operands by exponent, aligns the smaller
+significand to guard, round and sticky bits and adds. Stage 2 counts leading zeros and
+normalizes, stopping at exponent 1 for a subnormal result. Stage 3 rounds and sets the flags.
+``vfmin`` and ``vfmax`` reductions pick their operand in stage 1 and pass it through the adder
+with a zero addend, which is exact. A sum that lands in the subnormal range is always exact, so
+the adder never raises underflow. For the widening sums, ``bv_fred_widen`` converts each
+binary32 element to binary64 on its way in, without a register.
+
+.. list-table:: Reduction adder cuts (``bv_fred_core``), binary64 and binary32
+   :header-rows: 1
+
+   * - Cut
+     - Position
+     - binary64
+     - binary32
+   * - 1
+     - After alignment and the compound add, as a magnitude with sign and exponent
+     - 78
+     - 46
+   * - 2
+     - After the leading-zero count and normalizing shift, as exponent field, fraction, guard and sticky
+     - 77
+     - 45
+   * - 3
+     - Output with flags
+     - 70
+     - 38
+
+A cut right after the alignment would keep 131 bits at binary64, because both significands are
+still separate. A cut after the leading-zero count, before the shift, would keep 85.
+
 The table below gives the cycle of each step of a chained hop, counted from the producer's
 announce cycle A (the producer writes in A + 1).
 

@@ -193,6 +193,14 @@ Issue request
 Vector FP instructions round with ``frm``. An FP instruction issued with ``frm`` 5, 6 or 7 is an
 illegal instruction, because those values are reserved in ``fcsr``.
 
+FP results follow IEEE 754 as RISC-V specifies it. Subnormal operands and results are
+kept (never flushed), tininess is detected after rounding, and every NaN result is the canonical
+NaN (``0x7fc00000`` or ``0x7ff8000000000000``). ``vfmin``, ``vfmax``, ``vfredmin`` and ``vfredmax``
+return minimumNumber and maximumNumber: a single NaN operand gives the other operand, two NaNs
+give the canonical NaN, a signaling NaN raises NV, and -0.0 is below +0.0. Widening
+instructions convert their binary32 operands to binary64 exactly, and a signaling NaN operand
+raises NV there.
+
 Commit response
 ~~~~~~~~~~~~~~~
 
