@@ -67,5 +67,6 @@ rtl/vrf/bv_seq_back.sv
 rtl/vrf/bv_seq_front.sv
 rtl/vrf/bv_uop_queue.sv
 rtl/vrf/bv_vrf.sv
+rtl/vrf/bv_wr_full.sv
 rtl/bv_vpu.sv
 rtl/bv_vpu_reduced.sv

@@ -103,6 +103,7 @@ module bv_vpu
   logic           [NumUnits-1:0][       Dlen-1:0]           vrf_wr_data;
   logic           [NumUnits-1:0][     Dlen/8-1:0]           vrf_wr_be;
   bv_vrf_wr_ann_t [NumUnits-1:0]                            vrf_wr_fix;
+  logic           [NumUnits-1:0]                            vrf_wr_fix_full;
   logic           [NumUnits-1:0]                            vrf_resv_valid;
   logic           [NumUnits-1:0][            6:0]           vrf_resv_eg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -236,6 +237,7 @@ module bv_vpu
       .wr_ann_i      (vrf_wr_ann),
       .wr_gnt_o      (vrf_wr_gnt),
       .wr_fix_i      (vrf_wr_fix),
+      .wr_fix_full_i (vrf_wr_fix_full),
       .wr_data_i     (vrf_wr_data),
       .wr_be_i       (vrf_wr_be),
       .resv_valid_i  (vrf_resv_valid),
@@ -376,10 +378,14 @@ module bv_vpu
   // Integer ALU, multiply/divide and FP sequencers; their lane datapaths sit in bv_lane
   // The mask, permute and load-store units neither reserve write slots nor announce fixed writes
   for (genvar u = int'(UnitMask); u < NumUnits; u++) begin : g_no_fix
-    assign vrf_wr_fix[u]     = '0;
-    assign vrf_resv_valid[u] = 1'b0;
-    assign vrf_resv_eg[u]    = '0;
+    assign vrf_wr_fix[u]      = '0;
+    assign vrf_wr_fix_full[u] = 1'b0;
+    assign vrf_resv_valid[u]  = 1'b0;
+    assign vrf_resv_eg[u]     = '0;
   end
+
+  // FPU writes are not forwarded to chained reads
+  assign vrf_wr_fix_full[UnitFpu] = 1'b0;
 
   bv_alu #(
       .Cfg(Cfg)
@@ -402,6 +408,7 @@ module bv_vpu
       .vrf_wr_ann_o (vrf_wr_ann[UnitAlu]),
       .vrf_wr_gnt_i (vrf_wr_gnt[UnitAlu]),
       .vrf_wr_fix_o (vrf_wr_fix[UnitAlu]),
+      .vrf_wr_full_o(vrf_wr_fix_full[UnitAlu]),
       .vrf_wr_data_o(vrf_wr_data[UnitAlu]),
       .vrf_wr_be_o  (vrf_wr_be[UnitAlu]),
       .resv_valid_o (vrf_resv_valid[UnitAlu]),
@@ -436,6 +443,7 @@ module bv_vpu
       .vrf_wr_ann_o (vrf_wr_ann[UnitMdu]),
       .vrf_wr_gnt_i (vrf_wr_gnt[UnitMdu]),
       .vrf_wr_fix_o (vrf_wr_fix[UnitMdu]),
+      .vrf_wr_full_o(vrf_wr_fix_full[UnitMdu]),
       .vrf_wr_data_o(vrf_wr_data[UnitMdu]),
       .vrf_wr_be_o  (vrf_wr_be[UnitMdu]),
       .resv_valid_o (vrf_resv_valid[UnitMdu]),

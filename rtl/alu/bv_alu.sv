@@ -38,6 +38,7 @@ module bv_alu
     output wr_ann_t                             vrf_wr_ann_o,
     input  logic                                vrf_wr_gnt_i,
     output wr_ann_t                             vrf_wr_fix_o,
+    output logic                                vrf_wr_full_o,
     output logic    [       Dlen-1:0]           vrf_wr_data_o,
     output logic    [     Dlen/8-1:0]           vrf_wr_be_o,
     output logic                                resv_valid_o,
@@ -123,6 +124,19 @@ module bv_alu
       .iter_res_i   ('0),
       .done_o       (done_o),
       .idle_o       (idle_o)
+  );
+
+  bv_wr_full #(
+      .Cfg    (Cfg),
+      .ctl_t  (ctl_t),
+      .opnd_t (opnd_t),
+      .Latency(Latency)
+  ) u_wr_full (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i (lane_ctl_o),
+      .opnd_i(lane_opnd_o),
+      .full_o(vrf_wr_full_o)
   );
 
 `ifndef SYNTHESIS

@@ -39,6 +39,7 @@ module bv_mdu
     output wr_ann_t                             vrf_wr_ann_o,
     input  logic                                vrf_wr_gnt_i,
     output wr_ann_t                             vrf_wr_fix_o,
+    output logic                                vrf_wr_full_o,
     output logic    [       Dlen-1:0]           vrf_wr_data_o,
     output logic    [     Dlen/8-1:0]           vrf_wr_be_o,
     output logic                                resv_valid_o,
@@ -125,6 +126,19 @@ module bv_mdu
       .iter_res_i   (div_res_i),
       .done_o       (done_o),
       .idle_o       (idle_o)
+  );
+
+  bv_wr_full #(
+      .Cfg    (Cfg),
+      .ctl_t  (ctl_t),
+      .opnd_t (opnd_t),
+      .Latency(Latency)
+  ) u_wr_full (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i (mul_ctl_o),
+      .opnd_i(mul_opnd_o),
+      .full_o(vrf_wr_full_o)
   );
 
 `ifndef SYNTHESIS

@@ -1,11 +1,13 @@
 // Register file control: read arbitration, write slots and the v0 shadow.
 // The banks themselves sit in bv_lane; this block makes one decision per bank for all lanes.
 // Each bank grants one read per cycle to the oldest requesting tag (other requests for the same
-// EG ride along) and returns the data a cycle later. Fixed-latency pipelines reserve their write
-// slot at issue and always win it; the LSU takes a free slot next, then the other variable
-// writers oldest first. A variable writer that meets a fixed write on its bank is still granted
-// when the bank's one-entry write buffer will be free, and the buffer drains in the next cycle
-// the port is idle. The v0 shadow follows every write of v0 and forwards the write cycle.
+// EG ride along) and returns the data a cycle later. A read of an EG whose full write the ALU or
+// the multiplier announces in that cycle takes the write data instead and needs no bank port.
+// Fixed-latency pipelines reserve their write slot at issue and always win it; the LSU takes a
+// free slot next, then the other variable writers oldest first. A variable writer or the
+// one-stage ALU that meets a reserved write on its bank is still granted when the bank's
+// one-entry write buffer will be free, and the buffer drains in the next cycle the port is idle.
+// The v0 shadow follows every write of v0 and forwards the write cycle.
 module bv_vrf
   import bv_pkg::*;
 #(
@@ -32,6 +34,7 @@ module bv_vrf
     input  wr_ann_t [NumUnits-1:0]                            wr_ann_i,
     output logic    [NumUnits-1:0]                            wr_gnt_o,
     input  wr_ann_t [NumUnits-1:0]                            wr_fix_i,
+    input  logic    [NumUnits-1:0]                            wr_fix_full_i,
     input  logic    [NumUnits-1:0][       Dlen-1:0]           wr_data_i,
     input  logic    [NumUnits-1:0][     Dlen/8-1:0]           wr_be_i,
     // Write-slot reservation of the fixed-latency pipelines
@@ -91,13 +94,35 @@ module bv_vrf
     assign req_bank[r] = bank_of(req_flat[r].eg);
   end
 
+  // A read of an EG whose full write a fixed pipeline announces this cycle takes the data from
+  // that unit's write bus in the next cycle and leaves the bank port to other reads. Chained
+  // readers of the ALU and the multiplier then never meet the producer's other consumers on a
+  // bank. A partial write still needs the old bytes, so it is read from the bank as before.
+  logic [NumReq-1:0]            fwd_hit;
+  logic [NumReq-1:0][UnitW-1:0] fwd_unit;
+  logic [NumReq-1:0]            fwd_q;
+  logic [NumReq-1:0][UnitW-1:0] fwd_unit_q;
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      fwd_hit[r]  = 1'b0;
+      fwd_unit[r] = '0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (wr_fix_i[u].valid && wr_fix_full_i[u] && (wr_fix_i[u].eg == req_flat[r].eg)) begin
+          fwd_hit[r]  = 1'b1;
+          fwd_unit[r] = UnitW'(u);
+        end
+      end
+    end
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_rd_bank
     logic [NumReq-1:0] bank_req;
     logic [NumReq-1:0] bank_win;
     logic [       6:0] win_eg;
 
     for (genvar r = 0; r < NumReq; r++) begin : g_bank_req
-      assign bank_req[r] = req_flat[r].valid && (req_bank[r] == bank_t'(b));
+      assign bank_req[r] = req_flat[r].valid && !fwd_hit[r] && (req_bank[r] == bank_t'(b));
     end
 
     bv_age_arb #(
@@ -183,23 +208,31 @@ module bv_vrf
   end
 
   for (genvar r = 0; r < NumReq; r++) begin : g_gnt
-    assign rd_gnt_o[r/NumOperands][r%NumOperands] = req_flat[r].valid &&
-        bank_busy[req_bank[r]] && (bank_win_eg[req_bank[r]] == req_flat[r].eg);
+    assign rd_gnt_o[r/NumOperands][r%NumOperands] = req_flat[r].valid && (fwd_hit[r] ||
+        (bank_busy[req_bank[r]] && (bank_win_eg[req_bank[r]] == req_flat[r].eg)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rd_bank_q[r] <= '0;
-      end else if (req_flat[r].valid) begin
-        rd_bank_q[r] <= req_bank[r];
+        rd_bank_q[r]  <= '0;
+        fwd_q[r]      <= 1'b0;
+        fwd_unit_q[r] <= '0;
+      end else begin
+        fwd_q[r] <= req_flat[r].valid && fwd_hit[r];
+        if (req_flat[r].valid) begin
+          rd_bank_q[r]  <= req_bank[r];
+          fwd_unit_q[r] <= fwd_unit[r];
+        end
       end
     end
 
     for (genvar j = 0; j < Lanes; j++) begin : g_rd_lane
-      assign rd_data_o[r/NumOperands][r%NumOperands][j*64+:64] = bank_data[rd_bank_q[r]][j];
+      assign rd_data_o[r/NumOperands][r%NumOperands][j*64+:64] = fwd_q[r] ?
+          wr_data_i[fwd_unit_q[r]][j*64+:64] : bank_data[rd_bank_q[r]][j];
     end
   end
 
   // Write-slot reservations: bit i of a bank holds the write cycle i + 1 ahead
+  logic [NumBanks-1:0] bank_second_free;
   logic [NumBanks-1:0][MaxLatency-1:0] resv_q;
   logic [NumBanks-1:0][MaxLatency-1:0] resv_d;
 
@@ -211,6 +244,11 @@ module bv_vrf
       resv_gnt_o[u] = 1'b0;
       if (resv_valid_i[u] && (latency_of(u) != 0)) begin
         resv_gnt_o[u] = !resv_q[bank_of(resv_eg_i[u])][latency_of(u)-1];
+        // A one-cycle pipeline decides in its announce cycle, like a variable writer, so it
+        // may take the write buffer behind a reserved write
+        if (latency_of(u) == 1) begin
+          resv_gnt_o[u] = resv_gnt_o[u] || bank_second_free[bank_of(resv_eg_i[u])];
+        end
         if (resv_gnt_o[u] && (latency_of(u) >= 2)) begin
           resv_d[bank_of(resv_eg_i[u])][latency_of(u)-2] = 1'b1;
         end
@@ -230,6 +268,9 @@ module bv_vrf
   // when it is draining) and the second slot always goes to the buffer.
   for (genvar b = 0; b < NumBanks; b++) begin : g_wr_bank
     logic [NumUnits-1:0]      fix_hit;
+    logic [NumUnits-1:0]      fix_long;
+    logic [NumUnits-1:0]      fix_short;
+    logic                     fix_two;
     logic [NumUnits-1:0]      var_req;
     logic [NumUnits-1:0]      var_win;
     logic [NumUnits-1:0][3:0] var_tag;
@@ -250,6 +291,8 @@ module bv_vrf
 
     for (genvar u = 0; u < NumUnits; u++) begin : g_wr_unit
       assign fix_hit[u] = wr_fix_i[u].valid && (bank_of(wr_fix_i[u].eg) == bank_t'(b));
+      assign fix_long[u] = fix_hit[u] && (latency_of(u) >= 2);
+      assign fix_short[u] = fix_hit[u] && (latency_of(u) == 1);
       assign var_req[u] = (u != int'(UnitLsu)) && wr_ann_i[u].valid && !wr_fix_i[u].valid &&
           (bank_of(
           wr_ann_i[u].eg
@@ -258,6 +301,7 @@ module bv_vrf
     end
 
     assign lsu_hit = wr_ann_i[UnitLsu].valid && (bank_of(wr_ann_i[UnitLsu].eg) == bank_t'(b));
+    assign fix_two = (fix_long != '0) && (fix_short != '0);
 
     // The buffer is empty next cycle unless a write lands on top of a draining or filling one
     assign second_free = !(wq_valid_q[b] && (wq2_valid_q[b] || wbuf_valid_q[b]));
@@ -266,7 +310,7 @@ module bv_vrf
         .N   (NumUnits),
         .TagW(4)
     ) u_wr_arb (
-        .req_i (var_req & {NumUnits{((fix_hit == '0) || second_free) && !lsu_hit}}),
+        .req_i (var_req & {NumUnits{((fix_hit == '0) || (!fix_two && second_free)) && !lsu_hit}}),
         .tag_i (var_tag),
         .head_i(head_tag_i),
         .gnt_o (var_win)
@@ -295,14 +339,28 @@ module bv_vrf
       take2      = 1'b0;
       take2_unit = '0;
       take2_eg   = '0;
+      // A reserved write takes the port and a one-cycle pipeline meeting it takes the buffer
       for (int u = 0; u < NumUnits; u++) begin
-        if (fix_hit[u]) begin
+        if (fix_short[u]) begin
+          if (fix_two) begin
+            take2      = 1'b1;
+            take2_unit = UnitW'(u);
+            take2_eg   = wr_fix_i[u].eg;
+          end else begin
+            take      = 1'b1;
+            take_unit = UnitW'(u);
+            take_eg   = wr_fix_i[u].eg;
+          end
+        end
+      end
+      for (int u = 0; u < NumUnits; u++) begin
+        if (fix_long[u]) begin
           take      = 1'b1;
           take_unit = UnitW'(u);
           take_eg   = wr_fix_i[u].eg;
         end
       end
-      if ((fix_hit != '0) && var_take && second_free) begin
+      if ((fix_hit != '0) && !fix_two && var_take && second_free) begin
         take2      = 1'b1;
         take2_unit = var_unit;
         take2_eg   = var_eg;
@@ -368,7 +426,7 @@ module bv_vrf
   logic [NumBanks-1:0][UnitW-1:0] bank_take_unit;
   logic [NumBanks-1:0]            bank_take2;
   logic [NumBanks-1:0][UnitW-1:0] bank_take2_unit;
-  logic [NumBanks-1:0]            bank_second_free;
+  logic [NumBanks-1:0]            bank_fix_two;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_take
     assign bank_take[b]        = g_wr_bank[b].take;
@@ -377,6 +435,7 @@ module bv_vrf
     assign bank_take2[b]       = g_wr_bank[b].take2;
     assign bank_take2_unit[b]  = g_wr_bank[b].take2_unit;
     assign bank_second_free[b] = g_wr_bank[b].second_free;
+    assign bank_fix_two[b]     = g_wr_bank[b].fix_two;
   end
 
   // The LSU grant looks only at fixed writes, so the scoreboard can count an LSU announce as
@@ -386,8 +445,8 @@ module bv_vrf
   for (genvar u = 0; u < NumUnits; u++) begin : g_wr_gnt
     assign ann_bank[u] = bank_of(wr_ann_i[u].eg);
     if (u == int'(UnitLsu)) begin : g_lsu
-      assign wr_gnt_o[u] = wr_ann_i[u].valid &&
-          (!bank_fix[ann_bank[u]] || bank_second_free[ann_bank[u]]);
+      assign wr_gnt_o[u] = wr_ann_i[u].valid && (!bank_fix[ann_bank[u]] ||
+          (!bank_fix_two[ann_bank[u]] && bank_second_free[ann_bank[u]]));
     end else begin : g_var
       assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid &&
           ((bank_take[ann_bank[u]] && (bank_take_unit[ann_bank[u]] == UnitW'(u))) ||
@@ -434,7 +493,15 @@ module bv_vrf
 `ifndef SYNTHESIS
   for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
     a_one_fix :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(g_wr_bank[b].fix_hit));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        g_wr_bank[b].fix_long
+    ) && $onehot0(
+        g_wr_bank[b].fix_short
+    ));
+    // A second fixed write finds the buffer free
+    a_fix_two_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_wr_bank[b].fix_two |-> g_wr_bank[b].second_free);
     // At most one write waits for the port
     a_buf_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wq2_valid_q[b] |-> wq_valid_q[b] &&
@@ -472,6 +539,10 @@ module bv_vrf
       req_flat[r].valid |-> 32'(req_flat[r].eg) < num_egs(
         Cfg
     ));
+    // A forwarded read gets a write of every byte of its EG
+    a_fwd_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_q[r] |-> (wr_be_i[fwd_unit_q[r]] == '1));
   end
 `endif
 
