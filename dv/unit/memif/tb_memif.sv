@@ -37,6 +37,8 @@ module tb_memif;
   typedef enum int {
     PhaseRandom,
     PhaseLimits,
+    PhaseFill,
+    PhaseCapacity,
     PhaseReset,
     PhaseAfterReset,
     PhaseDrain,
@@ -159,6 +161,15 @@ module tb_memif;
   bit                    sub_rd_ids         [16];
   logic            [3:0] sub_rd_id_of       [ $];
   wr_burst_t             wr_sent_q          [ $];
+  // Knobs of the reset phases: read and write rates, forced read length, LSU read readiness
+  int unsigned           p_read = 50;
+  int unsigned           p_write = 30;
+  int                    rd_len_force = -1;
+  int unsigned           p_r_ready = 75;
+  bit                    no_kill;
+  int unsigned           phase_beats;       // beats of reads accepted in the current phase
+  int unsigned           phase_refused;     // cycles a read waited for ar_ready
+  int unsigned           phase_delivered;   // beats the LSU took in the current phase
 
   function automatic longint unsigned pick_addr(longint unsigned base, int unsigned pages,
                                                 int unsigned len);
@@ -252,7 +263,10 @@ module tb_memif;
       end
       rd_serial++;
       reads_sent++;
+      phase_beats += b.len + 1;
       next_req.ar_valid = 1'b0;
+    end else if (lsu2mem.ar_valid) begin
+      phase_refused++;
     end
     if (first_after_reset) begin
       check(lsu2mem.ar_valid && mem2lsu.ar_ready,
@@ -285,6 +299,7 @@ module tb_memif;
         void'(rd_expect.pop_front());
         void'(rd_beat_idx.pop_front());
         beats_delivered++;
+        phase_delivered++;
       end
     end
 
@@ -442,15 +457,16 @@ module tb_memif;
     // LSU side: reads
     if (!next_req.ar_valid && phase != PhaseDrain && phase != PhaseDone && ($urandom_range(
             99
-        ) < 50)) begin
+        ) < p_read)) begin
       int unsigned len;
       len = $urandom_range((phase == PhaseLimits) ? 1 : 15);
+      if (rd_len_force >= 0) len = rd_len_force;
       next_req.ar_valid = 1'b1;
       next_req.ar_len = 4'(len);
       next_req.ar_addr = pick_addr(ReadBase, ReadPages, len);
       next_req.ar_tag = 4'($urandom_range(15));
     end
-    next_req.r_ready = ($urandom_range(99) < 75);
+    next_req.r_ready = ($urandom_range(99) < p_r_ready);
 
     // LSU side: writes, AW then beats, pushed only with room for two
     if (lsu2mem.aw_valid && mem2lsu.aw_ready) begin
@@ -474,7 +490,7 @@ module tb_memif;
     if (!w_cur_active && !next_req.aw_valid && phase != PhaseDrain && phase != PhaseDone
         && ($urandom_range(
             99
-        ) < 30)) begin
+        ) < p_write)) begin
       int unsigned len;
       len = $urandom_range((phase == PhaseLimits) ? 1 : 15);
       w_cur.len = len;
@@ -500,7 +516,7 @@ module tb_memif;
     end
 
     // Random kills
-    if ($urandom_range(99) < 5) begin
+    if (!no_kill && $urandom_range(99) < 5) begin
       next_req.kill[$urandom_range(15)] = 1'b1;
     end
 
@@ -541,6 +557,49 @@ module tb_memif;
     check(max_wr_outstanding == int'(MaxWrites), $sformatf(
           "write limit reached (%0d)", max_wr_outstanding));
 
+    // Reset while the LROB is full of beats that the LSU has not taken
+    phase = PhaseFill;
+    rd_lat_min = 1;
+    rd_lat_span = 4;
+    p_read = 100;
+    p_write = 0;
+    p_r_ready = 0;
+    no_kill = 1'b1;
+    phase_refused = 0;
+    repeat (600) @(posedge clk);
+    check(phase_refused > 100, $sformatf(
+          "LROB fill: stimulus reads with the LSU taking no beats, expected ar_ready to stay low once full, seen %0d refused cycles",
+          phase_refused));
+    check(!mem2lsu.ar_ready || !lsu2mem.ar_valid, "LROB fill: a read accepted while the LROB is full");
+    reset_pulse();
+
+    // Out of reset the LROB is empty: it takes one burst short of 64 beats while the LSU takes
+    // none, and no more
+    phase = PhaseCapacity;
+    rd_lat_min = 300;
+    rd_lat_span = 0;
+    rd_len_force = 15;
+    phase_beats = 0;
+    phase_delivered = 0;
+    repeat (80) @(posedge clk);
+    check(phase_beats > int'(Cfg.LrobDepth) - 16 && phase_beats <= int'(Cfg.LrobDepth),
+          $sformatf(
+          "LROB after reset: stimulus 16-beat reads, no beat taken, expected between %0d and %0d beats accepted, seen %0d",
+          Cfg.LrobDepth - 15, Cfg.LrobDepth, phase_beats));
+    check(phase_delivered == 0 && !mem2lsu.r_valid, "LROB after reset: a beat offered before any arrived");
+    $display("LROB after reset: %0d beats accepted with none taken", phase_beats);
+    p_read = 0;
+    p_r_ready = 75;
+    rd_lat_min = 1;
+    rd_lat_span = 12;
+    repeat (600) @(posedge clk);
+    check(phase_delivered == phase_beats, $sformatf(
+          "LROB after reset: %0d beats delivered of %0d accepted", phase_delivered, phase_beats));
+    rd_len_force = -1;
+    p_read = 50;
+    p_write = 30;
+    no_kill = 1'b0;
+
     // Reset in mid-traffic, then an access in the first cycle after it
     phase = PhaseReset;
     rd_lat_min = 1;
@@ -554,7 +613,9 @@ module tb_memif;
     repeat (15000) @(posedge clk);
 
     // Drain and compare memory
+    // No kills while draining, so every burst still expected must be delivered
     phase = PhaseDrain;
+    no_kill = 1'b1;
     wait_drain();
     phase = PhaseDone;
     compare_memory();
@@ -567,6 +628,14 @@ module tb_memif;
     if (failed != 0) $fatal(1, "tb_memif failed");
     $finish;
   end
+
+  task automatic reset_pulse();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
 
   // Reset drops the driver state and presents one read and one write for the first cycle
   function automatic bv_lsu2mem_t first_request();
