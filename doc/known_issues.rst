@@ -18,7 +18,7 @@ Failing tests
    * - ``top:mem_elem``
      - Strided, indexed and segment accesses are not built, so they are answered as illegal instructions.
    * - ``top:mem_fault``
-     - Its faulting accesses are strided and indexed loads and stores, which are not built.
+     - Its later-element faults land on strided loads and stores, which are not built.
    * - ``top:axi_stress``
      - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:corner``
@@ -43,6 +43,16 @@ Failing tests
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
      - Measures 13 cycles against the limit of 12 (see below).
+   * - ``top:mem_seg_page``
+     - Its segment accesses split across a page are on the element path, which is not built.
+   * - ``top:mem_fof``
+     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
+   * - ``top:mem_probe``
+     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
+   * - ``top:mem_idx_resume``
+     - Its indexed loads are not built.
+   * - ``top:mem_axi_err``
+     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
    * - ``unit:perm_abort``
      - An abort that reaches a permute instruction before its first step should stop it with its own ``vstart``, but the unit still issues element groups (seen: ``vslideup`` at SEW 32, LMUL 8, ``vl`` 86, offset 52 reports ``vstart`` 80). Cause not found yet.
 
@@ -103,8 +113,10 @@ partitions and did not decide it).
      - Held back from CI until ``unit:perm_abort`` passes. M06 survives ``unit:perm``; it changes how an aborted context starts, which only ``unit:perm_abort`` observes.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
-   * - M19 (``bv_lsu``, ``st_adv`` of the store pointer) and M27 (``bv_lrob``, a reset condition)
-     - Survived ``unit:lsu`` and ``unit:memif`` and are held back from CI until a test kills them. Later edits moved both lines, and their text now occurs more than once in the file, so the runner applies each fault to the nearest copy of the line. Which copy was drawn must be settled when the new tests are written.
+   * - M27 (``bv_lrob``, a reset condition)
+     - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row can leave the held list.
+   * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
+     - Survives ``unit:lsu`` and is held back from CI. Neither the new store phases of ``unit:lsu`` (stores with nothing to send between plain stores and loads, and a store that must pass a slow older load) nor 24 further seeds kill it. Later edits moved the line and its text occurs more than once in the file, so which copy the row means is still open, and the copy may sit in the element-path store handling, which is not built.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 

@@ -121,9 +121,10 @@ class bv_tb_axi;
       r.beat = 0;
       r.due = cycle + r_lat_min +
           (r_lat_max > r_lat_min ? $urandom_range(r_lat_max - r_lat_min) : 0);
-      foreach (rds[i]) begin
-        log.check(rds[i].id != r.id || 1, "");
-      end
+      // read IDs come from a free pool
+      foreach (rds[i])
+      log.check(rds[i].id != r.id, $sformatf(
+                "AR 0x%0h: read ID %0d reused while its earlier read is outstanding", r.addr, r.id));
       rds.push_back(r);
       reads_out++;
       if (reads_out > max_reads_seen) max_reads_seen = reads_out;

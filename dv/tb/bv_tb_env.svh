@@ -456,6 +456,8 @@ class bv_tb_env;
       );
     where = $sformatf("insn 0x%08h (program item %0d%s)", it.insn, f.idx,
                       it.label == "" ? "" : {", ", it.label});
+    ref_model.rd_err = axi.rd_err;
+    ref_model.beat_bytes = dbytes;
     e = ref_model.exec(it.insn, it.rs1, it.rs2, it.frm, -1, 1);
     if (f.idx >= 0)
       log.check(f.idx == retire_idx, $sformatf(
@@ -499,27 +501,25 @@ class bv_tb_env;
           log.error("more than 2000 exception responses: stopping");
           hung = 1;
         end
-        if (!(axi_err && e.status == 0)) begin
-          log.check(e.status == 1 && rsp_q.cause == e.cause, $sformatf(
-                    "%s: expected %s, seen exception cause %0d tval %s vstart %0d",
-                    where,
-                    e.status ? $sformatf(
-                        "exception cause %0d tval %s vstart %0d", e.cause, hx(e.tval), e.exc_elem
-                    ) : "committed",
-                    rsp_q.cause,
-                    hx(
-                        rsp_q.tval
-                    ),
-                    rsp_q.vstart
+        log.check(e.status == 1 && rsp_q.cause == e.cause, $sformatf(
+                  "%s: expected %s, seen exception cause %0d tval %s vstart %0d",
+                  where,
+                  e.status ? $sformatf(
+                      "exception cause %0d tval %s vstart %0d", e.cause, hx(e.tval), e.exc_elem
+                  ) : "committed",
+                  rsp_q.cause,
+                  hx(
+                      rsp_q.tval
+                  ),
+                  rsp_q.vstart
+                  ));
+        if (e.status == 1) begin
+          log.check(dut_vstart == e.exc_elem, $sformatf(
+                    "%s: exception vstart expected %0d, seen %0d", where, e.exc_elem, dut_vstart
                     ));
-          if (e.status == 1) begin
-            log.check(dut_vstart == e.exc_elem, $sformatf(
-                      "%s: exception vstart expected %0d, seen %0d", where, e.exc_elem, dut_vstart
-                      ));
-            log.check(rsp_q.tval == e.tval || rsp_q.tval == e.tval_alt, $sformatf(
-                      "%s: exception tval expected %s, seen %s", where, hx(e.tval), hx(rsp_q.tval)
-                      ));
-          end
+          log.check(rsp_q.tval == e.tval || rsp_q.tval == e.tval_alt, $sformatf(
+                    "%s: exception tval expected %s, seen %s", where, hx(e.tval), hx(rsp_q.tval)
+                    ));
         end
         x = ref_model.exec(it.insn, it.rs1, it.rs2, it.frm, e.cause == 2 ? -1 : dut_vstart, 0);
         check_trap_flags(where, dut_vstart);
@@ -530,7 +530,11 @@ class bv_tb_env;
           pages.clear(rsp_q.tval);
           pages.clear(e.tval);
           pages.clear(e.tval_alt);
-          if (axi_err) axi.rd_err.delete();
+          // the handler repairs the failing beat, and other injected errors stay armed
+          if (axi_err) begin
+            axi.rd_err.delete(pages.pa(rsp_q.tval) & ~64'(dbytes - 1));
+            axi.rd_err.delete(pages.pa(e.tval) & ~64'(dbytes - 1));
+          end
           trap(f.idx, dut_vstart, 1);
         end
       end

@@ -47,6 +47,9 @@ class bv_ref_model;
   bit                 dry;
   bit                 sat_elem[int];
   bit                 elem_unknown;
+  // read error responses by physical beat address, as the AXI model will answer them
+  bit           [1:0] rd_err[longint unsigned];
+  int unsigned        beat_bytes = 32;
 
   function new(int unsigned vlen_bits, bv_tb_mem memory, bv_tb_pages page_table);
     vlen  = vlen_bits;
@@ -1383,7 +1386,7 @@ class bv_ref_model;
     int vs2 = int'(insn[24:20]);
     int vd = int'(insn[11:7]);
     int weew, sew, l2, d_l2, i_l2, deb, ieb, evl, emr, fault_elem;
-    bit whole, maskls, fof, indexed;
+    bit whole, maskls, fof, indexed, elem_path;
     e.is_load = !store;
     e.is_store = store;
     e.name = store ? "vector store" : "vector load";
@@ -1437,7 +1440,7 @@ class bv_ref_model;
                 vs2, i_l2
             ) || !aligned(
                 vd, d_l2
-            ) || nf * emr > 8 || vd + nf * emr > 32 || (!vm && vd == 0) ||
+            ) || nf * emr > 8 || vd + nf * emr > 32 || (!vm && vd == 0 && !store) ||
                 (!store && nf > 1 && overlap(
                 vd, nf * emr, vs2, regs_of(i_l2)
             )) || (!store && nf == 1 && ieb < deb && !widen_ok(
@@ -1461,7 +1464,8 @@ class bv_ref_model;
         end
       end
     end
-    // fault pass over active elements
+    // fault pass over active elements; an element-path load also faults on a read error
+    elem_path = !store && !fof && !whole && !maskls && (mop != 0 || nf > 1);
     fault_elem = -1;
     for (int i = int'(vstart); i < evl && fault_elem < 0; i++) begin
       int act = active(vm, i);
@@ -1473,6 +1477,8 @@ class bv_ref_model;
         for (int b = 0; b < deb; b++) begin
           if (ignore_faults) break;
           kind = pages.fault(addr + b, store);
+          if (kind == 0 && elem_path && rd_err.exists(pages.pa(addr + b) & ~64'(beat_bytes - 1)))
+            kind = 2;
           if (kind != 0) begin
             fa = addr + b;
             break;

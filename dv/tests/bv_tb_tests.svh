@@ -1665,6 +1665,8 @@ class bv_test_vtrace extends bv_tb_test;
   endfunction
 endclass
 
+`include "bv_tb_tests_mem.svh"
+
 // Test names
 class bv_tb_tests;
   static function bv_tb_test create(string name, virtual bv_tb_if tif, int unsigned vlen,
@@ -1692,6 +1694,7 @@ class bv_tb_tests;
     bv_test_dr dr;
     bv_test_reset rst;
     bv_test_vtrace vt;
+    bv_test_mem memt;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1781,6 +1784,10 @@ class bv_tb_tests;
       "vtrace": begin
         vt = new(name, tif, vlen, dbytes);
         t  = vt;
+      end
+      "mem_seg_page", "mem_fof", "mem_probe", "mem_idx_resume", "mem_axi_err": begin
+        memt = new(name, tif, vlen, dbytes);
+        t = memt;
       end
       default: begin
         $display("unknown test %s", name);

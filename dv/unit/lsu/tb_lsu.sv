@@ -65,6 +65,7 @@ module tb_lsu;
   // Stimulus phases
   typedef enum int {
     PhasePlain,
+    PhaseStores,
     PhaseFaults,
     PhaseAborts,
     PhaseReset,
@@ -231,6 +232,8 @@ module tb_lsu;
   time t_last_vrf_write;
   time t_last_rd_gnt;
   time t_last_wlast;
+  time t_first_r;
+  time t_first_w;
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -416,6 +419,66 @@ module tb_lsu;
     if (!perf && $urandom_range(99) < 30) scalar_stores += $urandom_range(3);
     in.st_cnt = scalar_stores;
     return in;
+  endfunction
+
+  // A plain unit-stride access of one register at a spread-out address
+  function automatic insn_t plain_insn(bit store, int idx);
+    insn_t in;
+    int    bytes;
+    in        = random_insn(1'b0, idx);
+    in.store  = store;
+    in.mop    = 0;
+    in.nf     = 0;
+    in.umop   = UmopNormal;
+    in.vm     = 1'b1;
+    in.vstart = 0;
+    in.eew    = $urandom_range(3);
+    in.vd     = 8 + $urandom_range(23);
+    in.vl     = 1 + $urandom_range((VlenBytes >> in.eew) - 1);
+    bytes     = in.vl << in.eew;
+    in.base   = Region + 64'(((idx * 613) % (RegionPages * 4096 - bytes)) & ~((1 << in.eew) - 1));
+    return in;
+  endfunction
+
+  // Stores that send no beat, back to back, each followed by a plain store and a load of the
+  // same bytes, so the store pointer must step past every one of them
+  function automatic void empty_stores(int n);
+    prog.delete();
+    aborted_once.delete();
+    for (int i = 0; i < n; i++) begin
+      insn_t e;
+      insn_t s;
+      insn_t l;
+      e = plain_insn(1'b1, 3 * i);
+      case (i % 5)
+        0: e.vl = 0;
+        1: e.vstart = e.vl;
+        2: begin
+          // v0 is zero in this phase
+          e.vm = 1'b0;
+          if (e.vd + 1 > 31) e.vd = 8;
+        end
+        3: begin
+          e.umop = UmopMask;
+          e.vl   = 0;
+        end
+        default: begin
+          e.umop = UmopMask;
+          e.vl   = 1 + $urandom_range(Cfg.Vlen - 1);
+          e.vstart = insn_evl(e);
+        end
+      endcase
+      s = plain_insn(1'b1, 3 * i + 1);
+      l = s;
+      l.store = 1'b0;
+      l.vd = (s.vd + 8) % 32;
+      if (l.vd == 0) l.vd = 8;
+      prog.push_back(e);
+      prog.push_back(s);
+      prog.push_back(l);
+    end
+    next_disp   = 0;
+    next_vstart = -1;
   endfunction
 
   function automatic bv_uop_t make_uop(insn_t in, logic [3:0] tag, int vstart);
@@ -635,6 +698,7 @@ module tb_lsu;
       end
       if (axi_rsp.r_valid && axi_req.r_ready) begin
         t_last_r = $time;
+        if (t_first_r == 0) t_first_r = $time;
         rd_q[r_pick].sent++;
         if (axi_rsp.r.last) begin
           rd_q.delete(r_pick);
@@ -684,6 +748,7 @@ module tb_lsu;
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         longint unsigned a;
         if (axi_req.w.last) t_last_wlast = $time;
+        if (t_first_w == 0) t_first_w = $time;
         a = aw_q[0].addr + 64'(w_beat * BeatBytes);
         for (int b = 0; b < BeatBytes; b++) begin
           if (axi_req.w.strb[b]) dut_mem[a+64'(b)] = axi_req.w.data[b*8+:8];
@@ -1206,6 +1271,46 @@ module tb_lsu;
       run_program(150, 1'b0);
       compare_state("random accesses");
     end
+
+    // Stores with nothing to send between plain stores and loads
+    phase = PhaseStores;
+    vrf[0] = '0;
+    ref_vrf[0] = '0;
+    for (int r = 0; r < 2; r++) begin
+      empty_stores(40);
+      wait_program();
+      compare_state("stores with nothing to send");
+    end
+
+    // A store passes an older load of other bytes: its W beats leave before the load's data
+    // returns from a slow memory
+    for (int r = 0; r < 4; r++) begin
+      insn_t l;
+      insn_t st;
+      mem_lat_min = 200;
+      mem_lat_span = 0;
+      l = plain_insn(1'b0, r);
+      l.vd = 8;
+      l.base = Region + 64'h40 * r;
+      st = plain_insn(1'b1, r);
+      st.vd = 24 + r;
+      st.base = Region + 64'h1800 + 64'h40 * r;
+      st.st_cnt = l.st_cnt;
+      prog.delete();
+      prog.push_back(l);
+      prog.push_back(st);
+      next_disp = 0;
+      next_vstart = -1;
+      t_first_r = 0;
+      t_first_w = 0;
+      wait_program();
+      compare_state("store behind a slow load");
+      check(t_first_w != 0 && t_first_r != 0 && t_first_w < t_first_r, $sformatf(
+            "stimulus load then a store of other bytes at a 200-cycle read latency, expected the store's W before the load's R, seen W at %0t and R at %0t",
+            t_first_w, t_first_r));
+    end
+    mem_lat_min = 2;
+    mem_lat_span = 20;
 
     // Page and access faults, fault-only-first
     phase = PhaseFaults;
