@@ -7,7 +7,11 @@
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off UNUSEDSIGNAL */
-module tb_lsu;
+module tb_lsu #(
+    // The element path (strided, indexed, segment) is answered as illegal until it is built;
+    // with ElemPath set the testbench checks it against the reference below instead
+    parameter bit ElemPath = 1'b0
+);
 
   import bv_pkg::*;
   import bv_mem_pkg::*;
@@ -46,6 +50,10 @@ module tb_lsu;
     longint unsigned base;
     int              st_cnt;
     int              mop;     // strided, indexed and segment accesses take the element path
+    int              sew;     // log2 bytes; the data width of indexed accesses
+    int              lmul;    // log2 of LMUL
+    int              vs2;     // index register group
+    longint unsigned stride;
   } insn_t;
 
   // An instruction in the window
@@ -268,6 +276,7 @@ module tb_lsu;
   endfunction
 
   function automatic int insn_evl(insn_t in);
+    if (in.mop != 0) return in.vl;
     case (in.umop)
       UmopMask:  return (in.vl + 7) / 8;
       UmopWhole: return ((in.nf + 1) * VlenBytes) >> in.eew;
@@ -279,8 +288,55 @@ module tb_lsu;
     return (in.mop != 0) || ((in.umop == UmopNormal || in.umop == UmopFof) && in.nf != 0);
   endfunction
 
+  function automatic bit insn_indexed(insn_t in);
+    return in.mop == MopIdxUnord || in.mop == MopIdxOrd;
+  endfunction
+
   function automatic bit insn_masked(insn_t in);
-    return !in.vm && (in.umop == UmopNormal || in.umop == UmopFof);
+    return !in.vm && (in.mop != 0 || in.umop == UmopNormal || in.umop == UmopFof);
+  endfunction
+
+  // Fields of a segment; whole-register accesses are one field of nf + 1 registers
+  function automatic int insn_fields(insn_t in);
+    return (in.mop == 0 && in.umop == UmopWhole) ? 1 : in.nf + 1;
+  endfunction
+
+  // Bytes of one data element, and registers of one field
+  function automatic int insn_deb(insn_t in);
+    return 1 << (insn_indexed(in) ? in.sew : insn_eew(in));
+  endfunction
+
+  function automatic int insn_fregs(insn_t in);
+    int l2;
+    if (in.mop == 0 && in.nf == 0) return 8;
+    l2 = insn_indexed(in) ? in.lmul : in.lmul + in.eew - in.sew;
+    return l2 <= 0 ? 1 : 1 << l2;
+  endfunction
+
+  function automatic longint unsigned ref_index(insn_t in, int i);
+    longint unsigned v;
+    int eb;
+    eb = 1 << in.eew;
+    v  = 0;
+    for (int b = 0; b < eb; b++) begin
+      int r;
+      r = in.vs2 * VlenBytes + i * eb + b;
+      v[b*8+:8] = ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8];
+    end
+    return v;
+  endfunction
+
+  function automatic longint unsigned elem_va(insn_t in, int i, int f);
+    int deb;
+    deb = insn_deb(in);
+    if (in.mop == MopStrided) return in.base + 64'(i) * in.stride + 64'(f * deb);
+    if (insn_indexed(in)) return in.base + ref_index(in, i) + 64'(f * deb);
+    return in.base + 64'((i * insn_fields(in) + f) * deb);
+  endfunction
+
+  // Register byte of element i, field f, byte b: its EG and its byte in the EG
+  function automatic int elem_reg_byte(insn_t in, int i, int f, int b);
+    return (in.vd + f * insn_fregs(in)) * VlenBytes + i * insn_deb(in) + b;
   endfunction
 
   function automatic bit ref_v0(int i);
@@ -289,25 +345,40 @@ module tb_lsu;
     return ref_vrf[eg][i%(8*BeatBytes)];
   endfunction
 
-  // First active element at or after vstart whose bytes touch a faulting page
+  // Read errors answered for every read of these beats, by physical address
+  bit err_beats[longint unsigned];
+
+  // First active element at or after vstart whose bytes touch a faulting page, or for an
+  // element-path load a beat with a read error
   function automatic int find_fault(insn_t in, int vstart, output int cause,
-                                    output longint unsigned tval);
-    int eew;
+                                    output longint unsigned tval, output longint unsigned tval_alt);
     int evl;
-    eew = insn_eew(in);
+    int deb;
+    bit precise_err;
     evl = insn_evl(in);
+    deb = insn_deb(in);
+    precise_err = insn_elem(in) && !in.store && in.umop != UmopFof;
     for (int i = vstart; i < evl; i++) begin
       if (insn_masked(in) && !ref_v0(i)) continue;
-      for (int b = 0; b < (1 << eew); b++) begin
-        longint unsigned va;
-        longint unsigned vpn;
-        va  = in.base + 64'((i << eew) + b);
-        vpn = va >> 12;
-        if (fault_map.exists(vpn)) begin
-          if (fault_map[vpn] == 1) cause = in.store ? 15 : 13;
-          else cause = in.store ? 7 : 5;
-          tval = (b == 0) ? va : (vpn << 12);
-          return i;
+      for (int f = 0; f < insn_fields(in); f++) begin
+        for (int b = 0; b < deb; b++) begin
+          longint unsigned va;
+          longint unsigned vpn;
+          va  = elem_va(in, i, f) + 64'(b);
+          vpn = va >> 12;
+          if (fault_map.exists(vpn)) begin
+            if (fault_map[vpn] == 1) cause = in.store ? 15 : 13;
+            else cause = in.store ? 7 : 5;
+            tval = (b == 0) ? va : (vpn << 12);
+            tval_alt = tval;
+            return i;
+          end
+          if (precise_err && err_beats.exists(to_pa(va) & ~64'(BeatBytes - 1))) begin
+            cause    = 5;
+            tval     = (b == 0) ? va : (va & ~64'(BeatBytes - 1));
+            tval_alt = va - 64'(b);
+            return i;
+          end
         end
       end
     end
@@ -316,25 +387,75 @@ module tb_lsu;
 
   // Apply elements vstart .. vend - 1 of an instruction to the reference
   function automatic void ref_apply(insn_t in, int vstart, int vend);
-    int eew;
-    eew = insn_eew(in);
+    int deb;
+    deb = insn_deb(in);
     for (int i = vstart; i < vend; i++) begin
       if (insn_masked(in) && !ref_v0(i)) continue;
-      for (int b = 0; b < (1 << eew); b++) begin
-        int r;
-        int eg;
-        int byte_idx;
-        longint unsigned va;
-        r        = (i << eew) + b;
-        eg       = in.vd * EgsPerReg + r / BeatBytes;
-        byte_idx = r % BeatBytes;
-        va       = in.base + 64'(r);
-        if (in.store) ref_mem[va] = ref_vrf[eg][byte_idx*8+:8];
-        if (in.store && va == watch)
-          $display("%0d: ref store %h <= %h (eg %0d)", cycle, va, ref_vrf[eg][byte_idx*8+:8], eg);
-        else ref_vrf[eg][byte_idx*8+:8] = ref_read(va);
+      for (int f = 0; f < insn_fields(in); f++) begin
+        for (int b = 0; b < deb; b++) begin
+          int r;
+          int eg;
+          int byte_idx;
+          longint unsigned va;
+          r        = elem_reg_byte(in, i, f, b);
+          eg       = r / BeatBytes;
+          byte_idx = r % BeatBytes;
+          va       = elem_va(in, i, f) + 64'(b);
+          if (in.store) ref_mem[va] = ref_vrf[eg][byte_idx*8+:8];
+          if (in.store && va == watch)
+            $display("%0d: ref store %h <= %h (eg %0d)", cycle, va, ref_vrf[eg][byte_idx*8+:8], eg);
+          else if (!in.store) ref_vrf[eg][byte_idx*8+:8] = ref_read(va);
+        end
       end
     end
+  endfunction
+
+  // Strided, indexed or segment access of a random shape
+  function automatic void make_elem(ref insn_t in);
+    int l2;
+    int regs;
+    int span;
+    in.store = ($urandom_range(99) < 40);
+    in.sew = $urandom_range(3);
+    in.lmul = $urandom_range(2) - 1;
+    if (in.lmul < 0 && in.sew == 3) in.lmul = 0;
+    in.nf = 0;
+    in.umop = UmopNormal;
+    case ($urandom_range(3))
+      0: in.mop = MopStrided;
+      1: in.mop = MopIdxUnord;
+      2: in.mop = MopIdxOrd;
+      default: in.mop = 0;
+    endcase
+    in.eew = insn_indexed(in) ? $urandom_range(3) : in.sew;
+    if (in.mop == 0 || $urandom_range(2) == 0) in.nf = 1 + $urandom_range(3);
+    if (in.mop == 0 && !in.store && $urandom_range(3) == 0) in.umop = UmopFof;
+    l2 = insn_indexed(in) ? in.lmul + in.eew - in.sew : in.lmul;
+    if (l2 > 3 || l2 < -3) begin
+      in.eew = in.sew;
+      l2 = in.lmul;
+    end
+    regs = insn_fregs(in);
+    if ((in.nf + 1) * regs > 8) in.nf = 8 / regs - 1;
+    in.vl = 1 + $urandom_range(((in.lmul >= 0 ? VlenBytes << in.lmul : VlenBytes >> -in.lmul)
+                                >> in.sew) - 1);
+    in.vd = 8 * (1 + $urandom_range(1));
+    in.vs2 = 24;
+    in.vm = ($urandom_range(99) < 60);
+    in.vstart = ($urandom_range(99) < 10) ? $urandom_range(in.vl) : 0;
+    // strides of 0, of one element, across lines and pages, and negative
+    case ($urandom_range(4))
+      0: in.stride = 0;
+      1: in.stride = 64'((in.nf + 1) << in.sew);
+      2: in.stride = 64'(40 + $urandom_range(100));
+      3: in.stride = 64'(4096 + 8 * $urandom_range(8));
+      default: in.stride = -64'(24 + $urandom_range(200));
+    endcase
+    span = (in.mop == MopStrided) ? 4096 : 2048;
+    in.base = Region + 64'(4096 + $urandom_range(span));
+    if (in.mop == MopStrided && in.stride >= 4096 && in.vl > 2) in.vl = 2;
+    if (in.mop == MopStrided && in.stride[63]) in.base = Region + 64'(RegionPages * 4096 - 600);
+    if (in.mop == 0) in.base = Region + 64'(4096 - $urandom_range(64));
   endfunction
 
   // Random program
@@ -348,6 +469,10 @@ module tb_lsu;
     in.nf     = 0;
     in.vstart = 0;
     in.mop    = 0;
+    in.sew    = 0;
+    in.lmul   = 0;
+    in.vs2    = 0;
+    in.stride = 0;
     k         = $urandom_range(99);
     if (perf) begin
       in.umop = UmopNormal;
@@ -406,10 +531,17 @@ module tb_lsu;
         if ($urandom_range(99) < 80) in.base = in.base & ~64'((1 << insn_eew(in)) - 1);
       end
       if ($test$plusargs("aligned")) in.base = in.base & ~64'(BeatBytes - 1);
+      // v24 to v31 hold the offsets of indexed accesses
+      if (ElemPath && !in.store && in.vd + 8 > 24 && in.vd >= 16) begin
+        in.vd = 8;
+        if (!in.vm && in.vd + 8 > 32) in.vm = 1'b1;
+      end
     end
-    // The element path is not built: these report an illegal instruction
-    if (!perf && !$test$plusargs("no_elem") && $urandom_range(99) < 4) begin
-      if ($urandom_range(1) == 0) begin
+    // Element-path accesses: answered as illegal until the element path is built
+    if (!perf && !$test$plusargs("no_elem") && $urandom_range(99) < (ElemPath ? 30 : 4)) begin
+      if (ElemPath) begin
+        make_elem(in);
+      end else if ($urandom_range(1) == 0) begin
         in.mop = 1 + $urandom_range(2);
       end else begin
         in.umop = UmopNormal;
@@ -496,8 +628,17 @@ module tb_lsu;
     u.vl        = (in.umop == UmopMask || in.umop == UmopWhole) ? 10'(insn_evl(in)) : 10'(in.vl);
     u.vstart    = 10'(vstart);
     u.vd        = 5'(in.vd);
+    u.vs2       = 5'(in.vs2);
+    u.sew       = 2'(in.sew);
+    u.lmul      = 3'(in.lmul);
     u.use_v0    = !in.vm;
+    u.use_vs2   = insn_indexed(in);
     u.scalar    = in.base;
+    u.scalar2   = in.stride;
+    u.rng_vd    = '{lo: 7'(in.vd * EgsPerReg), cnt: 6'(insn_fields(in) * insn_fregs(in) * EgsPerReg)};
+    if (insn_indexed(in))
+      u.rng_vs2 = '{lo: 7'(in.vs2 * EgsPerReg), cnt: 6'(EgsPerReg * ((in.lmul + in.eew - in.sew) <= 0 ?
+                    1 : 1 << (in.lmul + in.eew - in.sew)))};
     u.st_cnt    = 16'(in.st_cnt);
     return u;
   endfunction
@@ -527,6 +668,7 @@ module tb_lsu;
       if (!o.store) begin
         if (q.wr_use && group_has(o, q.eg_wr)) return 1'b0;
         if (q.rd_use[2] && group_has(o, q.eg_vd_rd)) return 1'b0;
+        if (q.rd_use[1] && group_has(o, q.eg_vs2)) return 1'b0;
         if (q.rd_use[3] && o.vd == 0) return 1'b0;
       end else begin
         if (q.wr_use && group_has(o, q.eg_wr)) return 1'b0;
@@ -544,10 +686,10 @@ module tb_lsu;
   assign sb_ok                = sb_query.valid && rnd_ok && sb_model_ok(sb_query);
   assign vrf_wr_gnt           = vrf_wr_ann.valid && rnd_wr_gnt;
   assign vrf_rd_gnt[OpndVs1]  = 1'b0;
-  assign vrf_rd_gnt[OpndVs2]  = 1'b0;
+  assign vrf_rd_gnt[OpndVs2]  = vrf_rd_req[OpndVs2].valid && rnd_rd_gnt;
   assign vrf_rd_gnt[OpndVd]   = vrf_rd_req[OpndVd].valid && rnd_rd_gnt;
   assign vrf_rd_data[OpndVs1] = '0;
-  assign vrf_rd_data[OpndVs2] = '0;
+  assign vrf_rd_data[OpndVs2] = rd_data2_q;
   assign vrf_rd_data[OpndVd]  = rd_data_q;
 
   always_comb begin
@@ -556,6 +698,7 @@ module tb_lsu;
 
   // Register file model
   eg_t        rd_data_q;
+  eg_t        rd_data2_q;
   logic       wr_pend;
   logic [6:0] wr_eg;
   logic [3:0] wr_tag;
@@ -580,6 +723,7 @@ module tb_lsu;
       wr_eg      <= vrf_wr_ann.eg;
       wr_tag     <= vrf_wr_ann.tag;
       rd_data_q  <= vrf[vrf_rd_req[OpndVd].eg];
+      rd_data2_q <= vrf[vrf_rd_req[OpndVs2].eg];
       rnd_ok     <= ($urandom_range(99) < p_sb_ok);
       rnd_wr_gnt <= ($urandom_range(99) < p_gnt);
       rnd_rd_gnt <= ($urandom_range(99) < p_gnt);
@@ -726,7 +870,7 @@ module tb_lsu;
           n.r_valid = 1'b1;
           n.r.id    = rd_q[k].id;
           n.r.resp  = 2'b00;
-          if (!fixed_latency && $urandom_range(999) < 3) begin
+          if (ElemPath ? err_beats.exists(a) : (!fixed_latency && $urandom_range(999) < 3)) begin
             n.r.resp = $urandom_range(1) ? 2'b10 : 2'b11;
             err_addrs[a] = 1'b1;
             injected_errors++;
@@ -932,9 +1076,11 @@ module tb_lsu;
           int    f;
           int    cause;
           longint unsigned tval;
+          longint unsigned tval_alt;
           in = prog[win[p].insn];
-          f  = insn_elem(in) ? -1 : find_fault(in, win[p].vstart, cause, tval);
-          if (insn_elem(in)) begin
+          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval,
+                                                               tval_alt);
+          if (insn_elem(in) && !ElemPath) begin
             check(
                 done.exc && done.cause == CauseIllegal && done.tval == '0 && int'(done.vstart) == win[p].vstart,
                 "element-path access not reported as illegal");
@@ -961,7 +1107,8 @@ module tb_lsu;
             void'(win.pop_back());
           end else if (f >= 0 && !(in.umop == UmopFof && f > 0)) begin
             check(
-                done.exc && int'(done.cause) == cause && done.tval == tval && int'(done.vstart) == f,
+                done.exc && int'(done.cause) == cause && (done.tval == tval || done.tval == tval_alt)
+                  && int'(done.vstart) == f,
                 $sformatf(
                 "fault report: exc %0d cause %0d/%0d tval %h/%h vstart %0d/%0d",
                 done.exc,
@@ -977,6 +1124,7 @@ module tb_lsu;
             ref_apply(in, win[p].vstart, f);
             check_vrf_now("trap");
             fault_map.delete(tval >> 12);
+            err_beats.delete(to_pa(tval) & ~64'(BeatBytes - 1));
             kill_now = 1'b1;
             if (abort_active && abort_tag_q == done.tag) begin
               abort_active = 1'b0;
@@ -1118,6 +1266,7 @@ module tb_lsu;
 
   // Run one program
   task automatic run_program(int n, bit perf);
+    if (ElemPath) init_index();
     prog.delete();
     aborted_once.delete();
     for (int i = 0; i < n; i++) prog.push_back(random_insn(perf, i));
@@ -1225,6 +1374,7 @@ module tb_lsu;
     ref_mem.delete();
     dut_mem.delete();
     fault_map.delete();
+    err_beats.delete();
     loads_done = 0;
     stores_done = 0;
     scalar_stores = 0;
@@ -1236,6 +1386,17 @@ module tb_lsu;
       longint unsigned vpn;
       vpn = (Region >> 12) + $urandom_range(RegionPages - 1);
       fault_map[vpn] = 1 + $urandom_range(1);
+      if (ElemPath)
+        err_beats[to_pa(Region + 64'($urandom_range(RegionPages * 4096 - 1))) &
+                  ~64'(BeatBytes - 1)] = 1'b1;
+    end
+  endtask
+
+  // Offsets of indexed accesses in v24 to v31, below 2 KiB at every index width
+  task automatic init_index();
+    for (int e = 24 * EgsPerReg; e < 32 * EgsPerReg; e++) begin
+      for (int w = 0; w < DataW / 64; w++) vrf[e][w*64+:64] = {48'd0, 5'd0, 3'($urandom), 8'($urandom)};
+      ref_vrf[e] = vrf[e];
     end
   endtask
 
@@ -1344,6 +1505,7 @@ module tb_lsu;
     init_state();
     prog.delete();
     aborted_once.delete();
+    if (ElemPath) init_index();
     for (int i = 0; i < 100; i++) prog.push_back(random_insn(1'b0, i));
     next_disp   = 0;
     next_vstart = -1;
