@@ -242,6 +242,8 @@ module tb_lsu #(
   time t_last_wlast;
   time t_first_r;
   time t_first_w;
+  time t_last_w;
+  int unsigned w_beats;
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -893,6 +895,8 @@ module tb_lsu #(
         longint unsigned a;
         if (axi_req.w.last) t_last_wlast = $time;
         if (t_first_w == 0) t_first_w = $time;
+        t_last_w = $time;
+        w_beats++;
         a = aw_q[0].addr + 64'(w_beat * BeatBytes);
         for (int b = 0; b < BeatBytes; b++) begin
           if (axi_req.w.strb[b]) dut_mem[a+64'(b)] = axi_req.w.data[b*8+:8];
@@ -1403,6 +1407,7 @@ module tb_lsu #(
   initial begin
     int unsigned t0;
     int unsigned egs;
+    int store_egs[3] = '{1, 2, 4};
     passed = 0;
     failed = 0;
     cycle  = 0;
@@ -1570,6 +1575,34 @@ module tb_lsu #(
              real'(egs) / real'(t0));
     if (Cfg.Vlen == 512) begin
       check(real'(egs) / real'(t0) >= 0.9, "streaming loads below 0.9 EG per cycle");
+    end
+
+    // Streaming stores of 1, 2 and 4 EGs with B responses after 2 cycles, so the write limit
+    // does not bound them. No target is stated for a stream of stores, so the rate is printed
+    // and not checked.
+    mem_lat_min = 2;
+    foreach (store_egs[k]) begin
+      prog.delete();
+      aborted_once.delete();
+      for (int i = 0; i < 48; i++) begin
+        insn_t in;
+        in        = plain_insn(1'b1, i);
+        in.eew    = 2;
+        in.vl     = store_egs[k] * BeatBytes / 4;
+        in.vd     = 8 + 4 * (i % 4);
+        in.base   = Region + 64'((i * store_egs[k] * BeatBytes) % (RegionPages * 4096));
+        in.st_cnt = scalar_stores;
+        prog.push_back(in);
+      end
+      next_disp   = 0;
+      next_vstart = -1;
+      t_first_w   = 0;
+      w_beats     = 0;
+      wait_program();
+      compare_state("streaming stores");
+      t0 = (t_last_w - t_first_w) / 10 + 1;
+      $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
+               store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
     end
 
     $display("loads %0d, stores %0d, traps %0d, interrupts %0d, trims %0d, element-path %0d",
