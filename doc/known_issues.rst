@@ -53,8 +53,6 @@ Failing tests
      - Its indexed loads are not built.
    * - ``top:mem_axi_err``
      - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
-   * - ``unit:perm_abort``
-     - An abort that reaches a permute instruction before its first step should stop it with its own ``vstart``, but the unit still issues element groups (seen: ``vslideup`` at SEW 32, LMUL 8, ``vl`` 86, offset 52 reports ``vstart`` 80). Cause not found yet.
 
 Targets not met
 ---------------
@@ -109,8 +107,6 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
-   * - M06 and M29 (``bv_perm``)
-     - Held back from CI until ``unit:perm_abort`` passes. M06 survives ``unit:perm``; it changes how an aborted context starts, which only ``unit:perm_abort`` observes.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
