@@ -80,11 +80,11 @@ Features not built
    * - Feature
      - Reason
    * - Strided, indexed and segment loads and stores (the LSU element path)
-     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs.
+     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs. ``unit:lsu`` expects that answer and checks its element-path reference only when built with ``ElemPath`` set, which must be made the default when the element path lands.
    * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
      - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
    * - Precise access fault on an AXI error of an uncommitted load
-     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors.
+     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors. ``top:mem_axi_err`` checks both kinds.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``

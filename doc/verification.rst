@@ -70,6 +70,42 @@ Test plan
    * - Performance
      - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle
 
+Memory corner tests
+-------------------
+
+These top-level tests take their expected values from the reference model. In the model a
+strided, indexed or segment load also faults on a beat that the AXI memory model will answer with
+SLVERR or DECERR, as a load access fault at the first active element touching that beat. Each
+run takes a few seconds of simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What is checked
+   * - ``top:mem_seg_page``
+     - Segment loads and stores with 2 to 8 fields at every EEW, unit-stride, strided (positive and negative stride) and indexed, with one segment split across a 4 KiB page inside a field, at a field boundary and at a segment boundary; then a page fault and an access fault on the second page, which trap at the split segment and resume
+   * - ``top:mem_fof``
+     - Fault-only-first loads at every EEW: a fault on element 0 traps and resumes, a fault on a later element (also one that straddles into the page) trims ``vl``; segment forms with the fault in a later field of segment 0 (trap) and in segment ``k`` (trim to ``k``); element 0 masked off with a fault on element 1, which trims instead of trapping. ``vl`` is read after each
+   * - ``top:mem_probe``
+     - Strided, indexed and segment stores with one page per element whose last element faults (also a negative stride, a masked store and a last element that straddles into the faulting page). At the ports no W beat may leave before the faulting translation has answered, no element-path burst may be longer than one beat, and the faulting element must still hold its old bytes when the exception response is taken. The resumed run must equal the unbroken run
+   * - ``top:mem_idx_resume``
+     - Indexed loads, ordered and unordered, with index EEW 16 to 64, one page per element in shuffled order, some elements straddling two pages, segments of two fields, page and access faults on three random element pages and aborts at a 30-cycle memory latency; the resumed run must equal the unbroken run
+   * - ``top:mem_axi_err``
+     - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
+
+The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
+element masked off, empty mask stores) between plain stores and loads, and a store that must send
+its W beats before the data of an older load of other bytes returns from a 200-cycle memory. It
+prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. Its
+element-path reference (strided, indexed and segment addresses and register layout, faults per
+segment, precise read errors on beats that always fail) is checked only when the testbench is
+built with ``ElemPath`` set, because the element path is not built yet. The memory interface
+testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
+64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
+draining so that every live beat must come out.
+
 Cover points
 ------------
 
