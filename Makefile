@@ -23,7 +23,8 @@ lint:
 	done
 	@echo "lint: 2 builds clean"
 
-SPIKE_CI_CLASSES := alu,mul,fixp,mask,perm,red,mem
+# Classes the design implements, drawn by CI seeds whose line names no classes
+SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,ff,fp,csr
 
 # Unit testbenches, top-level tests and the CI subset of Spike replays
 test: fpu-vectors spike-ci

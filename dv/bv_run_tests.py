@@ -50,6 +50,42 @@ def run(test_id, binary, args, timeout):
     return ok, log
 
 
+def mnemonics(elf):
+    """Instruction word to disassembly, from the seed's own ELF."""
+    try:
+        text = subprocess.run(["riscv64-unknown-elf-objdump", "-d", str(elf)], capture_output=True,
+                              text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return {}
+    words = {}
+    for match in re.finditer(r"^\s*[0-9a-f]+:\s+([0-9a-f]{8})\s+(.+)$", text, re.MULTILINE):
+        words.setdefault(int(match.group(1), 16), " ".join(match.group(2).split()))
+    return words
+
+
+def mismatch_list(results, trace_dir):
+    """One line per failing replay: seed, instruction and the first mismatch with expected and seen."""
+    lines = []
+    tally = {}
+    for test_id, ok, log in results:
+        if not test_id.startswith("top:vtrace_") or ok:
+            continue
+        stem = test_id[len("top:vtrace_"):]
+        text = log.read_text(errors="replace").splitlines() if log.exists() else []
+        first = [line.split(": ", 1)[1] for line in text if line.startswith("MISMATCH 1: ")]
+        detail = first[0] if first else (text[-1] if text else "no log") + " (no mismatch line)"
+        insn = re.search(r"insn 0x([0-9a-f]{8})", detail)
+        name = "-"
+        if insn:
+            name = mnemonics(trace_dir / (stem + ".elf")).get(int(insn.group(1), 16), "?")
+        tally[name.split()[0]] = tally.get(name.split()[0], 0) + 1
+        lines.append(f"mismatch: {stem}: {name}: {detail}")
+    if tally:
+        lines.append("first mismatches by instruction: " + ", ".join(
+            f"{name} {count}" for name, count in sorted(tally.items(), key=lambda kv: -kv[1])))
+    return lines
+
+
 def unit_jobs(selected):
     jobs = []
     for filelist in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
@@ -130,9 +166,8 @@ def main():
         rate = 100.0 * sum(replays) / max(1, len(replays))
         print(f"replay match rate: {rate:.2f}% of {len(replays)} against the target of "
               f"{args.target}%")
-        for test_id, ok, log in results:
-            if test_id.startswith("top:vtrace_") and not ok:
-                print(f"mismatch: {test_id} ({log.relative_to(ROOT)})")
+        for line in mismatch_list(results, Path(args.vtrace_dir)):
+            print(line)
         print(f"{sum(replays)} passed, {len(replays) - sum(replays)} failed")
         return 0 if replays and rate >= args.target else 1
     print(f"{passed} passed, {failed} failed")
