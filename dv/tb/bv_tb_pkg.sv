@@ -4,6 +4,7 @@ package bv_tb_pkg;
 
   `include "bv_tb_asm.svh"
   `include "bv_tb_mem.svh"
+  `include "bv_tb_fred.svh"
   `include "bv_tb_ref.svh"
   `include "bv_tb_prog.svh"
   `include "bv_tb_xlat.svh"

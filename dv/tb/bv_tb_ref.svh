@@ -46,11 +46,13 @@ class bv_ref_model;
   bit                 ignore_faults;
   bit                 dry;
   bit                 sat_elem[int];
+  int unsigned        dlen_bits;
   bit                 elem_unknown;
 
   function new(int unsigned vlen_bits, bv_tb_mem memory, bv_tb_pages page_table);
     vlen  = vlen_bits;
     vlenb = vlen / 8;
+    dlen_bits = vlen / 2;
     vr    = new[32 * vlenb];
     vk    = new[32 * vlenb];
     mem   = memory;
@@ -1303,14 +1305,14 @@ class bv_ref_model;
     end
     if (red) begin
       e.vstart_zero = 1;
-      if (vstart != 0) begin
+      if (vstart != 0 || !aligned(vs2, l2)) begin
         illegal(insn, e);
         return;
       end
       e.elem_hi = hi;
-      e.fflags_known = 0;
+      e.fflags = 0;
       if (hi > 0 && !(stop >= 0 && stop < hi)) begin
-        wr_elem(vd, 0, wide ? 2 * eb : eb, 0, 0);
+        exec_fred(f6, vm, vs2, vs1, vd, frm, e);
         e.done_elems = hi;
       end
       e.name = "fp reduction";
@@ -1368,6 +1370,38 @@ class bv_ref_model;
       wr_elem(vd, i, eb, r, ok & ka & kb & kd & (act > 0));
     end
     finish_elems(int'(vstart), hi, stop, -1, e);
+  endfunction
+
+  // FP reductions: tree order for the unordered sums, element order for the ordered ones
+  function void exec_fred(bit [5:0] f6, bit vm, int vs2, int vs1, int vd, bit [2:0] frm,
+                          inout bv_exp_t e);
+    int sew = sew_bits();
+    bit wide = f6 inside {6'o61, 6'o63};
+    int width = wide ? 2 * sew : sew;
+    logic [63:0] elems[$], scalar, v, r;
+    bit active_elems[$];
+    bit k, kv;
+    bit [4:0] flags = 0;
+    rd_elem(vs1, 0, width / 8, scalar, k);
+    for (int i = 0; i < int'(vl); i++) begin
+      int act = active(vm, i);
+      rd_elem(vs2, i, sew / 8, v, kv);
+      if (act < 0 || (act > 0 && !kv)) k = 0;
+      if (wide && act > 0) v = bv_fred_ref::widen(v, flags);
+      elems.push_back(v);
+      active_elems.push_back(act > 0);
+    end
+    case (f6)
+      F6Fredusum, 6'o61:
+      r = bv_fred_ref::tree_sum(elems, active_elems, scalar, width, int'(dlen_bits) / width, frm,
+                                flags);
+      6'o05: r = bv_fred_ref::min_max_all(elems, active_elems, scalar, width, 0, flags);
+      6'o07: r = bv_fred_ref::min_max_all(elems, active_elems, scalar, width, 1, flags);
+      default: r = bv_fred_ref::ordered_sum(elems, active_elems, scalar, width, frm, flags);
+    endcase
+    wr_elem(vd, 0, width / 8, r, k);
+    e.fflags = flags;
+    e.fflags_known = k;
   endfunction
 
   // Memory instructions
