@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors spike-ci elab mutants model regress clean
+.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants model regress clean
 
 all: ci
 
@@ -26,7 +26,7 @@ lint:
 SPIKE_CI_CLASSES := alu,mul,fixp,mask,perm,red,mem
 
 # Unit testbenches, top-level tests and the CI subset of Spike replays
-test: fpu-vectors spike-ci
+test: fpu-vectors fred-vectors spike-ci
 	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci
 
 spike-ci:
@@ -37,6 +37,10 @@ fpu-vectors:
 	$(PYTHON) dv/unit/fma/bv_gen_fma_vectors.py
 	$(PYTHON) dv/unit/fma/bv_gen_est_vectors.py
 	$(PYTHON) dv/unit/fdiv/bv_gen_fdiv_vectors.py
+
+# SoftFloat expected values of the top-level FP reduction tests, kept in dv/cases
+fred-vectors:
+	$(PYTHON) dv/tests/bv_gen_fred_vectors.py
 
 # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 elab:
