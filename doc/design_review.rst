@@ -63,7 +63,7 @@ First review
      - ``vfredusum.vs`` at SEW 32 on {2^24, 1, 1, -2^24}: Spike sums in order and gets 0, the butterfly gets 1, so trace comparison fails on correct hardware.
      - requirement missed
      - The butterfly stays. ``architecture.rst`` fixes the tree order and identity, and the checker takes these two instructions' expected values from an independent implementation in that order.
-     - ``top:dr9``
+     - ``top:dr9`` (that case, then the random ``vfredusum`` and ``vfwredusum`` vectors, with SoftFloat expected values in the tree order); ``top:fred``
    * - DR-10
      - Oldest uncommitted ``vsse8.v`` at LMUL 1 aborted just after element 0 of EG 1: stopping at the EG boundary needs 31 more single-beat writes against 8 outstanding, about 100 to 124 cycles.
      - requirement missed (96-cycle bound)

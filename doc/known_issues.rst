@@ -34,7 +34,13 @@ Failing tests
    * - ``top:dr2``
      - The faulting instruction of the DR-2 sequence is a ``vlse32.v``, which is not built.
    * - ``top:dr9``
-     - FP reductions are not built.
+     - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
+   * - ``top:fred``
+     - FP reductions are not built, so every vector is answered with cause 2.
+   * - ``top:intr_fred``
+     - FP reductions are not built, so no abort finds an ordered reduction in flight.
+   * - ``top:short_stream``
+     - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
    * - ``top:dr10``
      - The element-path stores of the DR-10 sequence are not built.
    * - ``top:rev1``
@@ -120,7 +126,7 @@ Weaknesses found by reasoning
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Short instructions in the mask and permute units
-     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG.
+     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG (``top:short_stream`` measures 0.408 EG per cycle for mask logic and for slides).
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
    * - Random initial state at the first clock edge

@@ -31,6 +31,23 @@ from Spike traces and from softfloat vectors. A scoreboard compares every commit
 scalar result, completion report and CSR value, and the register file at the end of each test,
 and prints every mismatch.
 
+FP reduction vectors
+--------------------
+
+``make fred-vectors`` runs ``dv/tests/bv_gen_fred_vectors.py``, which writes
+``dv/cases/bv_fred_vectors.txt`` from a fixed seed. Each line holds one reduction: the
+instruction, SEW, LMUL, ``vl``, ``vm``, ``frm``, ``vstart``, the kind of data, the expected
+``vd[0]`` and ``fflags``, and the images of ``vs1``, ``v0`` and the ``vs2`` group. The expected
+values come from SoftFloat. The unordered sums use the tree order of ``architecture.rst``
+(through ``dv/spike/bv_fred_tree.py``), the ordered sums use element order, and ``vfredmin`` and
+``vfredmax`` follow the RISC-V ``fmin`` and ``fmax`` rules. The top-level tests load the three
+registers with whole-register loads, run the reduction, and check ``vd`` and the completion
+report's ``fflags`` against the line. Elements past ``vl`` hold random data, NaNs included.
+
+With no active element (all masked off) the result is ``vs1[0]`` with no flags. For
+``vfredusum`` and ``vfwredusum`` with a NaN in ``vs1[0]`` this differs from adding the identity,
+which would return the canonical NaN, so the generator keeps ``vs1[0]`` a number in that case.
+
 Spike replay
 ------------
 
@@ -57,18 +74,20 @@ Test plan
      - Every FMA operation, compares, sign ops, classify, conversions, divide and square root in all five rounding modes with special values and exact flags (unit testbenches against softfloat)
    * - Mask and permute
      - Mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``, scalar moves, slides with ``vstart`` mid-register, whole-register moves
+   * - FP reductions
+     - All six FP reductions at binary32 and binary64 (``vfwredusum`` and ``vfwredosum`` from binary32), masked and unmasked, every LMUL, all five rounding modes, with NaNs, infinities, signed zeros, subnormals, overflow and cancellation, against SoftFloat in the tree order or element order with exact ``fflags``; ``vl`` 0 writes nothing and a nonzero ``vstart`` raises cause 2 (``top:fred``); the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors (``top:dr9``)
    * - Memory
      - Unit-stride at every EEW with misaligned bases, page crossing, faults on element 0 and later elements, masked-off faulting pages, back-pressure, reordering, error responses
    * - Chaining
      - A consumer reads an EG in its producer's write cycle; a ``vsetvli`` that changes SEW between chained instructions; ``v0`` hazards
    * - Traps and interrupts
-     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs
+     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``)
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset
    * - Performance
-     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``)
 
 Cover points
 ------------

@@ -113,6 +113,8 @@ class bv_tb_env;
     ref_model = new(vlen, vmem, pages);
     shadow = new(vlen, shadow_mem, pages);
     shadow.ignore_faults = 1;
+    ref_model.dlen_bits = 8 * dbytes;
+    shadow.dlen_bits = 8 * dbytes;
     tlb = new(vif, log, pages);
     axi = new(vif, log, phys, dbytes);
     vmem.log_writes = 1;
@@ -430,6 +432,7 @@ class bv_tb_env;
     bv_exp_t e, x;
     bv_item it;
     string where;
+    bit flags_known;
     int dut_vstart = int'(rsp_q.vstart);
     responses++;
     last_progress = cycle;
@@ -471,7 +474,23 @@ class bv_tb_env;
                   ),
                   e.exc_elem
                   ));
+        flags_known = ref_model.fflags_known;
         x = ref_model.exec(it.insn, it.rs1, it.rs2, it.frm, -1, 0);
+        if (it.fflags_set) begin
+          if (x.fflags_known)
+            log.check(x.fflags == it.fflags_exp, $sformatf(
+                      "%s: reference model fflags 0x%0h differ from the independent 0x%0h",
+                      where,
+                      x.fflags,
+                      it.fflags_exp
+                      ));
+          x.fflags = it.fflags_exp;
+          x.fflags_known = 1;
+          ref_model.fflags |= it.fflags_exp;
+          ref_model.fflags_known = flags_known;
+        end
+        if (f.idx >= 0 && f.idx + 1 < prog.size() && prog[f.idx+1].kind == ItSetRef)
+          check_set_ref(prog[f.idx+1], 0);
         if (use_shadow && f.idx >= 0) void'(shadow.exec(it.insn, it.rs1, it.rs2, it.frm));
         check_result(where, it, x);
         // vector state certainly changed: a register element or vl/vtype was written
@@ -536,14 +555,19 @@ class bv_tb_env;
       end
       RspInterrupted: begin
         interrupted++;
+        it.interrupts++;
         log.check(abort_active, $sformatf("%s: interrupted response without abort_req_i", where));
-        if (e.vstart_zero)
+        if (e.vstart_zero) begin
           log.check(dut_vstart == 0, $sformatf(
                     "%s: vstart-zero instruction interrupted, expected vstart 0, seen %0d",
                     where,
                     dut_vstart
                     ));
-        else
+          // nothing lies below vstart 0, so a restarted instruction must not accrue twice
+          log.check(rsp_q.fflags == 0, $sformatf(
+                    "%s: interrupted at vstart 0, expected fflags 0, seen 0x%0h", where, rsp_q.fflags
+                    ));
+        end else
           log.check(dut_vstart >= e.elem_lo && dut_vstart < e.elem_hi, $sformatf(
                     "%s: interrupted vstart %0d outside the element range %0d to %0d",
                     where,
@@ -592,6 +616,25 @@ class bv_tb_env;
     if (it.has_res)
       log.check(rsp_q.res == it.res, $sformatf(
                 "%s: scalar result expected %s (trace), seen %s", where, hx(it.res), hx(rsp_q.res)
+                ));
+  endfunction
+
+  // A value from an independent implementation against the model's own, where it has one
+  function void check_set_ref(bv_item it, bit need_known);
+    logic [63:0] mine;
+    bit known;
+    ref_model.rd_elem(int'(it.addr), it.cycles, it.size, mine, known);
+    if (known || need_known)
+      log.check(known && mine == (it.data & bv_ref_model::msk(8 * it.size)), $sformatf(
+                "reference model v%0d[%0d] = %s differs from the independent value %s",
+                it.addr,
+                it.cycles,
+                known ? hx(
+                    mine
+                ) : "unknown",
+                hx(
+                    it.data
+                )
                 ));
   endfunction
 

@@ -39,6 +39,9 @@ class bv_item;
   longint unsigned        res;
   bv_vrec_t               vrecs       [$];
   bv_crec_t               crecs       [$];
+  // expected fflags from an independent FP implementation, where the model has none
+  bit                     fflags_set;
+  bit              [ 4:0] fflags_exp;
   // runtime
   bit                     injected;
   int                     tag_ld;
@@ -46,6 +49,7 @@ class bv_item;
   longint                 send_cycle;
   longint                 compl_cycle;
   longint                 wait_until;
+  int                     interrupts;
 
   function new(bv_item_kind_e k = ItVec);
     kind = k;

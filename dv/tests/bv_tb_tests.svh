@@ -1282,19 +1282,6 @@ class bv_test_dr extends bv_test_stream;
           save(8, 4);
         end
       end
-      "dr9": begin
-        env.use_shadow = 0;
-        p.vset(4, 32, 0);
-        env.init_words(DataBase, 4, '{64'h4b80_0000, 64'h3f80_0000, 64'h3f80_0000, 64'hcb80_0000});
-        p.ld(32, 8, DataBase);
-        p.mvx(F6Wxunary0, 9, 0, 0);
-        p.fvv(F6Fredusum, 10, 8, 9);
-        p.set_ref(10, 0, 4, 64'h3f80_0000);
-        p.vset(1, 32, 0);
-        p.st(32, 10, ResBase);
-        measured.push_back(
-            "vfredusum of {2^24, 1, 1, -2^24} expected 1.0 in tree order (0.0 in element order)");
-      end
       "dr10": begin
         longint unsigned offs[];
         env.add_reg_init(p);
@@ -1665,6 +1652,8 @@ class bv_test_vtrace extends bv_tb_test;
   endfunction
 endclass
 
+`include "bv_tb_tests_red.svh"
+
 // Test names
 class bv_tb_tests;
   static function bv_tb_test create(string name, virtual bv_tb_if tif, int unsigned vlen,
@@ -1692,6 +1681,10 @@ class bv_tb_tests;
     bv_test_dr dr;
     bv_test_reset rst;
     bv_test_vtrace vt;
+    bv_test_fred fred;
+    bv_test_dr9 dr9;
+    bv_test_intr_fred intr_fred;
+    bv_test_short_stream short_stream;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1769,7 +1762,7 @@ class bv_tb_tests;
         kb = new(name, tif, vlen, dbytes);
         t  = kb;
       end
-      "dr1", "dr2", "dr3", "dr4", "dr5", "dr6", "dr7", "dr9", "dr10", "dr11", "dr12", "rev1",
+      "dr1", "dr2", "dr3", "dr4", "dr5", "dr6", "dr7", "dr10", "dr11", "dr12", "rev1",
           "rev2", "rev3", "rev4", "rev5": begin
         dr = new(name, tif, vlen, dbytes);
         t  = dr;
@@ -1781,6 +1774,22 @@ class bv_tb_tests;
       "vtrace": begin
         vt = new(name, tif, vlen, dbytes);
         t  = vt;
+      end
+      "fred", "fred_model": begin
+        fred = new(name, tif, vlen, dbytes);
+        t = fred;
+      end
+      "dr9": begin
+        dr9 = new(name, tif, vlen, dbytes);
+        t = dr9;
+      end
+      "intr_fred": begin
+        intr_fred = new(name, tif, vlen, dbytes);
+        t = intr_fred;
+      end
+      "short_stream": begin
+        short_stream = new(name, tif, vlen, dbytes);
+        t = short_stream;
       end
       default: begin
         $display("unknown test %s", name);
