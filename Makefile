@@ -56,7 +56,7 @@ elab:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
 # Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
 mutants: fpu-vectors
-	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 M27 --waive M03 M20
+	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 --waive M03 M20
 
 # Murphi protocol models, outside CI
 model:
