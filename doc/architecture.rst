@@ -161,7 +161,9 @@ A writer announces each write one cycle ahead, and a bank returns the new data t
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the
 announce cycle, and the bank arbitration for a chained read happens in that same cycle, so the
 read lands in the write cycle. A consumer therefore reads an EG in the cycle its producer writes
-it, with no extra arbitration cycle per hop.
+it, with no extra arbitration cycle per hop. When the producer is the ALU or the multiplier and
+its write covers every byte of the EG, the chained read takes the data from the producer's write
+bus instead of the bank, so it needs no bank read port (see the register file below).
 
 Register file
 -------------
@@ -173,15 +175,31 @@ in different banks in most cases. For example ``v0``, ``v4``, ``v8`` and ``v16``
 banks 0, 2, 1 and 3.
 
 A read request names a tag, a physical EG and an operand slot. The arbiter grants at most one
-request per bank per cycle, oldest tag first, and the data arrives in the next cycle. Operand
-queues of at least two EGs per operand let a sequencer read ahead around conflicts. A
-fixed-latency unit reserves the write port of the destination bank for the cycle its result
+request per bank per cycle, oldest tag first, and the data arrives in the next cycle. Requests
+for the EG that a bank is reading share that read. Operand queues of at least two EGs per operand
+let a sequencer read ahead around conflicts.
+
+Chained reads of ALU and multiplier results are forwarded. With every fixed-latency announce the
+ALU and the multiplier also say whether the write is full, which is the case when every element of
+the step is active and the step is not one half of a narrowing result. A read request for the
+announced EG in that cycle is granted without a bank port, and in the next cycle it gets the
+unit's write data, which is exactly what the bank will hold. A partial write still needs the old
+bytes, so its readers go through the bank arbiter as before. FPU writes carry no such flag and
+are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
+multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
+
+A fixed-latency unit reserves the write port of the destination bank for the cycle its result
 leaves the pipeline. A variable-latency writer raises an announce in cycle ``N``, is granted if
 no reservation and no older writer holds that bank for cycle ``N + 1``, and presents its data in
 cycle ``N + 1``. Each bank also has a one-entry write buffer. A variable-latency writer that meets
 a reserved write on its bank is still granted when the buffer will be free, and its data waits in
-the buffer until the port is idle. The port drains the buffer first, so writes to one EG reach
-the bank in order, and a read sees the buffered data and both arriving writes, oldest first.
+the buffer until the port is idle. The one-stage ALU reserves in its announce cycle, exactly like
+a variable writer, so it may take the buffer in the same way. It then has priority over the
+variable writers, including the LSU, because its issue cannot wait on their grants without a
+combinational loop through the scoreboard. A bank therefore takes at most two writes per cycle,
+one to the port and one to the buffer. The port drains the buffer first, so writes to one EG
+reach the bank in order, and a read sees the buffered data and both arriving writes, oldest
+first.
 
 Commit, traps and interrupts
 ----------------------------
@@ -381,7 +399,8 @@ announce cycle A (the producer writes in A + 1).
 The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
 bypass covers announces of the fixed pipelines and of the LSU. Consumers of mask, permute and
 divider results are granted one cycle later, because those writers are granted in the announce
-cycle itself.
+cycle itself. The read data of a hop from the ALU or the multiplier comes from the producer's
+write bus when the write is full, and from the bank otherwise, with the same timing.
 
 Kernel A is ``vle32.v v0,(a0)``, ``vmul.vv v8,v0,v4``, ``vadd.vv v16,v16,v8``,
 ``vse32.v v16,(a1)`` at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs), with aligned addresses. From the R
@@ -390,6 +409,35 @@ realignment, one for the register write (read through by the multiplier), three 
 one write (read through by the ALU), one ALU stage, one write (read through by the store), one
 cycle of store realignment into the write-data buffer and one for the W beat. That is 10 cycles
 against the limit of 12 to the WLAST handshake.
+
+``top:kernel_a`` measures 11 cycles in ``make test``. With the last R handshake in cycle R, the
+chain runs as follows.
+
+.. list-table:: Kernel A, last element group
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R + 1
+     - The LSU announces ``v0`` EG 7 (the LROB bypass register holds the beat) and the multiplier
+       reads it through the bank
+   * - R + 3
+     - The multiplier issues EG 7
+   * - R + 5
+     - The multiplier announces ``v8`` EG 7 and the ALU reads it from the multiplier's write bus
+   * - R + 7
+     - The ALU issues and announces ``v16`` EG 7
+   * - R + 9
+     - The store reads ``v16`` EG 7
+   * - R + 11
+     - WLAST handshake
+
+Two cycles are lost after the ALU. The store cannot query the scoreboard while the load
+writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first announce and
+then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle after the beat,
+as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4 to 7 met the ALU's
+reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met the multiplier's
+writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave 13 cycles.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed

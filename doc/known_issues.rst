@@ -41,8 +41,6 @@ Failing tests
      - The fault after the fault-only-first trim is taken on a strided load, which is not built.
    * - ``top:reset_mid``
      - The traffic before the reset includes strided and indexed accesses, which are not built.
-   * - ``top:kernel_a``
-     - Measures 13 cycles against the limit of 12 (see below).
    * - ``unit:perm_abort``
      - An abort that reaches a permute instruction before its first step should stop it with its own ``vstart``, but the unit still issues element groups (seen: ``vslideup`` at SEW 32, LMUL 8, ``vl`` 86, offset 52 reports ``vstart`` 80). Cause not found yet.
 
@@ -55,8 +53,6 @@ Targets not met
 
    * - Target
      - Best figure and reason
-   * - Kernel A within 12 cycles of the load's last R beat (``top:kernel_a`` in ``make test``)
-     - 13 cycles after two attempts (15 before the per-bank write buffers). The LSU announces each load EG one cycle after its data beat instead of in the beat's own cycle, and the ALU trails the multiplier by four cycles instead of two because of one read-bank conflict (five reads per EG against four banks) and one write-bank collision.
    * - 99% of 2,000 Spike replays (``make regress``)
      - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
@@ -125,5 +121,9 @@ Weaknesses found by reasoning
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
    * - Random initial state at the first clock edge
      - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
+   * - FPU results are not forwarded
+     - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
+   * - ALU ahead of older writers on the write buffer
+     - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
