@@ -39,6 +39,10 @@ rtl/issue/bv_issue.sv
 rtl/lsu/bv_lsu.sv
 rtl/lsu/bv_lsu_ar.sv
 rtl/lsu/bv_lsu_bq.sv
+rtl/lsu/bv_lsu_eagen.sv
+rtl/lsu/bv_lsu_eld.sv
+rtl/lsu/bv_lsu_elem.sv
+rtl/lsu/bv_lsu_est.sv
 rtl/lsu/bv_lsu_ldwb.sv
 rtl/lsu/bv_lsu_mask.sv
 rtl/lsu/bv_lsu_store.sv

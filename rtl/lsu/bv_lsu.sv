@@ -79,11 +79,13 @@ module bv_lsu #(
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned VlenBytesLog = $clog2(Cfg.Vlen / 8);
   localparam int unsigned EgsLog = $clog2(egs_per_reg(Cfg));
+  localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned BqDepth = 16;
   localparam int unsigned QueryWb = 0;
   localparam int unsigned QueryStore = 1;
   localparam int unsigned QueryPrep = 2;
-  localparam int unsigned Queriers = 3;
+  localparam int unsigned QueryElem = 3;
+  localparam int unsigned Queriers = 4;
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [IdxW-1:0] idx_t;
@@ -246,6 +248,62 @@ module bv_lsu #(
   logic                               bq_full;
   logic                               bq_hit;
 
+  // Burst path outputs before the memory request mux
+  logic                               ar_valid;
+  logic           [        63:0]      ar_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0] ar_len;
+  logic           [    TagW-1:0]      ar_tag;
+  logic                               wb_r_ready;
+  logic           [   DataW-1:0]      wb_wr_data;
+  logic           [BeatBytes-1:0]     wb_wr_be;
+  logic           [        63:0]      st_aw_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0] st_aw_len;
+  logic                               st_w_valid;
+  logic           [   DataW-1:0]      st_w_data;
+  logic           [BeatBytes-1:0]     st_w_strb;
+  logic                               st_w_last;
+
+  // Element path
+  logic                               el_ld_start;
+  logic                               el_st_start;
+  logic                               el_abort;
+  logic                               el_kill;
+  logic                               el_wb_go;
+  logic                               el_q_req;
+  bv_sb_query_t                       el_query;
+  logic                               el_rd_idx_valid;
+  logic                               el_rd_data_valid;
+  logic           [     EgW-1:0]      el_rd_eg;
+  bv_sb_rd_prog_t                     el_prog;
+  logic                               el_ann_valid;
+  logic           [     EgW-1:0]      el_ann_eg;
+  logic           [   DataW-1:0]      el_wr_data;
+  logic           [BeatBytes-1:0]     el_wr_be;
+  logic                               el_wrote_q;
+  logic                               el_xreq_valid;
+  logic           [    VpnW-1:0]      el_xreq_vpn;
+  logic                               el_xrsp_valid;
+  bv_lsu_page_t                       el_xrsp;
+  logic                               el_ar_valid;
+  logic           [        63:0]      el_ar_addr;
+  logic                               el_r_ready;
+  logic                               el_aw_valid;
+  logic                               el_aw_fire;
+  logic           [        63:0]      el_aw_addr;
+  logic                               el_w_valid;
+  logic           [   DataW-1:0]      el_w_data;
+  logic           [BeatBytes-1:0]     el_w_strb;
+  logic                               el_busy;
+  idx_t                               el_idx;
+  logic           [    TagW-1:0]      el_tag;
+  logic                               el_store;
+  logic                               el_issued;
+  logic                               el_fin;
+  bv_lsu_end_e                        el_result;
+  logic           [   ElemW-1:0]      el_vstart;
+  logic           [         5:0]      el_cause;
+  logic           [        63:0]      el_tval;
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic ptr_t rel(ptr_t p, ptr_t head);
@@ -264,6 +322,16 @@ module bv_lsu #(
     return (alo < bhi) && (blo < ahi);
   endfunction
 
+  // EGs per field of a segment access, log2: EMUL = LMUL * EEW / SEW, at least one register
+  function automatic logic [2:0] field_log(logic [2:0] lmul, logic [1:0] sew, logic [1:0] eew);
+    int emul;
+    emul = (lmul[2] ? int'(lmul) - 8 : int'(lmul)) + int'(eew) - int'(sew);
+    if (emul < 0) begin
+      emul = 0;
+    end
+    return 3'(emul + int'(EgsLog));
+  endfunction
+
   // Entry fields from a uop
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bv_lsu_entry_t make_entry(uop_t u);
@@ -271,14 +339,30 @@ module bv_lsu #(
     logic [63:0] first_va;
     logic [63:0] last_va;
     logic [63:0] page_b;
+    logic [ByteW-1:0] seg_bytes;
     e = '0;
     e.tag = u.tag;
     e.store = u.mem.store;
-    e.illegal = (u.mem.mop != MopUnit)
-                || (((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof)) && (u.mem.nf != '0));
+    e.elem = (u.mem.mop != MopUnit)
+             || (((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof)) && (u.mem.nf != '0));
+    e.indexed = u.mem.mop[0];
     e.fof = (u.mem.umop == UmopFof);
     e.masked = !u.vm && ((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof));
     e.eew = (u.mem.umop == UmopMask) ? 2'd0 : u.mem.eew;
+    // Indexed accesses move data at SEW and read indices at the encoded EEW
+    if (e.indexed) begin
+      e.eew  = u.sew;
+      e.ieew = u.mem.eew;
+    end
+    e.nf = e.elem ? u.mem.nf : '0;
+    seg_bytes = (ByteW'(u.mem.nf) + ByteW'(1)) << u.mem.eew;
+    unique case (u.mem.mop)
+      MopStrided: e.stride = u.scalar2;
+      MopUnit:    e.stride = 64'(seg_bytes);
+      default:    e.stride = '0;
+    endcase
+    e.vs2_eg0   = EgW'(u.vs2) << EgsLog;
+    e.field_log = field_log(u.lmul, u.sew, e.eew);
     unique case (u.mem.umop)
       UmopWhole: e.evl = ElemW'(((ByteW'(u.mem.nf) + 1'b1) << VlenBytesLog) >> e.eew);
       default:   e.evl = ElemW'(u.vl);
@@ -297,7 +381,38 @@ module bv_lsu #(
     e.split     = ByteW'(page_b - e.base);
     e.lo        = first_va;
     e.hi        = e.base + 64'(e.re);
+    // The element path is ordered against every access of the other kind, as if its range
+    // were all of memory
+    if (e.elem) begin
+      e.lo        = '0;
+      e.hi        = '1;
+      e.two_pages = 1'b0;
+      e.prepped   = 1'b1;
+    end
     return e;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Engine view of an element-path entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bv_lsu_einst_t make_einst(bv_lsu_entry_t e);
+    bv_lsu_einst_t i;
+    i.tag       = e.tag;
+    i.store     = e.store;
+    i.indexed   = e.indexed;
+    i.masked    = e.masked;
+    i.fof       = e.fof;
+    i.nf        = e.nf;
+    i.deew      = e.eew;
+    i.ieew      = e.ieew;
+    i.vstart    = e.vstart;
+    i.evl       = e.evl;
+    i.base      = e.base;
+    i.stride    = e.stride;
+    i.vd_eg0    = e.eg0;
+    i.vs2_eg0   = e.vs2_eg0;
+    i.field_log = e.field_log;
+    return i;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -354,8 +469,8 @@ module bv_lsu #(
       .first_b_o(prep_first_b)
   );
 
-  assign prep_need_query = xl_live && !xl_e.illegal && !xl_e.prepped && xl_e.masked && !xl_e.empty;
-  assign prep_we         = xl_live && !xl_e.illegal && !xl_e.prepped
+  assign prep_need_query = xl_live && !xl_e.prepped && xl_e.masked && !xl_e.empty;
+  assign prep_we         = xl_live && !xl_e.prepped
                            && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
   assign page_b_va = xl_e.base + 64'(xl_e.split);
 
@@ -371,8 +486,9 @@ module bv_lsu #(
     xreq_vpn   = xl_e.lo[63:PageBits];
     xl_adv     = 1'b0;
     if (xl_live) begin
-      if (xl_e.illegal) begin
-        xl_adv = 1'b1;
+      // The element path translates as it goes, and younger accesses wait for all of it
+      if (xl_e.elem) begin
+        xl_adv = xl_e.issued || xl_e.finished;
       end else if (xl_e.prepped || xl_quick) begin
         if (act_a_now && !xl_e.sent[0]) begin
           xreq_valid = 1'b1;
@@ -396,13 +512,13 @@ module bv_lsu #(
   ) u_xlat (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .req_valid_i       (xreq_valid),
+      .req_valid_i       (xreq_valid || el_xreq_valid),
       .req_ready_o       (xreq_ready),
-      .req_idx_i         (xl_idx),
+      .req_idx_i         (el_xreq_valid ? el_idx : xl_idx),
       .req_page_i        (xreq_page),
-      .req_tag_i         (xl_e.tag),
-      .req_vpn_i         (xreq_vpn),
-      .req_store_i       (xl_e.store),
+      .req_tag_i         (el_xreq_valid ? el_tag : xl_e.tag),
+      .req_vpn_i         (el_xreq_valid ? el_xreq_vpn : xreq_vpn),
+      .req_store_i       (el_xreq_valid ? el_store : xl_e.store),
       .abort_i           (abort_i),
       .kill_i            (kill_i),
       .xlat_req_valid_o  (xlat_req_valid_o),
@@ -438,7 +554,7 @@ module bv_lsu #(
       logic other_kind;
       logic hit;
       older      = vld_q[i] && (slot_rel(idx_t'(i), idx_t'(head_q)) < rel(sf_q, head_q));
-      other_kind = !ptq_q[i].illegal && !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
+      other_kind = !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
       hit        = overlap(ptq_q[i].lo, ptq_q[i].hi, sf_e.lo, sf_e.hi);
       if (older && other_kind && hit) begin
         sf_order_ok = 1'b0;
@@ -453,7 +569,7 @@ module bv_lsu #(
     sf_adv   = 1'b0;
     sf_ready = 1'b0;
     if (sf_live) begin
-      if (sf_e.illegal || sf_e.aborting || sf_e.finished) begin
+      if (sf_e.aborting || sf_e.finished) begin
         sf_adv = 1'b1;
       end else if (sf_trans_done && sf_st_ok && sf_order_ok) begin
         sf_adv   = 1'b1;
@@ -475,14 +591,19 @@ module bv_lsu #(
     ar_start      = 1'b0;
     ld_skip_abort = 1'b0;
     ld_none       = 1'b0;
+    el_ld_start   = 1'b0;
     if (ld_live && !(ar_busy && (ar_idx == ld_idx))) begin
-      if (ld_e.illegal || ld_e.store || ld_e.issued) begin
+      if (ld_e.store || ld_e.issued) begin
         ld_adv = 1'b1;
+      end else if (el_busy && (el_idx == ld_idx)) begin
+        ld_adv = 1'b0;
       end else if (ld_abort_now) begin
         ld_skip_abort = 1'b1;
         ld_adv        = 1'b1;
       end else if (ld_e.ready) begin
-        if (ld_lim.none) begin
+        if (ld_e.elem) begin
+          el_ld_start = !el_busy && (xl_q == ld_q);
+        end else if (ld_lim.none) begin
           ld_none = 1'b1;
           ld_adv  = 1'b1;
         end else begin
@@ -507,14 +628,19 @@ module bv_lsu #(
     st_start      = 1'b0;
     st_skip_abort = 1'b0;
     st_none       = 1'b0;
+    el_st_start   = 1'b0;
     if (st_live && !(st_busy && (st_idx == st_idx_q))) begin
-      if (st_e.illegal || !st_e.store || st_e.issued) begin
+      if (!st_e.store || st_e.issued) begin
         st_adv = 1'b1;
+      end else if (el_busy && (el_idx == st_idx_q)) begin
+        st_adv = 1'b0;
       end else if (st_abort_now) begin
         st_skip_abort = 1'b1;
         st_adv        = 1'b1;
       end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
-        if (st_lim.none) begin
+        if (st_e.elem) begin
+          el_st_start = !el_busy && (xl_q == st_q);
+        end else if (st_lim.none) begin
           st_none = 1'b1;
           st_adv  = 1'b1;
         end else begin
@@ -547,11 +673,11 @@ module bv_lsu #(
       .ppn_i      (ld_e.ppn),
       .abort_i    (ar_abort),
       .kill_i     (ar_kill),
-      .ar_valid_o (lsu2mem_o.ar_valid),
+      .ar_valid_o (ar_valid),
       .ar_ready_i (mem2lsu_i.ar_ready),
-      .ar_addr_o  (lsu2mem_o.ar_addr),
-      .ar_len_o   (lsu2mem_o.ar_len),
-      .ar_tag_o   (lsu2mem_o.ar_tag),
+      .ar_addr_o  (ar_addr),
+      .ar_len_o   (ar_len),
+      .ar_tag_o   (ar_tag),
       .busy_o     (ar_busy),
       .idx_o      (ar_idx),
       .req_o      (ar_req),
@@ -571,9 +697,9 @@ module bv_lsu #(
     wb_start = 1'b0;
     wb_skip  = 1'b0;
     if (wb_live && (!wb_busy || wb_fin)) begin
-      if (wb_e.illegal || wb_e.store || wb_e.finished) begin
+      if (wb_e.store || wb_e.finished) begin
         wb_skip = 1'b1;
-      end else if (wb_e.any_req || wb_e.issued) begin
+      end else if (!wb_e.elem && (wb_e.any_req || wb_e.issued)) begin
         wb_start = 1'b1;
       end
     end
@@ -607,7 +733,7 @@ module bv_lsu #(
       .r_valid_i     (mem2lsu_i.r_valid),
       .r_data_i      (mem2lsu_i.r_data[DataW-1:0]),
       .r_tag_i       (mem2lsu_i.r_tag),
-      .r_ready_o     (lsu2mem_o.r_ready),
+      .r_ready_o     (wb_r_ready),
       .q_req_o       (wb_q_req),
       .q_eg_o        (wb_q_eg),
       .q_masked_o    (wb_q_masked),
@@ -616,8 +742,8 @@ module bv_lsu #(
       .wr_ann_valid_o(wb_ann_valid),
       .wr_ann_eg_o   (wb_ann_eg),
       .wr_gnt_i      (vrf_wr_gnt_i),
-      .wr_data_o     (vrf_wr_data_o),
-      .wr_be_o       (vrf_wr_be_o),
+      .wr_data_o     (wb_wr_data),
+      .wr_be_o       (wb_wr_be),
       .busy_o        (wb_busy),
       .idx_o         (wb_eng_idx),
       .fin_o         (wb_fin),
@@ -625,7 +751,102 @@ module bv_lsu #(
       .written_end_o (wb_written_end)
   );
 
-  assign vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+  // Element loads take their beats once the writeback pointer reaches them, after every older
+  // load has taken its own
+  assign el_wb_go = el_busy && wb_live && (wb_idx == el_idx) && !wb_busy;
+
+  bv_lsu_elem #(
+      .Cfg(Cfg)
+  ) u_elem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (el_ld_start || el_st_start),
+      .start_idx_i    (el_ld_start ? ld_idx : st_idx_q),
+      .inst_i         (el_ld_start ? make_einst(ld_e) : make_einst(st_e)),
+      .abort_i        (el_abort),
+      .abort_all_i    (abort_i),
+      .kill_i         (el_kill),
+      .wb_go_i        (el_wb_go),
+      .v0_i           (v0_i),
+      .q_req_o        (el_q_req),
+      .query_o        (el_query),
+      .q_gnt_i        (q_gnt[QueryElem]),
+      .sb_ok_i        (sb_ok_i),
+      .rd_idx_valid_o (el_rd_idx_valid),
+      .rd_data_valid_o(el_rd_data_valid),
+      .rd_eg_o        (el_rd_eg),
+      .rd_idx_gnt_i   (vrf_rd_gnt_i[OpndVs2]),
+      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd]),
+      .rd_idx_i       (vrf_rd_data_i[OpndVs2]),
+      .rd_data_i      (vrf_rd_data_i[OpndVd]),
+      .rd_prog_o      (el_prog),
+      .wr_ann_valid_o (el_ann_valid),
+      .wr_ann_eg_o    (el_ann_eg),
+      .wr_gnt_i       (vrf_wr_gnt_i),
+      .wr_data_o      (el_wr_data),
+      .wr_be_o        (el_wr_be),
+      .xreq_valid_o   (el_xreq_valid),
+      .xreq_ready_i   (xreq_ready),
+      .xreq_vpn_o     (el_xreq_vpn),
+      .xrsp_valid_i   (el_xrsp_valid),
+      .xrsp_i         (el_xrsp),
+      .ar_valid_o     (el_ar_valid),
+      .ar_ready_i     (mem2lsu_i.ar_ready),
+      .ar_addr_o      (el_ar_addr),
+      .r_valid_i      (mem2lsu_i.r_valid),
+      .r_data_i       (mem2lsu_i.r_data[DataW-1:0]),
+      .r_err_i        (mem2lsu_i.r_err),
+      .r_ready_o      (el_r_ready),
+      .aw_valid_o     (el_aw_valid),
+      .aw_ready_i     (mem2lsu_i.aw_ready),
+      .aw_addr_o      (el_aw_addr),
+      .w_valid_o      (el_w_valid),
+      .w_room_i       (mem2lsu_i.w_ready),
+      .w_data_o       (el_w_data),
+      .w_strb_o       (el_w_strb),
+      .busy_o         (el_busy),
+      .idx_o          (el_idx),
+      .tag_o          (el_tag),
+      .store_o        (el_store),
+      .issued_o       (el_issued),
+      .fin_o          (el_fin),
+      .result_o       (el_result),
+      .vstart_o       (el_vstart),
+      .cause_o        (el_cause),
+      .tval_o         (el_tval)
+  );
+
+  assign el_abort = ptq_q[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
+  assign el_kill  = el_busy && kill_i[el_tag];
+  assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
+  assign el_xrsp  = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
+
+  // One writer of the port at a time, and the data follows its announce by a cycle
+  always_comb begin
+    vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+    if (el_ann_valid) begin
+      vrf_wr_ann_o = '{valid: 1'b1, tag: el_tag, eg: el_ann_eg};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      el_wrote_q <= 1'b0;
+    end else begin
+      el_wrote_q <= el_ann_valid;
+    end
+  end
+
+  assign vrf_wr_data_o = el_wrote_q ? el_wr_data : wb_wr_data;
+  assign vrf_wr_be_o   = el_wrote_q ? el_wr_be : wb_wr_be;
+
+  // Memory requests of the burst paths and the element path never overlap
+  assign lsu2mem_o.ar_valid = ar_valid || el_ar_valid;
+  assign lsu2mem_o.ar_addr  = el_ar_valid ? el_ar_addr : ar_addr;
+  assign lsu2mem_o.ar_len   = el_ar_valid ? '0 : ar_len;
+  assign lsu2mem_o.ar_tag   = el_ar_valid ? el_tag : ar_tag;
+  assign lsu2mem_o.ar_precise = el_ar_valid;
+  assign lsu2mem_o.r_ready  = wb_r_ready || el_r_ready;
 
   // Store sequencer
   assign st_eng_e = ptq_q[st_idx];
@@ -663,13 +884,13 @@ module bv_lsu #(
       .rd_data_i  (vrf_rd_data_i[OpndVd]),
       .aw_valid_o (st_aw_valid),
       .aw_ready_i (mem2lsu_i.aw_ready),
-      .aw_addr_o  (lsu2mem_o.aw_addr),
-      .aw_len_o   (lsu2mem_o.aw_len),
-      .w_valid_o  (lsu2mem_o.w_valid),
+      .aw_addr_o  (st_aw_addr),
+      .aw_len_o   (st_aw_len),
+      .w_valid_o  (st_w_valid),
       .w_room_i   (mem2lsu_i.w_ready),
-      .w_data_o   (lsu2mem_o.w_data[DataW-1:0]),
-      .w_strb_o   (lsu2mem_o.w_strb[BeatBytes-1:0]),
-      .w_last_o   (lsu2mem_o.w_last),
+      .w_data_o   (st_w_data),
+      .w_strb_o   (st_w_strb),
+      .w_last_o   (st_w_last),
       .busy_o     (st_busy),
       .idx_o      (st_idx),
       .fin_o      (st_fin),
@@ -682,13 +903,24 @@ module bv_lsu #(
     assign lsu2mem_o.w_strb[bv_mem_pkg::MemStrbW-1:BeatBytes] = '0;
   end
 
-  assign lsu2mem_o.aw_valid = st_aw_valid;
+  assign lsu2mem_o.aw_valid = st_aw_valid || el_aw_valid;
+  assign lsu2mem_o.aw_addr  = el_aw_valid ? el_aw_addr : st_aw_addr;
+  assign lsu2mem_o.aw_len   = el_aw_valid ? '0 : st_aw_len;
+  assign lsu2mem_o.w_valid  = st_w_valid || el_w_valid;
+  assign lsu2mem_o.w_data[DataW-1:0] = el_w_valid ? el_w_data : st_w_data;
+  assign lsu2mem_o.w_strb[BeatBytes-1:0] = el_w_valid ? el_w_strb : st_w_strb;
+  assign lsu2mem_o.w_last   = el_w_valid || st_w_last;
   assign lsu2mem_o.kill     = kill_i;
   assign st_aw_fire         = st_aw_valid && mem2lsu_i.aw_ready;
+  assign el_aw_fire         = el_aw_valid && mem2lsu_i.aw_ready;
 
   always_comb begin
     vrf_rd_req_o = '0;
     vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_eng_e.tag, eg: st_rd_eg};
+    if (el_rd_data_valid) begin
+      vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_tag, eg: el_rd_eg};
+    end
+    vrf_rd_req_o[OpndVs2] = '{valid: el_rd_idx_valid, tag: el_tag, eg: el_rd_eg};
   end
 
   // Scoreboard query, oldest requester first
@@ -698,10 +930,12 @@ module bv_lsu #(
   assign q_tag[QueryWb]    = wb_eng_e.tag;
   assign q_tag[QueryStore] = st_eng_e.tag;
   assign q_tag[QueryPrep]  = xl_e.tag;
+  assign q_req[QueryElem]  = el_q_req;
+  assign q_tag[QueryElem]  = el_tag;
 
   bv_age_arb #(
       .N   (Queriers),
-      .TagW(4)
+      .TagW(TagW)
   ) u_query_arb (
       .req_i (q_req),
       .tag_i (q_tag),
@@ -726,6 +960,8 @@ module bv_lsu #(
       sb_query_o.valid  = 1'b1;
       sb_query_o.tag    = xl_e.tag;
       sb_query_o.rd_use = 4'b1000;
+    end else if (q_gnt[QueryElem]) begin
+      sb_query_o = el_query;
     end
   end
 
@@ -737,7 +973,7 @@ module bv_lsu #(
     for (int i = 0; i < Depth; i++) begin
       land_hit[i] = mem2lsu_i.land && vld_q[i] && !ptq_q[i].store
                     && (ptq_q[i].tag == mem2lsu_i.land_tag);
-      land_ready[i] = vld_q[i] && !killed[i] && !ptq_q[i].store && !ptq_q[i].illegal
+      land_ready[i] = vld_q[i] && !killed[i] && !ptq_q[i].store && !ptq_q[i].elem
                       && ptq_q[i].issued && !ptq_q[i].stopped && ptq_q[i].any_req
                       && !ptq_q[i].land_seen && !ptq_q[i].finished
                       && (ptq_q[i].landed == ptq_q[i].bursts);
@@ -764,15 +1000,15 @@ module bv_lsu #(
   ) u_bq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_i       (st_start || st_none),
+      .push_i       (st_start || st_none || el_st_start),
       .push_lo_i    (st_e.lo),
       .push_hi_i    (st_e.hi),
       .push_sealed_i(st_none),
       .push_count_i (!st_lim.fault),
       .full_o       (bq_full),
-      .burst_i      (st_aw_fire),
-      .seal_i       (st_fin),
-      .seal_count_i (!st_stopped && !st_eng_e.lim.fault),
+      .burst_i      (st_aw_fire || el_aw_fire),
+      .seal_i       (st_fin || (el_fin && el_store)),
+      .seal_count_i (el_fin ? (el_result == EndNormal) : (!st_stopped && !st_eng_e.lim.fault)),
       .b_done_i     (mem2lsu_i.b_done),
       .chk_lo_i     (sf_e.lo),
       .chk_hi_i     (sf_e.hi),
@@ -832,7 +1068,7 @@ module bv_lsu #(
       if (xreq_valid && xreq_ready && !rewind) begin
         ptq_q[xl_idx].sent[xreq_page] <= 1'b1;
       end
-      if (xrsp_valid) begin
+      if (xrsp_valid && !el_xrsp_valid) begin
         ptq_q[xrsp_idx].got[xrsp_page]          <= 1'b1;
         ptq_q[xrsp_idx].ppn[xrsp_page]          <= xrsp_ppn;
         ptq_q[xrsp_idx].page_fault[xrsp_page]   <= xrsp_pf;
@@ -870,6 +1106,11 @@ module bv_lsu #(
       if (ld_skip_abort) begin
         ptq_q[ld_idx].issued  <= 1'b1;
         ptq_q[ld_idx].stopped <= 1'b1;
+        if (ld_e.elem) begin
+          ptq_q[ld_idx].finished   <= 1'b1;
+          ptq_q[ld_idx].result     <= EndIntr;
+          ptq_q[ld_idx].vstart_out <= ld_e.vstart;
+        end
       end
       if (st_skip_abort) begin
         ptq_q[st_idx_q].issued     <= 1'b1;
@@ -883,6 +1124,19 @@ module bv_lsu #(
         ptq_q[st_idx_q].finished   <= 1'b1;
         ptq_q[st_idx_q].result     <= st_lim.fault ? EndExc : EndNormal;
         ptq_q[st_idx_q].vstart_out <= st_lim.fault ? st_lim.fault_elem : st_e.vstart;
+      end
+
+      // Element path
+      if (el_issued) begin
+        ptq_q[el_idx].issued <= 1'b1;
+      end
+      if (el_fin) begin
+        ptq_q[el_idx].issued     <= 1'b1;
+        ptq_q[el_idx].finished   <= 1'b1;
+        ptq_q[el_idx].result     <= el_result;
+        ptq_q[el_idx].vstart_out <= el_vstart;
+        ptq_q[el_idx].lim.cause  <= el_cause;
+        ptq_q[el_idx].lim.tval   <= el_tval;
       end
 
       // Load and store completion
@@ -926,11 +1180,6 @@ module bv_lsu #(
       if (intake) begin
         ptq_q[idx_t'(head_q+survivors)] <= in_entry;
         vld_q[idx_t'(head_q+survivors)] <= 1'b1;
-        if (in_entry.illegal) begin
-          ptq_q[idx_t'(head_q+survivors)].finished   <= 1'b1;
-          ptq_q[idx_t'(head_q+survivors)].result     <= EndExc;
-          ptq_q[idx_t'(head_q+survivors)].vstart_out <= in_entry.vstart;
-        end
       end
     end
   end
@@ -958,20 +1207,20 @@ module bv_lsu #(
         unique case (head_e.result)
           EndExc: begin
             done_q.exc   <= 1'b1;
-            done_q.cause <= head_e.illegal ? CauseIllegal : head_lim.cause;
-            done_q.tval  <= head_e.illegal ? '0 : head_lim.tval;
+            done_q.cause <= head_lim.cause;
+            done_q.tval  <= head_lim.tval;
           end
           EndIntr: done_q.intr <= 1'b1;
           EndTrim: done_q.vl_trim <= 1'b1;
           default: ;
         endcase
-        if (!head_e.store && !head_e.illegal
+        if (!head_e.store
             && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
           vld_cnt_q <= vld_cnt_q + 1'b1;
         end
       end
 
-      prog_q <= '0;
+      prog_q <= el_prog;
       if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
         prog_q.valid   <= 1'b1;
         prog_q.tag     <= st_eng_e.tag;
@@ -979,7 +1228,7 @@ module bv_lsu #(
         prog_q.next_eg <= st_rd_eg + 1'b1;
       end
 
-      safe_q     <= sf_ready && !sf_lim.fault;
+      safe_q     <= sf_ready && !sf_lim.fault && !sf_e.elem;
       safe_tag_q <= sf_e.tag;
       land_q     <= land_pick_valid;
       land_tag_q <= ptq_q[land_pick].tag;
@@ -1037,10 +1286,24 @@ module bv_lsu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
   a_w_with_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu2mem_o.w_valid |-> wr_perm_i[st_eng_e.tag]);
+    st_w_valid |-> wr_perm_i[st_eng_e.tag]);
   a_ann_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> wb_busy && vld_q[wb_eng_idx]);
+    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_busy && vld_q[el_idx]) : (wb_busy && vld_q[wb_eng_idx]));
+  a_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid && wb_ann_valid));
+  a_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_rd_data_valid && st_rd_valid));
+  a_one_xreq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_xreq_valid && xreq_valid));
+  a_one_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ar_valid && ar_valid));
+  a_one_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_w_valid && st_w_valid));
+  a_one_beat_taker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_r_ready && wb_r_ready));
+  a_el_w_with_permission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) el_w_valid |-> wr_perm_i[el_tag]);
   a_one_land_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_hit));
   a_land_after_issue :

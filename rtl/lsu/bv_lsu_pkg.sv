@@ -9,6 +9,13 @@ package bv_lsu_pkg;
   localparam int unsigned PpnW = 44;
   localparam int unsigned MaxBeats = 16;
   localparam int unsigned BurstCntW = 3;  // read bursts of one access, at most 4
+  localparam int unsigned FieldW = 3;  // segment field, 0 .. 7
+  localparam int unsigned EgW = 7;  // physical element group
+  localparam int unsigned BeatOffW = 5;  // byte in a beat of the default configuration
+  localparam int unsigned SegBytes = 64;  // largest segment, 8 fields of 8 bytes
+  localparam int unsigned SegByteW = 6;
+  localparam int unsigned PieceW = 4;  // bytes in a piece, 1 .. 8
+  localparam int unsigned VpnW = 52;
 
   // How an entry ends
   typedef enum logic [1:0] {
@@ -32,12 +39,19 @@ package bv_lsu_pkg;
   // Pre-translation queue entry
   typedef struct packed {
     // from the uop
-    logic [3:0]           tag;
+    logic [UopTagW-1:0]   tag;
     logic                 store;
     logic                 masked;
-    logic                 illegal;       // element-path access, reported as illegal instruction
     logic                 fof;
-    logic [1:0]           eew;
+    logic [1:0]           eew;           // data EEW, log2 bytes
+    // element path
+    logic                 elem;          // strided, indexed or segment access
+    logic                 indexed;
+    logic [FieldW-1:0]    nf;
+    logic [1:0]           ieew;          // index EEW, log2 bytes
+    logic [63:0]          stride;
+    logic [EgW-1:0]       vs2_eg0;
+    logic [2:0]           field_log;     // EGs per field, log2
     logic [ElemW-1:0]     vstart;
     logic [ElemW-1:0]     evl;
     logic [63:0]          base;
@@ -80,6 +94,46 @@ package bv_lsu_pkg;
     bv_lsu_limit_t        lim;           // set when the entry becomes ready
   } bv_lsu_entry_t;
 
+
+  // Element-path instruction as the engine takes it
+  typedef struct packed {
+    logic [UopTagW-1:0] tag;
+    logic               store;
+    logic               indexed;
+    logic               masked;
+    logic               fof;
+    logic [FieldW-1:0]  nf;
+    logic [1:0]         deew;
+    logic [1:0]         ieew;
+    logic [ElemW-1:0]   vstart;
+    logic [ElemW-1:0]   evl;
+    logic [63:0]        base;
+    logic [63:0]        stride;
+    logic [EgW-1:0]     vd_eg0;
+    logic [EgW-1:0]     vs2_eg0;
+    logic [2:0]         field_log;
+  } bv_lsu_einst_t;
+
+  // One single-beat access of the element path: a whole element field, or the part of one on
+  // one side of a beat boundary
+  typedef struct packed {
+    logic [ElemW-1:0]    seg;      // element or segment index
+    logic                first;    // first piece of its segment
+    logic                last;     // last piece of its segment
+    logic [63:0]         va;
+    logic [PieceW-1:0]   size;
+    logic                newpage;  // takes the next translation
+    logic [EgW-1:0]      eg;       // register EG of the field
+    logic [BeatOffW-1:0] rb;       // first byte in that EG
+    logic [SegByteW-1:0] sb;       // first byte in the segment buffer
+  } bv_lsu_piece_t;
+
+  // Translation of a page
+  typedef struct packed {
+    logic [PpnW-1:0] ppn;
+    logic            page_fault;
+    logic            access_fault;
+  } bv_lsu_page_t;
 
   // Byte rotation towards index 0 by amount bytes
   function automatic logic [255:0] rot_down(logic [255:0] data, logic [4:0] amount,

@@ -21,6 +21,7 @@ package bv_mem_pkg;
     logic [63:0]          ar_addr;
     logic [MemBurstW-1:0] ar_len;
     logic [3:0]           ar_tag;
+    logic                 ar_precise;  // an error goes back with the beat, not to the syndrome
     // in-order read data
     logic                 r_ready;
     // write burst and its data beats, in program order
@@ -43,6 +44,7 @@ package bv_mem_pkg;
     logic                r_valid;   // next beat in allocation order
     logic [MemDataW-1:0] r_data;
     logic [3:0]          r_tag;
+    logic                r_err;     // SLVERR or DECERR on a precise read
     logic                b_done;    // one write burst completed, in program order
     logic                land;      // the last beat of a live read burst arrived
     logic [3:0]          land_tag;

@@ -116,6 +116,7 @@ module bv_mem_if #(
       .alloc_len_i  (lsu2mem_i.ar_len),
       .alloc_tag_i  (lsu2mem_i.ar_tag),
       .alloc_addr_i (lsu2mem_i.ar_addr),
+      .alloc_precise_i(lsu2mem_i.ar_precise),
       .alloc_id_o   (lrob_alloc_id),
       .kill_i       (lsu2mem_i.kill),
       .beat_valid_i (r_beat),
@@ -131,7 +132,8 @@ module bv_mem_if #(
       .out_valid_o  (mem2lsu_o.r_valid),
       .out_ready_i  (lsu2mem_i.r_ready),
       .out_data_o   (mem2lsu_o.r_data[DataW-1:0]),
-      .out_tag_o    (mem2lsu_o.r_tag)
+      .out_tag_o    (mem2lsu_o.r_tag),
+      .out_err_o    (mem2lsu_o.r_err)
   );
 
   if (DataW < bv_mem_pkg::MemDataW) begin : g_pad_rdata

@@ -12,6 +12,10 @@ rtl/lsu/bv_lsu_ar.sv
 rtl/lsu/bv_lsu_ldwb.sv
 rtl/lsu/bv_lsu_store.sv
 rtl/lsu/bv_lsu_bq.sv
+rtl/lsu/bv_lsu_eagen.sv
+rtl/lsu/bv_lsu_eld.sv
+rtl/lsu/bv_lsu_elem.sv
+rtl/lsu/bv_lsu_est.sv
 rtl/lsu/bv_lsu.sv
 rtl/memif/bv_wbuf.sv
 rtl/memif/bv_lrob.sv
