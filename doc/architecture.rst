@@ -246,12 +246,32 @@ masked off cannot fault.
 
 Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
-register byte order, so a misaligned base costs one extra beat. Strided, indexed and segment
-accesses move one element per cycle through an element path as single aligned beats with byte
-strobes, and an element that crosses a beat or page boundary is split in two. Strided and indexed
-stores translate all their elements in a probe pass before the first write, because no data write
-may leave before every page of the instruction is translated. Indexed accesses always run in
-element order, which satisfies both the ordered and unordered forms.
+register byte order, so a misaligned base costs one extra beat.
+
+Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``), one
+instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
+``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
+and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
+``vstart`` per cycle. An indexed access keeps one EG of its index group in a buffer, read through
+the scoreboard like any other source, and adds the selected index to the base. A field that
+crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
+with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
+
+For a load, ``bv_lsu_eld`` sends each piece as a one-beat read and remembers where its bytes go,
+with up to 16 reads in flight. Returning beats are rotated into a collect buffer, which holds
+one EG for a plain access and one segment (up to 64 bytes) for a segment access. The bytes of an
+element count only once its last piece has arrived, so a fault, an abort or a bus error inside an
+element, or inside a segment, leaves that element or segment unwritten. A drain register then
+writes the EG, or the fields of the segment one per cycle, while the next one collects. Plain
+accesses write their EGs in increasing order and chain like unit-stride loads. Segment accesses
+publish their destination at completion.
+
+For a store, ``bv_lsu_est`` first runs a probe pass over the same pieces, which only checks
+translations, because no data write may leave before every page of the instruction is
+translated. The access pass then runs the address generator again, reads each source EG once
+through the scoreboard, rotates the field into place and sends one AW and one W beat per piece.
+Indexed accesses always run in element order, which satisfies both the ordered and unordered
+forms.
 
 The memory interface allocates a free read ID and a contiguous run of LROB slots for each AR. R
 beats land in their slots in any ID order, and the LSU consumes slots strictly in allocation order.

@@ -313,6 +313,9 @@ Every instruction that reaches commit gets exactly one commit response, in progr
   No register element and no memory byte at or past ``vstart`` has been written.
 * A fault-only-first load whose first faulting element is past element 0 does not trap. It
   responds committed and sets ``vl`` to the number of elements loaded.
+* For segment accesses ``vstart`` counts segments. A fault on any field of segment k reports
+  ``vstart`` k and leaves every field of segment k unwritten, in the registers for a load and in
+  memory for a store. A segment fault-only-first load trims ``vl`` to k when k is past 0.
 
 An exception response and an interrupted response flush every younger instruction, so those get
 no response. ``issue_ready_o`` stays low from the cycle after such a response is produced until
@@ -371,6 +374,36 @@ accepts instructions again.
      - The rest of the burst already announced on AW goes out with all strobes low. ``vstart`` is the element holding the first byte not sent, so that element may be partly written and is written again on resume.
    * - A unit-stride load is interrupted
      - It sends no more reads, writes the EGs whose reads were already sent, and reports ``vstart`` at the first element of the first unwritten EG.
+   * - A strided, indexed or segment load is interrupted
+     - It sends no read for a later segment, waits for the reads already sent and writes their segments, and reports ``vstart`` at the first segment not written. A segment whose reads were only partly sent (because a translation it needed was dropped by the abort) is not written and becomes ``vstart``.
+   * - A strided, indexed or segment store is interrupted
+     - It sends no W beat for a later segment and reports ``vstart`` at the first segment whose beats were not all sent. A store stopped inside a segment, which happens only when a translation it needed was dropped, may have written some fields of segment ``vstart``, and they are written again on resume.
+   * - A strided or indexed store is interrupted during its probe pass
+     - Nothing has been written, and it reports its own ``vstart``.
+
+Element-path accesses
+---------------------
+
+Strided, indexed and segment accesses move one element field per cycle, each as a single-beat
+read or write with byte strobes. A field that crosses a beat boundary (and so every field that
+crosses a 4 KiB page) is split into two beats, and each beat is translated through the page it
+touches. A translation request is sent whenever a beat lies on a different page than the beat
+before it, with at most four requests outstanding, so an indexed access can translate one page
+per element. Masked-off elements are neither translated nor accessed, and a masked-off element
+can never fault.
+
+A load reads ahead of its register writes with up to 16 reads outstanding. Its elements are
+written to the registers in element order, and each element, or each whole segment, is written
+only after all of its beats have returned without error.
+
+A store first runs a probe pass that translates every beat it will write, in element order,
+without sending anything on AXI. Its access pass then translates again as it goes and writes
+the segments below the first fault found by the probe. A store that faults in its probe pass
+therefore writes every active segment below the fault and then reports the fault.
+
+Younger vector memory instructions do not translate until an element-path access has sent its
+last read (for a load) or finished (for a store). Element-path accesses commit only when they
+finish, so younger instructions never commit before them.
 
 Memory ordering
 ---------------
@@ -450,6 +483,10 @@ AXI4 usage
      - Success
    * - SLVERR, DECERR on a unit-stride, whole-register or mask access
      - Imprecise: the syndrome CSR latches the first error and ``bus_err_irq_o`` rises, and load data is written as returned. These reads are sent only once the instruction is known not to fault, so it will commit unless an older instruction traps, in which case the error is dropped with the flushed load.
+   * - SLVERR, DECERR on a read of a strided, indexed or segment load
+     - Precise: the load has not committed, because it commits only when it finishes. It reports a load access fault (cause 5) at the element or segment of the failing beat, with ``tval`` the virtual address of the first byte of that beat's part of the element. Nothing is latched in the syndrome CSR. A fault-only-first segment load whose failing segment is past 0 trims ``vl`` instead.
+   * - SLVERR, DECERR on a B response of any store
+     - Imprecise, as above. A store finishes, and so commits, when its last W beat has been sent, so every B response belongs to a committed store.
    * - SLVERR and DECERR in the same cycle on R and B
      - The B error is latched first
 

@@ -15,30 +15,16 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_elem``
-     - Strided, indexed and segment accesses are not built, so they are answered as illegal instructions.
-   * - ``top:mem_fault``
-     - Its faulting accesses are strided and indexed loads and stores, which are not built.
    * - ``top:axi_stress``
-     - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
-   * - ``top:corner``
-     - The segment load split across a page is not built.
+     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent.
    * - ``top:random``
      - The random stream includes strided, indexed and segment accesses, which are not built.
    * - ``top:intr_latency``
      - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:fault_resume``
      - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:dr1``
-     - The faulting long load of the DR-1 sequence is a ``vlse32.v``, which is not built.
-   * - ``top:dr2``
-     - The faulting instruction of the DR-2 sequence is a ``vlse32.v``, which is not built.
    * - ``top:dr9``
      - FP reductions are not built.
-   * - ``top:dr10``
-     - The element-path stores of the DR-10 sequence are not built.
-   * - ``top:rev1``
-     - The fault after the fault-only-first trim is taken on a strided load, which is not built.
    * - ``top:reset_mid``
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
@@ -71,12 +57,8 @@ Features not built
 
    * - Feature
      - Reason
-   * - Strided, indexed and segment loads and stores (the LSU element path)
-     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs.
    * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
      - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
-   * - Precise access fault on an AXI error of an uncommitted load
-     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
