@@ -31,6 +31,23 @@ from Spike traces and from softfloat vectors. A scoreboard compares every commit
 scalar result, completion report and CSR value, and the register file at the end of each test,
 and prints every mismatch.
 
+FP reduction vectors
+--------------------
+
+``make fred-vectors`` runs ``dv/tests/bv_gen_fred_vectors.py``, which writes
+``dv/cases/bv_fred_vectors.txt`` from a fixed seed. Each line holds one reduction: the
+instruction, SEW, LMUL, ``vl``, ``vm``, ``frm``, ``vstart``, the kind of data, the expected
+``vd[0]`` and ``fflags``, and the images of ``vs1``, ``v0`` and the ``vs2`` group. The expected
+values come from SoftFloat. The unordered sums use the tree order of ``architecture.rst``
+(through ``dv/spike/bv_fred_tree.py``), the ordered sums use element order, and ``vfredmin`` and
+``vfredmax`` follow the RISC-V ``fmin`` and ``fmax`` rules. The top-level tests load the three
+registers with whole-register loads, run the reduction, and check ``vd`` and the completion
+report's ``fflags`` against the line. Elements past ``vl`` hold random data, NaNs included.
+
+With no active element (all masked off) the result is ``vs1[0]`` with no flags. For
+``vfredusum`` and ``vfwredusum`` with a NaN in ``vs1[0]`` this differs from adding the identity,
+which would return the canonical NaN, so the generator keeps ``vs1[0]`` a number in that case.
+
 Spike replay
 ------------
 
@@ -57,18 +74,56 @@ Test plan
      - Every FMA operation, compares, sign ops, classify, conversions, divide and square root in all five rounding modes with special values and exact flags (unit testbenches against softfloat)
    * - Mask and permute
      - Mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``, scalar moves, slides with ``vstart`` mid-register, whole-register moves
+   * - FP reductions
+     - All six FP reductions at binary32 and binary64 (``vfwredusum`` and ``vfwredosum`` from binary32), masked and unmasked, every LMUL, all five rounding modes, with NaNs, infinities, signed zeros, subnormals, overflow and cancellation, against SoftFloat in the tree order or element order with exact ``fflags``; ``vl`` 0 writes nothing and a nonzero ``vstart`` raises cause 2 (``top:fred``); the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors (``top:dr9``)
    * - Memory
      - Unit-stride at every EEW with misaligned bases, page crossing, faults on element 0 and later elements, masked-off faulting pages, back-pressure, reordering, error responses
    * - Chaining
      - A consumer reads an EG in its producer's write cycle; a ``vsetvli`` that changes SEW between chained instructions; ``v0`` hazards
    * - Traps and interrupts
-     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs
+     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``)
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset
    * - Performance
-     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``)
+
+Memory corner tests
+-------------------
+
+These top-level tests take their expected values from the reference model. In the model a
+strided, indexed or segment load also faults on a beat that the AXI memory model will answer with
+SLVERR or DECERR, as a load access fault at the first active element touching that beat. Each
+run takes a few seconds of simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What is checked
+   * - ``top:mem_seg_page``
+     - Segment loads and stores with 2 to 8 fields at every EEW, unit-stride, strided (positive and negative stride) and indexed, with one segment split across a 4 KiB page inside a field, at a field boundary and at a segment boundary; then a page fault and an access fault on the second page, which trap at the split segment and resume
+   * - ``top:mem_fof``
+     - Fault-only-first loads at every EEW: a fault on element 0 traps and resumes, a fault on a later element (also one that straddles into the page) trims ``vl``; segment forms with the fault in a later field of segment 0 (trap) and in segment ``k`` (trim to ``k``); element 0 masked off with a fault on element 1, which trims instead of trapping. ``vl`` is read after each
+   * - ``top:mem_probe``
+     - Strided, indexed and segment stores with one page per element whose last element faults (also a negative stride, a masked store and a last element that straddles into the faulting page). At the ports no W beat may leave before the faulting translation has answered, no element-path burst may be longer than one beat, and the faulting element must still hold its old bytes when the exception response is taken. The resumed run must equal the unbroken run
+   * - ``top:mem_idx_resume``
+     - Indexed loads, ordered and unordered, with index EEW 16 to 64, one page per element in shuffled order, some elements straddling two pages, segments of two fields, page and access faults on three random element pages and aborts at a 30-cycle memory latency; the resumed run must equal the unbroken run
+   * - ``top:mem_axi_err``
+     - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
+
+The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
+element masked off, empty mask stores) between plain stores and loads, and a store that must send
+its W beats before the data of an older load of other bytes returns from a 200-cycle memory. It
+prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. Its
+element-path reference (strided, indexed and segment addresses and register layout, faults per
+segment, precise read errors on beats that always fail) is checked only when the testbench is
+built with ``ElemPath`` set, because the element path is not built yet. The memory interface
+testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
+64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
+draining so that every live beat must come out.
 
 Cover points
 ------------

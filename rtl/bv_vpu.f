@@ -29,6 +29,9 @@ rtl/fpu/bv_fp_cvt.sv
 rtl/fpu/bv_fp_est.sv
 rtl/fpu/bv_fp_lzc.sv
 rtl/fpu/bv_fp_misc.sv
+rtl/fpu/bv_fred_add.sv
+rtl/fpu/bv_fred_core.sv
+rtl/fpu/bv_fred_widen.sv
 rtl/fpu/bv_fpu.sv
 rtl/fpu/bv_frec7_table.sv
 rtl/fpu/bv_frsqrt7_table.sv
@@ -71,5 +74,6 @@ rtl/vrf/bv_seq_back.sv
 rtl/vrf/bv_seq_front.sv
 rtl/vrf/bv_uop_queue.sv
 rtl/vrf/bv_vrf.sv
+rtl/vrf/bv_wr_full.sv
 rtl/bv_vpu.sv
 rtl/bv_vpu_reduced.sv
