@@ -21,3 +21,4 @@ rtl/memif/bv_wbuf.sv
 rtl/memif/bv_lrob.sv
 rtl/memif/bv_mem_if.sv
 dv/unit/lsu/tb_lsu.sv
+-GElemPath=1
