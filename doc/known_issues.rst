@@ -15,24 +15,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_elem``
-     - Strided, indexed and segment accesses are not built, so they are answered as illegal instructions.
-   * - ``top:mem_fault``
-     - Its later-element faults land on strided loads and stores, which are not built.
    * - ``top:axi_stress``
-     - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
-   * - ``top:corner``
-     - The segment load split across a page is not built.
+     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent.
    * - ``top:random``
      - The random stream includes strided, indexed and segment accesses, which are not built.
    * - ``top:intr_latency``
      - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:fault_resume``
      - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:dr1``
-     - The faulting long load of the DR-1 sequence is a ``vlse32.v``, which is not built.
-   * - ``top:dr2``
-     - The faulting instruction of the DR-2 sequence is a ``vlse32.v``, which is not built.
    * - ``top:dr9``
      - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
    * - ``top:fred``
@@ -41,10 +31,6 @@ Failing tests
      - FP reductions are not built, so no abort finds an ordered reduction in flight.
    * - ``top:short_stream``
      - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
-   * - ``top:dr10``
-     - The element-path stores of the DR-10 sequence are not built.
-   * - ``top:rev1``
-     - The fault after the fault-only-first trim is taken on a strided load, which is not built.
    * - ``top:reset_mid``
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:mem_seg_page``
@@ -81,12 +67,8 @@ Features not built
 
    * - Feature
      - Reason
-   * - Strided, indexed and segment loads and stores (the LSU element path)
-     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs. ``unit:lsu`` expects that answer and checks its element-path reference only when built with ``ElemPath`` set, which must be made the default when the element path lands.
    * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
      - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
-   * - Precise access fault on an AXI error of an uncommitted load
-     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors. ``top:mem_axi_err`` checks both kinds.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
