@@ -48,8 +48,8 @@ Units
      - ``bv_mask``
      - mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``
    * - Permute and reduction
-     - ``bv_perm``
-     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, reductions
+     - ``bv_perm``, ``bv_perm_fred``
+     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, integer and FP reductions
    * - Load-store
      - ``bv_lsu``
      - every RVV memory instruction, the pre-translation queue, the translation port, realignment, memory ordering
@@ -143,7 +143,11 @@ destination or a narrowing source covers twice the EGs of the other side. Writer
 destination EGs in increasing order and readers read their sources in increasing order.
 
 Each unit asks one question per cycle: may this tag read these source EGs and write this
-destination EG now. The answer is computed against every older tag in parallel on flops.
+destination EG now. The answer is computed against every older tag in parallel on flops. The
+mask and permute units hold several instructions at once, reading for one while the results of
+an earlier one wait in their write queue, so each of them also has a write-only question of its
+own. Its read question and its write question name different tags and are answered in the same
+cycle, which lets a stream of one-EG instructions move one EG per cycle.
 
 * Read of EG ``p`` (RAW): no older tag writes ``p`` with its write pointer at or below ``p``.
 * Write of EG ``p`` (WAR): no older tag reads ``p`` with its read pointer at or below ``p``.
@@ -263,6 +267,14 @@ with data and strobes in separate arrays of at most 4,096 bits each.
 Permutes and reductions
 -----------------------
 
+The mask and permute units share one register-file port (``bv_xlane_port``). A sequencer hands it
+one step at a time, the EGs that step reads, and the port returns the step with its operands two
+cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
+up to eight instructions in contexts. An instruction takes a context when the one before it
+has issued its last step, and leaves it when its last write has happened and it has reported.
+That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
+instructions run at one EG per cycle when the scoreboard and the banks never refuse.
+
 Slides keep the previous source EG in a register, so each source EG is read once and a slide
 moves one EG per cycle. ``vslidedown`` reads past VLMAX as zero.
 
@@ -281,6 +293,26 @@ are then combined by a log-step butterfly: at each step with half-width ``h`` (`
 for ``i < h``. Finally the result is ``acc[0] + vs1[0]``. Spike sums in element order, so for
 these two instructions the checker takes its expected value from this order, never from Spike.
 ``vfredosum`` and ``vfwredosum`` add the active elements one at a time in element order.
+
+The FP reductions run in ``bv_perm_fred`` on one reduction adder slice per 64-bit word of an EG
+(``bv_fred_add``, three cycles, one binary64 or two binary32 operations per slice). The first
+source EG is copied into the accumulator, and every later one is added to it in all slices at
+once. ``vfwredusum`` widens each source EG into two binary64 halves and adds the low half, then
+the high half. Each fold level of the butterfly is one add across the slices whose elements are
+below the half-width, with the other lanes fed the identity so that they raise no flag. The last
+add takes ``vs1[0]``. ``vfredmin`` and ``vfredmax`` use the same order with the canonical NaN as
+identity, which minimumNumber and maximumNumber pass over, so their result and flags equal those
+of the element order. The ordered sums keep one accumulator element and skip inactive elements
+without an add.
+
+Every add depends on the one before it, so the datapath issues one add every three cycles and
+bypasses each result into the next add. It holds one source EG and asks for the next one only
+once the held EG has gone into the adder, which keeps the port pipeline full without a larger
+buffer. With no active element, ``vd[0]`` takes ``vs1[0]`` unchanged and no flag is raised. The
+``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported with
+completion. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
+the final add, so about 57 cycles after its first source EG arrives. A widening sum doubles the
+accumulator adds.
 
 Pipelines and budgets
 ---------------------

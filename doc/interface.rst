@@ -329,6 +329,32 @@ waits inside the unit until every older vector instruction has completed, so a r
 saturating instruction always sees its saturation and a ``csrwi vxsat, 0`` behind a saturating
 instruction always leaves 0.
 
+Reductions
+~~~~~~~~~~
+
+A reduction writes only element 0 of ``vd``, and every other element of ``vd`` keeps its value.
+With ``vl`` 0 it writes nothing. A reduction issued with a nonzero ``vstart`` is an illegal
+instruction. When no element is active, element 0 of ``vd`` takes ``vs1[0]`` bit for bit (a NaN
+is not made canonical) and ``fflags`` stays 0.
+
+``vfredusum`` and ``vfwredusum`` add in the fixed tree order of the architecture document
+(section Permutes and reductions), with inactive elements replaced by -0.0 (+0.0 when ``frm`` is
+RDN). Their result and ``fflags`` are exactly those of that order, which can differ from
+``vfredosum`` on the same operands. ``vfredosum`` and ``vfwredosum`` add the active elements in
+element order, starting from ``vs1[0]``. ``vfredmin`` and ``vfredmax`` give the same result in
+any order. ``fflags`` is the OR of the flags of every add in the order used, plus NV for a
+signaling NaN among the active elements of a widening reduction.
+
+.. list-table:: Reductions at abort
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - The abort reaches a reduction before its last source element group was read
+     - It responds interrupted with ``vstart`` 0 and restarts from element 0. Nothing of it was written.
+   * - The abort reaches it after that read
+     - It finishes, writes element 0 and responds committed.
+
 Interrupts and abort
 --------------------
 

@@ -33,8 +33,6 @@ Failing tests
      - The faulting long load of the DR-1 sequence is a ``vlse32.v``, which is not built.
    * - ``top:dr2``
      - The faulting instruction of the DR-2 sequence is a ``vlse32.v``, which is not built.
-   * - ``top:dr9``
-     - FP reductions are not built.
    * - ``top:dr10``
      - The element-path stores of the DR-10 sequence are not built.
    * - ``top:rev1``
@@ -43,6 +41,10 @@ Failing tests
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
      - Measures 13 cycles against the limit of 12 (see below).
+   * - ``unit:perm``
+     - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
+   * - ``unit:perm_abort``
+     - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
 
 Targets not met
 ---------------
@@ -56,7 +58,7 @@ Targets not met
    * - Kernel A within 12 cycles of the load's last R beat (``top:kernel_a`` in ``make test``)
      - 13 cycles after two attempts (15 before the per-bank write buffers). The LSU announces each load EG one cycle after its data beat instead of in the beat's own cycle, and the ALU trails the multiplier by four cycles instead of two because of one read-bank conflict (five reads per EG against four banks) and one write-bank collision.
    * - 99% of 2,000 Spike replays (``make regress``)
-     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
+     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed and segment classes, which are not built.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
 
@@ -71,8 +73,6 @@ Features not built
      - Reason
    * - Strided, indexed and segment loads and stores (the LSU element path)
      - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs.
-   * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
-     - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
    * - Precise access fault on an AXI error of an uncommitted load
      - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors.
    * - Coverage and formal targets
@@ -97,6 +97,8 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
+   * - M06 and M29 (``bv_perm``)
+     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer) and M27 (``bv_lrob``, a reset condition)
@@ -115,8 +117,8 @@ Weaknesses found by reasoning
      - Reason
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
-   * - Short instructions in the mask and permute units
-     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG.
+   * - Commit budget charge of the unordered FP reductions
+     - Decode charges 40 plus the EGs, but the adds of an unordered FP reduction depend on each other at the adder latency of 3. Counted from the RTL, an LMUL 8 ``vfredusum`` at SEW 32 takes about 65 cycles and an LMUL 8 ``vfwredusum`` about 110, more than the 72-cycle budget, so a committed one can stretch the 96-cycle interrupt bound. Not measured by a test yet.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
    * - Random initial state at the first clock edge

@@ -57,6 +57,8 @@ rtl/memif/bv_lrob.sv
 rtl/memif/bv_mem_if.sv
 rtl/memif/bv_wbuf.sv
 rtl/perm/bv_perm.sv
+rtl/perm/bv_perm_step.sv
+rtl/perm/bv_perm_fred.sv
 rtl/perm/bv_perm_gather.sv
 rtl/perm/bv_perm_red.sv
 rtl/perm/bv_perm_setup.sv

@@ -91,6 +91,11 @@ module bv_vpu
   // Scoreboard
   bv_sb_query_t   [NumUnits-1:0]                            sb_query;
   logic           [NumUnits-1:0]                            sb_ok;
+  bv_sb_query_t   [NumUnits-1:0]                            sb_wr_query;
+  // Only the cross-lane units read their write answers
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [NumUnits-1:0]                            sb_wr_ok;
+  // verilator lint_on UNUSEDSIGNAL
   bv_sb_rd_prog_t [NumUnits-1:0]                            sb_rd_prog;
   bv_sb_fin_t     [NumUnits-1:0]                            sb_fin;
 
@@ -203,7 +208,12 @@ module bv_vpu
       .bus_err_irq_o   (bus_err_irq_o)
   );
 
-  // Scoreboard and chaining
+  // Scoreboard and chaining; only the cross-lane units write under a query of their own
+  assign sb_wr_query[UnitAlu] = '0;
+  assign sb_wr_query[UnitMdu] = '0;
+  assign sb_wr_query[UnitFpu] = '0;
+  assign sb_wr_query[UnitLsu] = '0;
+
   bv_scoreboard #(
       .Cfg(Cfg)
   ) u_scoreboard (
@@ -216,6 +226,8 @@ module bv_vpu
       .head_tag_i  (head_tag),
       .query_i     (sb_query),
       .ok_o        (sb_ok),
+      .wr_query_i  (sb_wr_query),
+      .wr_ok_o     (sb_wr_ok),
       .rd_prog_i   (sb_rd_prog),
       .wr_ann_i    (vrf_wr_ann),
       .wr_gnt_i    (vrf_wr_gnt),
@@ -266,6 +278,8 @@ module bv_vpu
       .abort_tag_i  (abort_tag),
       .sb_query_o   (sb_query[UnitMask]),
       .sb_ok_i      (sb_ok[UnitMask]),
+      .sb_wr_query_o(sb_wr_query[UnitMask]),
+      .sb_wr_ok_i   (sb_wr_ok[UnitMask]),
       .sb_rd_prog_o (sb_rd_prog[UnitMask]),
       .sb_fin_o     (sb_fin[UnitMask]),
       .vrf_rd_req_o (vrf_rd_req[UnitMask]),
@@ -295,6 +309,8 @@ module bv_vpu
       .abort_tag_i  (abort_tag),
       .sb_query_o   (sb_query[UnitPerm]),
       .sb_ok_i      (sb_ok[UnitPerm]),
+      .sb_wr_query_o(sb_wr_query[UnitPerm]),
+      .sb_wr_ok_i   (sb_wr_ok[UnitPerm]),
       .sb_rd_prog_o (sb_rd_prog[UnitPerm]),
       .sb_fin_o     (sb_fin[UnitPerm]),
       .vrf_rd_req_o (vrf_rd_req[UnitPerm]),

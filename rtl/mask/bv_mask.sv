@@ -1,9 +1,9 @@
 // Mask unit: mask logic, vcpop, vfirst, vmsbf, vmsif, vmsof, viota and vid.
 // The sequencer walks the destination EGs of one instruction in order (source EGs for vcpop and
 // vfirst) and hands one step per cycle to the register-file port; the datapath computes each
-// step when its operands come back, carrying the count or the found flag from EG to EG. Four
-// contexts let the next instructions issue while earlier ones drain their writes, and each
-// context reports as soon as its last write is done. Mask destinations are merged with the old
+// step when its operands come back, carrying the count or the found flag from EG to EG. Eight
+// contexts cover the seven cycles from issue to report, so one-EG instructions issue back to
+// back, and each context reports as soon as its last write is done. Mask destinations are merged with the old
 // vd bits, SEW destinations use byte enables.
 module bv_mask
   import bv_pkg::*;
@@ -26,17 +26,19 @@ module bv_mask
     input  uop_t uop_i,
 
     // Commit control
-    input logic [Cfg.Window-1:0] kill_i,
+    input logic [        Cfg.Window-1:0] kill_i,
     // One tag runs at a time in program order, so the unit needs no age compare
     // verilator lint_off UNUSEDSIGNAL
-    input logic [           3:0] head_tag_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  abort_i,
-    input logic [           3:0] abort_tag_i,
+    input logic                          abort_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] abort_tag_i,
 
     // Scoreboard
     output query_t sb_query_o,
     input  logic   sb_ok_i,
+    output query_t sb_wr_query_o,
+    input  logic   sb_wr_ok_i,
     output prog_t  sb_rd_prog_o,
     output fin_t   sb_fin_o,
 
@@ -62,7 +64,8 @@ module bv_mask
   localparam int unsigned StepW = 5;  // up to 16 EGs of a register group
   localparam int unsigned CountW = 11;  // counts and element indices up to VLEN
   localparam int unsigned LogW = 4;
-  localparam int unsigned NumCtx = 4;
+  localparam int unsigned NumCtx = 8;
+  localparam int unsigned VlW = $bits(uop_i.vl);
   localparam int unsigned CtxW = $clog2(NumCtx);
 
   typedef enum logic [2:0] {
@@ -80,7 +83,7 @@ module bv_mask
     logic             issued_all;   // every step handed to the port
     logic             aborting;     // abort seen, stop at the next EG boundary
     logic             stopped;      // stopped by abort before its last step
-    logic [9:0]       stop_vstart;
+    logic [VlW-1:0]   stop_vstart;
     kind_e            kind;
     logic [LogW-1:0]  elem_log;     // log2 of elements per EG
     logic [StepW-1:0] step_last;
@@ -304,14 +307,14 @@ module bv_mask
 
   // First unwritten element when an abort stops the issue
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [9:0] stop_vstart(ctx_t c, logic [StepW-1:0] step);
+  function automatic logic [VlW-1:0] stop_vstart(ctx_t c, logic [StepW-1:0] step);
     // verilator lint_on UNUSEDSIGNAL
     logic [31:0] element;
     element = 32'(step) << c.elem_log;
     if (c.uop.vstart_zero) begin
       return '0;
     end
-    return (element > 32'(c.uop.vstart)) ? 10'(element) : c.uop.vstart;
+    return (element > 32'(c.uop.vstart)) ? VlW'(element) : c.uop.vstart;
   endfunction
 
   assign step_valid = issuing && (!issue_ctx.aborting || presented_q);
@@ -368,6 +371,8 @@ module bv_mask
       .busy_o       (port_busy),
       .sb_query_o   (sb_query_o),
       .sb_ok_i      (sb_ok_i),
+      .sb_wr_query_o(sb_wr_query_o),
+      .sb_wr_ok_i   (sb_wr_ok_i),
       .sb_rd_prog_o (sb_rd_prog_o),
       .vrf_rd_req_o (vrf_rd_req_o),
       .vrf_rd_gnt_i (vrf_rd_gnt_i),

@@ -2,7 +2,8 @@
 // The unit offers one step at a time: the EGs it reads through the three read slots and whether
 // it uses v0. We ask the scoreboard, hold every slot until its bank grants it, and hand the step
 // back with all its operands two cycles after its last grant. Results enter a short write queue
-// whose head is announced with the scoreboard query and written one cycle after the grant.
+// whose head asks its own write query and is written one cycle after the grant, so the reads of
+// one instruction and the writes of an earlier one go ahead in the same cycle.
 // Steps and results carry their tag, so several instructions can be in flight, and a killed tag is
 // dropped from every stage at once.
 module bv_xlane_port
@@ -21,14 +22,14 @@ module bv_xlane_port
     input logic [Cfg.Window-1:0] kill_i,
 
     // Step from the unit
-    input  logic                         step_valid_i,
-    output logic                         step_ready_o,
-    input  logic  [            3:0]      step_tag_i,
-    input  logic  [NumOperands-1:0]      step_rd_use_i,
-    input  logic  [NumOperands-1:0][6:0] step_rd_eg_i,
-    input  logic                         step_v0_i,
-    input  logic  [NumOperands-1:0]      step_prog_i,    // slots whose read may release EGs below
-    input  step_t                        step_info_i,
+    input logic step_valid_i,
+    output logic step_ready_o,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] step_tag_i,
+    input logic [NumOperands-1:0] step_rd_use_i,
+    input logic [NumOperands-1:0][6:0] step_rd_eg_i,
+    input logic step_v0_i,
+    input logic [NumOperands-1:0] step_prog_i,  // slots whose read may release EGs below
+    input step_t step_info_i,
 
     // Step with its operands
     output logic                                           out_valid_o,
@@ -37,7 +38,7 @@ module bv_xlane_port
 
     // Results to write
     input  logic                           res_valid_i,
-    input  logic [                    3:0] res_tag_i,
+    input  logic [ bv_pkg::tag_w(Cfg)-1:0] res_tag_i,
     input  logic [                    6:0] res_eg_i,
     input  logic [  bv_pkg::dlen(Cfg)-1:0] res_data_i,
     input  logic [bv_pkg::dlen(Cfg)/8-1:0] res_be_i,
@@ -46,6 +47,8 @@ module bv_xlane_port
     // Scoreboard
     output query_t sb_query_o,
     input  logic   sb_ok_i,
+    output query_t sb_wr_query_o,
+    input  logic   sb_wr_ok_i,
     output prog_t  sb_rd_prog_o,
 
     // Register file
@@ -62,6 +65,7 @@ module bv_xlane_port
   localparam int unsigned DlenBytes = Dlen / 8;
   localparam int unsigned CountW = $clog2(WqDepth + 1);
   localparam int unsigned PtrW = $clog2(WqDepth);
+  localparam int unsigned TagW = tag_w(Cfg);
 
   typedef struct packed {
     logic [6:0]           eg;
@@ -79,19 +83,19 @@ module bv_xlane_port
 
   // Operand pipeline
   logic                                  arrive_valid_q;
-  logic      [            3:0]           arrive_tag_q;
+  logic      [       TagW-1:0]           arrive_tag_q;
   step_t                                 arrive_info_q;
   logic                                  ready_valid_q;
-  logic      [            3:0]           ready_tag_q;
+  logic      [       TagW-1:0]           ready_tag_q;
   step_t                                 ready_info_q;
   logic      [            1:0]           in_flight;
   logic                                  step_killed;
 
   // Write queue
   logic      [    WqDepth-1:0]           wq_live_q;  // cleared when the tag is killed
-  logic      [            3:0]           wq_tag_q                                     [WqDepth];
+  logic      [       TagW-1:0]           wq_tag_q                                     [WqDepth];
   wr_entry_t                             wq_q                                         [WqDepth];
-  logic      [            3:0]           wq_head_tag;
+  logic      [       TagW-1:0]           wq_head_tag;
   logic                                  wq_head_live;
   logic      [       PtrW-1:0]           wq_head_q;
   logic      [       PtrW-1:0]           wq_tail_q;
@@ -102,17 +106,13 @@ module bv_xlane_port
   logic                                  wq_drop;
   wr_entry_t                             wq_head;
   logic                                  wr_data_valid_q;
-  logic      [            3:0]           wr_tag_q;
+  logic      [       TagW-1:0]           wr_tag_q;
   logic      [       Dlen-1:0]           wr_data_q;
   logic      [  DlenBytes-1:0]           wr_be_q;
 
-  // Query arbitration
-  logic                                  read_want;
-  logic                                  write_want;
+  // Scoreboard queries
   logic                                  read_sel;
-  logic                                  write_sel;
-  logic                                  split_q;
-  logic                                  split_write_q;
+  logic                                  write_want;
   logic                                  credit_ok;
   logic                                  step_go;
 
@@ -121,46 +121,25 @@ module bv_xlane_port
   assign slot_need = step_rd_use_i & ~slot_got_q;
   assign step_killed = kill_i[step_tag_i];
 
-  assign read_want = step_valid_i && !step_killed && credit_ok && ((slot_need != '0) || step_v0_i);
+  assign read_sel = step_valid_i && !step_killed && credit_ok && ((slot_need != '0) || step_v0_i);
   assign write_want = wq_pop_valid;
-
-  // Read and write share the one query per cycle when they belong to one tag; after a refusal,
-  // or for two tags, they take turns alone
-  always_comb begin
-    read_sel  = read_want;
-    write_sel = write_want;
-    if (read_want && write_want && (split_q || (step_tag_i != wq_head_tag))) begin
-      read_sel  = !split_write_q;
-      write_sel = split_write_q;
-    end
-  end
 
   always_comb begin
     sb_query_o          = '0;
-    sb_query_o.valid    = read_sel || write_sel;
-    sb_query_o.tag      = write_sel ? wq_head_tag : step_tag_i;
-    sb_query_o.rd_use   = read_sel ? {step_v0_i, slot_need} : 4'b0000;
+    sb_query_o.valid    = read_sel;
+    sb_query_o.tag      = step_tag_i;
+    sb_query_o.rd_use   = {step_v0_i, slot_need};
     sb_query_o.eg_vs1   = step_rd_eg_i[OpndVs1];
     sb_query_o.eg_vs2   = step_rd_eg_i[OpndVs2];
     sb_query_o.eg_vd_rd = step_rd_eg_i[OpndVd];
-    sb_query_o.wr_use   = write_sel;
-    sb_query_o.eg_wr    = wq_head.eg;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_q       <= 1'b0;
-      split_write_q <= 1'b0;
-    end else if (read_want && write_want) begin
-      if (read_sel && write_sel) begin
-        split_q <= !sb_ok_i;
-      end else begin
-        split_q       <= !sb_ok_i;
-        split_write_q <= !split_write_q;
-      end
-    end else begin
-      split_q <= 1'b0;
-    end
+  always_comb begin
+    sb_wr_query_o        = '0;
+    sb_wr_query_o.valid  = write_want;
+    sb_wr_query_o.tag    = wq_head_tag;
+    sb_wr_query_o.wr_use = 1'b1;
+    sb_wr_query_o.eg_wr  = wq_head.eg;
   end
 
   // Bank requests, held per slot until granted
@@ -246,11 +225,11 @@ module bv_xlane_port
   // Read progress of vs1 and vs2, one report per cycle in turn. A step reports the EG it
   // read as next_eg, so every EG below it is released; an access pattern that only stays or
   // climbs is then safe, and the unit turns it off for the ones that sweep back.
-  logic [1:0]      prog_pend_q;
-  logic [1:0][3:0] prog_tag_q;
-  logic [1:0][6:0] prog_eg_q;
-  logic            prog_turn_q;
-  logic            prog_sel;
+  logic [1:0]           prog_pend_q;
+  logic [1:0][TagW-1:0] prog_tag_q;
+  logic [1:0][     6:0] prog_eg_q;
+  logic                 prog_turn_q;
+  logic                 prog_sel;
 
   assign prog_sel = prog_pend_q[prog_turn_q] ? prog_turn_q : !prog_turn_q;
 
@@ -331,7 +310,7 @@ module bv_xlane_port
   // Announce the head; the data follows one cycle after the grant
   always_comb begin
     vrf_wr_ann_o       = '0;
-    vrf_wr_ann_o.valid = write_sel && sb_ok_i;
+    vrf_wr_ann_o.valid = write_want && sb_wr_ok_i;
     vrf_wr_ann_o.tag   = wq_head_tag;
     vrf_wr_ann_o.eg    = wq_head.eg;
   end
@@ -391,7 +370,7 @@ module bv_xlane_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_wr_gnt_i |-> vrf_wr_ann_o.valid);
   a_ann_needs_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> sb_query_o.valid && sb_query_o.wr_use && sb_ok_i);
+    vrf_wr_ann_o.valid |-> sb_wr_query_o.valid && sb_wr_ok_i);
   a_read_needs_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (slot_req != '0) |-> sb_query_o.valid && sb_ok_i);

@@ -1,9 +1,9 @@
 // Permute and reduction unit: scalar moves, slides, whole-register moves, gathers, compress and
-// integer reductions. The sequencer walks the destination EGs in order and reads each source EG
-// once where it can: a slide keeps the previous source EG, so one destination EG needs one new
-// read, and a priming step fetches the first. Four contexts let the next instruction issue
-// while earlier ones drain their writes. A reduction runs alone: it folds every source EG into
-// an accumulator EG, reduces that with a log-step butterfly and writes element 0 of vd.
+// reductions. The sequencer walks the destination EGs in order and reads each source EG once
+// where it can: a slide keeps the previous source EG, so one destination EG needs one new read,
+// and a priming step fetches the first. Eight contexts cover the seven cycles from issue to
+// report, so one-EG instructions issue back to back. A reduction runs alone: it folds every
+// source EG into an accumulator EG, reduces that with a log-step butterfly and writes element 0.
 module bv_perm
   import bv_pkg::*;
   import bv_perm_pkg::*;
@@ -26,17 +26,19 @@ module bv_perm
     input  uop_t uop_i,
 
     // Commit control
-    input logic [Cfg.Window-1:0] kill_i,
+    input logic [        Cfg.Window-1:0] kill_i,
     // One tag runs at a time in program order, so the unit needs no age compare
     // verilator lint_off UNUSEDSIGNAL
-    input logic [           3:0] head_tag_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  abort_i,
-    input logic [           3:0] abort_tag_i,
+    input logic                          abort_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] abort_tag_i,
 
     // Scoreboard
     output query_t sb_query_o,
     input  logic   sb_ok_i,
+    output query_t sb_wr_query_o,
+    input  logic   sb_wr_ok_i,
     output prog_t  sb_rd_prog_o,
     output fin_t   sb_fin_o,
 
@@ -57,10 +59,9 @@ module bv_perm
 
   localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
   localparam int unsigned DlenBytes = Dlen / 8;
-  localparam int unsigned DlenLog2 = $clog2(Dlen);
   localparam int unsigned EprLog2 = $clog2(bv_pkg::egs_per_reg(Cfg));
-  localparam int unsigned NumCtx = 4;
-  localparam int unsigned CtxW = $clog2(NumCtx);
+  localparam int unsigned TagW = tag_w(Cfg);
+  localparam int unsigned VlW = UopVlW;
 
   // One instruction in the unit
   typedef struct packed {
@@ -68,7 +69,7 @@ module bv_perm
     logic             issued_all;   // every step handed to the port
     logic             aborting;     // abort seen, stop at the next EG boundary
     logic             stopped;      // stopped by abort before its last step
-    logic [9:0]       stop_vstart;
+    logic [VlW-1:0]   stop_vstart;
     bv_perm_kind_e    kind;
     logic [LogW-1:0]  elem_log;     // log2 of elements per EG
     logic [ElemW-1:0] vlmax;
@@ -81,105 +82,93 @@ module bv_perm
     uop_t             uop;
   } ctx_t;
 
-  typedef struct packed {
-    logic [CtxW-1:0]  ctx;
-    logic             first;      // first step of the instruction
-    logic             last;       // last step of the instruction
-    logic             prime;      // fetches the first source EG, writes nothing
-    logic             src_valid;  // the source EG lies inside the register group
-    logic [StepW-1:0] step;
-    logic             index;      // gather: loads indices
-    logic             flush;      // compress: writes the partial EG
-    logic             dest_last;  // gather: last source EG of the destination
-    logic [StepW-1:0] sub;        // gather: source or index EG
-  } step_t;
-
   // verilator lint_off UNUSEDSIGNAL
-  ctx_t                                      ctx_q                                 [NumCtx];
+  ctx_t                                        ctx_q                                 [NumCtx];
   // verilator lint_on UNUSEDSIGNAL
-  uop_t                                      pend_uop_q;
-  logic                                      pend_valid_q;
-  logic                                      pend_abort_q;
-  logic          [       CtxW-1:0]           issue_q;  // context that issues steps
+  uop_t                                        pend_uop_q;
+  logic                                        pend_valid_q;
+  logic                                        pend_abort_q;
+  logic          [       CtxW-1:0]             issue_q;  // context that issues steps
 
   // Setup values
-  bv_perm_kind_e                             setup_kind;
-  logic          [       LogW-1:0]           setup_elem_log;
-  logic          [      ElemW-1:0]           setup_vlmax;
-  logic          [      ElemW-1:0]           setup_offset;
-  logic          [        StepW:0]           setup_group_egs;
-  logic          [      StepW-1:0]           setup_first;
-  logic          [      StepW-1:0]           setup_last;
-  logic                                      setup_empty;
-  logic                                      setup_prime;
-  logic          [      StepW-1:0]           setup_sub_last;
-  logic          [            1:0]           setup_index_steps;
+  bv_perm_kind_e                               setup_kind;
+  logic          [       LogW-1:0]             setup_elem_log;
+  logic          [      ElemW-1:0]             setup_vlmax;
+  logic          [      ElemW-1:0]             setup_offset;
+  logic          [        StepW:0]             setup_group_egs;
+  logic          [      StepW-1:0]             setup_first;
+  logic          [      StepW-1:0]             setup_last;
+  logic                                        setup_empty;
+  logic                                        setup_prime;
+  logic          [      StepW-1:0]             setup_sub_last;
+  logic          [            1:0]             setup_index_steps;
 
   // Step sequencer
-  logic          [      StepW-1:0]           step_q;
-  logic          [      StepW-1:0]           sub_q;
-  logic                                      prime_q;
-  logic                                      first_q;
-  logic                                      written_q;
-  logic                                      presented_q;
-  logic                                      issuing;
-  logic                                      last_step;
-  logic                                      step_valid;
-  logic                                      step_ready;
-  logic          [NumOperands-1:0]           step_rd_use;
-  logic          [NumOperands-1:0][     6:0] step_rd_eg;
-  step_t                                     step_info;
+  logic          [      StepW-1:0]             step_q;
+  logic          [      StepW-1:0]             sub_q;
+  logic                                        prime_q;
+  logic                                        first_q;
+  logic                                        written_q;
+  logic                                        presented_q;
+  logic                                        issuing;
+  logic                                        last_step;
+  logic                                        step_valid;
+  logic                                        step_ready;
+  logic          [NumOperands-1:0]             step_rd_use;
+  logic          [NumOperands-1:0][RegEgW-1:0] step_rd_eg;
+  step_t                                       step_info;
   // verilator lint_off UNUSEDSIGNAL
-  ctx_t                                      issue_ctx;
+  ctx_t                                        issue_ctx;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed   [      StepW+1:0]           src_index;
-  logic                                      src_in_group;
-  logic          [      StepW-1:0]           gather_index_eg;
-  logic          [      StepW-1:0]           gather_src;
+  logic                                        src_in_group;
 
   // Port results
-  logic                                      out_valid;
-  step_t                                     out_info;
+  logic                                        out_valid;
+  step_t                                       out_info;
   // The old-vd slot is never read by this unit
   // verilator lint_off UNUSEDSIGNAL
-  logic          [NumOperands-1:0][Dlen-1:0] out_opnd;
-  ctx_t                                      out_ctx;
+  logic          [NumOperands-1:0][  Dlen-1:0] out_opnd;
+  ctx_t                                        out_ctx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                      res_valid;
-  logic          [            3:0]           res_tag;
-  logic          [            6:0]           res_eg;
-  logic          [       Dlen-1:0]           res_data;
-  logic          [  DlenBytes-1:0]           res_be;
-  logic          [ Cfg.Window-1:0]           port_busy;
+  logic                                        res_valid;
+  logic          [       TagW-1:0]             res_tag;
+  logic          [     RegEgW-1:0]             res_eg;
+  logic          [       Dlen-1:0]             res_data;
+  logic          [  DlenBytes-1:0]             res_be;
+  logic          [ Cfg.Window-1:0]             port_busy;
 
-  logic          [       Dlen-1:0]           src_prev_q;
-  logic          [       Dlen-1:0]           src_new;
-  logic          [       Dlen-1:0]           slide_data;
-  logic          [  DlenBytes-1:0]           slide_be;
-  logic          [           63:0]           elem0;
+  logic          [       Dlen-1:0]             src_prev_q;
+  logic          [       Dlen-1:0]             src_new;
+  logic          [       Dlen-1:0]             slide_data;
+  logic          [  DlenBytes-1:0]             slide_be;
+  logic          [           63:0]             elem0;
 
   // Reduction
-  logic                                      red_fold_q;
-  logic          [       CtxW-1:0]           red_ctx_q;
-  logic                                      red_fold_done;
-  logic          [       Dlen-1:0]           red_data;
-  logic          [  DlenBytes-1:0]           red_be;
-  logic                                      red_running;
+  logic                                        red_fold_q;
+  logic          [       CtxW-1:0]             red_ctx_q;
+  logic                                        red_fold_done;
+  logic          [       Dlen-1:0]             red_data;
+  logic          [  DlenBytes-1:0]             red_be;
+  logic                                        red_running;
+  logic                                        red_fp;
+  logic                                        int_done;
+  logic          [       Dlen-1:0]             int_data;
+  logic          [  DlenBytes-1:0]             int_be;
+  logic                                        fred_step_ok;
 
   // Take and report
-  logic                                      kill_pend;
-  logic                                      pend_abort;
-  logic                                      take;
-  logic          [       CtxW-1:0]           take_ctx;
-  logic                                      take_free;
-  logic                                      report;
-  logic          [       CtxW-1:0]           report_ctx;
-  logic          [     NumCtx-1:0]           ctx_finished;
-  logic          [     NumCtx-1:0]           ctx_killed;
-
-  function automatic logic [6:0] reg_eg(logic [4:0] vreg, logic [StepW-1:0] index);
-    return 7'((32'(vreg) << EprLog2) + 32'(index));
-  endfunction
+  logic                                        kill_pend;
+  logic                                        pend_abort;
+  logic                                        take;
+  logic          [       CtxW-1:0]             take_ctx;
+  logic                                        take_free;
+  logic                                        report;
+  logic          [       CtxW-1:0]             report_ctx;
+  logic          [     NumCtx-1:0]             ctx_finished;
+  logic          [     NumCtx-1:0]             ctx_killed;
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t                                        report_entry;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Dispatch and kill
   assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
@@ -237,6 +226,9 @@ module bv_perm
       if (ctx_q[c].valid && (ctx_q[c].kind == KindReduce)) begin
         red_running = 1'b1;
       end
+      if (ctx_q[c].valid && (ctx_q[c].kind == KindFred)) begin
+        red_running = 1'b1;
+      end
     end
   end
 
@@ -278,14 +270,15 @@ module bv_perm
   // First unwritten element when an abort stops the issue. A vslideup starts at the EG of its
   // offset, so until a step that writes has gone it still reports its own vstart.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [9:0] stop_vstart(ctx_t c, logic [StepW-1:0] step, logic written);
+  function automatic logic [VlW-1:0] stop_vstart(ctx_t c, logic [StepW-1:0] step, logic written);
     // verilator lint_on UNUSEDSIGNAL
     logic [31:0] element;
     element = 32'(step) << c.elem_log;
-    if (c.uop.vstart_zero || (c.kind == KindReduce) || (c.kind == KindCompress)) begin
+    if (c.uop.vstart_zero || (c.kind == KindReduce) || (c.kind == KindFred)
+        || (c.kind == KindCompress)) begin
       return '0;
     end
-    return (written && (element > 32'(c.uop.vstart))) ? 10'(element) : c.uop.vstart;
+    return (written && (element > 32'(c.uop.vstart))) ? VlW'(element) : c.uop.vstart;
   endfunction
 
   // Contexts and the step sequencer
@@ -365,84 +358,38 @@ module bv_perm
     end
   end
 
-  assign step_valid = issuing && (!issue_ctx.aborting || presented_q);
+  // An FP reduction asks for its next source EG once the held one has gone into the adder
+  assign step_valid = issuing && (!issue_ctx.aborting || presented_q)
+      && ((issue_ctx.kind != KindFred) || fred_step_ok);
 
-  // Source EG of the next step: the one the slide adds to its window
-  always_comb begin
-    logic signed [StepW+1:0] shift_egs;
-    shift_egs = (StepW + 2)'(32'(issue_ctx.offset) >> issue_ctx.elem_log);
-    src_index = (StepW + 2)'(step_q);
-    if (issue_ctx.kind == KindSlide) begin
-      case (issue_ctx.uop.op.perm)
-        PrmSlideup, PrmSlide1up:
-        src_index = prime_q ? src_index - shift_egs - 1 : src_index - shift_egs;
-        default: src_index = prime_q ? src_index + shift_egs : src_index + shift_egs + 1;
-      endcase
-    end
-    src_in_group = (src_index >= 0) && (src_index < $signed({1'b0, issue_ctx.group_egs}));
-  end
-
-  // Gather sub-steps: index EGs of vs1 first, then every source EG of vs2
-  assign gather_index_eg = (issue_ctx.uop.op.perm == PrmRgatherei16)
-      ? StepW'(((32'(step_q) << issue_ctx.elem_log) >> (DlenLog2 - 4)) + 32'(sub_q)) : step_q;
-  assign gather_src = sub_q - StepW'(issue_ctx.index_steps);
-
-  always_comb begin
-    step_rd_use = '0;
-    step_rd_eg = '0;
-    step_rd_eg[OpndVs1] = reg_eg(issue_ctx.uop.vs1, '0);
-    step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q);
-    step_rd_eg[OpndVd] = reg_eg(issue_ctx.uop.vd, '0);
-    case (issue_ctx.kind)
-      KindToScalar, KindCopy: step_rd_use[OpndVs2] = 1'b1;
-      KindSlide: begin
-        step_rd_use[OpndVs2] = src_in_group;
-        step_rd_eg[OpndVs2]  = reg_eg(issue_ctx.uop.vs2, StepW'(src_index));
-      end
-      KindReduce: begin
-        step_rd_use[OpndVs2] = 1'b1;
-        step_rd_use[OpndVs1] = (step_q == '0);
-      end
-      KindGather: begin
-        if (sub_q < StepW'(issue_ctx.index_steps)) begin
-          step_rd_use[OpndVs1] = 1'b1;
-          step_rd_eg[OpndVs1]  = reg_eg(issue_ctx.uop.vs1, gather_index_eg);
-        end else begin
-          step_rd_use[OpndVs2] = 1'b1;
-          step_rd_eg[OpndVs2]  = reg_eg(issue_ctx.uop.vs2, gather_src);
-        end
-      end
-      KindGatherScalar: begin
-        step_rd_use[OpndVs2] = (issue_ctx.uop.scalar < 64'(issue_ctx.vlmax));
-        step_rd_eg[OpndVs2] =
-            reg_eg(issue_ctx.uop.vs2, StepW'(issue_ctx.uop.scalar >> issue_ctx.elem_log));
-      end
-      KindCompress: begin
-        step_rd_use[OpndVs2] = (step_q != issue_ctx.step_last);
-        step_rd_use[OpndVs1] = (step_q != issue_ctx.step_last);
-        step_rd_eg[OpndVs1] = reg_eg(issue_ctx.uop.vs1, step_q >> (32'(issue_ctx.uop.sew) + 32'd3));
-      end
-      default: step_rd_use = '0;
-    endcase
-  end
-
-  always_comb begin
-    step_info           = '0;
-    step_info.ctx       = issue_q;
-    step_info.first     = first_q;
-    step_info.last      = last_step;
-    step_info.prime     = prime_q;
-    step_info.src_valid = src_in_group || (issue_ctx.kind != KindSlide);
-    step_info.step      = step_q;
-    step_info.index     = (issue_ctx.kind == KindGather) && (sub_q < StepW'(issue_ctx.index_steps));
-    step_info.flush     = (issue_ctx.kind == KindCompress) && (step_q == issue_ctx.step_last);
-    step_info.dest_last = (sub_q == issue_ctx.sub_last);
-    case (issue_ctx.kind)
-      KindGather: step_info.sub = step_info.index ? gather_index_eg : gather_src;
-      KindGatherScalar: step_info.sub = StepW'(issue_ctx.uop.scalar >> issue_ctx.elem_log);
-      default: step_info.sub = step_q;
-    endcase
-  end
+  bv_perm_step #(
+      .Cfg(Cfg)
+  ) u_step (
+      .kind_i        (issue_ctx.kind),
+      .op_i          (issue_ctx.uop.op.perm),
+      .sew_i         (issue_ctx.uop.sew),
+      .vs1_i         (issue_ctx.uop.vs1),
+      .vs2_i         (issue_ctx.uop.vs2),
+      .vd_i          (issue_ctx.uop.vd),
+      .scalar_i      (issue_ctx.uop.scalar),
+      .vlmax_i       (issue_ctx.vlmax),
+      .offset_i      (issue_ctx.offset),
+      .elem_log_i    (issue_ctx.elem_log),
+      .group_egs_i   (issue_ctx.group_egs),
+      .step_last_i   (issue_ctx.step_last),
+      .sub_last_i    (issue_ctx.sub_last),
+      .index_steps_i (issue_ctx.index_steps),
+      .ctx_i         (issue_q),
+      .first_i       (first_q),
+      .last_i        (last_step),
+      .prime_i       (prime_q),
+      .step_i        (step_q),
+      .sub_i         (sub_q),
+      .rd_use_o      (step_rd_use),
+      .rd_eg_o       (step_rd_eg),
+      .info_o        (step_info),
+      .src_in_group_o(src_in_group)
+  );
 
   bv_xlane_port #(
       .Cfg     (Cfg),
@@ -476,6 +423,8 @@ module bv_perm
       .busy_o(port_busy),
       .sb_query_o(sb_query_o),
       .sb_ok_i(sb_ok_i),
+      .sb_wr_query_o(sb_wr_query_o),
+      .sb_wr_ok_i(sb_wr_ok_i),
       .sb_rd_prog_o(sb_rd_prog_o),
       .vrf_rd_req_o(vrf_rd_req_o),
       .vrf_rd_gnt_i(vrf_rd_gnt_i),
@@ -549,11 +498,58 @@ module bv_perm
       .vs1_i       (out_opnd[OpndVs1][63:0]),
       .vs2_i       (out_opnd[OpndVs2]),
       .v0_i        (v0_i),
-      .fold_i      (red_fold_q),
-      .done_o      (red_fold_done),
-      .data_o      (red_data),
-      .be_o        (red_be)
+      .fold_i      (red_fold_q && !red_fp),
+      .done_o      (int_done),
+      .data_o      (int_data),
+      .be_o        (int_be)
   );
+
+  logic                 fred_flush;
+  logic                 fred_done;
+  logic [     Dlen-1:0] fred_data;
+  logic [DlenBytes-1:0] fred_be;
+  logic [          4:0] fred_fflags;
+
+  // The FP datapath drops its state when its context leaves the unit
+  always_comb begin
+    fred_flush = report && (report_entry.kind == KindFred);
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_killed[c] && (ctx_q[c].kind == KindFred)) begin
+        fred_flush = 1'b1;
+      end
+    end
+  end
+
+  bv_perm_fred #(
+      .Cfg(Cfg)
+  ) u_fred (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (fred_flush),
+      .step_ok_o   (fred_step_ok),
+      .step_go_i   (step_valid && step_ready && (issue_ctx.kind == KindFred)),
+      .step_valid_i(out_valid && (out_ctx.kind == KindFred)),
+      .step_first_i(out_info.first),
+      .step_last_i (out_info.last),
+      .step_i      (out_info.step),
+      .op_i        (out_ctx.uop.op.perm),
+      .sew_i       (out_ctx.uop.sew),
+      .vm_i        (out_ctx.uop.vm),
+      .vl_i        (out_ctx.uop.vl),
+      .frm_i       (out_ctx.uop.frm),
+      .vs1_i       (out_opnd[OpndVs1][63:0]),
+      .vs2_i       (out_opnd[OpndVs2]),
+      .v0_i        (v0_i),
+      .done_o      (fred_done),
+      .data_o      (fred_data),
+      .be_o        (fred_be),
+      .fflags_o    (fred_fflags)
+  );
+
+  assign red_fp        = (ctx_q[red_ctx_q].kind == KindFred);
+  assign red_fold_done = red_fp ? fred_done : int_done;
+  assign red_data      = red_fp ? fred_data : int_data;
+  assign red_be        = red_fp ? fred_be : int_be;
 
   // The fold starts after the last step and ends with the one write of the result
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -562,7 +558,8 @@ module bv_perm
       red_ctx_q  <= '0;
     end else if (red_fold_q && (ctx_killed[red_ctx_q] || red_fold_done)) begin
       red_fold_q <= 1'b0;
-    end else if (out_valid && (out_ctx.kind == KindReduce) && out_info.last
+    end else if (out_valid && ((out_ctx.kind == KindReduce) || (out_ctx.kind == KindFred))
+                 && out_info.last
                  && !kill_i[out_ctx.uop.tag]) begin
       red_fold_q <= 1'b1;
       red_ctx_q  <= out_info.ctx;
@@ -612,13 +609,13 @@ module bv_perm
   always_comb begin
     res_valid = 1'b0;
     res_tag   = out_ctx.uop.tag;
-    res_eg    = reg_eg(out_ctx.uop.vd, out_info.step);
+    res_eg    = reg_eg(out_ctx.uop.vd, out_info.step, EprLog2);
     res_data  = slide_data;
     res_be    = slide_be;
     if (red_fold_q) begin
       res_valid = red_fold_done && !ctx_killed[red_ctx_q];
       res_tag   = ctx_q[red_ctx_q].uop.tag;
-      res_eg    = reg_eg(ctx_q[red_ctx_q].uop.vd, '0);
+      res_eg    = reg_eg(ctx_q[red_ctx_q].uop.vd, '0, EprLog2);
       res_data  = red_data;
       res_be    = red_be;
     end else if (out_valid) begin
@@ -627,7 +624,7 @@ module bv_perm
         KindFromScalar, KindCopy: res_valid = 1'b1;
         KindGather, KindGatherScalar, KindCompress: begin
           res_valid = gather_push;
-          res_eg    = reg_eg(out_ctx.uop.vd, gather_dest);
+          res_eg    = reg_eg(out_ctx.uop.vd, gather_dest, EprLog2);
           res_data  = gather_data;
           res_be    = gather_be;
         end
@@ -637,10 +634,6 @@ module bv_perm
   end
 
   // Report and release
-  // verilator lint_off UNUSEDSIGNAL
-  ctx_t report_entry;
-  // verilator lint_on UNUSEDSIGNAL
-
   assign report_entry = ctx_q[report_ctx];
 
   always_comb begin
@@ -657,6 +650,8 @@ module bv_perm
       end else if (report_entry.stopped) begin
         done_o.intr   = 1'b1;
         done_o.vstart = report_entry.stop_vstart;
+      end else if (report_entry.kind == KindFred) begin
+        done_o.fflags = fred_fflags;
       end else if (report_entry.kind == KindToScalar) begin
         done_o.res_valid = 1'b1;
         done_o.res       = report_entry.scalar;

@@ -5,6 +5,7 @@
 // with a prefix count and appends them to a two-EG window, writing every EG that fills up.
 module bv_perm_gather
   import bv_pkg::*;
+  import bv_perm_pkg::*;
 #(
     parameter bv_cfg_t Cfg = BvDefaultCfg
 ) (
@@ -13,10 +14,10 @@ module bv_perm_gather
     input bv_perm_op_e                op_i,
     input logic        [         1:0] sew_i,
     input logic                       vm_i,
-    input logic        [         9:0] vl_i,
-    input logic        [         9:0] vstart_i,
-    input logic        [        10:0] vlmax_i,
-    input logic        [         3:0] elem_log_i,
+    input logic        [  UopVlW-1:0] vl_i,
+    input logic        [  UopVlW-1:0] vstart_i,
+    input logic        [   ElemW-1:0] vlmax_i,
+    input logic        [    LogW-1:0] elem_log_i,
     input logic        [        63:0] scalar_i,
     input logic        [Cfg.Vlen-1:0] v0_i,
 
@@ -26,14 +27,14 @@ module bv_perm_gather
     input logic                         step_index_i,  // loads indices from vs1
     input logic                         step_flush_i,  // writes the partial compress EG
     input logic                         step_last_i,   // last source EG of this destination
-    input logic [                  4:0] step_dest_i,
-    input logic [                  4:0] step_src_i,    // source EG, or index EG for a load
+    input logic [            StepW-1:0] step_dest_i,
+    input logic [            StepW-1:0] step_src_i,    // source EG, or index EG for a load
     input logic [bv_pkg::dlen(Cfg)-1:0] vs1_i,
     input logic [bv_pkg::dlen(Cfg)-1:0] vs2_i,
 
     // Result EG
     output logic                           push_o,
-    output logic [                    4:0] push_dest_o,
+    output logic [              StepW-1:0] push_dest_o,
     output logic [  bv_pkg::dlen(Cfg)-1:0] push_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] push_be_o
 );

@@ -4,6 +4,10 @@ package bv_perm_pkg;
   localparam int unsigned StepW = 5;  // EG index inside a register group of up to 16 EGs
   localparam int unsigned LogW = 4;  // log2 of elements per EG
   localparam int unsigned ElemW = 11;  // element counts up to VLMAX at SEW 8, LMUL 8
+  localparam int unsigned RegEgW = 7;  // physical EG index of the shared structs
+  localparam int unsigned UopVlW = bv_pkg::vl_w(bv_pkg::BvDefaultCfg);  // uop vl and vstart
+  localparam int unsigned NumCtx = 8;  // instructions in the unit
+  localparam int unsigned CtxW = $clog2(NumCtx);
 
   // Sequencing class of a permute instruction
   typedef enum logic [3:0] {
@@ -12,10 +16,31 @@ package bv_perm_pkg;
     KindSlide,
     KindCopy,
     KindReduce,
+    KindFred,
     KindGather,
     KindGatherScalar,
     KindCompress,
     KindIllegal
   } bv_perm_kind_e;
+
+  // One step handed to the register-file port, returned with its operands
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic             first;      // first step of the instruction
+    logic             last;       // last step of the instruction
+    logic             prime;      // fetches the first source EG, writes nothing
+    logic             src_valid;  // the source EG lies inside the register group
+    logic [StepW-1:0] step;
+    logic             index;      // gather: loads indices
+    logic             flush;      // compress: writes the partial EG
+    logic             dest_last;  // gather: last source EG of the destination
+    logic [StepW-1:0] sub;        // gather: source or index EG
+  } step_t;
+
+  // Physical EG of EG index of register vreg, with 2^epr_log2 EGs per register
+  function automatic logic [RegEgW-1:0] reg_eg(logic [4:0] vreg, logic [StepW-1:0] index,
+                                               int unsigned epr_log2);
+    return RegEgW'((32'(vreg) << epr_log2) + 32'(index));
+  endfunction
 
 endpackage

@@ -4,6 +4,7 @@
 // accumulator once per cycle until one element is left, which is combined with vs1[0].
 module bv_perm_red
   import bv_pkg::*;
+  import bv_perm_pkg::*;
 #(
     parameter bv_cfg_t Cfg = BvDefaultCfg
 ) (
@@ -12,11 +13,11 @@ module bv_perm_red
     input  bv_perm_op_e                           op_i,
     input  logic        [                    1:0] sew_i,
     input  logic                                  vm_i,
-    input  logic        [                    9:0] vl_i,
-    input  logic        [                    3:0] elem_log_i,
+    input  logic        [             UopVlW-1:0] vl_i,
+    input  logic        [               LogW-1:0] elem_log_i,
     input  logic                                  step_valid_i,
     input  logic                                  step_first_i,
-    input  logic        [                    4:0] step_i,
+    input  logic        [              StepW-1:0] step_i,
     input  logic        [                   63:0] vs1_i,
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] vs2_i,
     input  logic        [           Cfg.Vlen-1:0] v0_i,

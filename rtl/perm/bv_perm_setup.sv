@@ -42,6 +42,8 @@ module bv_perm_setup
       PrmRedsum, PrmRedand, PrmRedor, PrmRedxor, PrmRedminu, PrmRedmin, PrmRedmaxu, PrmRedmax,
       PrmWredsumu, PrmWredsum:
       kind_o = KindReduce;
+      PrmFredusum, PrmFredosum, PrmFredmin, PrmFredmax, PrmFwredusum, PrmFwredosum:
+      kind_o = KindFred;
       PrmRgather, PrmRgatherei16: kind_o = KindGather;
       PrmRgatherVx: kind_o = KindGatherScalar;
       PrmCompress: kind_o = KindCompress;
@@ -102,7 +104,7 @@ module bv_perm_setup
         last_o  = StepW'((32'd1 << (EprLog2 + 32'(nreg_log))) - 1);
         empty_o = start >= copy_elems;
       end
-      KindReduce: begin
+      KindReduce, KindFred: begin
         first_o = '0;
       end
       KindGather: begin

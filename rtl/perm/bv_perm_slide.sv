@@ -1,18 +1,19 @@
 // Permute datapath for one destination EG: slides, scalar moves and whole-register copies.
 module bv_perm_slide
   import bv_pkg::*;
+  import bv_perm_pkg::*;
 #(
     parameter bv_cfg_t Cfg = BvDefaultCfg
 ) (
     input  bv_perm_op_e                           op_i,
     input  logic        [                    1:0] sew_i,
     input  logic                                  vm_i,
-    input  logic        [                    9:0] vl_i,
-    input  logic        [                    9:0] vstart_i,
-    input  logic        [                   10:0] vlmax_i,
-    input  logic        [                   10:0] offset_i,    // clipped slide amount
-    input  logic        [                    3:0] elem_log_i,
-    input  logic        [                    4:0] step_i,
+    input  logic        [             UopVlW-1:0] vl_i,
+    input  logic        [             UopVlW-1:0] vstart_i,
+    input  logic        [              ElemW-1:0] vlmax_i,
+    input  logic        [              ElemW-1:0] offset_i,    // clipped slide amount
+    input  logic        [               LogW-1:0] elem_log_i,
+    input  logic        [              StepW-1:0] step_i,
     input  logic        [                   63:0] scalar_i,
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] src_new_i,
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] src_prev_i,

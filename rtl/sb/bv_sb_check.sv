@@ -20,7 +20,7 @@ module bv_sb_check
     input uop_t disp_uop_i,  // tag, unit, vstart and destination range only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.Window-1:0] kill_i,
-    input logic [3:0] head_tag_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
     input rd_req_t [NumUnits-1:0][NumOperands-1:0] rd_req_i,
     input logic [NumUnits-1:0][NumOperands-1:0] rd_gnt_i,
     input wr_ann_t [NumUnits-1:0] wr_ann_i,
@@ -32,6 +32,7 @@ module bv_sb_check
 `ifndef SYNTHESIS
   localparam int unsigned Window = Cfg.Window;
   localparam int unsigned NumEgs = num_egs(Cfg);
+  localparam int unsigned TagW = tag_w(Cfg);
 
   logic [Window-1:0][NumEgs-1:0] pend_q;
   logic [Window-1:0][NumEgs-1:0] pend_now;
@@ -92,8 +93,8 @@ module bv_sb_check
       always_comb begin
         early = 1'b0;
         for (int t = 0; t < Window; t++) begin
-          if ((4'(t) != rd_req_i[u][s].tag) &&
-              (4'(4'(t) - head_tag_i) < 4'(rd_req_i[u][s].tag - head_tag_i)) &&
+          if ((TagW'(t) != TagW'(rd_req_i[u][s].tag)) &&
+              (TagW'(TagW'(t) - head_tag_i) < TagW'(TagW'(rd_req_i[u][s].tag) - head_tag_i)) &&
               pend_now[t][rd_req_i[u][s].eg[$clog2(
                   NumEgs
               )-1:0]]) begin

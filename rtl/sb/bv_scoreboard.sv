@@ -14,22 +14,24 @@ module bv_scoreboard
     parameter type     fin_t    = bv_sb_fin_t,
     parameter type     wr_ann_t = bv_vrf_wr_ann_t
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     disp_valid_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             disp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                     disp_uop_i,    // ranges, flags and vstart only
+    input  uop_t                             disp_uop_i,    // ranges, flags and vstart only
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [Cfg.Window-1:0] kill_i,
-    input  logic    [Cfg.Window-1:0] wr_perm_i,
-    input  logic    [           3:0] head_tag_i,
-    input  query_t  [  NumUnits-1:0] query_i,
-    output logic    [  NumUnits-1:0] ok_o,
-    input  prog_t   [  NumUnits-1:0] rd_prog_i,
-    input  wr_ann_t [  NumUnits-1:0] wr_ann_i,
-    input  logic    [  NumUnits-1:0] wr_gnt_i,
-    input  wr_ann_t [  NumUnits-1:0] fix_ann_i,
-    input  fin_t    [  NumUnits-1:0] fin_i
+    input  logic    [        Cfg.Window-1:0] kill_i,
+    input  logic    [        Cfg.Window-1:0] wr_perm_i,
+    input  logic    [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
+    input  query_t  [          NumUnits-1:0] query_i,
+    output logic    [          NumUnits-1:0] ok_o,
+    input  query_t  [          NumUnits-1:0] wr_query_i,
+    output logic    [          NumUnits-1:0] wr_ok_o,
+    input  prog_t   [          NumUnits-1:0] rd_prog_i,
+    input  wr_ann_t [          NumUnits-1:0] wr_ann_i,
+    input  logic    [          NumUnits-1:0] wr_gnt_i,
+    input  wr_ann_t [          NumUnits-1:0] fix_ann_i,
+    input  fin_t    [          NumUnits-1:0] fin_i
 );
 
   localparam int unsigned Window = Cfg.Window;
@@ -38,7 +40,7 @@ module bv_scoreboard
   localparam int unsigned PtrW = EgW + 1;
   localparam int unsigned DlenLog = $clog2(dlen(Cfg));
   localparam int unsigned V0Egs = egs_per_reg(Cfg);
-  localparam int unsigned VlW = 10;
+  localparam int unsigned VlW = $bits(disp_uop_i.vstart);
 
   typedef logic [PtrW-1:0] ptr_t;
 
@@ -288,6 +290,41 @@ module bv_scoreboard
     end
   end
 
+  // Write-only queries of the cross-lane units, for a tag other than the one they read for
+  for (genvar u = 0; u < NumUnits; u++) begin : g_wr_query
+    logic [Window-1:0] older;
+    logic [Window-1:0] war;
+    logic [Window-1:0] waw;
+    logic [  TagW-1:0] q_age;
+    ptr_t              wr_eg;
+
+    assign q_age = TagW'(wr_query_i[u].tag) - TagW'(head_tag_i);
+    assign wr_eg = ptr_t'(wr_query_i[u].eg_wr);
+
+    for (genvar t = 0; t < Window; t++) begin : g_wr_entry
+      logic [TagW-1:0] t_age;
+
+      assign t_age = TagW'(t) - TagW'(head_tag_i);
+      assign older[t] = valid_q[t] && (TagW'(t) != TagW'(wr_query_i[u].tag)) && (t_age < q_age);
+
+      always_comb begin
+        war[t] = 1'b0;
+        for (int s = 0; s < NumOperands; s++) begin
+          if ((wr_eg >= rd_ptr_q[t][s]) && (wr_eg < src_q[t][s].hi)) begin
+            war[t] = 1'b1;
+          end
+        end
+        if (v0_live_q[t] && (wr_eg < ptr_t'(V0Egs))) begin
+          war[t] = 1'b1;
+        end
+        waw[t] = (wr_eg >= wr_ptr_q[t]) && (wr_eg < dst_q[t].hi);
+      end
+    end
+
+    assign wr_ok_o[u] = wr_query_i[u].valid && wr_query_i[u].wr_use
+        && (((war | waw) & older) == '0) && wr_perm_i[wr_query_i[u].tag];
+  end
+
 `ifndef SYNTHESIS
   // Pointers stay inside their ranges
   for (genvar t = 0; t < Window; t++) begin : g_sva_entry
@@ -323,6 +360,10 @@ module bv_scoreboard
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fix_ann_i[u].valid |-> (ptr_t'(fix_ann_i[u].eg) >= wr_ptr_q[fix_ann_i[u].tag])
         && (ptr_t'(fix_ann_i[u].eg) < dst_q[fix_ann_i[u].tag].hi));
+    // A write-only query reads nothing
+    a_wr_query_reads_nothing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_query_i[u].valid |-> (wr_query_i[u].rd_use == '0));
     // Only one announce per unit and cycle
     a_one_ann :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

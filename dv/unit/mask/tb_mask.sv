@@ -35,6 +35,8 @@ module tb_mask;
   logic           [            3:0]           abort_tag;
   bv_sb_query_t                               sb_query;
   logic                                       sb_ok;
+  bv_sb_query_t                               sb_wr_query;
+  logic                                       sb_wr_ok;
   bv_sb_rd_prog_t                             sb_rd_prog;
   bv_sb_fin_t                                 sb_fin;
   bv_vrf_rd_req_t [NumOperands-1:0]           rd_req;
@@ -67,6 +69,8 @@ module tb_mask;
       .sb_query_i   (sb_query),
       .sb_rd_prog_i (sb_rd_prog),
       .sb_ok_o      (sb_ok),
+      .sb_wr_query_i(sb_wr_query),
+      .sb_wr_ok_o   (sb_wr_ok),
       .rd_req_i     (rd_req),
       .rd_gnt_o     (rd_gnt),
       .rd_data_o    (rd_data),
@@ -100,6 +104,8 @@ module tb_mask;
       .abort_tag_i  (abort_tag),
       .sb_query_o   (sb_query),
       .sb_ok_i      (sb_ok),
+      .sb_wr_query_o(sb_wr_query),
+      .sb_wr_ok_i   (sb_wr_ok),
       .sb_rd_prog_o (sb_rd_prog),
       .sb_fin_o     (sb_fin),
       .vrf_rd_req_o (rd_req),
@@ -667,7 +673,7 @@ module tb_mask;
     bad   = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      if (uop_ready || done.valid || sb_query.valid || wr_ann.valid || (wr_be != '0)) begin
+      if (uop_ready || done.valid || sb_query.valid || sb_wr_query.valid || wr_ann.valid || (wr_be != '0)) begin
         bad = 1'b1;
       end
     end

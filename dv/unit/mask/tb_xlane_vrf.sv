@@ -14,6 +14,8 @@ module tb_xlane_vrf
     input bv_sb_rd_prog_t sb_rd_prog_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic sb_ok_o,
+    input bv_sb_query_t sb_wr_query_i,
+    output logic sb_wr_ok_o,
     input bv_vrf_rd_req_t [NumOperands-1:0] rd_req_i,
     output logic [NumOperands-1:0] rd_gnt_o,
     output logic [NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] rd_data_o,
@@ -72,6 +74,7 @@ module tb_xlane_vrf
   logic        [127:0] wr_set_q   [16];
   int unsigned         next_age_q;
   logic                hazard;
+  logic                wr_hazard;
 
   always_comb begin
     hazard = 1'b0;
@@ -83,6 +86,15 @@ module tb_xlane_vrf
         if (sb_query_i.rd_use[3] && (wr_set_q[t][Epr-1:0] != '0)) hazard = 1'b1;
         if (sb_query_i.wr_use && (wr_set_q[t][sb_query_i.eg_wr] || rd_set_q[t][sb_query_i.eg_wr]))
           hazard = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_hazard = 1'b0;
+    for (int t = 0; t < 16; t++) begin
+      if (live_q[t] && (age_q[t] < age_q[sb_wr_query_i.tag]) && (t != 32'(sb_wr_query_i.tag))) begin
+        if (wr_set_q[t][sb_wr_query_i.eg_wr] || rd_set_q[t][sb_wr_query_i.eg_wr]) wr_hazard = 1'b1;
       end
     end
   end
@@ -108,6 +120,7 @@ module tb_xlane_vrf
   end
 
   assign sb_ok_o = sb_query_i.valid && ok_roll_q && !hazard;
+  assign sb_wr_ok_o = sb_wr_query_i.valid && sb_wr_query_i.wr_use && ok_roll_q && !wr_hazard;
 
   for (genvar s = 0; s < NumOperands; s++) begin : g_slot
     assign rd_gnt_o[s] = rd_req_i[s].valid && gnt_roll_q[s];

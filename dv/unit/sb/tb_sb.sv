@@ -37,6 +37,8 @@ module tb_sb;
       .head_tag_i  (head_tag),
       .query_i     (query),
       .ok_o        (ok),
+      .wr_query_i  ('0),
+      .wr_ok_o     (),
       .rd_prog_i   (rd_prog),
       .wr_ann_i    (wr_ann),
       .wr_gnt_i    (wr_gnt),
