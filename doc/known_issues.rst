@@ -23,14 +23,6 @@ Failing tests
      - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:fault_resume``
      - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:dr9``
-     - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
-   * - ``top:fred``
-     - FP reductions are not built, so every vector is answered with cause 2.
-   * - ``top:intr_fred``
-     - FP reductions are not built, so no abort finds an ordered reduction in flight.
-   * - ``top:short_stream``
-     - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
    * - ``top:reset_mid``
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:mem_seg_page``
@@ -43,6 +35,10 @@ Failing tests
      - Its indexed loads are not built.
    * - ``top:mem_axi_err``
      - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
+   * - ``unit:perm``
+     - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
+   * - ``unit:perm_abort``
+     - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
 
 Targets not met
 ---------------
@@ -54,7 +50,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 99% of 2,000 Spike replays (``make regress``)
-     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
+     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed and segment classes, which are not built.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
 
@@ -67,8 +63,6 @@ Features not built
 
    * - Feature
      - Reason
-   * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
-     - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
@@ -91,6 +85,8 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
+   * - M06 and M29 (``bv_perm``)
+     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
@@ -111,8 +107,8 @@ Weaknesses found by reasoning
      - Reason
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
-   * - Short instructions in the mask and permute units
-     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG (``top:short_stream`` measures 0.408 EG per cycle for mask logic and for slides).
+   * - Commit budget charge of the unordered FP reductions
+     - Decode charges 40 plus the EGs, but the adds of an unordered FP reduction depend on each other at the adder latency of 3. Counted from the RTL, an LMUL 8 ``vfredusum`` at SEW 32 takes about 65 cycles and an LMUL 8 ``vfwredusum`` about 110, more than the 72-cycle budget, so a committed one can stretch the 96-cycle interrupt bound. Not measured by a test yet.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
    * - Random initial state at the first clock edge
