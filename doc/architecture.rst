@@ -317,6 +317,9 @@ multiplier and of the shared rounding and saturation block behind ``vsmul``, ``v
 Cutting stage 1 earlier would keep more bits: 3,308 before compression, 645 after five levels
 and 407 after seven.
 
+Each FMA core (``bv_fma_core``) is three stage modules in a row: ``bv_fma_front`` ends at cut 1,
+``bv_fma_sum`` holds cuts 2 and 3, and ``bv_fma_round`` holds cuts 4 and 5.
+
 .. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
    :header-rows: 1
 

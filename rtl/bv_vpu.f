@@ -6,6 +6,7 @@ rtl/alu/bv_simd_pkg.sv
 rtl/lsu/bv_lsu_pkg.sv
 rtl/vrf/bv_seq_pkg.sv
 rtl/perm/bv_perm_pkg.sv
+rtl/fpu/bv_fma_pkg.sv
 rtl/fpu/bv_fred_pkg.sv
 rtl/alu/bv_alu.sv
 rtl/alu/bv_alu_lane.sv
@@ -21,8 +22,11 @@ rtl/common/bv_rst_sync.sv
 rtl/fpu/bv_fdiv_lane.sv
 rtl/fpu/bv_fdiv_unit.sv
 rtl/fpu/bv_fma_core.sv
+rtl/fpu/bv_fma_front.sv
 rtl/fpu/bv_fma_lane.sv
 rtl/fpu/bv_fma_mul.sv
+rtl/fpu/bv_fma_round.sv
+rtl/fpu/bv_fma_sum.sv
 rtl/fpu/bv_fp_add.sv
 rtl/fpu/bv_fp_csa_tree.sv
 rtl/fpu/bv_fp_cvt.sv
