@@ -17,7 +17,8 @@ module bv_mdu
     parameter  type         res_t    = bv_lane_res_t,
     parameter  int unsigned Latency  = 3,
     localparam int unsigned Dlen     = dlen(Cfg),
-    localparam int unsigned Lanes    = Cfg.Lanes
+    localparam int unsigned Lanes    = Cfg.Lanes,
+    localparam int unsigned TagW     = tag_w(Cfg)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -26,7 +27,7 @@ module bv_mdu
     input  uop_t                                uop_i,
     input  logic    [ Cfg.Window-1:0]           kill_i,
     input  logic                                abort_i,
-    input  logic    [            3:0]           abort_tag_i,
+    input  logic    [       TagW-1:0]           abort_tag_i,
     // Scoreboard
     output query_t                              sb_query_o,
     input  logic                                sb_ok_i,
@@ -43,7 +44,7 @@ module bv_mdu
     output logic    [       Dlen-1:0]           vrf_wr_data_o,
     output logic    [     Dlen/8-1:0]           vrf_wr_be_o,
     output logic                                resv_valid_o,
-    output logic    [            6:0]           resv_eg_o,
+    output logic    [     SeqEgW-1:0]           resv_eg_o,
     input  logic                                resv_gnt_i,
     input  logic    [   Cfg.Vlen-1:0]           v0_i,
     // Lane datapaths

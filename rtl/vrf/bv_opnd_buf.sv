@@ -38,7 +38,7 @@ module bv_opnd_buf
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CntW = $clog2(Depth + 1);
-  localparam int unsigned ElemW = 10;
+  localparam int unsigned ElemW = SeqElemW;
 
   typedef logic [Lanes-1:0][7:0] lane_bits_t;
 

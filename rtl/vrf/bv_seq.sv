@@ -21,7 +21,8 @@ module bv_seq
     parameter  int unsigned QueueDepth = 2,
     parameter  int unsigned BufDepth   = 3,
     localparam int unsigned Dlen       = dlen(Cfg),
-    localparam int unsigned Lanes      = Cfg.Lanes
+    localparam int unsigned Lanes      = Cfg.Lanes,
+    localparam int unsigned TagW       = tag_w(Cfg)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -33,7 +34,7 @@ module bv_seq
     input  bv_op_class_t                             class_i,
     input  logic         [ Cfg.Window-1:0]           kill_i,
     input  logic                                     abort_i,
-    input  logic         [            3:0]           abort_tag_i,
+    input  logic         [       TagW-1:0]           abort_tag_i,
     // Scoreboard
     output query_t                                   sb_query_o,
     input  logic                                     sb_ok_i,
@@ -49,7 +50,7 @@ module bv_seq
     output logic         [       Dlen-1:0]           vrf_wr_data_o,
     output logic         [     Dlen/8-1:0]           vrf_wr_be_o,
     output logic                                     resv_valid_o,
-    output logic         [            6:0]           resv_eg_o,
+    output logic         [     SeqEgW-1:0]           resv_eg_o,
     input  logic                                     resv_gnt_i,
     input  logic         [   Cfg.Vlen-1:0]           v0_i,
     // Lanes
@@ -67,8 +68,8 @@ module bv_seq
 );
 
   // Commit holds abort until the named tag reports, so the request is used as a level
-  logic       stop_valid;
-  logic [3:0] stop_tag;
+  logic            stop_valid;
+  logic [TagW-1:0] stop_tag;
 
   assign stop_valid = abort_i;
   assign stop_tag   = abort_tag_i;

@@ -20,13 +20,14 @@ module bv_seq_back
     parameter  int unsigned Latency  = 1,
     parameter  bit          HasIter  = 1'b0,
     localparam int unsigned Dlen     = dlen(Cfg),
-    localparam int unsigned Lanes    = Cfg.Lanes
+    localparam int unsigned Lanes    = Cfg.Lanes,
+    localparam int unsigned TagW     = tag_w(Cfg)
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic    [Cfg.Window-1:0] kill_i,
     input  logic                     stop_valid_i,
-    input  logic    [           3:0] stop_tag_i,
+    input  logic    [      TagW-1:0] stop_tag_i,
     // Operand buffer head
     input  logic                     head_valid_i,
     input  logic                     head_dead_i,
@@ -37,7 +38,7 @@ module bv_seq_back
     output logic                     pop_o,
     // Write-slot reservation
     output logic                     resv_valid_o,
-    output logic    [           6:0] resv_eg_o,
+    output logic    [    SeqEgW-1:0] resv_eg_o,
     input  logic                     resv_gnt_i,
     // Pipelined lanes
     output ctl_t                     pipe_ctl_o,
@@ -121,7 +122,7 @@ module bv_seq_back
   // Issue
   logic head_live;
   logic drop_valid_q;
-  logic [3:0] drop_tag_q;
+  logic [TagW-1:0] drop_tag_q;
   logic drop;
   logic convert;
   logic iter_step;
@@ -281,7 +282,7 @@ module bv_seq_back
   logic   [ Dlen/2-1:0] narrow_acc_q;
   logic   [Dlen/16-1:0] narrow_be_q;
   logic                 narrow_valid_q;
-  logic   [        3:0] narrow_tag_q;
+  logic   [   TagW-1:0] narrow_tag_q;
 
   assign wb       = trk_q[Latency];
   assign wb_valid = trk_valid_q[Latency];
@@ -459,17 +460,17 @@ module bv_seq_back
   end
 
   // Flags accrue over the steps of one instruction
-  logic        flag_valid_q;
-  logic  [3:0] flag_tag_q;
-  logic        flag_vxsat_q;
-  logic  [4:0] flag_fflags_q;
-  logic        step_flags;
+  logic             flag_valid_q;
+  logic  [TagW-1:0] flag_tag_q;
+  logic             flag_vxsat_q;
+  logic  [     4:0] flag_fflags_q;
+  logic             step_flags;
   /* verilator lint_off UNUSEDSIGNAL */
-  step_t       fin_step;
+  step_t            fin_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        fin_now;
-  logic        new_vxsat;
-  logic  [4:0] new_fflags;
+  logic             fin_now;
+  logic             new_vxsat;
+  logic  [     4:0] new_fflags;
 
   always_comb begin
     fin_now    = 1'b0;

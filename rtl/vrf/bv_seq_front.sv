@@ -7,12 +7,13 @@ module bv_seq_front
   import bv_pkg::*;
   import bv_seq_pkg::*;
 #(
-    parameter bv_cfg_t Cfg      = BvDefaultCfg,
-    parameter type     uop_t    = bv_uop_t,
-    parameter type     query_t  = bv_sb_query_t,
-    parameter type     prog_t   = bv_sb_rd_prog_t,
-    parameter type     rd_req_t = bv_vrf_rd_req_t,
-    parameter type     step_t   = bv_step_t
+    parameter  bv_cfg_t     Cfg      = BvDefaultCfg,
+    parameter  type         uop_t    = bv_uop_t,
+    parameter  type         query_t  = bv_sb_query_t,
+    parameter  type         prog_t   = bv_sb_rd_prog_t,
+    parameter  type         rd_req_t = bv_vrf_rd_req_t,
+    parameter  type         step_t   = bv_step_t,
+    localparam int unsigned TagW     = tag_w(Cfg)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -24,13 +25,13 @@ module bv_seq_front
     // Flush and abort stop
     input  logic         [ Cfg.Window-1:0] kill_i,
     input  logic                           stop_valid_i,
-    input  logic         [            3:0] stop_tag_i,
+    input  logic         [       TagW-1:0] stop_tag_i,
     // Scoreboard
     output query_t                         sb_query_o,
     input  logic                           sb_ok_i,
     output prog_t                          sb_rd_prog_o,
     input  logic                           fin_valid_i,
-    input  logic         [            3:0] fin_tag_i,
+    input  logic         [       TagW-1:0] fin_tag_i,
     // Register file reads
     output rd_req_t      [NumOperands-1:0] rd_req_o,
     input  logic         [NumOperands-1:0] rd_gnt_i,
@@ -43,12 +44,12 @@ module bv_seq_front
 );
 
   localparam int unsigned DlenLog = $clog2(dlen(Cfg));
-  localparam int unsigned StepW = 6;
-  localparam int unsigned ElemW = 10;
+  localparam int unsigned StepW = SeqStepW;
+  localparam int unsigned ElemW = SeqElemW;
 
   typedef logic [StepW-1:0] step_idx_t;
   typedef logic [ElemW-1:0] elem_t;
-  typedef logic [6:0] eg_t;
+  typedef logic [SeqEgW-1:0] eg_t;
 
   typedef struct packed {
     eg_t vs1;
@@ -336,15 +337,15 @@ module bv_seq_front
   // Read progress, one operand per cycle in rotation; v0 is released after the last step. When
   // the front moves on to the next instruction, what the previous one has not reported yet is
   // kept aside and sent first, so a younger writer of its last source EGs need not wait for fin.
-  logic [            3:0] prog_dirty_q;
-  logic [            3:0] prog_set;
-  logic [            3:0] prog_pick;
-  logic [            3:0] rr_pick;
-  logic [            3:0] old_pick;
-  logic [            3:0] prog_tag_q;
+  logic [  NumOperands:0] prog_dirty_q;
+  logic [  NumOperands:0] prog_set;
+  logic [  NumOperands:0] prog_pick;
+  logic [  NumOperands:0] rr_pick;
+  logic [  NumOperands:0] old_pick;
+  logic [       TagW-1:0] prog_tag_q;
   eg_t  [NumOperands-1:0] prog_eg_q;
-  logic [            3:0] old_dirty_q;
-  logic [            3:0] old_tag_q;
+  logic [  NumOperands:0] old_dirty_q;
+  logic [       TagW-1:0] old_tag_q;
   eg_t  [NumOperands-1:0] old_eg_q;
   logic                   switch_tag;
   logic [NumOperands-1:0] slot_used;
@@ -354,22 +355,22 @@ module bv_seq_front
   assign prog_eg_new[OpndVs1] = last ? egs.vs1 + 1'b1 : egs_next.vs1;
   assign prog_eg_new[OpndVs2] = last ? egs.vs2 + 1'b1 : egs_next.vs2;
   assign prog_eg_new[OpndVd] = last ? egs.vd + 1'b1 : egs_next.vd;
-  assign prog_set = (step_done && !term) ? {cur_uop_q.use_v0 && last, slot_used} : 4'b0000;
+  assign prog_set = (step_done && !term) ? {cur_uop_q.use_v0 && last, slot_used} : '0;
   assign switch_tag = (prog_set != '0) && (prog_tag_q != cur_uop_q.tag);
 
   bv_rr_arb #(
-      .N(4)
+      .N(NumOperands + 1)
   ) u_prog_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (prog_dirty_q & {4{old_dirty_q == '0}}),
+      .req_i    (prog_dirty_q & {(NumOperands + 1) {old_dirty_q == '0}}),
       .advance_i(1'b1),
       .gnt_o    (rr_pick)
   );
 
   always_comb begin
     old_pick = '0;
-    for (int k = 3; k >= 0; k--) begin
+    for (int k = NumOperands; k >= 0; k--) begin
       if (old_dirty_q[k]) begin
         old_pick    = '0;
         old_pick[k] = 1'b1;
@@ -431,7 +432,7 @@ module bv_seq_front
           sb_rd_prog_o.next_eg = old_eg_q[s];
         end
       end
-      sb_rd_prog_o.release_v0 = old_pick[3];
+      sb_rd_prog_o.release_v0 = old_pick[NumOperands];
     end else begin
       sb_rd_prog_o.valid = (prog_pick != '0);
       sb_rd_prog_o.tag   = prog_tag_q;
@@ -442,7 +443,7 @@ module bv_seq_front
           sb_rd_prog_o.next_eg = prog_eg_q[s];
         end
       end
-      sb_rd_prog_o.release_v0 = prog_pick[3];
+      sb_rd_prog_o.release_v0 = prog_pick[NumOperands];
     end
   end
 

@@ -10,6 +10,7 @@
 // The v0 shadow follows every write of v0 and forwards the write cycle.
 module bv_vrf
   import bv_pkg::*;
+  import bv_seq_pkg::*;
 #(
     parameter  bv_cfg_t     Cfg        = BvDefaultCfg,
     parameter  type         rd_req_t   = bv_vrf_rd_req_t,
@@ -21,11 +22,12 @@ module bv_vrf
     localparam int unsigned Dlen       = dlen(Cfg),
     localparam int unsigned Lanes      = Cfg.Lanes,
     localparam int unsigned Words      = num_egs(Cfg) / NumBanks,
-    localparam int unsigned AddrW      = $clog2(Words)
+    localparam int unsigned AddrW      = $clog2(Words),
+    localparam int unsigned TagW       = tag_w(Cfg)
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
-    input  logic    [         3:0]                            head_tag_i,
+    input  logic    [    TagW-1:0]                            head_tag_i,
     // Reads
     input  rd_req_t [NumUnits-1:0][NumOperands-1:0]           rd_req_i,
     output logic    [NumUnits-1:0][NumOperands-1:0]           rd_gnt_o,
@@ -39,7 +41,7 @@ module bv_vrf
     input  logic    [NumUnits-1:0][     Dlen/8-1:0]           wr_be_i,
     // Write-slot reservation of the fixed-latency pipelines
     input  logic    [NumUnits-1:0]                            resv_valid_i,
-    input  logic    [NumUnits-1:0][            6:0]           resv_eg_i,
+    input  logic    [NumUnits-1:0][     SeqEgW-1:0]           resv_eg_i,
     output logic    [NumUnits-1:0]                            resv_gnt_o,
     output logic    [Cfg.Vlen-1:0]                            v0_o,
     // Bank ports, address shared by all lanes
@@ -59,16 +61,17 @@ module bv_vrf
   localparam int unsigned UnitW = $clog2(NumUnits);
 
   typedef logic [1:0] bank_t;
+  typedef logic [SeqEgW-1:0] eg_t;
 
   // The EG fields carry the default-configuration width
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bank_t bank_of(logic [6:0] eg);
+  function automatic bank_t bank_of(eg_t eg);
     logic [5:0] p;
     p = 6'(eg[EgW-1:0]);
     return p[1:0] ^ p[3:2] ^ p[5:4];
   endfunction
 
-  function automatic logic [AddrW-1:0] word_of(logic [6:0] eg);
+  function automatic logic [AddrW-1:0] word_of(eg_t eg);
     return eg[AddrW+1:2];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -83,10 +86,10 @@ module bv_vrf
   endfunction
 
   // Read arbitration, oldest tag per bank
-  rd_req_t [NumReq-1:0]      req_flat;
-  logic    [NumReq-1:0][3:0] req_tag;
-  bank_t   [NumReq-1:0]      req_bank;
-  bank_t   [NumReq-1:0]      rd_bank_q;
+  rd_req_t [NumReq-1:0]           req_flat;
+  logic    [NumReq-1:0][TagW-1:0] req_tag;
+  bank_t   [NumReq-1:0]           req_bank;
+  bank_t   [NumReq-1:0]           rd_bank_q;
 
   for (genvar r = 0; r < NumReq; r++) begin : g_req
     assign req_flat[r] = rd_req_i[r/NumOperands][r%NumOperands];
@@ -119,7 +122,7 @@ module bv_vrf
   for (genvar b = 0; b < NumBanks; b++) begin : g_rd_bank
     logic [NumReq-1:0] bank_req;
     logic [NumReq-1:0] bank_win;
-    logic [       6:0] win_eg;
+    logic [SeqEgW-1:0] win_eg;
 
     for (genvar r = 0; r < NumReq; r++) begin : g_bank_req
       assign bank_req[r] = req_flat[r].valid && !fwd_hit[r] && (req_bank[r] == bank_t'(b));
@@ -127,7 +130,7 @@ module bv_vrf
 
     bv_age_arb #(
         .N   (NumReq),
-        .TagW(4)
+        .TagW(TagW)
     ) u_rd_arb (
         .req_i (bank_req),
         .tag_i (req_tag),
@@ -149,21 +152,21 @@ module bv_vrf
   end
 
   // Write slots and the write buffer of each bank
-  logic [NumBanks-1:0]                  wq_valid_q;
-  logic [NumBanks-1:0][UnitW-1:0]       wq_unit_q;
-  logic [NumBanks-1:0][      6:0]       wq_eg_q;
-  logic [NumBanks-1:0]                  wq2_valid_q;
-  logic [NumBanks-1:0][UnitW-1:0]       wq2_unit_q;
-  logic [NumBanks-1:0][      6:0]       wq2_eg_q;
-  logic [NumBanks-1:0]                  wbuf_valid_q;
-  logic [NumBanks-1:0][      6:0]       wbuf_eg_q;
-  logic [NumBanks-1:0][Lanes-1:0][63:0] wbuf_data_q;
-  logic [NumBanks-1:0][Lanes-1:0][ 7:0] wbuf_be_q;
+  logic [NumBanks-1:0]                   wq_valid_q;
+  logic [NumBanks-1:0][ UnitW-1:0]       wq_unit_q;
+  logic [NumBanks-1:0][SeqEgW-1:0]       wq_eg_q;
+  logic [NumBanks-1:0]                   wq2_valid_q;
+  logic [NumBanks-1:0][ UnitW-1:0]       wq2_unit_q;
+  logic [NumBanks-1:0][SeqEgW-1:0]       wq2_eg_q;
+  logic [NumBanks-1:0]                   wbuf_valid_q;
+  logic [NumBanks-1:0][SeqEgW-1:0]       wbuf_eg_q;
+  logic [NumBanks-1:0][ Lanes-1:0][63:0] wbuf_data_q;
+  logic [NumBanks-1:0][ Lanes-1:0][ 7:0] wbuf_be_q;
 
   // Read data with the buffered and arriving writes laid over it, oldest first. The bank itself
   // forwards only its port write, so a held write must be visible here too.
-  logic [NumBanks-1:0][AddrW-1:0]       rd_word_q;
-  logic [NumBanks-1:0][Lanes-1:0][63:0] bank_data;
+  logic [NumBanks-1:0][ AddrW-1:0]       rd_word_q;
+  logic [NumBanks-1:0][ Lanes-1:0][63:0] bank_data;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_rd_word
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,8 +202,8 @@ module bv_vrf
   end
 
   // Requests for the winning EG of a bank share its read
-  logic [NumBanks-1:0][6:0] bank_win_eg;
-  logic [NumBanks-1:0]      bank_busy;
+  logic [NumBanks-1:0][SeqEgW-1:0] bank_win_eg;
+  logic [NumBanks-1:0]             bank_busy;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_win_eg
     assign bank_win_eg[b] = g_rd_bank[b].win_eg;
@@ -267,27 +270,27 @@ module bv_vrf
   // Write-slot grant in the announce cycle. The first slot goes to the port (or to the buffer
   // when it is draining) and the second slot always goes to the buffer.
   for (genvar b = 0; b < NumBanks; b++) begin : g_wr_bank
-    logic [NumUnits-1:0]      fix_hit;
-    logic [NumUnits-1:0]      fix_long;
-    logic [NumUnits-1:0]      fix_short;
-    logic                     fix_two;
-    logic [NumUnits-1:0]      var_req;
-    logic [NumUnits-1:0]      var_win;
-    logic [NumUnits-1:0][3:0] var_tag;
-    logic                     lsu_hit;
-    logic                     take;
-    logic [   UnitW-1:0]      take_unit;
-    logic [         6:0]      take_eg;
-    logic                     second_free;
-    logic                     take2;
-    logic [   UnitW-1:0]      take2_unit;
-    logic [         6:0]      take2_eg;
-    logic                     var_take;
-    logic [   UnitW-1:0]      var_unit;
-    logic [         6:0]      var_eg;
-    logic                     buf_in_valid;
-    logic [   UnitW-1:0]      buf_in_unit;
-    logic [         6:0]      buf_in_eg;
+    logic [NumUnits-1:0]           fix_hit;
+    logic [NumUnits-1:0]           fix_long;
+    logic [NumUnits-1:0]           fix_short;
+    logic                          fix_two;
+    logic [NumUnits-1:0]           var_req;
+    logic [NumUnits-1:0]           var_win;
+    logic [NumUnits-1:0][TagW-1:0] var_tag;
+    logic                          lsu_hit;
+    logic                          take;
+    logic [   UnitW-1:0]           take_unit;
+    logic [  SeqEgW-1:0]           take_eg;
+    logic                          second_free;
+    logic                          take2;
+    logic [   UnitW-1:0]           take2_unit;
+    logic [  SeqEgW-1:0]           take2_eg;
+    logic                          var_take;
+    logic [   UnitW-1:0]           var_unit;
+    logic [  SeqEgW-1:0]           var_eg;
+    logic                          buf_in_valid;
+    logic [   UnitW-1:0]           buf_in_unit;
+    logic [  SeqEgW-1:0]           buf_in_eg;
 
     for (genvar u = 0; u < NumUnits; u++) begin : g_wr_unit
       assign fix_hit[u] = wr_fix_i[u].valid && (bank_of(wr_fix_i[u].eg) == bank_t'(b));
@@ -308,7 +311,7 @@ module bv_vrf
 
     bv_age_arb #(
         .N   (NumUnits),
-        .TagW(4)
+        .TagW(TagW)
     ) u_wr_arb (
         .req_i (var_req & {NumUnits{((fix_hit == '0) || (!fix_two && second_free)) && !lsu_hit}}),
         .tag_i (var_tag),
