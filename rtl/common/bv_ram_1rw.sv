@@ -26,7 +26,6 @@ module bv_ram_1rw #(
       .we_in   (we_i),
       .addr_in (macro_addr),
       .wd_in   (wdata_i),
-      .w_mask_in({Width{1'b1}}),
       .rd_out  (rdata_o)
     );
   end else begin : g_bad_size

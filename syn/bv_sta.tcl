@@ -1,0 +1,104 @@
+# Slow-corner timing of the synthesized bv_vpu: worst slack per top-level unit and worst paths.
+# Only data pins are timed before placement, because the reset and clock nets are unbuffered.
+set out $::env(BV_SYN_OUT)
+set units {u_issue u_commit u_scoreboard u_vrf u_mask u_perm u_lsu u_mem_if u_alu u_mdu u_fpu
+  g_lane[0].u_lane g_lane[1].u_lane g_lane[2].u_lane g_lane[3].u_lane}
+
+foreach lib $::env(BV_SYN_LIBS) {
+  read_liberty $lib
+}
+read_liberty $::env(BV_SYN_MACRO_LIB)
+read_verilog $out/bv_vpu.v
+link_design bv_vpu
+read_sdc syn/bv_vpu.sdc
+if {[llength [get_cells -quiet u_rst_sync/*]] == 0} {
+  puts "synth: no reset synchronizer cells to exclude"
+  exit 1
+}
+
+proc fail {msg} {
+  puts "synth: $msg"
+  exit 1
+}
+
+# Endpoints by unit: register D pins and macro inputs but the clock, then the output ports
+set endpoints [dict create]
+foreach unit $units {
+  dict set endpoints $unit {}
+}
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]
+set macro_pins [get_pins -quiet -of_objects $macros -filter "direction == input"]
+set data_pins {}
+foreach pin [all_registers -data_pins] {
+  if {[get_property $pin name] eq "D"} {
+    lappend data_pins $pin
+  }
+}
+foreach pin $macro_pins {
+  if {[get_property $pin name] ne "clk"} {
+    lappend data_pins $pin
+  }
+}
+foreach pin $data_pins {
+  set name [string map {\\ {}} [get_full_name $pin]]
+  if {[string match u_rst_sync/* $name]} {
+    continue
+  }
+  if {![regexp {^([^/]+)/} $name match unit] || ![dict exists $endpoints $unit]} {
+    fail "endpoint $name belongs to no known unit"
+  }
+  dict lappend endpoints $unit $pin
+}
+dict set endpoints ports [all_outputs]
+
+# Worst slack per unit
+set report [open $out/bv_vpu_timing.rpt w]
+set worst_all {}
+puts $report [format "%-14s %9s %10s  %s" unit endpoints "slack(ps)" "worst path"]
+foreach unit [dict keys $endpoints] {
+  set pins [dict get $endpoints $unit]
+  if {[llength $pins] == 0} {
+    fail "unit $unit has no timed endpoint"
+  }
+  set path_ends [find_timing_paths -to $pins -path_delay max -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    fail "unit $unit has no constrained path"
+  }
+  set worst {}
+  foreach path_end $path_ends {
+    set slack [get_property $path_end slack]
+    if {![string is double -strict $slack]} {
+      fail "unit $unit has slack '$slack'"
+    }
+    if {$worst eq {} || $slack < [lindex $worst 0]} {
+      set worst [list $slack [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+  lassign $worst slack start end
+  puts $report [format "%-14s %9d %10.1f  %s -> %s" $unit [llength $pins] $slack $start $end]
+  if {$worst_all eq {} || $slack < $worst_all} {
+    set worst_all $slack
+  }
+}
+puts $report ""
+close $report
+
+# Worst paths in full
+report_checks -path_delay max -to [concat $data_pins [all_outputs]] -group_path_count 20 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} -digits 1 \
+  >> $out/bv_vpu_timing.rpt
+foreach unit [dict keys $endpoints] {
+  puts "synth: worst path of $unit"
+  report_checks -path_delay max -to [dict get $endpoints $unit] -fields {fanout} -digits 1 \
+    >> $out/bv_vpu_paths_by_unit.rpt
+}
+
+set summary [open $out/bv_vpu_timing.rpt r]
+puts [read $summary]
+close $summary
+if {$worst_all < 0} {
+  puts "synth: setup violated, worst slack $worst_all ps"
+  exit 1
+}
+puts "synth: setup met at 2500 ps, worst slack $worst_all ps"
