@@ -20,13 +20,13 @@ Failing tests
    * - ``top:mem_fault``
      - Its faulting accesses are strided and indexed loads and stores, which are not built.
    * - ``top:axi_stress``
-     - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
+     - Its stream mixes in strided, indexed and segment accesses, which are not built.
    * - ``top:corner``
      - The segment load split across a page is not built.
    * - ``top:random``
      - The random stream includes strided, indexed and segment accesses, which are not built.
    * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
+     - The in-flight mix includes indexed loads and strided stores, which are not built.
    * - ``top:fault_resume``
      - Its page faults land on strided and indexed accesses, which are not built.
    * - ``top:dr1``
@@ -123,7 +123,5 @@ Weaknesses found by reasoning
      - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
-   * - Random initial state at the first clock edge
-     - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.

@@ -107,8 +107,11 @@ def main():
             if rc != 0:
                 results += [("top:" + t[0], False, log) for t in tests]
             else:
+                # A row may run another row's test under its own name by giving +TEST=
                 runs = [pool.submit(run, "top:" + t[0], binary,
-                                    ([] if t[0].startswith("vtrace_") else ["+TEST=" + t[0]])
+                                    ([] if t[0].startswith("vtrace_")
+                                     or any(a.startswith("+TEST=") for a in t[1:])
+                                     else ["+TEST=" + t[0]])
                                     + t[1:], args.timeout) for t in tests]
                 results += [("top:" + t[0],) + r.result() for t, r in zip(tests, runs)]
 

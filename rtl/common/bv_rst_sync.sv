@@ -15,6 +15,14 @@ module bv_rst_sync (
     end
   end
 
-  assign rst_no = sync_q[1];
+  // The output follows the reset level as well as the stages. A reset that is already low at
+  // time zero has no falling edge, so in simulation the stages would keep their initial values
+  // until the first clock edge, and logic behind them would run unreset at that edge.
+  assign rst_no = sync_q[1] && rst_ni;
+
+`ifndef SYNTHESIS
+  a_release_after_two_edges :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2));
+`endif
 
 endmodule
