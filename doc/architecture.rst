@@ -24,10 +24,10 @@ Units
      - Top module
      - Job
    * - Issue and decode
-     - ``bv_issue``
+     - ``bv_issue``, ``bv_decode``
      - 8-entry instruction queue, decode of one instruction per cycle, ``vtype``, ``vl``, ``vstart`` and ``vxrm`` state, the ``vsetvl`` family, legality checks, tag allocation and in-order dispatch
    * - Commit and trap
-     - ``bv_commit``
+     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``
      - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, bus-error syndrome
    * - Scoreboard
      - ``bv_scoreboard``
@@ -98,6 +98,11 @@ operand, ``frm``, ``vxrm``, the store count for memory ordering, and the physica
 register operand. Decode computes the ranges once so the scoreboard and the sequencers never
 need LMUL arithmetic.
 
+Decode is split by instruction class. ``bv_decode_opv`` holds the OP-V table, ``bv_decode_mem``
+gives a memory instruction its access shape, register groups, ``vl`` and legality, and
+``bv_decode_cfg`` handles ``vsetvl`` and the CSR instructions. ``bv_decode`` applies the common
+SEW, LMUL and overlap rules and builds the micro-op.
+
 ``vsetvl`` instructions and CSR instructions finish in decode and go straight to commit with their
 result. Illegal instructions take a tag and are reported in order with cause 2. Dispatch gives
 every other micro-op a tag from the commit window and places it in its unit's input queue, in
@@ -106,8 +111,8 @@ decode copy of ``vstart`` returns to zero, because only the first instruction af
 return sees a nonzero ``vstart``. A fault-only-first load stops decode until the LSU has resolved
 its final ``vl``.
 
-Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit`` keeps the
-committed copy of each. It updates them when a ``vsetvl`` or CSR tag commits and when a
+Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit_csr`` keeps the
+committed copy of each, and the bus-error syndrome. It updates them when a ``vsetvl`` or CSR tag commits and when a
 fault-only-first load commits with a trimmed ``vl``. It sets the committed ``vstart`` from every
 exception and interrupted response and clears it when any other instruction commits, except a CSR
 write to ``vstart``. Every flush reloads decode's copy from the committed copy before
@@ -411,3 +416,9 @@ exceeds 4,096 bits.
 There is one clock and one reset. The reset is asserted asynchronously and released through
 ``bv_rst_sync``. All control state is reset. Data registers are not, and no logic relies on an
 initial value.
+
+The output of ``bv_rst_sync`` is the AND of its second stage and ``rst_ni``. In silicon the
+stages clear on the reset level, so the gate changes nothing. In simulation a reset that is
+already low at time zero has no falling edge, and without the gate the stages would keep random
+initial values up to the first clock edge. The units would then run one edge unreset, and their
+assertions would see that edge as a normal cycle.

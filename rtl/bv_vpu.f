@@ -12,6 +12,8 @@ rtl/alu/bv_alu_lane.sv
 rtl/alu/bv_fxp_round.sv
 rtl/alu/bv_simd_add.sv
 rtl/commit/bv_commit.sv
+rtl/commit/bv_commit_abort.sv
+rtl/commit/bv_commit_csr.sv
 rtl/common/bv_age_arb.sv
 rtl/common/bv_fifo.sv
 rtl/common/bv_ram_1r1w.sv
@@ -34,6 +36,7 @@ rtl/fpu/bv_frec7_table.sv
 rtl/fpu/bv_frsqrt7_table.sv
 rtl/issue/bv_decode.sv
 rtl/issue/bv_decode_cfg.sv
+rtl/issue/bv_decode_mem.sv
 rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_issue.sv
 rtl/lsu/bv_lsu.sv

@@ -39,9 +39,9 @@ module bv_vpu
     output logic quiesced_o,
 
     // Ordering sideband
-    input  logic [15:0] st_drained_cnt_i,
-    output logic [15:0] vld_done_cnt_o,
-    output logic [15:0] vst_done_cnt_o,
+    input  logic [Cfg.CntW-1:0] st_drained_cnt_i,
+    output logic [Cfg.CntW-1:0] vld_done_cnt_o,
+    output logic [Cfg.CntW-1:0] vst_done_cnt_o,
 
     // Translation
     output logic      xlat_req_valid_o,
@@ -63,6 +63,15 @@ module bv_vpu
   localparam int unsigned Window = Cfg.Window;
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam int unsigned BankAddrW = $clog2(num_egs(Cfg) / NumBanks);
+  localparam int unsigned TagW = tag_w(Cfg);
+
+  // The shared structs carry tags and counters at the default widths
+  if (TagW > UopTagW) begin : g_bad_tag_w
+    $error("bv_vpu: tag_w(Cfg) exceeds UopTagW");
+  end
+  if (Cfg.CntW > UopCntW) begin : g_bad_cnt_w
+    $error("bv_vpu: Cfg.CntW exceeds UopCntW");
+  end
 
   logic                                                     rst_n;
 
@@ -77,15 +86,15 @@ module bv_vpu
   // Commit control
   logic           [  Window-1:0]                            kill;
   logic           [  Window-1:0]                            wr_perm;
-  logic           [         3:0]                            head_tag;
+  logic           [    TagW-1:0]                            head_tag;
   logic                                                     abort;
-  logic           [         3:0]                            abort_tag;
+  logic           [    TagW-1:0]                            abort_tag;
   logic           [NumUnits-1:0]                            unit_idle;
   bv_done_t       [NumUnits-1:0]                            done;
   logic                                                     lsu_safe_valid;
-  logic           [         3:0]                            lsu_safe_tag;
+  logic           [    TagW-1:0]                            lsu_safe_tag;
   logic                                                     lsu_land_valid;
-  logic           [         3:0]                            lsu_land_tag;
+  logic           [    TagW-1:0]                            lsu_land_tag;
   bv_buserr_t                                               buserr;
 
   // Scoreboard
@@ -546,5 +555,49 @@ module bv_vpu
       .fix_ann_i   (vrf_wr_fix),
       .fin_i       (sb_fin)
   );
+
+`ifndef SYNTHESIS
+  // Port handshakes that no unit checks. The input checks hold the core, the TLB and the AXI
+  // subordinate to the port rules of the specification.
+  logic issue_waits;
+  logic issue_may_drop;
+
+  // The core may drop an instruction only when it takes a trap or requests an abort
+  assign issue_may_drop = abort_req_i ||
+      (commit_valid_o && commit_ready_i && (commit_rsp_o.status != RspCommitted));
+  assign issue_waits = issue_valid_i && !issue_ready_o && !issue_may_drop;
+
+  a_issue_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    issue_waits |=> issue_may_drop || issue_valid_i && $stable(
+      issue_req_i
+  ));
+  a_abort_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    abort_req_i && !quiesced_o |=> abort_req_i);
+  a_xlat_rsp_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    xlat_rsp_valid_i && !xlat_rsp_ready_o |=> xlat_rsp_valid_i && $stable(
+      xlat_rsp_i
+  ));
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_rsp_i.r_valid && !axi_req_o.r_ready |=> axi_rsp_i.r_valid && $stable(
+      axi_rsp_i.r
+  ));
+  a_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_rsp_i.b_valid && !axi_req_o.b_ready |=> axi_rsp_i.b_valid && $stable(
+      axi_rsp_i.b
+  ));
+
+  // No valid or ready output while the unit is in reset. The check starts at the second edge in
+  // reset, because a reset low from time zero reaches the flops at the first edge.
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_n ##1 !rst_n |-> !(issue_ready_o || commit_valid_o || compl_valid_o || xlat_req_valid_o ||
+                 xlat_rsp_ready_o || axi_req_o.ar_valid || axi_req_o.aw_valid ||
+                 axi_req_o.w_valid || axi_req_o.r_ready || axi_req_o.b_ready));
+`endif
 
 endmodule

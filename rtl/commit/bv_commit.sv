@@ -2,8 +2,8 @@
 // The oldest uncommitted tag commits once it is known not to fault and the charge of all
 // committed, incomplete work plus its own fits the commit budget. A fault or an interrupt stop
 // on it is answered instead, and everything younger is killed and decode flushed. Committed
-// tags leave the window in order with their completion report; the committed copies of vtype,
-// vl, vstart, vxrm and vxsat that decode reloads on a flush are kept here too.
+// tags leave the window in order with their completion report. The committed copies of vtype,
+// vl, vstart, vxrm and vxsat that decode reloads on a flush sit in bv_commit_csr.
 module bv_commit
   import bv_pkg::*;
   import bv_ctrl_pkg::*;
@@ -16,7 +16,8 @@ module bv_commit
     parameter type     done_t       = bv_done_t,
     parameter type     iss2cm_t     = bv_iss2cm_t,
     parameter type     cm2iss_t     = bv_cm2iss_t,
-    parameter type     buserr_t     = bv_buserr_t
+    parameter type     buserr_t     = bv_buserr_t,
+    parameter type     info_t       = bv_cm_info_t
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -29,16 +30,16 @@ module bv_commit
     output cm2iss_t                      cm2iss_o,
     input  done_t       [  NumUnits-1:0] done_i,
     input  logic                         lsu_safe_valid_i,
-    input  logic        [           3:0] lsu_safe_tag_i,
+    input  logic        [tag_w(Cfg)-1:0] lsu_safe_tag_i,
     input  logic                         lsu_land_valid_i,
-    input  logic        [           3:0] lsu_land_tag_i,
+    input  logic        [tag_w(Cfg)-1:0] lsu_land_tag_i,
     input  logic        [  NumUnits-1:0] unit_idle_i,
     input  buserr_t                      buserr_i,
     output logic        [Cfg.Window-1:0] kill_o,
     output logic        [Cfg.Window-1:0] wr_perm_o,
-    output logic        [           3:0] head_tag_o,
+    output logic        [tag_w(Cfg)-1:0] head_tag_o,
     output logic                         abort_o,
-    output logic        [           3:0] abort_tag_o,
+    output logic        [tag_w(Cfg)-1:0] abort_tag_o,
     output logic                         commit_valid_o,
     input  logic                         commit_ready_i,
     output commit_rsp_t                  commit_rsp_o,
@@ -57,31 +58,6 @@ module bv_commit
 
   typedef logic [TagW-1:0] tag_t;
   typedef logic [PtrW-1:0] ptr_t;
-
-  // Entry contents written at dispatch
-  typedef struct packed {
-    logic               long_op;
-    logic               mem_safe;
-    logic               fof;
-    logic               returns_scalar;
-    bv_res_kind_e       res_kind;
-    logic               vs_dirty;
-    logic [ChargeW-1:0] charge;
-    logic [9:0]         vl;
-    logic [9:0]         vstart;
-    logic               keep_vstart;
-    logic               set_vtype;
-    bv_vtype_t          new_vtype;
-    logic               set_vl;
-    logic [9:0]         new_vl;
-    logic               set_vxrm;
-    logic [1:0]         new_vxrm;
-    logic               set_vstart;
-    logic [9:0]         new_vstart;
-    logic               set_vxsat;
-    logic               new_vxsat;
-    logic               clr_buserr;
-  } info_t;
 
   // Completion status of an entry
   typedef struct packed {
@@ -104,58 +80,49 @@ module bv_commit
     logic [63:0] value;   // scalar result, or tval of an exception
   } result_t;
 
-  typedef enum logic [2:0] {
-    AbortIdle,
-    AbortWait,
-    AbortDrain,
-    AbortFlush,
-    AbortQuiet
-  } abort_state_e;
-
   // Window
-  logic         [Window-1:0] valid_q;
-  logic         [Window-1:0] committed_q;
-  logic         [Window-1:0] done_q;
-  logic         [Window-1:0] safe_q;
-  logic         [Window-1:0] landed_q;
-  info_t                     info_q        [Window];
-  status_t                   status_q      [Window];
-  logic         [       5:0] cause_q       [Window];
-  logic         [       9:0] stop_q        [Window];
-  logic         [      63:0] value_q       [Window];
-  ptr_t                      head_q;
-  ptr_t                      cm_q;
-  ptr_t                      tail_q;
+  logic        [Window-1:0] valid_q;
+  logic        [Window-1:0] committed_q;
+  logic        [Window-1:0] done_q;
+  logic        [Window-1:0] safe_q;
+  logic        [Window-1:0] landed_q;
+  info_t                    info_q        [Window];
+  status_t                  status_q      [Window];
+  logic        [       5:0] cause_q       [Window];
+  logic        [       9:0] stop_q        [Window];
+  logic        [      63:0] value_q       [Window];
+  ptr_t                     head_q;
+  ptr_t                     cm_q;
+  ptr_t                     tail_q;
 
   // Committed state
-  bv_vtype_t                 arch_vtype_q;
-  logic         [       9:0] arch_vl_q;
-  logic         [       9:0] arch_vstart_q;
-  logic         [       1:0] arch_vxrm_q;
-  logic                      arch_vxsat_q;
-  logic         [      63:0] syndrome_q;
+  bv_vtype_t                arch_vtype;
+  logic        [       9:0] arch_vl;
+  logic        [       9:0] arch_vstart;
+  logic        [       1:0] arch_vxrm;
+  logic                     arch_vxsat;
+  logic        [      63:0] syndrome;
 
   // Control
-  abort_state_e              abort_state_q;
-  logic         [Window-1:0] kill_q;
-  logic                      flush_q;
-  logic                      ff_done_q;
-  logic         [       9:0] ff_vl_q;
-  logic                      rsp_valid_q;
-  tag_t                      rsp_tag_q;
-  commit_rsp_t               rsp_q;
-  logic                      compl_valid_q;
-  compl_rpt_t                compl_q;
+  logic        [Window-1:0] kill_q;
+  logic                     flush_q;
+  logic                     ff_done_q;
+  logic        [       9:0] ff_vl_q;
+  logic                     rsp_valid_q;
+  tag_t                     rsp_tag_q;
+  commit_rsp_t              rsp_q;
+  logic                     compl_valid_q;
+  compl_rpt_t               compl_q;
 
   // Oldest uncommitted tag
-  tag_t                      cand;
-  logic                      cand_valid;
+  tag_t                     cand;
+  logic                     cand_valid;
   // verilator lint_off UNUSEDSIGNAL
-  info_t                     cand_info;
+  info_t                    cand_info;
   // verilator lint_on UNUSEDSIGNAL
-  result_t                   cand_result;
-  tag_t                      head;
-  logic                      window_empty;
+  result_t                  cand_result;
+  tag_t                     head;
+  logic                     window_empty;
 
   assign cand = cm_q[TagW-1:0];
   assign cand_valid = (cm_q != tail_q);
@@ -198,6 +165,9 @@ module bv_commit
   // Commit decision
   logic abort_active;
   logic abort_start;
+  logic abort_waiting;
+  logic abort_flush;
+  logic abort_busy;
   logic rsp_free;
   logic cand_fault;
   logic cand_safe;
@@ -205,9 +175,7 @@ module bv_commit
   logic do_commit;
   logic do_fault;
 
-  assign abort_active = abort_req_i || (abort_state_q != AbortIdle);
-  assign abort_start = abort_req_i && (abort_state_q == AbortIdle);
-  assign rsp_free = !rsp_valid_q || commit_ready_i;
+  assign rsp_free   = !rsp_valid_q || commit_ready_i;
   assign cand_fault = done_q[cand] && (cand_result.exc || cand_result.intr);
 
   always_comb begin
@@ -262,38 +230,19 @@ module bv_commit
 
   assign quiet_ready = window_empty && !rsp_valid_q && (&unit_idle_i) && (kill_q == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_state_q <= AbortIdle;
-    end else begin
-      unique case (abort_state_q)
-        AbortIdle: begin
-          if (abort_req_i) begin
-            abort_state_q <= AbortWait;
-          end
-        end
-        AbortWait: begin
-          if (!cand_valid) begin
-            abort_state_q <= AbortDrain;
-          end
-        end
-        AbortDrain: begin
-          if (quiet_ready) begin
-            abort_state_q <= AbortFlush;
-          end
-        end
-        AbortFlush: begin
-          abort_state_q <= abort_req_i ? AbortQuiet : AbortIdle;
-        end
-        AbortQuiet: begin
-          if (!abort_req_i) begin
-            abort_state_q <= AbortIdle;
-          end
-        end
-        default: abort_state_q <= AbortIdle;
-      endcase
-    end
-  end
+  bv_commit_abort u_abort (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_req_i  (abort_req_i),
+      .cand_valid_i (cand_valid),
+      .quiet_ready_i(quiet_ready),
+      .active_o     (abort_active),
+      .start_o      (abort_start),
+      .waiting_o    (abort_waiting),
+      .flush_o      (abort_flush),
+      .busy_o       (abort_busy),
+      .quiesced_o   (quiesced_o)
+  );
 
   // Pointers, kill and flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +254,7 @@ module bv_commit
       flush_q <= 1'b0;
     end else begin
       kill_q  <= kill_next;
-      flush_q <= do_fault || abort_start || ((abort_state_q == AbortDrain) && quiet_ready);
+      flush_q <= do_fault || abort_start || abort_flush;
       if (retire) begin
         head_q <= head_q + 1'b1;
       end
@@ -457,64 +406,29 @@ module bv_commit
     end
   end
 
-  // Committed copies and accrued vxsat
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arch_vtype_q <= '{vill: 1'b1, default: '0};
-      arch_vl_q <= '0;
-      arch_vstart_q <= '0;
-      arch_vxrm_q <= '0;
-      arch_vxsat_q <= 1'b0;
-    end else begin
-      if (retire && status_q[head].vxsat) begin
-        arch_vxsat_q <= 1'b1;
-      end
-      if (do_fault) begin
-        arch_vstart_q <= cand_result.vstart;
-        if (cand_result.vxsat) begin
-          arch_vxsat_q <= 1'b1;
-        end
-      end
-      if (do_commit) begin
-        if (cand_info.set_vtype) begin
-          arch_vtype_q <= cand_info.new_vtype;
-        end
-        if (cand_info.set_vl) begin
-          arch_vl_q <= cand_info.new_vl;
-        end
-        if (cand_info.fof && cand_result.trim) begin
-          arch_vl_q <= cand_result.vstart;
-        end
-        if (cand_info.set_vxrm) begin
-          arch_vxrm_q <= cand_info.new_vxrm;
-        end
-        if (cand_info.set_vxsat) begin
-          arch_vxsat_q <= cand_info.new_vxsat;
-        end
-        if (cand_info.set_vstart) begin
-          arch_vstart_q <= cand_info.new_vstart;
-        end else if (!cand_info.keep_vstart) begin
-          arch_vstart_q <= '0;
-        end
-      end
-    end
-  end
-
-  // Bus-error syndrome; an error in the cycle a CSR write clears it is latched
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      syndrome_q <= '0;
-    end else if (buserr_i.valid && (!syndrome_q[SynValidBit] ||
-                                    (do_commit && cand_info.clr_buserr))) begin
-      syndrome_q <= '0;
-      syndrome_q[SynValidBit] <= 1'b1;
-      syndrome_q[SynWriteBit] <= buserr_i.write;
-      syndrome_q[SynRespLsb+:2] <= buserr_i.resp;
-      syndrome_q[SynAddrW-1:0] <= buserr_i.addr[SynAddrW-1:0];
-    end else if (do_commit && cand_info.clr_buserr) begin
-      syndrome_q <= '0;
-    end
-  end
+  // Committed copies and the bus-error syndrome
+  bv_commit_csr #(
+      .Cfg     (Cfg),
+      .info_t  (info_t),
+      .buserr_t(buserr_t)
+  ) u_csr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .commit_i      (do_commit),
+      .fault_i       (do_fault),
+      .cand_info_i   (cand_info),
+      .cand_trim_i   (cand_result.trim),
+      .cand_stop_i   (cand_result.vstart),
+      .cand_vxsat_i  (cand_result.vxsat),
+      .retire_vxsat_i(retire && status_q[head].vxsat),
+      .buserr_i      (buserr_i),
+      .vtype_o       (arch_vtype),
+      .vl_o          (arch_vl),
+      .vstart_o      (arch_vstart),
+      .vxrm_o        (arch_vxrm),
+      .vxsat_o       (arch_vxsat),
+      .syndrome_o    (syndrome)
+  );
 
   // Fault-only-first resolution for decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -559,7 +473,7 @@ module bv_commit
         if (cand_info.set_vstart) begin
           rsp_q.vstart <= cand_info.new_vstart;
         end else if (cand_info.keep_vstart) begin
-          rsp_q.vstart <= arch_vstart_q;
+          rsp_q.vstart <= arch_vstart;
         end
       end
     end else if (commit_ready_i) begin
@@ -589,31 +503,30 @@ module bv_commit
   end
 
   assign kill_o = kill_q;
-  assign head_tag_o = 4'(head);
-  assign abort_o = (abort_state_q == AbortWait) && cand_valid && !done_q[cand];
-  assign abort_tag_o = 4'(cand);
+  assign head_tag_o = head;
+  assign abort_o = abort_waiting && cand_valid && !done_q[cand];
+  assign abort_tag_o = cand;
   assign commit_valid_o = rsp_valid_q;
   assign commit_rsp_o = rsp_q;
   assign compl_valid_o = compl_valid_q;
   assign compl_rpt_o = compl_q;
   assign compl_pending_o = (head_q != cm_q);
-  assign quiesced_o = (abort_state_q == AbortQuiet) && abort_req_i;
-  assign bus_err_irq_o = syndrome_q[SynValidBit];
+  assign bus_err_irq_o = syndrome[SynValidBit];
 
   always_comb begin
     cm2iss_o = '0;
     cm2iss_o.tag_free = ((tail_q - head_q) != PtrW'(Window)) && (kill_q == '0) && !flush_q;
-    cm2iss_o.tag_next = 4'(tail_q[TagW-1:0]);
+    cm2iss_o.tag_next = UopTagW'(tail_q[TagW-1:0]);
     cm2iss_o.flush = flush_q;
-    cm2iss_o.busy = (abort_state_q != AbortIdle);
+    cm2iss_o.busy = abort_busy;
     cm2iss_o.trap_pending = rsp_valid_q && (rsp_q.status != RspCommitted);
-    cm2iss_o.vtype = arch_vtype_q;
-    cm2iss_o.vl = arch_vl_q;
-    cm2iss_o.vxrm = arch_vxrm_q;
-    cm2iss_o.vstart = arch_vstart_q;
+    cm2iss_o.vtype = arch_vtype;
+    cm2iss_o.vl = arch_vl;
+    cm2iss_o.vxrm = arch_vxrm;
+    cm2iss_o.vstart = arch_vstart;
     cm2iss_o.older_done = window_empty;
-    cm2iss_o.vxsat = arch_vxsat_q;
-    cm2iss_o.buserr_syn = syndrome_q;
+    cm2iss_o.vxsat = arch_vxsat;
+    cm2iss_o.buserr_syn = syndrome;
     cm2iss_o.ff_done = ff_done_q;
     cm2iss_o.ff_vl = ff_vl_q;
   end
@@ -636,8 +549,7 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     quiesced_o |-> abort_req_i && window_empty && (&unit_idle_i));
   a_no_dispatch_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (abort_state_q != AbortIdle) |-> !disp_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_busy |-> !disp_valid_i);
   a_window_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tail_q - head_q) <= PtrW'(Window));
   a_commit_in_window :

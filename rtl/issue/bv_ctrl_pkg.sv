@@ -52,21 +52,46 @@ package bv_ctrl_pkg;
 
   // Commit to decode
   typedef struct packed {
-    logic        tag_free;      // a tag is available for the next dispatch
-    logic [3:0]  tag_next;
-    logic        flush;         // drop the queue and decode, reload the state below
-    logic        busy;          // decode holds during the abort sequence
-    logic        trap_pending;  // the port holds while a trap response waits
-    bv_vtype_t   vtype;
-    logic [9:0]  vl;
-    logic [1:0]  vxrm;
-    logic [9:0]  vstart;
-    logic        older_done;    // every tag in the window has completed and retired
-    logic        vxsat;         // accrued vxsat of completed instructions
-    logic [63:0] buserr_syn;    // bus-error syndrome CSR value
-    logic        ff_done;       // the fault-only-first load in flight resolved its vl
-    logic [9:0]  ff_vl;
+    logic               tag_free;      // a tag is available for the next dispatch
+    logic [UopTagW-1:0] tag_next;
+    logic               flush;         // drop the queue and decode, reload the state below
+    logic               busy;          // decode holds during the abort sequence
+    logic               trap_pending;  // the port holds while a trap response waits
+    bv_vtype_t          vtype;
+    logic [9:0]         vl;
+    logic [1:0]         vxrm;
+    logic [9:0]         vstart;
+    logic               older_done;    // every tag in the window has completed and retired
+    logic               vxsat;         // accrued vxsat of completed instructions
+    logic [63:0]        buserr_syn;    // bus-error syndrome CSR value
+    logic               ff_done;       // the fault-only-first load in flight resolved its vl
+    logic [9:0]         ff_vl;
   } bv_cm2iss_t;
+
+  // Commit window entry, written at dispatch
+  typedef struct packed {
+    logic               long_op;
+    logic               mem_safe;
+    logic               fof;
+    logic               returns_scalar;
+    bv_res_kind_e       res_kind;
+    logic               vs_dirty;
+    logic [ChargeW-1:0] charge;
+    logic [9:0]         vl;
+    logic [9:0]         vstart;
+    logic               keep_vstart;
+    logic               set_vtype;
+    bv_vtype_t          new_vtype;
+    logic               set_vl;
+    logic [9:0]         new_vl;
+    logic               set_vxrm;
+    logic [1:0]         new_vxrm;
+    logic               set_vstart;
+    logic [9:0]         new_vstart;
+    logic               set_vxsat;
+    logic               new_vxsat;
+    logic               clr_buserr;
+  } bv_cm_info_t;
 
   // Operand shape of an OP-V instruction, from the funct3/funct6 table
   typedef enum logic [1:0] {
@@ -121,6 +146,39 @@ package bv_ctrl_pkg;
     logic              fp_reduction;
     logic              nr_move;         // vmv<nr>r.v: no vtype dependence
   } bv_opv_dec_t;
+
+  // Register groups of decode: 2^emul_log registers, fractional counts as one
+  function automatic logic [4:0] group_regs(int emul_log);
+    return (emul_log <= 0) ? 5'd1 : 5'(1 << emul_log);
+  endfunction
+
+  function automatic logic [2:0] regs_log(logic [3:1] regs);
+    return regs[3] ? 3'd3 : regs[2] ? 3'd2 : regs[1] ? 3'd1 : 3'd0;
+  endfunction
+
+  function automatic logic misaligned(logic [4:0] reg_num, logic [4:0] regs);
+    return (reg_num & (regs - 5'd1)) != '0;
+  endfunction
+
+  function automatic logic overlaps(logic [4:0] a, logic [4:0] na, logic [4:0] b, logic [4:0] nb);
+    return ({1'b0, a} < ({1'b0, b} + {1'b0, nb})) && ({1'b0, b} < ({1'b0, a} + {1'b0, na}));
+  endfunction
+
+  // Source/destination overlap rule; mask operands count as EEW 1 (log 0) and fractional
+  function automatic logic overlap_bad(logic [4:0] vd, logic [4:0] nd, int dst_eew, logic [4:0] vs,
+                                       logic [4:0] ns, int src_eew, int src_emul);
+    logic bad;
+    if (!overlaps(vd, nd, vs, ns)) begin
+      bad = 1'b0;
+    end else if (dst_eew == src_eew) begin
+      bad = 1'b0;
+    end else if (dst_eew < src_eew) begin
+      bad = (vd != vs);
+    end else begin
+      bad = !((src_emul >= 0) && (({1'b0, vs} +{1'b0, ns}) == ({1'b0, vd} +{1'b0, nd})));
+    end
+    return bad;
+  endfunction
 
   // Bus-error syndrome CSR layout
   localparam int unsigned SynValidBit = 63;

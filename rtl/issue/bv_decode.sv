@@ -41,45 +41,6 @@ module bv_decode
   localparam logic [6:0] OpcSystem = 7'b1110011;
   localparam logic [2:0] F3Cfg = 3'b111;
 
-  // Unit-stride lumop/sumop
-  localparam logic [4:0] LumopNormal = 5'b00000;
-  localparam logic [4:0] LumopWhole = 5'b01000;
-  localparam logic [4:0] LumopMask = 5'b01011;
-  localparam logic [4:0] LumopFof = 5'b10000;
-
-  // Register group of 2^emul_log registers, fractional counts as one
-  function automatic logic [4:0] group_regs(int emul_log);
-    return (emul_log <= 0) ? 5'd1 : 5'(1 << emul_log);
-  endfunction
-
-  function automatic logic [2:0] regs_log(logic [3:1] regs);
-    return regs[3] ? 3'd3 : regs[2] ? 3'd2 : regs[1] ? 3'd1 : 3'd0;
-  endfunction
-
-  function automatic logic misaligned(logic [4:0] reg_num, logic [4:0] regs);
-    return (reg_num & (regs - 5'd1)) != '0;
-  endfunction
-
-  function automatic logic overlaps(logic [4:0] a, logic [4:0] na, logic [4:0] b, logic [4:0] nb);
-    return ({1'b0, a} < ({1'b0, b} + {1'b0, nb})) && ({1'b0, b} < ({1'b0, a} + {1'b0, na}));
-  endfunction
-
-  // Source/destination overlap rule; mask operands count as EEW 1 (log 0) and fractional
-  function automatic logic overlap_bad(logic [4:0] vd, logic [4:0] nd, int dst_eew, logic [4:0] vs,
-                                       logic [4:0] ns, int src_eew, int src_emul);
-    logic bad;
-    if (!overlaps(vd, nd, vs, ns)) begin
-      bad = 1'b0;
-    end else if (dst_eew == src_eew) begin
-      bad = 1'b0;
-    end else if (dst_eew < src_eew) begin
-      bad = (vd != vs);
-    end else begin
-      bad = !((src_emul >= 0) && (({1'b0, vs} +{1'b0, ns}) == ({1'b0, vd} +{1'b0, nd})));
-    end
-    return bad;
-  endfunction
-
   function automatic bv_eg_range_t make_range(logic [4:0] reg_num, logic [4:0] regs);
     bv_eg_range_t r;
     r.lo  = 7'(reg_num) << EgShift;
@@ -96,7 +57,6 @@ module bv_decode
   logic [ 4:0] vs2_field;
   logic        vm;
   logic [ 2:0] nf;
-  logic        mew;
   logic [ 1:0] mop;
   logic [11:0] csr_addr;
 
@@ -108,7 +68,6 @@ module bv_decode
   assign vs2_field = insn[24:20];
   assign vm = insn[25];
   assign mop = insn[27:26];
-  assign mew = insn[28];
   assign nf = insn[31:29];
   assign csr_addr = insn[31:20];
 
@@ -286,72 +245,27 @@ module bv_decode
   logic     [4:0] mem_idx_regs;
   logic     [9:0] mem_vl;
 
-  always_comb begin
-    int width_eew;
-    int data_eew;
-    int data_emul;
-    int idx_emul;
-    logic [4:0] field_regs;
-    logic [6:0] total_regs;
-    logic bad;
-
-    unique case (funct3)
-      3'b101:  width_eew = 4;
-      3'b110:  width_eew = 5;
-      3'b111:  width_eew = 6;
-      default: width_eew = 3;
-    endcase
-    mem_eew = 2'(width_eew - 3);
-    mem_indexed = mop[0];
-    mem_whole = (mop == 2'b00) && (vs2_field == LumopWhole);
-    mem_mask = (mop == 2'b00) && (vs2_field == LumopMask);
-    mem_fof = (mop == 2'b00) && (vs2_field == LumopFof) && is_load;
-    mem_segment = (nf != '0) && !mem_whole;
-    data_eew = mem_indexed ? sew_log : width_eew;
-    data_emul = lmul_log + data_eew - sew_log;
-    idx_emul = lmul_log + width_eew - sew_log;
-    field_regs = group_regs(data_emul);
-    mem_idx_regs = group_regs(idx_emul);
-    total_regs = 7'(field_regs) * (7'(nf) + 7'd1);
-    bad = mew;
-
-    if (mem_whole) begin
-      mem_umop = UmopWhole;
-      mem_vd_regs = 5'(nf) + 5'd1;
-      bad = bad || !vm || !((nf == 3'd0) || (nf == 3'd1) || (nf == 3'd3) || (nf == 3'd7)) ||
-          (is_store && (funct3 != 3'b000)) || misaligned(rd_field, mem_vd_regs);
-      mem_vl = 10'((int'(mem_vd_regs) * Cfg.Vlen) >> width_eew);
-    end else if (mem_mask) begin
-      mem_umop = UmopMask;
-      mem_vd_regs = 5'd1;
-      bad = bad || !vm || (nf != '0) || (funct3 != 3'b000);
-      mem_vl = (vl_i + 10'd7) >> 3;
-    end else begin
-      mem_umop = mem_fof ? UmopFof : UmopNormal;
-      mem_vd_regs = 5'(total_regs);
-      mem_vl = vl_i;
-      if (mop == 2'b00) begin
-        bad = bad || !((vs2_field == LumopNormal) || (vs2_field == LumopFof && is_load));
-      end
-      bad = bad || (data_emul < -3) || (data_emul > 3) || (total_regs > 7'd8) ||
-          ((7'(rd_field) + total_regs) > 7'd32) || misaligned(rd_field, field_regs);
-      if (mem_indexed) begin
-        bad = bad || (idx_emul < -3) || (idx_emul > 3) || misaligned(vs2_field, mem_idx_regs);
-        if (is_load) begin
-          if (mem_segment) begin
-            bad = bad || overlaps(rd_field, mem_vd_regs, vs2_field, mem_idx_regs);
-          end else begin
-            bad = bad || overlap_bad(rd_field, mem_vd_regs, data_eew, vs2_field, mem_idx_regs,
-                                     width_eew, idx_emul);
-          end
-        end
-      end
-      if (is_load && !vm && (rd_field == 5'd0)) begin
-        bad = 1'b1;
-      end
-    end
-    mem_bad = bad;
-  end
+  bv_decode_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .insn_i    (insn[31:7]),
+      .load_i    (is_load),
+      .store_i   (is_store),
+      .vsew_i    (vtype_i.vsew[1:0]),
+      .vlmul_i   (vtype_i.vlmul),
+      .vl_i      (vl_i),
+      .bad_o     (mem_bad),
+      .whole_o   (mem_whole),
+      .mask_o    (mem_mask),
+      .fof_o     (mem_fof),
+      .indexed_o (mem_indexed),
+      .segment_o (mem_segment),
+      .umop_o    (mem_umop),
+      .eew_o     (mem_eew),
+      .vd_regs_o (mem_vd_regs),
+      .idx_regs_o(mem_idx_regs),
+      .vl_o      (mem_vl)
+  );
 
   // vset* and CSR instructions
   logic             cfg_bad;

@@ -5,8 +5,11 @@ rtl/issue/bv_ctrl_pkg.sv
 rtl/common/bv_fifo.sv
 rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_decode_cfg.sv
+rtl/issue/bv_decode_mem.sv
 rtl/issue/bv_decode.sv
 rtl/issue/bv_issue.sv
+rtl/commit/bv_commit_abort.sv
+rtl/commit/bv_commit_csr.sv
 rtl/commit/bv_commit.sv
 dv/unit/ctrl/bv_ctrl_ref_pkg.sv
 dv/unit/ctrl/bv_ctrl_env.sv
