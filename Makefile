@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors spike-ci elab mutants model regress synth clean
+.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants model regress synth clean
 
 all: ci
 
@@ -23,10 +23,11 @@ lint:
 	done
 	@echo "lint: 2 builds clean"
 
-SPIKE_CI_CLASSES := alu,mul,fixp,mask,perm,red,mem
+# Classes the design implements, drawn by CI seeds whose line names no classes
+SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,ff,fp,csr
 
 # Unit testbenches, top-level tests and the CI subset of Spike replays
-test: fpu-vectors spike-ci
+test: fpu-vectors fred-vectors spike-ci
 	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci
 
 spike-ci:
@@ -37,6 +38,11 @@ fpu-vectors:
 	$(PYTHON) dv/unit/fma/bv_gen_fma_vectors.py
 	$(PYTHON) dv/unit/fma/bv_gen_est_vectors.py
 	$(PYTHON) dv/unit/fdiv/bv_gen_fdiv_vectors.py
+	$(PYTHON) dv/unit/fred/bv_gen_fred_vectors.py
+
+# SoftFloat expected values of the top-level FP reduction tests, kept in dv/cases
+fred-vectors:
+	$(PYTHON) dv/tests/bv_gen_fred_vectors.py
 
 # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 elab:
@@ -50,7 +56,7 @@ elab:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
 # Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
 mutants: fpu-vectors
-	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold rtl/perm --hold-ids M19 M27 --waive M03 M20
+	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 --waive M03 M20
 
 # Murphi protocol models, outside CI
 model:
