@@ -53,8 +53,11 @@ dict set endpoints ports [all_outputs]
 
 # Worst slack per unit
 set report [open $out/bv_vpu_timing.rpt w]
+puts $report "Setup at the ASAP7 RVT slow corner against 2500 ps, before placement."
+puts $report "Only data pins are timed: the reset and clock nets are unbuffered until placement,"
+puts $report "so recovery, removal and clock skew are left to the layout run.\n"
 set worst_all {}
-puts $report [format "%-14s %9s %10s  %s" unit endpoints "slack(ps)" "worst path"]
+puts $report [format "%-18s %9s %7s %10s  %s" unit endpoints failing "slack(ps)" "worst path"]
 foreach unit [dict keys $endpoints] {
   set pins [dict get $endpoints $unit]
   if {[llength $pins] == 0} {
@@ -76,7 +79,10 @@ foreach unit [dict keys $endpoints] {
     }
   }
   lassign $worst slack start end
-  puts $report [format "%-14s %9d %10.1f  %s -> %s" $unit [llength $pins] $slack $start $end]
+  set failing [llength [find_timing_paths -to $pins -path_delay max -slack_max 0 \
+    -group_path_count [llength $pins] -endpoint_path_count 1]]
+  puts $report [format "%-18s %9d %7d %10.1f  %s -> %s" $unit [llength $pins] $failing $slack \
+    $start $end]
   if {$worst_all eq {} || $slack < $worst_all} {
     set worst_all $slack
   }
@@ -88,8 +94,8 @@ close $report
 report_checks -path_delay max -to [concat $data_pins [all_outputs]] -group_path_count 20 \
   -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} -digits 1 \
   >> $out/bv_vpu_timing.rpt
+file delete -force $out/bv_vpu_paths_by_unit.rpt
 foreach unit [dict keys $endpoints] {
-  puts "synth: worst path of $unit"
   report_checks -path_delay max -to [dict get $endpoints $unit] -fields {fanout} -digits 1 \
     >> $out/bv_vpu_paths_by_unit.rpt
 }
