@@ -20,7 +20,7 @@ Failing tests
    * - ``top:random``
      - The random stream includes strided, indexed and segment accesses, which are not built.
    * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
+     - The in-flight mix includes indexed loads and strided stores, which are not built.
    * - ``top:fault_resume``
      - Its page faults land on strided and indexed accesses, which are not built.
    * - ``top:reset_mid``
@@ -111,8 +111,6 @@ Weaknesses found by reasoning
      - Decode charges 40 plus the EGs, but the adds of an unordered FP reduction depend on each other at the adder latency of 3. Counted from the RTL, an LMUL 8 ``vfredusum`` at SEW 32 takes about 65 cycles and an LMUL 8 ``vfwredusum`` about 110, more than the 72-cycle budget, so a committed one can stretch the 96-cycle interrupt bound. Not measured by a test yet.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
-   * - Random initial state at the first clock edge
-     - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
    * - FPU results are not forwarded
      - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
    * - ALU ahead of older writers on the write buffer
