@@ -625,7 +625,15 @@ class bv_test_mem_elem extends bv_tb_test;
       save(16, 1);
       void'(p.v(bv_asm::vsx(ieew, 5'd16, 5'd24, !r[0], r[2]), ResBase + 16 * 4096 + r * 4096));
     end
-    // segments: unit-stride, strided and indexed, 2 to 8 fields
+    // segments: unit-stride, strided and indexed, 2 to 8 fields; indexed ones take 64-bit
+    // offsets from v24 to v31
+    begin
+      longint unsigned seg_offs[];
+      seg_offs = new[8 * vlenb / 8];
+      foreach (seg_offs[i]) seg_offs[i] = $urandom_range(3000);
+      env.init_words(IdxBase + 12 * 4096, 8, seg_offs);
+      void'(p.v(bv_asm::vlr(8, 5'd24, 64), IdxBase + 12 * 4096));
+    end
     for (int nf = 2; nf <= 8; nf++) begin
       int sew = 8 << (nf % 4);
       p.vset(vlmax(sew, 0) - nf, sew, 0);
@@ -635,6 +643,9 @@ class bv_test_mem_elem extends bv_tb_test;
       void'(p.v(bv_asm::vlse(sew, 5'd16, 1, nf - 1), DataBase + 4096 * 13, 40));
       save(16, 8);
       void'(p.v(bv_asm::vsse(sew, 5'd16, 1, nf - 1), ResBase + 4096 * 50 + nf * 1024, -72));
+      void'(p.v(bv_asm::vlx(64, 5'd8, 5'd24, nf[0], nf[1], nf - 1), DataBase + 4096 * 14 + nf));
+      save(8, 8);
+      void'(p.v(bv_asm::vsx(64, 5'd8, 5'd24, 1, !nf[1], nf - 1), ResBase + 4096 * (60 + nf)));
     end
     env.add_final(p);
   endfunction
