@@ -1464,8 +1464,9 @@ class bv_ref_model;
         end
       end
     end
-    // fault pass over active elements; an element-path load also faults on a read error
-    elem_path = !store && !fof && !whole && !maskls && (mop != 0 || nf > 1);
+    // fault pass over active elements; a strided, indexed or segment load also faults on a read
+    // error, with tval exactly the first byte of the element inside the failing beat
+    elem_path = !store && !whole && !maskls && (mop != 0 || nf > 1);
     fault_elem = -1;
     for (int i = int'(vstart); i < evl && fault_elem < 0; i++) begin
       int act = active(vm, i);
@@ -1473,12 +1474,16 @@ class bv_ref_model;
       for (int f = 0; f < nf; f++) begin
         longint unsigned addr = elem_addr(insn, rs1, rs2, i, f, nf, deb, ieb, vs2, indexed, mop);
         int kind = 0;
+        bit bus = 0;
         longint unsigned fa = addr;
         for (int b = 0; b < deb; b++) begin
           if (ignore_faults) break;
           kind = pages.fault(addr + b, store);
-          if (kind == 0 && elem_path && rd_err.exists(pages.pa(addr + b) & ~64'(beat_bytes - 1)))
+          if (kind == 0 && elem_path &&
+              rd_err.exists(pages.pa(addr + b) & ~64'(beat_bytes - 1))) begin
             kind = 2;
+            bus  = 1;
+          end
           if (kind != 0) begin
             fa = addr + b;
             break;
@@ -1489,7 +1494,7 @@ class bv_ref_model;
           e.cause = store ? (kind == 1 ? CauseStorePage : CauseStoreAccess) :
                             (kind == 1 ? CauseLoadPage : CauseLoadAccess);
           e.tval = fa;
-          e.tval_alt = addr;
+          e.tval_alt = bus ? fa : addr;
           break;
         end
       end

@@ -353,13 +353,13 @@ module tb_lsu #(
   // First active element at or after vstart whose bytes touch a faulting page, or for an
   // element-path load a beat with a read error
   function automatic int find_fault(insn_t in, int vstart, output int cause,
-                                    output longint unsigned tval, output longint unsigned tval_alt);
+                                    output longint unsigned tval);
     int evl;
     int deb;
     bit precise_err;
     evl = insn_evl(in);
     deb = insn_deb(in);
-    precise_err = insn_elem(in) && !in.store && in.umop != UmopFof;
+    precise_err = insn_elem(in) && !in.store;
     for (int i = vstart; i < evl; i++) begin
       if (insn_masked(in) && !ref_v0(i)) continue;
       for (int f = 0; f < insn_fields(in); f++) begin
@@ -372,13 +372,11 @@ module tb_lsu #(
             if (fault_map[vpn] == 1) cause = in.store ? 15 : 13;
             else cause = in.store ? 7 : 5;
             tval = (b == 0) ? va : (vpn << 12);
-            tval_alt = tval;
             return i;
           end
           if (precise_err && err_beats.exists(to_pa(va) & ~64'(BeatBytes - 1))) begin
-            cause    = 5;
-            tval     = (b == 0) ? va : (va & ~64'(BeatBytes - 1));
-            tval_alt = va - 64'(b);
+            cause = 5;
+            tval  = (b == 0) ? va : (va & ~64'(BeatBytes - 1));
             return i;
           end
         end
@@ -1080,10 +1078,8 @@ module tb_lsu #(
           int    f;
           int    cause;
           longint unsigned tval;
-          longint unsigned tval_alt;
           in = prog[win[p].insn];
-          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval,
-                                                               tval_alt);
+          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval);
           if (insn_elem(in) && !ElemPath) begin
             check(
                 done.exc && done.cause == CauseIllegal && done.tval == '0 && int'(done.vstart) == win[p].vstart,
@@ -1111,8 +1107,7 @@ module tb_lsu #(
             void'(win.pop_back());
           end else if (f >= 0 && !(in.umop == UmopFof && f > 0)) begin
             check(
-                done.exc && int'(done.cause) == cause && (done.tval == tval || done.tval == tval_alt)
-                  && int'(done.vstart) == f,
+                done.exc && int'(done.cause) == cause && done.tval == tval && int'(done.vstart) == f,
                 $sformatf(
                 "fault report: exc %0d cause %0d/%0d tval %h/%h vstart %0d/%0d",
                 done.exc,
@@ -1407,7 +1402,8 @@ module tb_lsu #(
   initial begin
     int unsigned t0;
     int unsigned egs;
-    int store_egs[3] = '{1, 2, 4};
+    int store_egs[3];
+    store_egs = '{1, 2, 4};
     passed = 0;
     failed = 0;
     cycle  = 0;
