@@ -93,7 +93,7 @@ run takes a few seconds of simulation.
    * - ``top:mem_idx_resume``
      - Indexed loads, ordered and unordered, with index EEW 16 to 64, one page per element in shuffled order, some elements straddling two pages, segments of two fields, page and access faults on three random element pages and aborts at a 30-cycle memory latency; the resumed run must equal the unbroken run
    * - ``top:mem_axi_err``
-     - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
+     - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element with ``tval`` at the element's first byte in the failing beat, a segment fault-only-first load trims ``vl`` on such an error past segment 0 and traps on one in segment 0, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
 
 The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
 element masked off, empty mask stores) between plain stores and loads, and a store that must send

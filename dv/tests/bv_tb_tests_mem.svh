@@ -362,6 +362,20 @@ class bv_test_mem extends bv_tb_test;
     env.axi.rd_err[env.pages.pa(a) & ~64'(env.dbytes - 1)] = 2'd2;
     void'(p.v(bv_asm::vlse(32, 5'd8, 0), MemSrcBase + 4 * 4096, 64));
     save(8, 1);
+    // segment fault-only-first: a read error first touched by segment 8 trims vl to 8, one in a
+    // later field of segment 0 traps
+    p.vset(16, 32, 0);
+    a = MemSrcBase + 6 * 4096 + 8 * 12;
+    env.axi.rd_err[env.pages.pa(a) & ~64'(env.dbytes - 1)] = 2'd2;
+    void'(p.v(bv_asm::vmem(0, 32, 5'd8, 2'd0, LumFof, 1, 2), MemSrcBase + 6 * 4096));
+    p.csrr(CsrVl);
+    save(8, 4);
+    p.vset(16, 32, 0);
+    a = MemSrcBase + 7 * 4096 + 64;
+    env.axi.rd_err[env.pages.pa(a) & ~64'(env.dbytes - 1)] = 2'd3;
+    void'(p.v(bv_asm::vmem(0, 32, 5'd8, 2'd0, LumFof, 1, 2), a - 8));
+    p.csrr(CsrVl);
+    save(8, 4);
     // none of these latched the syndrome
     it = p.v(bv_asm::csrr(CsrVbuserr));
     it.has_res = 1;
