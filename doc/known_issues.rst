@@ -34,15 +34,19 @@ Failing tests
    * - ``top:dr2``
      - The faulting instruction of the DR-2 sequence is a ``vlse32.v``, which is not built.
    * - ``top:dr9``
-     - FP reductions are not built.
+     - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
+   * - ``top:fred``
+     - FP reductions are not built, so every vector is answered with cause 2.
+   * - ``top:intr_fred``
+     - FP reductions are not built, so no abort finds an ordered reduction in flight.
+   * - ``top:short_stream``
+     - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
    * - ``top:dr10``
      - The element-path stores of the DR-10 sequence are not built.
    * - ``top:rev1``
      - The fault after the fault-only-first trim is taken on a strided load, which is not built.
    * - ``top:reset_mid``
      - The traffic before the reset includes strided and indexed accesses, which are not built.
-   * - ``top:kernel_a``
-     - Measures 13 cycles against the limit of 12 (see below).
    * - ``top:mem_seg_page``
      - Its segment accesses split across a page are on the element path, which is not built.
    * - ``top:mem_fof``
@@ -63,8 +67,6 @@ Targets not met
 
    * - Target
      - Best figure and reason
-   * - Kernel A within 12 cycles of the load's last R beat (``top:kernel_a`` in ``make test``)
-     - 13 cycles after two attempts (15 before the per-bank write buffers). The LSU announces each load EG one cycle after its data beat instead of in the beat's own cycle, and the ALU trails the multiplier by four cycles instead of two because of one read-bank conflict (five reads per EG against four banks) and one write-bank collision.
    * - 99% of 2,000 Spike replays (``make regress``)
      - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
@@ -110,7 +112,7 @@ partitions and did not decide it).
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
-     - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row can leave the held list.
+     - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
      - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M05 and M25 (removed)
@@ -128,10 +130,14 @@ Weaknesses found by reasoning
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Short instructions in the mask and permute units
-     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG.
+     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG (``top:short_stream`` measures 0.408 EG per cycle for mask logic and for slides).
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
    * - Random initial state at the first clock edge
      - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
+   * - FPU results are not forwarded
+     - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
+   * - ALU ahead of older writers on the write buffer
+     - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
