@@ -44,9 +44,14 @@ values come from SoftFloat. The unordered sums use the tree order of ``architect
 registers with whole-register loads, run the reduction, and check ``vd`` and the completion
 report's ``fflags`` against the line. Elements past ``vl`` hold random data, NaNs included.
 
-With no active element (all masked off) the result is ``vs1[0]`` with no flags. For
-``vfredusum`` and ``vfwredusum`` with a NaN in ``vs1[0]`` this differs from adding the identity,
-which would return the canonical NaN, so the generator keeps ``vs1[0]`` a number in that case.
+With ``vl`` above 0 and no active element the result is ``vs1[0]`` unchanged with no flags, for
+all six instructions. The vectors include that case with a quiet and a signaling NaN in
+``vs1[0]``, where copying differs from adding the identity.
+
+The reference model computes the six reductions itself (``dv/tb/bv_tb_fred.svh``), and
+``top:fred_model`` runs the same vectors through the model alone, so the model and SoftFloat are
+checked against each other without the unit. In the top-level tests a vector's value and flags
+are the expected ones, and the model's own result is compared with them as well.
 
 Spike replay
 ------------

@@ -135,7 +135,7 @@ def vlmax(sew, l2):
     return (VLEN << l2) // sew if l2 >= 0 else (VLEN >> -l2) // sew
 
 
-def make_case(rng, op, sew, l2, vl, vm, frm, kind, vstart=0):
+def make_case(rng, op, sew, l2, vl, vm, frm, kind, vstart=0, scalar=None, no_active=False):
     wide = op.startswith("fw")
     width = 2 * sew if wide else sew
     regs = 1 << max(l2, 0)
@@ -145,18 +145,18 @@ def make_case(rng, op, sew, l2, vl, vm, frm, kind, vstart=0):
     count = regs * VLENB // (sew // 8)
     elems = [src.element(kind, center) for _ in range(count)]
     mask = bytes(rng.getrandbits(8) for _ in range(VLENB))
-    if rng.randrange(8) == 0:
+    if no_active:
+        mask = bytes(VLENB)
+    elif rng.randrange(8) == 0:
         # mostly inactive: one or no active element
         mask = bytearray(VLENB)
         if rng.getrandbits(1) and vl:
             pick = rng.randrange(vl)
             mask[pick // 8] |= 1 << (pick % 8)
         mask = bytes(mask)
-    scalar = dst.element(kind, center + (dst.bias - src.bias))
+    if scalar is None:
+        scalar = dst.element(kind, center + (dst.bias - src.bias))
     active = [vm or (mask[i // 8] >> (i % 8)) & 1 for i in range(vl)]
-    if op in ("fredusum", "fwredusum") and not any(active) and is_nan(scalar, width):
-        # with no active element the result rule differs between the copy and the identity add
-        scalar = dst.normal(dst.bias, 10)
 
     vs2 = b"".join(e.to_bytes(sew // 8, "little") for e in elems)
     vs1 = scalar.to_bytes(width // 8, "little") + bytes(rng.getrandbits(8)
@@ -194,6 +194,11 @@ def main():
                 frm = (n + len(lines)) % 5
                 kind = ["plain", "cancel", "edge", "nan"][(n // 2) % 4]
                 lines.append(make_case(rng, op, sew, l2, vl, int(vm), frm, kind))
+        # no active element: vs1[0] is copied unchanged with no flags, NaNs included
+        width = 64 if op.startswith("fw") else sews[0]
+        for scalar in (CANON[width] | 1, CANON[width] ^ (1 << (fields(width)[0] - 1)) | 1):
+            lines.append(make_case(rng, op, sews[0], 1, rng.randint(1, vlmax(sews[0], 1)), 0,
+                                   rng.randrange(5), "nan", scalar=scalar, no_active=True))
         # vl 0 writes nothing; a nonzero vstart is an illegal instruction
         lines.append(make_case(rng, op, sews[-1], 0, 0, 1, rng.randrange(5), "plain"))
         lines.append(make_case(rng, op, sews[0], 1, vlmax(sews[0], 1), 1, 0, "plain",
