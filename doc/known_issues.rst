@@ -39,6 +39,10 @@ Failing tests
      - FP reductions are not built, so every vector is answered with cause 2.
    * - ``top:intr_fred``
      - FP reductions are not built, so no abort finds an ordered reduction in flight.
+   * - ``unit:perm``
+     - The testbench checks the six FP reductions (value, ``fflags``, restart after an abort) against the FP reduction model of the top-level testbench, and the permute unit still answers them as illegal instructions.
+   * - ``unit:perm_abort``
+     - Same as ``unit:perm``: its random draws include FP reductions, which the permute unit still answers as illegal instructions.
    * - ``top:short_stream``
      - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
    * - ``top:dr10``

@@ -1,3 +1,4 @@
++incdir+dv/tb
 +incdir+rtl/pkg
 rtl/pkg/bv_pkg.sv
 rtl/mask/bv_xlane_port.sv

@@ -1,5 +1,8 @@
 // Unit testbench of bv_perm against an element-level model of the permute instructions
-// The reference model computes in 32-bit integers and takes whole uops and reports
+// The reference model computes in 32-bit integers and takes whole uops and reports; FP
+// reductions use the top-level testbench's FP reduction model
+`include "bv_tb_fred.svh"
+
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off UNUSEDSIGNAL
 // The monitor and the assertions both sample the reset
@@ -177,13 +180,50 @@ module tb_perm;
   endfunction
 
   // Reference behaviour of one permute instruction; returns the scalar result
-  function automatic logic is_illegal(bv_perm_op_e op);
+  function automatic logic is_fp_reduction(bv_perm_op_e op);
     return op inside {PrmFredusum, PrmFredosum, PrmFredmin, PrmFredmax, PrmFwredusum, PrmFwredosum};
   endfunction
 
   function automatic logic is_reduction(bv_perm_op_e op);
-    return op inside {PrmRedsum, PrmRedand, PrmRedor, PrmRedxor, PrmRedminu, PrmRedmin,
-                      PrmRedmaxu, PrmRedmax, PrmWredsumu, PrmWredsum};
+    return is_fp_reduction(op) || op inside {PrmRedsum, PrmRedand, PrmRedor, PrmRedxor, PrmRedminu,
+                                              PrmRedmin, PrmRedmaxu, PrmRedmax, PrmWredsumu,
+                                              PrmWredsum};
+  endfunction
+
+  // FP reductions: binary32 and binary64, the widening forms from binary32 only
+  function automatic logic fp_sew_ok(bv_perm_op_e op, logic [1:0] sew);
+    if (op inside {PrmFwredusum, PrmFwredosum}) return sew == 2'd2;
+    return !is_fp_reduction(op) || (sew >= 2'd2);
+  endfunction
+
+  // Element 0 of vd and the flags of an FP reduction, tree order for the unordered sums
+  function automatic void fp_reduce(ref vrf_t m, input vrf_t src, input bv_uop_t u,
+                                    output logic [4:0] flags);
+    logic wide;
+    logic [1:0] wide_sew;
+    int width;
+    logic [63:0] elems[$], scalar, value, result;
+    bit active[$];
+    wide = u.op.perm inside {PrmFwredusum, PrmFwredosum};
+    wide_sew = wide ? u.sew + 2'd1 : u.sew;
+    width = 8 << wide_sew;
+    flags = '0;
+    if (u.vl == 0) return;
+    scalar = get_elem(src, u.vs1, 0, wide_sew);
+    for (int unsigned i = 0; i < u.vl; i++) begin
+      value = get_elem(src, u.vs2, i, u.sew);
+      active.push_back(u.vm || src[0][i]);
+      if (wide && active[i]) value = bv_fred_ref::widen(value, flags);
+      elems.push_back(value);
+    end
+    case (u.op.perm)
+      PrmFredusum, PrmFwredusum:
+      result = bv_fred_ref::tree_sum(elems, active, scalar, width, Dlen / width, u.frm, flags);
+      PrmFredmin: result = bv_fred_ref::min_max_all(elems, active, scalar, width, 0, flags);
+      PrmFredmax: result = bv_fred_ref::min_max_all(elems, active, scalar, width, 1, flags);
+      default: result = bv_fred_ref::ordered_sum(elems, active, scalar, width, u.frm, flags);
+    endcase
+    set_elem(m, u.vd, 0, wide_sew, result);
   endfunction
 
   function automatic logic [63:0] sext(logic [63:0] v, logic [1:0] sew);
@@ -222,7 +262,7 @@ module tb_perm;
     endcase
   endfunction
 
-  function automatic logic [63:0] model(ref vrf_t m, input bv_uop_t u);
+  function automatic logic [63:0] model(ref vrf_t m, input bv_uop_t u, output logic [4:0] flags);
     vrf_t               src;
     logic        [63:0] res;
     logic        [63:0] value;
@@ -232,6 +272,7 @@ module tb_perm;
     logic               active;
     src = m;
     res = '0;
+    flags = '0;
     vlmax = vlmax_of(u.sew, u.lmul);
     offset = (u.op.perm inside {PrmSlide1up, PrmSlide1down}) ? 64'd1 : u.scalar;
     case (u.op.perm)
@@ -302,6 +343,9 @@ module tb_perm;
         for (int unsigned i = u.vstart; i < copy_elems(u); i++) begin
           set_elem(m, u.vd, i, u.sew, get_elem(src, u.vs2, i, u.sew));
         end
+      end
+      PrmFredusum, PrmFredosum, PrmFredmin, PrmFredmax, PrmFwredusum, PrmFwredosum: begin
+        fp_reduce(m, src, u, flags);
       end
       default: begin
         if (is_reduction(u.op.perm) && (u.vl != 0)) begin
@@ -389,6 +433,7 @@ module tb_perm;
     end while ((u.lmul[2] && ((32'(4 - u.lmul[1:0]) + 32'(u.sew)) > 3)) ||
                (u.op.perm inside {PrmFmvFS, PrmFmvSF} && (u.sew < 2)) ||
                (u.op.perm inside {PrmWredsumu, PrmWredsum} && (u.sew == 3)) ||
+               !fp_sew_ok(u.op.perm, u.sew) ||
                ((u.op.perm == PrmRgatherei16) && (index_emul(
         u
     ) > 8)));
@@ -413,7 +458,9 @@ module tb_perm;
       u.vm = 1'(force_vm);
     end
     u.vstart_zero = is_reduction(u.op.perm) || (u.op.perm == PrmCompress);
-    u.long_op = u.op.perm inside {PrmRgather, PrmRgatherVx, PrmRgatherei16};
+    u.long_op = u.op.perm inside {PrmRgather, PrmRgatherVx, PrmRgatherei16, PrmFredosum,
+                                  PrmFwredosum};
+    u.frm = 3'($urandom_range(4));
     u.scalar = {$urandom(), $urandom()};
     if (u.op.perm inside {PrmSlideup, PrmSlidedown, PrmRgatherVx} && ($urandom_range(3) != 0)) begin
       u.scalar = 64'($urandom_range(vlmax + 3));
@@ -515,7 +562,7 @@ module tb_perm;
     end
     if (is_reduction(u.op.perm) || (u.op.perm inside {PrmMvSX, PrmFmvSF})) begin
       wr = group_egs(u.vd, 1);
-    end else if (!(u.op.perm inside {PrmMvXS, PrmFmvFS}) && !is_illegal(u.op.perm)) begin
+    end else if (!(u.op.perm inside {PrmMvXS, PrmFmvFS})) begin
       wr = group_egs(u.vd, emul);
     end
   endfunction
@@ -622,6 +669,7 @@ module tb_perm;
     if ((lmul >= 5) && ((8 - lmul + sew) > 3)) return 1'b0;
     if ((u.op.perm inside {PrmFmvFS, PrmFmvSF}) && (sew < 2)) return 1'b0;
     if ((u.op.perm inside {PrmWredsumu, PrmWredsum}) && (sew == 3)) return 1'b0;
+    if (!fp_sew_ok(u.op.perm, 2'(sew))) return 1'b0;
     if ((u.op.perm == PrmRgatherei16) && (index_emul(u) > 8)) return 1'b0;
     if ((u.op.perm inside {PrmMvXS, PrmFmvFS, PrmMvSX, PrmFmvSF, PrmMvNr, PrmCompress}) && (vm == 0))
       return 1'b0;
@@ -658,17 +706,16 @@ module tb_perm;
     end
   endtask
 
-  task automatic check_report(bv_uop_t u, bv_done_t d, logic [63:0] expect_res, output logic ok);
+  task automatic check_report(bv_uop_t u, bv_done_t d, logic [63:0] expect_res,
+                              logic [4:0] expect_fflags, output logic ok);
     ok = 1'b1;
     hits[combo(32'(u.op.perm), u.sew, u.lmul, u.vm)] = 1;
-    if (is_illegal(u.op.perm)) begin
-      if ((d.tag != u.tag) || !d.exc || (d.cause != CauseIllegal) || (d.tval != '0) || d.intr) begin
-        $display("ERROR: report tag %0d exc %0d cause %0d for %s", d.tag, d.exc, d.cause, describe(
-                 u));
-        ok = 1'b0;
-      end
-    end else if ((d.tag != u.tag) || d.exc || d.intr) begin
+    if ((d.tag != u.tag) || d.exc || d.intr) begin
       $display("ERROR: report tag %0d exc %0d intr %0d for %s", d.tag, d.exc, d.intr, describe(u));
+      ok = 1'b0;
+    end
+    if (d.fflags != expect_fflags) begin
+      $display("ERROR: fflags %0h, expected %0h for %s", d.fflags, expect_fflags, describe(u));
       ok = 1'b0;
     end
     if (u.returns_scalar && (!d.res_valid || (d.res != expect_res))) begin
@@ -694,6 +741,8 @@ module tb_perm;
     vrf_t           m;
     bv_uop_t        batch  [$];
     logic    [63:0] results[$];
+    logic    [ 4:0] flags  [$];
+    logic    [ 4:0] fflags;
     logic           ok;
     logic           all_ok;
     m = random_vrf();
@@ -707,7 +756,8 @@ module tb_perm;
     end
     load_vrf(m);
     foreach (batch[n]) begin
-      results.push_back(model(m, batch[n]));
+      results.push_back(model(m, batch[n], fflags));
+      flags.push_back(fflags);
     end
     reports.delete();
     dispatch_all(batch);
@@ -720,7 +770,7 @@ module tb_perm;
         $display("ERROR: %0d reports for %s", found.size(), describe(batch[n]));
         all_ok = 1'b0;
       end else begin
-        check_report(batch[n], reports[found[0]], results[n], ok);
+        check_report(batch[n], reports[found[0]], results[n], flags[n], ok);
         all_ok &= ok;
       end
     end
@@ -758,6 +808,7 @@ module tb_perm;
     vrf_t            start_regs;
     bv_uop_t         u;
     logic     [63:0] expect_res;
+    logic     [ 4:0] expect_fflags;
     logic            ok;
     logic            all_ok;
     bv_done_t        d;
@@ -768,7 +819,7 @@ module tb_perm;
     prepare(m, u);
     load_vrf(m);
     start_regs = m;
-    expect_res = model(m, u);
+    expect_res = model(m, u, expect_fflags);
     reports.delete();
     abort_tag = u.tag;
     abort     = 1'b1;
@@ -791,7 +842,7 @@ module tb_perm;
       wait_reports(1);
       d = reports.pop_front();
     end
-    check_report(u, d, expect_res, ok);
+    check_report(u, d, expect_res, expect_fflags, ok);
     all_ok &= ok;
     check_regs(m, {"resume after an early abort of ", describe(u)}, ok);
     all_ok &= ok;
@@ -807,6 +858,7 @@ module tb_perm;
     vrf_t            m;
     bv_uop_t         u;
     logic     [63:0] expect_res;
+    logic     [ 4:0] expect_fflags;
     logic            ok;
     logic            all_ok;
     bv_done_t        d;
@@ -816,7 +868,7 @@ module tb_perm;
     next_tag++;
     prepare(m, u);
     load_vrf(m);
-    expect_res = model(m, u);
+    expect_res = model(m, u, expect_fflags);
     reports.delete();
     dispatch(u);
     repeat ($urandom_range(12)) @(negedge clk);
@@ -832,6 +884,10 @@ module tb_perm;
         $display("ERROR: interrupted at vstart %0d for %s", d.vstart, describe(u));
         all_ok = 1'b0;
       end
+      if (u.vstart_zero && (d.fflags != '0)) begin
+        $display("ERROR: interrupted at vstart 0 with fflags %0h for %s", d.fflags, describe(u));
+        all_ok = 1'b0;
+      end
       u.vstart = d.vstart;
       u.tag    = next_tag;
       next_tag++;
@@ -839,7 +895,7 @@ module tb_perm;
       wait_reports(1);
       d = reports.pop_front();
     end
-    check_report(u, d, expect_res, ok);
+    check_report(u, d, expect_res, expect_fflags, ok);
     all_ok &= ok;
     check_regs(m, {"abort and resume of ", describe(u)}, ok);
     all_ok &= ok;
@@ -919,6 +975,7 @@ module tb_perm;
     bv_uop_t              younger;
     bv_uop_t              pair       [$];
     logic    [      63:0] expect_res;
+    logic    [       4:0] expect_fflags;
     logic    [NumEgs-1:0] young_rd;
     logic    [NumEgs-1:0] young_wr;
     logic                 ok;
@@ -933,7 +990,7 @@ module tb_perm;
     next_tag++;
     prepare(m, older);
     load_vrf(m);
-    expect_res = model(m, older);
+    expect_res = model(m, older, expect_fflags);
     footprint(younger, young_rd, young_wr);
     pair.push_back(older);
     pair.push_back(younger);
@@ -950,7 +1007,7 @@ module tb_perm;
     if (found.size() != 1) begin
       all_ok = 1'b0;
     end else begin
-      check_report(older, reports[found[0]], expect_res, ok);
+      check_report(older, reports[found[0]], expect_res, expect_fflags, ok);
       all_ok &= ok;
     end
     found = reports.find_index(r) with (r.tag == younger.tag);
@@ -976,6 +1033,7 @@ module tb_perm;
   task automatic run_rate(bv_uop_t u, int unsigned egs);
     vrf_t               m;
     logic        [63:0] expect_res;
+    logic        [ 4:0] expect_fflags;
     logic               ok;
     int unsigned        start;
     int unsigned        spent;
@@ -985,13 +1043,13 @@ module tb_perm;
     load_vrf(m);
     u.tag = next_tag;
     next_tag++;
-    expect_res = model(m, u);
+    expect_res = model(m, u, expect_fflags);
     reports.delete();
     start = cycle;
     dispatch(u);
     wait_reports(1);
     spent = cycle - start;
-    check_report(u, reports[0], expect_res, ok);
+    check_report(u, reports[0], expect_res, expect_fflags, ok);
     if (ok) begin
       check_regs(m, describe(u), ok);
     end

@@ -1,3 +1,4 @@
++incdir+dv/tb
 +define+BV_TB_EARLY_ABORT
 +incdir+rtl/pkg
 rtl/pkg/bv_pkg.sv
