@@ -564,9 +564,9 @@ class bv_tb_env;
                     dut_vstart
                     ));
           // nothing lies below vstart 0, so a restarted instruction must not accrue twice
-          log.check(rsp_q.fflags == 0, $sformatf(
-                    "%s: interrupted at vstart 0, expected fflags 0, seen 0x%0h", where, rsp_q.fflags
-                    ));
+          log.check(
+              rsp_q.fflags == 0, $sformatf(
+              "%s: interrupted at vstart 0, expected fflags 0, seen 0x%0h", where, rsp_q.fflags));
         end else
           log.check(dut_vstart >= e.elem_lo && dut_vstart < e.elem_hi, $sformatf(
                     "%s: interrupted vstart %0d outside the element range %0d to %0d",

@@ -1310,7 +1310,7 @@ class bv_ref_model;
         return;
       end
       e.elem_hi = hi;
-      e.fflags = 0;
+      e.fflags  = 0;
       if (hi > 0 && !(stop >= 0 && stop < hi)) begin
         exec_fred(f6, vm, vs2, vs1, vd, frm, e);
         e.done_elems = hi;

@@ -1781,7 +1781,7 @@ class bv_tb_tests;
       end
       "dr9": begin
         dr9 = new(name, tif, vlen, dbytes);
-        t = dr9;
+        t   = dr9;
       end
       "intr_fred": begin
         intr_fred = new(name, tif, vlen, dbytes);

@@ -185,9 +185,9 @@ module tb_perm;
   endfunction
 
   function automatic logic is_reduction(bv_perm_op_e op);
-    return is_fp_reduction(op) || op inside {PrmRedsum, PrmRedand, PrmRedor, PrmRedxor, PrmRedminu,
-                                              PrmRedmin, PrmRedmaxu, PrmRedmax, PrmWredsumu,
-                                              PrmWredsum};
+    return is_fp_reduction(op) ||
+        op inside {PrmRedsum, PrmRedand, PrmRedor, PrmRedxor, PrmRedminu, PrmRedmin, PrmRedmaxu,
+                   PrmRedmax, PrmWredsumu, PrmWredsum};
   endfunction
 
   // FP reductions: binary32 and binary64, the widening forms from binary32 only
@@ -432,9 +432,9 @@ module tb_perm;
       u.lmul = lmuls[$urandom_range(6)];
     end while ((u.lmul[2] && ((32'(4 - u.lmul[1:0]) + 32'(u.sew)) > 3)) ||
                (u.op.perm inside {PrmFmvFS, PrmFmvSF} && (u.sew < 2)) ||
-               (u.op.perm inside {PrmWredsumu, PrmWredsum} && (u.sew == 3)) ||
-               !fp_sew_ok(u.op.perm, u.sew) ||
-               ((u.op.perm == PrmRgatherei16) && (index_emul(
+               (u.op.perm inside {PrmWredsumu, PrmWredsum} && (u.sew == 3)) || !fp_sew_ok(
+        u.op.perm, u.sew
+    ) || ((u.op.perm == PrmRgatherei16) && (index_emul(
         u
     ) > 8)));
     if (force_sew >= 0) begin
@@ -973,14 +973,14 @@ module tb_perm;
     vrf_t                 m;
     bv_uop_t              older;
     bv_uop_t              younger;
-    bv_uop_t              pair       [$];
+    bv_uop_t              pair          [$];
     logic    [      63:0] expect_res;
     logic    [       4:0] expect_fflags;
     logic    [NumEgs-1:0] young_rd;
     logic    [NumEgs-1:0] young_wr;
     logic                 ok;
     logic                 all_ok;
-    int                   found      [$];
+    int                   found         [$];
     m = random_vrf();
     older = random_uop();
     older.tag = next_tag;
