@@ -23,7 +23,8 @@ lint:
 	done
 	@echo "lint: 2 builds clean"
 
-SPIKE_CI_CLASSES := alu,mul,fixp,mask,perm,red,mem
+# Classes the design implements, drawn by CI seeds whose line names no classes
+SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,ff,fp,csr
 
 # Unit testbenches, top-level tests and the CI subset of Spike replays
 test: fpu-vectors fred-vectors spike-ci
@@ -55,7 +56,7 @@ elab:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
 # Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
 mutants: fpu-vectors
-	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 M27 --waive M03 M20
+	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 --waive M03 M20
 
 # Murphi protocol models, outside CI
 model:

@@ -18,7 +18,7 @@ Failing tests
    * - ``top:mem_elem``
      - Strided, indexed and segment accesses are not built, so they are answered as illegal instructions.
    * - ``top:mem_fault``
-     - Its faulting accesses are strided and indexed loads and stores, which are not built.
+     - Its later-element faults land on strided loads and stores, which are not built.
    * - ``top:axi_stress``
      - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
    * - ``top:corner``
@@ -53,6 +53,16 @@ Failing tests
      - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
      - Measures 13 cycles against the limit of 12 (see below).
+   * - ``top:mem_seg_page``
+     - Its segment accesses split across a page are on the element path, which is not built.
+   * - ``top:mem_fof``
+     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
+   * - ``top:mem_probe``
+     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
+   * - ``top:mem_idx_resume``
+     - Its indexed loads are not built.
+   * - ``top:mem_axi_err``
+     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
 
 Targets not met
 ---------------
@@ -80,11 +90,11 @@ Features not built
    * - Feature
      - Reason
    * - Strided, indexed and segment loads and stores (the LSU element path)
-     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs.
+     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs. ``unit:lsu`` expects that answer and checks its element-path reference only when built with ``ElemPath`` set, which must be made the default when the element path lands.
    * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
      - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
    * - Precise access fault on an AXI error of an uncommitted load
-     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors.
+     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors. ``top:mem_axi_err`` checks both kinds.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
@@ -109,8 +119,10 @@ partitions and did not decide it).
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
-   * - M19 (``bv_lsu``, ``st_adv`` of the store pointer) and M27 (``bv_lrob``, a reset condition)
-     - Survived ``unit:lsu`` and ``unit:memif`` and are held back from CI until a test kills them. Later edits moved both lines, and their text now occurs more than once in the file, so the runner applies each fault to the nearest copy of the line. Which copy was drawn must be settled when the new tests are written.
+   * - M27 (``bv_lrob``, a reset condition)
+     - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
+   * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
+     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 

@@ -1652,6 +1652,7 @@ class bv_test_vtrace extends bv_tb_test;
   endfunction
 endclass
 
+`include "bv_tb_tests_mem.svh"
 `include "bv_tb_tests_red.svh"
 
 // Test names
@@ -1681,6 +1682,7 @@ class bv_tb_tests;
     bv_test_dr dr;
     bv_test_reset rst;
     bv_test_vtrace vt;
+    bv_test_mem memt;
     bv_test_fred fred;
     bv_test_dr9 dr9;
     bv_test_intr_fred intr_fred;
@@ -1774,6 +1776,10 @@ class bv_tb_tests;
       "vtrace": begin
         vt = new(name, tif, vlen, dbytes);
         t  = vt;
+      end
+      "mem_seg_page", "mem_fof", "mem_probe", "mem_idx_resume", "mem_axi_err": begin
+        memt = new(name, tif, vlen, dbytes);
+        t = memt;
       end
       "fred", "fred_model": begin
         fred = new(name, tif, vlen, dbytes);
