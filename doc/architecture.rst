@@ -267,9 +267,9 @@ with data and strobes in separate arrays of at most 4,096 bits each.
 Permutes and reductions
 -----------------------
 
-The mask and permute units share one register-file port (``bv_xlane_port``). A sequencer hands it
-one step at a time, the EGs that step reads, and the port returns the step with its operands two
-cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
+The mask and permute units each reach the register file through their own copy of
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
+and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
 up to eight instructions in contexts. An instruction takes a context when the one before it
 has issued its last step, and leaves it when its last write has happened and it has reported.
 That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
