@@ -320,6 +320,12 @@ and 407 after seven.
 Each FMA core (``bv_fma_core``) is three stage modules in a row: ``bv_fma_front`` ends at cut 1,
 ``bv_fma_sum`` holds cuts 2 and 3, and ``bv_fma_round`` holds cuts 4 and 5.
 
+The FPU sequencer decides to issue late in the cycle, because the decision waits for the write
+slot grant. The stage 1 data registers of the FMA cores, the converters and the single-cycle
+operations therefore load on the operation decode and the active bits alone, and the issue
+valid drives only the valid flops. A register that loads without an issue is never read,
+because the next stage loads only behind a valid.
+
 .. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
    :header-rows: 1
 

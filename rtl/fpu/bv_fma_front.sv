@@ -17,6 +17,7 @@ module bv_fma_front #(
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic                                   valid_i,
+    input  logic                                   load_i,
     input  logic                     [   FmtW-1:0] a_i,
     input  logic                     [   FmtW-1:0] b_i,
     input  logic                     [   FmtW-1:0] c_i,
@@ -277,8 +278,10 @@ module bv_fma_front #(
     end
   end
 
+  // The data registers load on load_i, which the lane decodes from the operation alone. The
+  // issue decision behind valid_i comes late in the cycle, so it drives only the valid flop.
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+    if (load_i) begin
       s1_sum_q <= tree_sum;
       s1_carry_q <= tree_carry;
       s1_addend_q <= addend_zero ? '0 : op_c_norm.sig;
@@ -308,6 +311,9 @@ module bv_fma_front #(
   assign side_o    = s1_side_q;
 
 `ifndef SYNTHESIS
+  // Every issued operation loads the data registers
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> load_i);
+
   // A zero addend is placed wholly below the window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid_i && addend_zero |=> (align_o == ShiftW'(MagW)) && (addend_o == '0));

@@ -167,16 +167,21 @@ module bv_fma_lane #(
     endcase
   endfunction
 
+  logic        word_fma_load;
   logic        word_fma_valid;
   logic        word_fma_done;
   logic [63:0] word_res;
   logic [ 4:0] word_flags;
+  logic [ 1:0] single_fma_load;
   logic [ 1:0] single_fma_valid;
   logic [ 1:0] single_fma_done;
   logic [31:0] single_res       [2];
   logic [ 4:0] single_flags     [2];
 
-  assign word_fma_valid = ctl_i.valid & is_fma & word_elem & opnd_i.active[0];
+  // Data registers load on the operation decode alone, because the issue decision in
+  // ctl_i.valid arrives late in the cycle
+  assign word_fma_load  = is_fma & word_elem & opnd_i.active[0];
+  assign word_fma_valid = ctl_i.valid & word_fma_load;
 
   bv_fma_core #(
       .ExpW (11),
@@ -186,6 +191,7 @@ module bv_fma_lane #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (word_fma_valid),
+      .load_i      (word_fma_load),
       .a_i         (pick_word(sel_a, vs1_word, opnd_i.vs2, opnd_i.vd)),
       .b_i         (pick_word(sel_b, vs1_word, opnd_i.vs2, opnd_i.vd)),
       .c_i         (pick_word(sel_c, vs1_word, opnd_i.vs2, opnd_i.vd)),
@@ -209,7 +215,8 @@ module bv_fma_lane #(
     assign vs1_elem = vs1_word[32*e+:32];
     assign vs2_elem = opnd_i.vs2[32*e+:32];
     assign vd_elem = opnd_i.vd[32*e+:32];
-    assign single_fma_valid[e] = ctl_i.valid & is_fma & ~word_elem & opnd_i.active[e];
+    assign single_fma_load[e] = is_fma & ~word_elem & opnd_i.active[e];
+    assign single_fma_valid[e] = ctl_i.valid & single_fma_load[e];
 
     bv_fma_core #(
         .ExpW (8),
@@ -219,6 +226,7 @@ module bv_fma_lane #(
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .valid_i     (single_fma_valid[e]),
+        .load_i      (single_fma_load[e]),
         .a_i         (pick_single(sel_a, vs1_elem, vs2_elem, vd_elem)),
         .b_i         (pick_single(sel_b, vs1_elem, vs2_elem, vd_elem)),
         .c_i         (pick_single(sel_c, vs1_elem, vs2_elem, vd_elem)),
@@ -334,6 +342,7 @@ module bv_fma_lane #(
   logic [ 2:0] cvt_rm;
   logic        cvt_src_wide;
   logic        cvt_dst_wide;
+  logic [ 1:0] cvt_load;
   logic [ 1:0] cvt_valid;
   logic [ 1:0] cvt_done;
   logic [63:0] cvt_res        [2];
@@ -375,12 +384,14 @@ module bv_fma_lane #(
   assign cvt_dst_wide = sew64 | ctl_i.dst_wide;
 
   for (genvar e = 0; e < 2; e++) begin : g_cvt
+    assign cvt_load[e]  = is_cvt & opnd_i.active[e] & ((e == 0) | ~word_elem);
     assign cvt_valid[e] = ctl_i.valid & is_cvt & opnd_i.active[e] & ((e == 0) | ~word_elem);
 
     bv_fp_cvt u_cvt (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .valid_i     (cvt_valid[e]),
+        .load_i      (cvt_load[e]),
         .src_i       ((e == 0) ? opnd_i.vs2 : {32'd0, opnd_i.vs2[63:32]}),
         .src_float_i (cvt_src_float),
         .src_wide_i  ((e == 0) ? cvt_src_wide : 1'b0),
@@ -426,7 +437,7 @@ module bv_fma_lane #(
 
   // Conversion results join the pipe after their third stage
   always_ff @(posedge clk_i) begin
-    if (ctl_i.valid && is_side) begin
+    if (is_side) begin
       side_data_q[0]  <= side_data;
       side_mask_q[0]  <= side_mask;
       side_flags_q[0] <= side_flags;

@@ -6,6 +6,7 @@ module bv_fp_cvt (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        valid_i,
+    input  logic        load_i,
     input  logic [63:0] src_i,
     input  logic        src_float_i,   // 1: IEEE source, 0: integer source
     input  logic        src_wide_i,    // 1: 64-bit source, 0: 32-bit source in [31:0]
@@ -130,8 +131,9 @@ module bv_fp_cvt (
     end
   end
 
+  // Data registers load on the early load_i, and the late valid_i drives only the valid flop
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+    if (load_i) begin
       s1_cfg_q <= '{
           dst_float: dst_float_i,
           dst_wide: dst_wide_i,
@@ -470,6 +472,8 @@ module bv_fp_cvt (
   assign fflags_o = s3_flags_q;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> load_i);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##3 valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o |-> (fflags_o == '0));
 `endif

@@ -64,7 +64,7 @@ module bv_fred_core #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage 1: operand order, alignment and special operands
+  // Stage 1: operand order, special operands, alignment and the add
 
   unpacked_t op_a;
   unpacked_t op_b;
