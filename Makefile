@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors spike-ci elab mutants model regress clean
+.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants model regress synth clean
 
 all: ci
 
@@ -23,10 +23,11 @@ lint:
 	done
 	@echo "lint: 2 builds clean"
 
-SPIKE_CI_CLASSES := alu,mul,fixp,mask,perm,red,mem
+# Classes the design implements, drawn by CI seeds whose line names no classes
+SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,ff,fp,csr
 
 # Unit testbenches, top-level tests and the CI subset of Spike replays
-test: fpu-vectors spike-ci
+test: fpu-vectors fred-vectors spike-ci
 	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci
 
 spike-ci:
@@ -38,6 +39,10 @@ fpu-vectors:
 	$(PYTHON) dv/unit/fma/bv_gen_est_vectors.py
 	$(PYTHON) dv/unit/fdiv/bv_gen_fdiv_vectors.py
 	$(PYTHON) dv/unit/fred/bv_gen_fred_vectors.py
+
+# SoftFloat expected values of the top-level FP reduction tests, kept in dv/cases
+fred-vectors:
+	$(PYTHON) dv/tests/bv_gen_fred_vectors.py
 
 # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 elab:
@@ -51,7 +56,7 @@ elab:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
 # Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
 mutants: fpu-vectors
-	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold rtl/perm --hold-ids M19 M27 --waive M03 M20
+	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 --waive M03 M20
 
 # Murphi protocol models, outside CI
 model:
@@ -68,6 +73,23 @@ model:
 regress:
 	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_regress.txt --out $(BUILD)/spike/regress -j 4
 	$(PYTHON) dv/bv_run_tests.py --no-unit --top-list /dev/null --vtrace-dir $(BUILD)/spike/regress --target 99
+
+# Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI
+ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_OUT := $(BUILD)/syn
+SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
+SYN_SEQ := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYN_LIBS = $(foreach c,$(SYN_CELLS),$(SYN_OUT)/lib/asap7sc7p5t_$(c).lib) $(SYN_SEQ)
+
+synth:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "synth: FLOW_HOME has no asap7 platform"; exit 1; }
+	@mkdir -p $(SYN_OUT)/lib
+	@for c in $(SYN_CELLS); do zcat $(ASAP7_LIB)/asap7sc7p5t_$$c.lib.gz > $(SYN_OUT)/lib/asap7sc7p5t_$$c.lib; done
+	TMPDIR=/tmp BV_SYN_OUT=$(SYN_OUT) BV_SYN_LIBS="$(SYN_LIBS)" BV_SYN_SEQ_LIB=$(SYN_SEQ) \
+	  BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib \
+	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/bv_synth.tcl
+	BV_SYN_OUT=$(SYN_OUT) BV_SYN_LIBS="$(SYN_LIBS)" BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib \
+	  sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/sta.log
 
 clean:
 	rm -rf $(BUILD)

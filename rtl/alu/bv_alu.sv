@@ -16,7 +16,8 @@ module bv_alu
     parameter  type         res_t    = bv_lane_res_t,
     parameter  int unsigned Latency  = 1,
     localparam int unsigned Dlen     = dlen(Cfg),
-    localparam int unsigned Lanes    = Cfg.Lanes
+    localparam int unsigned Lanes    = Cfg.Lanes,
+    localparam int unsigned TagW     = tag_w(Cfg)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -25,7 +26,7 @@ module bv_alu
     input  uop_t                                uop_i,
     input  logic    [ Cfg.Window-1:0]           kill_i,
     input  logic                                abort_i,
-    input  logic    [            3:0]           abort_tag_i,
+    input  logic    [       TagW-1:0]           abort_tag_i,
     // Scoreboard
     output query_t                              sb_query_o,
     input  logic                                sb_ok_i,
@@ -38,10 +39,11 @@ module bv_alu
     output wr_ann_t                             vrf_wr_ann_o,
     input  logic                                vrf_wr_gnt_i,
     output wr_ann_t                             vrf_wr_fix_o,
+    output logic                                vrf_wr_full_o,
     output logic    [       Dlen-1:0]           vrf_wr_data_o,
     output logic    [     Dlen/8-1:0]           vrf_wr_be_o,
     output logic                                resv_valid_o,
-    output logic    [            6:0]           resv_eg_o,
+    output logic    [     SeqEgW-1:0]           resv_eg_o,
     input  logic                                resv_gnt_i,
     input  logic    [   Cfg.Vlen-1:0]           v0_i,
     // Lane datapaths
@@ -123,6 +125,19 @@ module bv_alu
       .iter_res_i   ('0),
       .done_o       (done_o),
       .idle_o       (idle_o)
+  );
+
+  bv_wr_full #(
+      .Cfg    (Cfg),
+      .ctl_t  (ctl_t),
+      .opnd_t (opnd_t),
+      .Latency(Latency)
+  ) u_wr_full (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i (lane_ctl_o),
+      .opnd_i(lane_opnd_o),
+      .full_o(vrf_wr_full_o)
   );
 
 `ifndef SYNTHESIS
