@@ -183,7 +183,7 @@ Chained reads of ALU and multiplier results are forwarded. With every fixed-late
 ALU and the multiplier also say whether the write is full, which is the case when every element of
 the step is active and the step is not one half of a narrowing result. A read request for the
 announced EG in that cycle is granted without a bank port, and in the next cycle it gets the
-unit's write data, which is exactly what the bank will hold. A partial write still needs the old
+unit's write data, which is what the bank will hold. A partial write still needs the old
 bytes, so its readers go through the bank arbiter as before. FPU writes carry no such flag and
 are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
 multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
@@ -433,9 +433,9 @@ chain runs as follows.
      - WLAST handshake
 
 Two cycles are lost after the ALU. The store cannot query the scoreboard while the load
-writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first announce and
-then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle after the beat,
-as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4 to 7 met the ALU's
+writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first
+announce and then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle
+after the beat, as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4 to 7 met the ALU's
 reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met the multiplier's
 writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave 13 cycles.
 
