@@ -46,11 +46,16 @@ class bv_ref_model;
   bit                 ignore_faults;
   bit                 dry;
   bit                 sat_elem[int];
+  int unsigned        dlen_bits;
   bit                 elem_unknown;
+  // read error responses by physical beat address, as the AXI model will answer them
+  bit           [1:0] rd_err[longint unsigned];
+  int unsigned        beat_bytes = 32;
 
   function new(int unsigned vlen_bits, bv_tb_mem memory, bv_tb_pages page_table);
     vlen  = vlen_bits;
     vlenb = vlen / 8;
+    dlen_bits = vlen / 2;
     vr    = new[32 * vlenb];
     vk    = new[32 * vlenb];
     mem   = memory;
@@ -1303,14 +1308,14 @@ class bv_ref_model;
     end
     if (red) begin
       e.vstart_zero = 1;
-      if (vstart != 0) begin
+      if (vstart != 0 || !aligned(vs2, l2)) begin
         illegal(insn, e);
         return;
       end
       e.elem_hi = hi;
-      e.fflags_known = 0;
+      e.fflags  = 0;
       if (hi > 0 && !(stop >= 0 && stop < hi)) begin
-        wr_elem(vd, 0, wide ? 2 * eb : eb, 0, 0);
+        exec_fred(f6, vm, vs2, vs1, vd, frm, e);
         e.done_elems = hi;
       end
       e.name = "fp reduction";
@@ -1370,6 +1375,38 @@ class bv_ref_model;
     finish_elems(int'(vstart), hi, stop, -1, e);
   endfunction
 
+  // FP reductions: tree order for the unordered sums, element order for the ordered ones
+  function void exec_fred(bit [5:0] f6, bit vm, int vs2, int vs1, int vd, bit [2:0] frm,
+                          inout bv_exp_t e);
+    int sew = sew_bits();
+    bit wide = f6 inside {6'o61, 6'o63};
+    int width = wide ? 2 * sew : sew;
+    logic [63:0] elems[$], scalar, v, r;
+    bit active_elems[$];
+    bit k, kv;
+    bit [4:0] flags = 0;
+    rd_elem(vs1, 0, width / 8, scalar, k);
+    for (int i = 0; i < int'(vl); i++) begin
+      int act = active(vm, i);
+      rd_elem(vs2, i, sew / 8, v, kv);
+      if (act < 0 || (act > 0 && !kv)) k = 0;
+      if (wide && act > 0) v = bv_fred_ref::widen(v, flags);
+      elems.push_back(v);
+      active_elems.push_back(act > 0);
+    end
+    case (f6)
+      F6Fredusum, 6'o61:
+      r = bv_fred_ref::tree_sum(elems, active_elems, scalar, width, int'(dlen_bits) / width, frm,
+                                flags);
+      6'o05: r = bv_fred_ref::min_max_all(elems, active_elems, scalar, width, 0, flags);
+      6'o07: r = bv_fred_ref::min_max_all(elems, active_elems, scalar, width, 1, flags);
+      default: r = bv_fred_ref::ordered_sum(elems, active_elems, scalar, width, frm, flags);
+    endcase
+    wr_elem(vd, 0, width / 8, r, k);
+    e.fflags = flags;
+    e.fflags_known = k;
+  endfunction
+
   // Memory instructions
 
   function void exec_mem(bit [31:0] insn, longint unsigned rs1, longint unsigned rs2, int stop,
@@ -1383,7 +1420,7 @@ class bv_ref_model;
     int vs2 = int'(insn[24:20]);
     int vd = int'(insn[11:7]);
     int weew, sew, l2, d_l2, i_l2, deb, ieb, evl, emr, fault_elem;
-    bit whole, maskls, fof, indexed;
+    bit whole, maskls, fof, indexed, elem_path;
     e.is_load = !store;
     e.is_store = store;
     e.name = store ? "vector store" : "vector load";
@@ -1437,7 +1474,7 @@ class bv_ref_model;
                 vs2, i_l2
             ) || !aligned(
                 vd, d_l2
-            ) || nf * emr > 8 || vd + nf * emr > 32 || (!vm && vd == 0) ||
+            ) || nf * emr > 8 || vd + nf * emr > 32 || (!vm && vd == 0 && !store) ||
                 (!store && nf > 1 && overlap(
                 vd, nf * emr, vs2, regs_of(i_l2)
             )) || (!store && nf == 1 && ieb < deb && !widen_ok(
@@ -1461,7 +1498,9 @@ class bv_ref_model;
         end
       end
     end
-    // fault pass over active elements
+    // fault pass over active elements; a strided, indexed or segment load also faults on a read
+    // error, with tval exactly the first byte of the element inside the failing beat
+    elem_path = !store && !whole && !maskls && (mop != 0 || nf > 1);
     fault_elem = -1;
     for (int i = int'(vstart); i < evl && fault_elem < 0; i++) begin
       int act = active(vm, i);
@@ -1469,10 +1508,16 @@ class bv_ref_model;
       for (int f = 0; f < nf; f++) begin
         longint unsigned addr = elem_addr(insn, rs1, rs2, i, f, nf, deb, ieb, vs2, indexed, mop);
         int kind = 0;
+        bit bus = 0;
         longint unsigned fa = addr;
         for (int b = 0; b < deb; b++) begin
           if (ignore_faults) break;
           kind = pages.fault(addr + b, store);
+          if (kind == 0 && elem_path &&
+              rd_err.exists(pages.pa(addr + b) & ~64'(beat_bytes - 1))) begin
+            kind = 2;
+            bus  = 1;
+          end
           if (kind != 0) begin
             fa = addr + b;
             break;
@@ -1483,7 +1528,7 @@ class bv_ref_model;
           e.cause = store ? (kind == 1 ? CauseStorePage : CauseStoreAccess) :
                             (kind == 1 ? CauseLoadPage : CauseLoadAccess);
           e.tval = fa;
-          e.tval_alt = addr;
+          e.tval_alt = bus ? fa : addr;
           break;
         end
       end
