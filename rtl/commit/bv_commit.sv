@@ -314,35 +314,44 @@ module bv_commit
     end
   end
 
-  // A fault, an interrupt stop or a fault-only-first trim comes from at most one unit per
-  // cycle, so their cause, vstart and tval share one write bus into the window
+  // Faults, interrupt stops and fault-only-first trims share one write bus into the window for
+  // their cause, vstart and tval. When two units report in one cycle the oldest tag takes the
+  // bus. The younger report is lost, which is safe only because the winner is then an exception
+  // and its response will flush the loser.
   logic                stop_valid;
   logic                stop_exc;
   tag_t                stop_tag;
+  tag_t                stop_age;
   logic [         5:0] stop_cause;
   logic [         9:0] stop_vstart;
   logic [        63:0] stop_tval;
   logic [NumUnits-1:0] stop_req;
+  logic [NumUnits-1:0] stop_sel;
 
   always_comb begin
     stop_valid = 1'b0;
     stop_exc = 1'b0;
     stop_tag = '0;
+    stop_age = '0;
     stop_cause = '0;
     stop_vstart = '0;
     stop_tval = '0;
+    stop_sel = '0;
     for (int u = 0; u < NumUnits; u++) begin
       stop_req[u] = done_i[u].valid && valid_q[done_i[u].tag] && !kill_next[done_i[u].tag] &&
           (done_i[u].exc || done_i[u].intr || done_i[u].vl_trim);
     end
-    for (int u = NumUnits - 1; u >= 0; u--) begin
-      if (stop_req[u]) begin
+    for (int u = 0; u < NumUnits; u++) begin
+      if (stop_req[u] && (!stop_valid || (tag_t'(done_i[u].tag - head) < stop_age))) begin
         stop_valid = 1'b1;
         stop_exc = done_i[u].exc;
         stop_tag = done_i[u].tag;
+        stop_age = tag_t'(done_i[u].tag - head);
         stop_cause = done_i[u].cause;
         stop_vstart = done_i[u].vstart;
         stop_tval = done_i[u].tval;
+        stop_sel = '0;
+        stop_sel[u] = 1'b1;
       end
     end
   end
@@ -561,8 +570,8 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(done_i[UnitAlu].res_valid || done_i[UnitMdu].res_valid || done_i[UnitFpu].res_valid ||
       done_i[UnitLsu].res_valid));
-  a_one_stop_report :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stop_req));
+  a_lost_stop_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stop_req & ~stop_sel) != '0 |-> stop_exc);
   a_committed_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !cand_fault);
   a_budget :
