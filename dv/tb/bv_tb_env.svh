@@ -113,6 +113,8 @@ class bv_tb_env;
     ref_model = new(vlen, vmem, pages);
     shadow = new(vlen, shadow_mem, pages);
     shadow.ignore_faults = 1;
+    vmem.xlate = pages;
+    shadow_mem.xlate = pages;
     ref_model.dlen_bits = 8 * dbytes;
     shadow.dlen_bits = 8 * dbytes;
     tlb = new(vif, log, pages);
@@ -196,8 +198,10 @@ class bv_tb_env;
     vmem.unknown.delete();
     shadow_mem.data.delete();
     foreach (phys.data[a]) begin
-      vmem.data[a] = phys.data[a];
-      shadow_mem.data[a] = phys.data[a];
+      longint unsigned va = a;
+      foreach (pages.map[v]) if (pages.map[v] == a >> 12) va = (v << 12) | (a & 64'hfff);
+      vmem.data[va] = phys.data[a];
+      shadow_mem.data[va] = phys.data[a];
     end
     vmem.reset_log();
     phys.reset_log();
@@ -899,8 +903,12 @@ class bv_tb_env;
     longint unsigned addrs[longint unsigned];
     int gcount[int];
     string gtext[int];
+    longint unsigned vpn_of[longint unsigned];
+    // physical pages back to virtual ones, through the page map or else the identity
+    foreach (pages.map[v]) vpn_of[pages.map[v]] = v;
     foreach (vmem.data[a]) addrs[a] = 1;
-    foreach (phys.data[a]) addrs[a] = 1;
+    foreach (phys.data[a])
+    addrs[vpn_of.exists(a >> 12) ? (vpn_of[a>>12] << 12) | (a & 64'hfff) : a] = 1;
     foreach (addrs[a]) begin
       byte unsigned want = vmem.rd(a);
       byte unsigned got = phys.rd(pages.pa(a));

@@ -39,9 +39,13 @@ class bv_tb_log;
   endfunction
 endclass
 
-// Bytes never written read as a hash of their address, identical in every model
+typedef class bv_tb_pages;
+
+// Bytes never written read as a hash of their physical address, identical in every model
 class bv_tb_mem;
   byte unsigned data[longint unsigned];
+  // set for a memory held by virtual address, so unwritten bytes follow the page map
+  bv_tb_pages xlate;
   bit unknown[longint unsigned];
   bit log_writes;
   byte unsigned wlog[longint unsigned][$];
@@ -56,7 +60,7 @@ class bv_tb_mem;
 
   function byte unsigned rd(longint unsigned addr);
     if (data.exists(addr)) return data[addr];
-    return fill(addr);
+    return fill(xlate == null ? addr : xlate.pa(addr));
   endfunction
 
   function bit known(longint unsigned addr);

@@ -1420,7 +1420,7 @@ class bv_ref_model;
     int vs2 = int'(insn[24:20]);
     int vd = int'(insn[11:7]);
     int weew, sew, l2, d_l2, i_l2, deb, ieb, evl, emr, fault_elem;
-    bit whole, maskls, fof, indexed, elem_path;
+    bit whole, maskls, fof, indexed, elem_path, elem_any;
     e.is_load = !store;
     e.is_store = store;
     e.name = store ? "vector store" : "vector load";
@@ -1499,8 +1499,10 @@ class bv_ref_model;
       end
     end
     // fault pass over active elements; a strided, indexed or segment load also faults on a read
-    // error, with tval exactly the first byte of the element inside the failing beat
-    elem_path = !store && !whole && !maskls && (mop != 0 || nf > 1);
+    // error. On these paths tval is exactly the first byte of the faulting part of the element,
+    // while a unit-stride access may also report the element's own address.
+    elem_any = !whole && !maskls && (mop != 0 || nf > 1);
+    elem_path = !store && elem_any;
     fault_elem = -1;
     for (int i = int'(vstart); i < evl && fault_elem < 0; i++) begin
       int act = active(vm, i);
@@ -1508,16 +1510,13 @@ class bv_ref_model;
       for (int f = 0; f < nf; f++) begin
         longint unsigned addr = elem_addr(insn, rs1, rs2, i, f, nf, deb, ieb, vs2, indexed, mop);
         int kind = 0;
-        bit bus = 0;
         longint unsigned fa = addr;
         for (int b = 0; b < deb; b++) begin
           if (ignore_faults) break;
           kind = pages.fault(addr + b, store);
           if (kind == 0 && elem_path &&
-              rd_err.exists(pages.pa(addr + b) & ~64'(beat_bytes - 1))) begin
+              rd_err.exists(pages.pa(addr + b) & ~64'(beat_bytes - 1)))
             kind = 2;
-            bus  = 1;
-          end
           if (kind != 0) begin
             fa = addr + b;
             break;
@@ -1528,7 +1527,7 @@ class bv_ref_model;
           e.cause = store ? (kind == 1 ? CauseStorePage : CauseStoreAccess) :
                             (kind == 1 ? CauseLoadPage : CauseLoadAccess);
           e.tval = fa;
-          e.tval_alt = bus ? fa : addr;
+          e.tval_alt = elem_any ? fa : addr;
           break;
         end
       end
