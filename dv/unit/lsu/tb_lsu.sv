@@ -414,7 +414,9 @@ module tb_lsu #(
   function automatic void make_elem(ref insn_t in);
     int l2;
     int regs;
-    int span;
+    int fb;
+    longint unsigned mag;
+    longint unsigned extent;
     in.store = ($urandom_range(99) < 40);
     in.sew = $urandom_range(3);
     in.lmul = $urandom_range(2) - 1;
@@ -442,7 +444,6 @@ module tb_lsu #(
     in.vd = 8 * (1 + $urandom_range(1));
     in.vs2 = 24;
     in.vm = ($urandom_range(99) < 60);
-    in.vstart = ($urandom_range(99) < 10) ? $urandom_range(in.vl) : 0;
     // strides of 0, of one element, across lines and pages, and negative
     case ($urandom_range(4))
       0: in.stride = 0;
@@ -451,11 +452,21 @@ module tb_lsu #(
       3: in.stride = 64'(4096 + 8 * $urandom_range(8));
       default: in.stride = -64'(24 + $urandom_range(200));
     endcase
-    span = (in.mop == MopStrided) ? 4096 : 2048;
-    in.base = Region + 64'(4096 + $urandom_range(span));
-    if (in.mop == MopStrided && in.stride >= 4096 && in.vl > 2) in.vl = 2;
-    if (in.mop == MopStrided && in.stride[63]) in.base = Region + 64'(RegionPages * 4096 - 600);
-    if (in.mop == 0) in.base = Region + 64'(4096 - $urandom_range(64));
+    // place every byte of the access inside the region
+    fb = (in.nf + 1) << in.sew;
+    if (in.mop == MopStrided) begin
+      mag = in.stride[63] ? -in.stride : in.stride;
+      if (mag != 0 && (in.vl - 1) * mag + fb > RegionPages * 4096)
+        in.vl = (RegionPages * 4096 - fb) / mag + 1;
+      extent = (in.vl - 1) * mag + fb;
+      in.base = Region + 64'($urandom_range(RegionPages * 4096 - extent));
+      if (in.stride[63]) in.base = in.base + (in.vl - 1) * mag;
+    end else if (insn_indexed(in)) begin
+      in.base = Region + 64'($urandom_range(RegionPages * 4096 - 2048 - fb));
+    end else begin
+      in.base = Region + 64'(4096 - $urandom_range(64));
+    end
+    in.vstart = ($urandom_range(99) < 10) ? $urandom_range(in.vl) : 0;
   endfunction
 
   // Random program
