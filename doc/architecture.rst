@@ -24,10 +24,10 @@ Units
      - Top module
      - Job
    * - Issue and decode
-     - ``bv_issue``
+     - ``bv_issue``, ``bv_decode``
      - 8-entry instruction queue, decode of one instruction per cycle, ``vtype``, ``vl``, ``vstart`` and ``vxrm`` state, the ``vsetvl`` family, legality checks, tag allocation and in-order dispatch
    * - Commit and trap
-     - ``bv_commit``
+     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``
      - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, bus-error syndrome
    * - Scoreboard
      - ``bv_scoreboard``
@@ -48,8 +48,8 @@ Units
      - ``bv_mask``
      - mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``
    * - Permute and reduction
-     - ``bv_perm``
-     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, reductions
+     - ``bv_perm``, ``bv_perm_fred``
+     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, integer and FP reductions
    * - Load-store
      - ``bv_lsu``
      - every RVV memory instruction, the pre-translation queue, the translation port, realignment, memory ordering
@@ -98,6 +98,11 @@ operand, ``frm``, ``vxrm``, the store count for memory ordering, and the physica
 register operand. Decode computes the ranges once so the scoreboard and the sequencers never
 need LMUL arithmetic.
 
+Decode is split by instruction class. ``bv_decode_opv`` holds the OP-V table, ``bv_decode_mem``
+gives a memory instruction its access shape, register groups, ``vl`` and legality, and
+``bv_decode_cfg`` handles ``vsetvl`` and the CSR instructions. ``bv_decode`` applies the common
+SEW, LMUL and overlap rules and builds the micro-op.
+
 ``vsetvl`` instructions and CSR instructions finish in decode and go straight to commit with their
 result. Illegal instructions take a tag and are reported in order with cause 2. Dispatch gives
 every other micro-op a tag from the commit window and places it in its unit's input queue, in
@@ -106,8 +111,8 @@ decode copy of ``vstart`` returns to zero, because only the first instruction af
 return sees a nonzero ``vstart``. A fault-only-first load stops decode until the LSU has resolved
 its final ``vl``.
 
-Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit`` keeps the
-committed copy of each. It updates them when a ``vsetvl`` or CSR tag commits and when a
+Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit_csr`` keeps the
+committed copy of each, and the bus-error syndrome. It updates them when a ``vsetvl`` or CSR tag commits and when a
 fault-only-first load commits with a trimmed ``vl``. It sets the committed ``vstart`` from every
 exception and interrupted response and clears it when any other instruction commits, except a CSR
 write to ``vstart``. Every flush reloads decode's copy from the committed copy before
@@ -143,7 +148,11 @@ destination or a narrowing source covers twice the EGs of the other side. Writer
 destination EGs in increasing order and readers read their sources in increasing order.
 
 Each unit asks one question per cycle: may this tag read these source EGs and write this
-destination EG now. The answer is computed against every older tag in parallel on flops.
+destination EG now. The answer is computed against every older tag in parallel on flops. The
+mask and permute units hold several instructions at once, reading for one while the results of
+an earlier one wait in their write queue, so each of them also has a write-only question of its
+own. Its read question and its write question name different tags and are answered in the same
+cycle, which lets a stream of one-EG instructions move one EG per cycle.
 
 * Read of EG ``p`` (RAW): no older tag writes ``p`` with its write pointer at or below ``p``.
 * Write of EG ``p`` (WAR): no older tag reads ``p`` with its read pointer at or below ``p``.
@@ -264,12 +273,32 @@ masked off cannot fault.
 
 Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
-register byte order, so a misaligned base costs one extra beat. Strided, indexed and segment
-accesses move one element per cycle through an element path as single aligned beats with byte
-strobes, and an element that crosses a beat or page boundary is split in two. Strided and indexed
-stores translate all their elements in a probe pass before the first write, because no data write
-may leave before every page of the instruction is translated. Indexed accesses always run in
-element order, which satisfies both the ordered and unordered forms.
+register byte order, so a misaligned base costs one extra beat.
+
+Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``), one
+instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
+``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
+and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
+``vstart`` per cycle. An indexed access keeps one EG of its index group in a buffer, read through
+the scoreboard like any other source, and adds the selected index to the base. A field that
+crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
+with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
+
+For a load, ``bv_lsu_eld`` sends each piece as a one-beat read and remembers where its bytes go,
+with up to 16 reads in flight. Returning beats are rotated into a collect buffer, which holds
+one EG for a plain access and one segment (up to 64 bytes) for a segment access. The bytes of an
+element count only once its last piece has arrived, so a fault, an abort or a bus error inside an
+element, or inside a segment, leaves that element or segment unwritten. A drain register then
+writes the EG, or the fields of the segment one per cycle, while the next one collects. Plain
+accesses write their EGs in increasing order and chain like unit-stride loads. Segment accesses
+publish their destination at completion.
+
+For a store, ``bv_lsu_est`` first runs a probe pass over the same pieces, which only checks
+translations, because no data write may leave before every page of the instruction is
+translated. The access pass then runs the address generator again, reads each source EG once
+through the scoreboard, rotates the field into place and sends one AW and one W beat per piece.
+Indexed accesses always run in element order, which satisfies both the ordered and unordered
+forms.
 
 The memory interface allocates a free read ID and a contiguous run of LROB slots for each AR. R
 beats land in their slots in any ID order, and the LSU consumes slots strictly in allocation order.
@@ -280,6 +309,14 @@ with data and strobes in separate arrays of at most 4,096 bits each.
 
 Permutes and reductions
 -----------------------
+
+The mask and permute units share one register-file port (``bv_xlane_port``). A sequencer hands it
+one step at a time, the EGs that step reads, and the port returns the step with its operands two
+cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
+up to eight instructions in contexts. An instruction takes a context when the one before it
+has issued its last step, and leaves it when its last write has happened and it has reported.
+That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
+instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 
 Slides keep the previous source EG in a register, so each source EG is read once and a slide
 moves one EG per cycle. ``vslidedown`` reads past VLMAX as zero.
@@ -299,6 +336,26 @@ are then combined by a log-step butterfly: at each step with half-width ``h`` (`
 for ``i < h``. Finally the result is ``acc[0] + vs1[0]``. Spike sums in element order, so for
 these two instructions the checker takes its expected value from this order, never from Spike.
 ``vfredosum`` and ``vfwredosum`` add the active elements one at a time in element order.
+
+The FP reductions run in ``bv_perm_fred`` on one reduction adder slice per 64-bit word of an EG
+(``bv_fred_add``, three cycles, one binary64 or two binary32 operations per slice). The first
+source EG is copied into the accumulator, and every later one is added to it in all slices at
+once. ``vfwredusum`` widens each source EG into two binary64 halves and adds the low half, then
+the high half. Each fold level of the butterfly is one add across the slices whose elements are
+below the half-width, with the other lanes fed the identity so that they raise no flag. The last
+add takes ``vs1[0]``. ``vfredmin`` and ``vfredmax`` use the same order with the canonical NaN as
+identity, which minimumNumber and maximumNumber pass over, so their result and flags equal those
+of the element order. The ordered sums keep one accumulator element and skip inactive elements
+without an add.
+
+Every add depends on the one before it, so the datapath issues one add every three cycles and
+bypasses each result into the next add. It holds one source EG and asks for the next one only
+once the held EG has gone into the adder, which keeps the port pipeline full without a larger
+buffer. With no active element, ``vd[0]`` takes ``vs1[0]`` unchanged and no flag is raised. The
+``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported with
+completion. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
+the final add, so about 57 cycles after its first source EG arrives. A widening sum doubles the
+accumulator adds.
 
 Pipelines and budgets
 ---------------------
@@ -334,6 +391,9 @@ multiplier and of the shared rounding and saturation block behind ``vsmul``, ``v
 
 Cutting stage 1 earlier would keep more bits: 3,308 before compression, 645 after five levels
 and 407 after seven.
+
+Each FMA core (``bv_fma_core``) is three stage modules in a row: ``bv_fma_front`` ends at cut 1,
+``bv_fma_sum`` holds cuts 2 and 3, and ``bv_fma_round`` holds cuts 4 and 5.
 
 .. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
    :header-rows: 1
@@ -493,3 +553,9 @@ exceeds 4,096 bits.
 There is one clock and one reset. The reset is asserted asynchronously and released through
 ``bv_rst_sync``. All control state is reset. Data registers are not, and no logic relies on an
 initial value.
+
+The output of ``bv_rst_sync`` is the AND of its second stage and ``rst_ni``. In silicon the
+stages clear on the reset level, so the gate changes nothing. In simulation a reset that is
+already low at time zero has no falling edge, and without the gate the stages would keep random
+initial values up to the first clock edge. The units would then run one edge unreset, and their
+assertions would see that edge as a normal cycle.
