@@ -70,9 +70,10 @@ def mismatch_list(results, trace_dir):
     for test_id, ok, log in results:
         if not test_id.startswith("top:vtrace_") or ok:
             continue
-        stem = test_id[len("top:vtrace_"):]
+        stem = test_id[len(f"top:vtrace_{trace_dir.name}_"):]
         text = log.read_text(errors="replace").splitlines() if log.exists() else []
         first = [line.split(": ", 1)[1] for line in text if line.startswith("MISMATCH 1: ")]
+        first += [line.strip() for line in text if "%Error" in line or "wall-clock" in line]
         detail = first[0] if first else (text[-1] if text else "no log") + " (no mismatch line)"
         insn = re.search(r"insn 0x([0-9a-f]{8})", detail)
         name = "-"
@@ -137,8 +138,10 @@ def main():
                 if line and (not args.only or line.split()[0] in args.only):
                     tests.append(line.split())
             if args.vtrace_dir:
-                for trace in sorted(Path(args.vtrace_dir).glob("*.vtrace")):
-                    tests.append(["vtrace_" + trace.stem, "+TEST=vtrace",
+                # the folder name keeps CI and regression logs of one seed apart
+                folder = Path(args.vtrace_dir)
+                for trace in sorted(folder.glob("*.vtrace")):
+                    tests.append([f"vtrace_{folder.name}_{trace.stem}", "+TEST=vtrace",
                                   "+VTRACE=" + str(trace.resolve())])
             if rc != 0:
                 results += [("top:" + t[0], False, log) for t in tests]
