@@ -23,8 +23,8 @@ lint:
 	done
 	@echo "lint: 2 builds clean"
 
-# Classes the design implements, drawn by CI seeds whose line names no classes
-SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,ff,fp,csr
+# Classes drawn by CI seeds whose line names none
+SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,smem,imem,seg,ff,fp,fred,csr
 
 # Unit testbenches, top-level tests and the CI subset of Spike replays
 test: fpu-vectors fred-vectors spike-ci
@@ -72,7 +72,11 @@ model:
 # Full Spike replay: 2,000 seeds against the 99% target
 regress:
 	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_regress.txt --out $(BUILD)/spike/regress -j 4
-	$(PYTHON) dv/bv_run_tests.py --no-unit --top-list /dev/null --vtrace-dir $(BUILD)/spike/regress --target 99
+	$(PYTHON) dv/bv_run_tests.py --no-unit --top-list /dev/null --vtrace-dir $(BUILD)/spike/regress --jobs 4 --target 99
+
+# Deliberate test bugs in copies of CI traces, each of which the replay must report; outside CI
+replay-plants: spike-ci
+	$(PYTHON) dv/spike/bv_replay_plants.py --traces $(BUILD)/spike/ci
 
 # Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM

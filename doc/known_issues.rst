@@ -39,6 +39,10 @@ Failing tests
      - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
    * - ``unit:perm_abort``
      - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
+   * - ``top:vtrace_ci_seed_32``
+     - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
+   * - ``top:vtrace_ci_seed_34``
+     - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
 
 Targets not met
 ---------------
@@ -50,7 +54,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 99% of 2,000 Spike replays (``make regress``)
-     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed and segment classes, which are not built.
+     - 0.90% (18 of 2,000) in the first run, before the element path and the FP reductions were built. Of the 1,982 failing seeds, 1,978 stop at a strided, indexed, segment or FP reduction instruction answered as illegal, and 4 stop at the commit assertion ``a_one_stop_report`` with several such instructions in flight. The run on the integrated design is in progress.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
 

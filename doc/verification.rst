@@ -59,10 +59,59 @@ Spike replay
 Compiled kernels are generated from seeds by ``dv/spike``, built with ``riscv64-unknown-elf-gcc``
 and run in Spike as RV64GCV with VLEN 512 and ELEN 64 with ``--log-commits``. The commit log is
 converted into a replay file that holds the initial memory, every vector instruction with its
-scalar operands, the scalar stores between them and the expected results. The core model replays
-it and the scoreboard compares every vector register, scalar result and CSR write. CI runs a fixed
-subset of seeds. ``make regress`` runs the 2,000 seeds of ``dv/cases/spike_seeds_full.txt`` and
-reports the match rate against the 99% target, with the mismatches listed.
+scalar operands, the scalar stores between them and the expected results. Each program has 16
+blocks, and each block draws one operation from a class: ``alu``, ``mul``, ``div``, ``fixp``,
+``mask``, ``perm``, ``red``, ``mem`` (unit-stride), ``smem`` (strided), ``imem`` (indexed),
+``seg``, ``ff`` (fault-only-first), ``fp``, ``fred`` (FP reductions) and ``csr``. A seed list
+holds a seed or a range per line, optionally followed by the classes that line's programs draw
+from.
+
+The core model replays a file as its issue stream, and the checks fall in three places.
+
+* The reference model executes every instruction and is compared with every vector register,
+  ``vl``, ``vtype``, ``vstart``, ``vxrm`` and ``vxsat`` write in the file. It then takes the
+  file's register values, so an FP result that the model does not compute is known from there on.
+* Every scalar result in the file (``vsetvl``, ``vmv.x.s``, ``vcpop``, ``vfirst``, ``vfmv.f.s``
+  and CSR reads) is compared with the unit's commit response. The ``fflags`` writes in the file
+  are accrued values, so the core's accrued ``fflags`` is compared with each of them as the
+  completion reports arrive in order.
+* The unit's registers and memory are compared with the model at the end, and the values stored
+  at every address are checked in program order, which covers the results that later blocks
+  overwrite.
+
+CI replays the 34 seeds of ``dv/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
+permute and unit-stride classes, and three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
+``imem``, ``seg`` and ``fred`` alone. Building their traces from scratch takes about 70 s with
+2 jobs on a loaded machine, and a replay takes about 1.5 s. ``make regress`` runs the 2,000 seeds of ``dv/cases/spike_seeds_regress.txt`` over all
+15 classes and reports the match rate against the 99% target, with one line per failing seed that
+gives the instruction and the first mismatch with its expected and seen values. A trace records a
+digest of the generator, the converter and the compiler and Spike options, and it is rebuilt only
+when that digest changes, so a second run replays only.
+
+``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
+following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
+replay prints the named mismatch. The unchanged traces must match. It runs outside CI.
+
+.. list-table:: Deliberate test bugs of ``make replay-plants``
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test bug
+     - Change to the copy
+     - Report required
+   * - Register element
+     - Byte 0 of the first result register of an integer ``OPIVV``, ``OPIVX`` or ``OPIVI``
+       instruction with ``vl`` above 0 is inverted
+     - The model differs from the trace on that register after that instruction
+   * - Scalar result
+     - Bit 0 of the first ``vmv.x.s``, ``vcpop.m`` or ``vfirst.m`` result is inverted
+     - Scalar result expected (trace) differs from the response
+   * - ``vxsat`` write
+     - The first ``vxsat`` write of a fixed-point instruction is inverted
+     - The model's ``vxsat`` differs from the trace after that instruction
+   * - ``fflags`` write
+     - The lowest clear flag is set in the first ``fflags`` write of an FP instruction
+     - The accrued ``fflags`` at that completion report differs from the trace
 
 Test plan
 ---------

@@ -722,6 +722,16 @@ class bv_tb_env;
                 rpt_q.fflags
                 ));
     core_fflags |= rpt_q.fflags;
+
+    // trace fflags are accrued, so each one is checked in report order
+    foreach (c.item.crecs[r])
+    if (c.item.crecs[r].name == "fflags")
+      log.check(core_fflags == 5'(c.item.crecs[r].value), $sformatf(
+                "completion report of insn 0x%08h: accrued fflags expected 0x%0h (trace), seen 0x%0h",
+                c.item.insn,
+                c.item.crecs[r].value,
+                core_fflags
+                ));
   endfunction
 
   static function bit cnt_reached(bit [15:0] done, int tag);

@@ -58,7 +58,8 @@ driven net) and `make mutants` (the one-line faults of `dv/mutants/mutants.tsv`,
 against its test). Tests listed in `doc/known_issues.rst` are run and reported as known
 failures without failing the command. `.ci/run`
 installs the packages these use and then runs the same command. `make model` runs the Murphi
-models with rumur and `make regress` runs the full Spike replay; neither is part of CI.
+models with rumur, `make regress` runs the full Spike replay and `make replay-plants` checks that
+the replay reports deliberately wrong traces; none of them is part of CI.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3. The Spike flow uses
 the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
@@ -100,8 +101,8 @@ Figures from `make test` on the default build unless stated otherwise.
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
 | Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:dr3`, `top:dr4`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
-| Spike replays, CI subset (10 seeds, implemented classes) | all match | 10 of 10 | `make test` |
-| Spike replays, 2,000 seeds | 99% | not run on the design | `make regress` |
+| Spike replays, CI subset (34 seeds, every class) | all match | 32 of 34 (see known issues) | `make test` |
+| Spike replays, 2,000 seeds | 99% | 0.90% before the element path and FP reductions were built; 1 h 05 min on 4 jobs | `make regress` |
 | Murphi models | no error | no error (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not run | `make synth`, `make pnr` (not written) |
 
