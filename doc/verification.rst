@@ -90,7 +90,10 @@ when that digest changes, so a second run replays only.
 
 ``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
 following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
-replay prints the named mismatch. The unchanged traces must match. It runs outside CI.
+replay prints the named mismatch. The unchanged traces must match. It runs outside CI and takes
+about 16 s once the testbench and the CI traces are built. The ``fflags`` row relies on the check
+at each completion report. Without it the model only takes each write's value and the end of the
+test compares the last one, so a wrong write followed by a later one goes unreported.
 
 .. list-table:: Deliberate test bugs of ``make replay-plants``
    :header-rows: 1
