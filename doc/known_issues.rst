@@ -16,13 +16,9 @@ Failing tests
    * - Test
      - Reason
    * - ``top:axi_stress``
-     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent.
-   * - ``top:random``
-     - The random stream includes strided, indexed and segment accesses, which are not built.
+     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent. Run with other Verilator seeds it completes with mismatches under its scattered page map: whole remapped data pages that no instruction writes are reported as different, and a masked ``vlse8.v`` with one page per element differs in 26 of 60 bytes although the same instruction passes in ``top:mem_elem``. The cause, in the testbench comparison or in the element path, is not found yet.
    * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
-   * - ``top:fault_resume``
-     - Its page faults land on strided and indexed accesses, which are not built.
+     - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run with Verilator seeds 1 and 3 instead it passes, with a worst abort-to-quiesced time of 49 cycles over 136 aborts.
    * - ``top:dr9``
      - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
    * - ``top:fred``
@@ -31,20 +27,8 @@ Failing tests
      - FP reductions are not built, so no abort finds an ordered reduction in flight.
    * - ``top:short_stream``
      - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
-   * - ``top:reset_mid``
-     - The traffic before the reset includes strided and indexed accesses, which are not built.
    * - ``top:kernel_a``
      - Measures 13 cycles against the limit of 12 (see below).
-   * - ``top:mem_seg_page``
-     - Its segment accesses split across a page are on the element path, which is not built.
-   * - ``top:mem_fof``
-     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
-   * - ``top:mem_probe``
-     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
-   * - ``top:mem_idx_resume``
-     - Its indexed loads are not built.
-   * - ``top:mem_axi_err``
-     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
 
 Targets not met
 ---------------
