@@ -95,214 +95,214 @@ module bv_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Queue
-  bv_lsu_entry_t  [   Depth-1:0]      ptq_q;
-  logic           [   Depth-1:0]      vld_q;
-  ptr_t                               head_q;
-  ptr_t                               tail_q;
-  ptr_t                               xl_q;
-  ptr_t                               sf_q;
-  ptr_t                               ld_q;
-  ptr_t                               st_q;
-  ptr_t                               wb_q;
-  ptr_t                               count;
-  logic           [   Depth-1:0]      killed;
-  ptr_t                               survivors;
-  logic                               intake;
-  bv_lsu_entry_t                      in_entry;
+  bv_lsu_entry_t  [                Depth-1:0]      ptq_q;
+  logic           [                Depth-1:0]      vld_q;
+  ptr_t                                            head_q;
+  ptr_t                                            tail_q;
+  ptr_t                                            xl_q;
+  ptr_t                                            sf_q;
+  ptr_t                                            ld_q;
+  ptr_t                                            st_q;
+  ptr_t                                            wb_q;
+  ptr_t                                            count;
+  logic           [                Depth-1:0]      killed;
+  ptr_t                                            survivors;
+  logic                                            intake;
+  bv_lsu_entry_t                                   in_entry;
 
   // Translation pointer
-  idx_t                               xl_idx;
-  bv_lsu_entry_t                      xl_e;
-  logic                               xl_live;
-  logic                               prep_need_query;
-  logic                               prep_we;
-  logic                               prep_act_a;
-  logic                               prep_act_b;
-  logic           [   ElemW-1:0]      prep_first_a;
-  logic           [   ElemW-1:0]      prep_first_b;
-  logic                               xreq_valid;
-  logic                               xreq_ready;
-  logic                               xreq_page;
-  logic           [        51:0]      xreq_vpn;
-  logic                               xl_adv;
-  logic                               xl_quick;
-  logic                               act_a_now;
-  logic                               act_b_now;
-  logic           [        63:0]      page_b_va;  // only the page number is used
-  logic                               xrsp_valid;
-  idx_t                               xrsp_idx;
-  logic                               xrsp_page;
-  logic           [    PpnW-1:0]      xrsp_ppn;
-  logic                               xrsp_pf;
-  logic                               xrsp_af;
-  logic                               rewind;
-  idx_t                               rewind_idx;
+  idx_t                                            xl_idx;
+  bv_lsu_entry_t                                   xl_e;
+  logic                                            xl_live;
+  logic                                            prep_need_query;
+  logic                                            prep_we;
+  logic                                            prep_act_a;
+  logic                                            prep_act_b;
+  logic           [                ElemW-1:0]      prep_first_a;
+  logic           [                ElemW-1:0]      prep_first_b;
+  logic                                            xreq_valid;
+  logic                                            xreq_ready;
+  logic                                            xreq_page;
+  logic           [                     51:0]      xreq_vpn;
+  logic                                            xl_adv;
+  logic                                            xl_quick;
+  logic                                            act_a_now;
+  logic                                            act_b_now;
+  logic           [                     63:0]      page_b_va;  // only the page number is used
+  logic                                            xrsp_valid;
+  idx_t                                            xrsp_idx;
+  logic                                            xrsp_page;
+  logic           [                 PpnW-1:0]      xrsp_ppn;
+  logic                                            xrsp_pf;
+  logic                                            xrsp_af;
+  logic                                            rewind;
+  idx_t                                            rewind_idx;
 
   // Ready pointer
-  idx_t                               sf_idx;
-  bv_lsu_entry_t                      sf_e;
-  bv_lsu_limit_t                      sf_lim;
-  logic                               sf_live;
-  logic                               sf_trans_done;
-  logic                               sf_st_ok;
-  logic                               sf_order_ok;
-  logic           [        15:0]      st_gap;
-  logic                               sf_adv;
-  logic                               sf_ready;
-  logic                               safe_q;
-  logic           [         3:0]      safe_tag_q;
+  idx_t                                            sf_idx;
+  bv_lsu_entry_t                                   sf_e;
+  bv_lsu_limit_t                                   sf_lim;
+  logic                                            sf_live;
+  logic                                            sf_trans_done;
+  logic                                            sf_st_ok;
+  logic                                            sf_order_ok;
+  logic           [                     15:0]      st_gap;
+  logic                                            sf_adv;
+  logic                                            sf_ready;
+  logic                                            safe_q;
+  logic           [                      3:0]      safe_tag_q;
 
   // Issue pointer
-  idx_t                               ld_idx;
-  bv_lsu_entry_t                      ld_e;
-  bv_lsu_limit_t                      ld_lim;
-  logic                               ld_live;
-  logic                               ld_abort_now;
-  logic                               ld_adv;
-  logic                               ld_skip_abort;
-  logic                               ld_none;
-  logic                               ar_start;
-  idx_t                               st_idx_q;
-  bv_lsu_entry_t                      st_e;
-  bv_lsu_limit_t                      st_lim;
-  logic                               st_live;
-  logic                               st_abort_now;
-  logic                               st_adv;
-  logic                               st_skip_abort;
-  logic                               st_none;
-  logic                               st_start;
+  idx_t                                            ld_idx;
+  bv_lsu_entry_t                                   ld_e;
+  bv_lsu_limit_t                                   ld_lim;
+  logic                                            ld_live;
+  logic                                            ld_abort_now;
+  logic                                            ld_adv;
+  logic                                            ld_skip_abort;
+  logic                                            ld_none;
+  logic                                            ar_start;
+  idx_t                                            st_idx_q;
+  bv_lsu_entry_t                                   st_e;
+  bv_lsu_limit_t                                   st_lim;
+  logic                                            st_live;
+  logic                                            st_abort_now;
+  logic                                            st_adv;
+  logic                                            st_skip_abort;
+  logic                                            st_none;
+  logic                                            st_start;
 
   // Read burst generator
-  logic                               ar_busy;
-  idx_t                               ar_idx;
-  logic                               ar_req;
-  logic           [   BeatW-1:0]      ar_last;
-  logic                               ar_done;
-  logic                               ar_stopped;
-  logic                               ar_abort;
-  logic                               ar_kill;
+  logic                                            ar_busy;
+  idx_t                                            ar_idx;
+  logic                                            ar_req;
+  logic           [                BeatW-1:0]      ar_last;
+  logic                                            ar_done;
+  logic                                            ar_stopped;
+  logic                                            ar_abort;
+  logic                                            ar_kill;
 
   // Writeback
-  idx_t                               wb_idx;
-  bv_lsu_entry_t                      wb_e;
-  bv_lsu_limit_t                      wb_lim;
-  logic                               wb_live;
-  ptr_t                               wb_cand;
-  logic                               wb_start;
-  logic                               wb_skip;
-  logic                               wb_busy;
-  idx_t                               wb_eng_idx;
-  bv_lsu_entry_t                      wb_eng_e;
-  bv_lsu_limit_t                      wb_eng_lim;
-  logic                               wb_fin;
-  logic                               wb_wrote;
-  logic           [   ByteW-1:0]      wb_written_end;
-  logic                               wb_kill;
-  logic                               wb_q_req;
-  logic           [         6:0]      wb_q_eg;
-  logic                               wb_q_masked;
-  logic                               wb_ann_valid;
-  logic           [         6:0]      wb_ann_eg;
+  idx_t                                            wb_idx;
+  bv_lsu_entry_t                                   wb_e;
+  bv_lsu_limit_t                                   wb_lim;
+  logic                                            wb_live;
+  ptr_t                                            wb_cand;
+  logic                                            wb_start;
+  logic                                            wb_skip;
+  logic                                            wb_busy;
+  idx_t                                            wb_eng_idx;
+  bv_lsu_entry_t                                   wb_eng_e;
+  bv_lsu_limit_t                                   wb_eng_lim;
+  logic                                            wb_fin;
+  logic                                            wb_wrote;
+  logic           [                ByteW-1:0]      wb_written_end;
+  logic                                            wb_kill;
+  logic                                            wb_q_req;
+  logic           [                      6:0]      wb_q_eg;
+  logic                                            wb_q_masked;
+  logic                                            wb_ann_valid;
+  logic           [                      6:0]      wb_ann_eg;
 
   // Store sequencer
-  logic                               st_busy;
-  idx_t                               st_idx;
-  bv_lsu_entry_t                      st_eng_e;
-  logic                               st_fin;
-  logic                               st_stopped;
-  logic           [   ByteW-1:0]      st_stop_byte;
-  logic                               st_abort;
-  logic                               st_kill;
-  logic                               st_q_req;
-  logic           [         6:0]      st_q_eg;
-  logic                               st_q_masked;
-  logic                               st_rd_valid;
-  logic           [         6:0]      st_rd_eg;
-  logic                               st_aw_valid;
-  logic                               st_aw_fire;
+  logic                                            st_busy;
+  idx_t                                            st_idx;
+  bv_lsu_entry_t                                   st_eng_e;
+  logic                                            st_fin;
+  logic                                            st_stopped;
+  logic           [                ByteW-1:0]      st_stop_byte;
+  logic                                            st_abort;
+  logic                                            st_kill;
+  logic                                            st_q_req;
+  logic           [                      6:0]      st_q_eg;
+  logic                                            st_q_masked;
+  logic                                            st_rd_valid;
+  logic           [                      6:0]      st_rd_eg;
+  logic                                            st_aw_valid;
+  logic                                            st_aw_fire;
 
   // Query arbitration
-  logic           [Queriers-1:0]      q_req;
-  logic           [Queriers-1:0][3:0] q_tag;
-  logic           [Queriers-1:0]      q_gnt;
+  logic           [             Queriers-1:0]      q_req;
+  logic           [             Queriers-1:0][3:0] q_tag;
+  logic           [             Queriers-1:0]      q_gnt;
 
   // Completion
-  idx_t                               head_idx;
-  bv_lsu_entry_t                      head_e;
-  bv_lsu_limit_t                      head_lim;
-  logic                               pop;
-  done_t                              done_q;
-  bv_sb_fin_t                         fin_q;
-  bv_sb_rd_prog_t                     prog_q;
-  logic           [        15:0]      vld_cnt_q;
+  idx_t                                            head_idx;
+  bv_lsu_entry_t                                   head_e;
+  bv_lsu_limit_t                                   head_lim;
+  logic                                            pop;
+  done_t                                           done_q;
+  bv_sb_fin_t                                      fin_q;
+  bv_sb_rd_prog_t                                  prog_q;
+  logic           [                     15:0]      vld_cnt_q;
 
   // Landed loads
-  logic           [   Depth-1:0]      land_hit;
-  logic           [   Depth-1:0]      land_ready;
-  logic                               land_pick_valid;
-  idx_t                               land_pick;
-  logic                               land_q;
-  logic           [         3:0]      land_tag_q;
+  logic           [                Depth-1:0]      land_hit;
+  logic           [                Depth-1:0]      land_ready;
+  logic                                            land_pick_valid;
+  idx_t                                            land_pick;
+  logic                                            land_q;
+  logic           [                      3:0]      land_tag_q;
 
   // Store completion
-  logic                               bq_full;
-  logic                               bq_hit;
+  logic                                            bq_full;
+  logic                                            bq_hit;
 
   // Burst path outputs before the memory request mux
-  logic                               ar_valid;
-  logic           [        63:0]      ar_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0] ar_len;
-  logic           [    TagW-1:0]      ar_tag;
-  logic                               wb_r_ready;
-  logic           [   DataW-1:0]      wb_wr_data;
-  logic           [BeatBytes-1:0]     wb_wr_be;
-  logic           [        63:0]      st_aw_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0] st_aw_len;
-  logic                               st_w_valid;
-  logic           [   DataW-1:0]      st_w_data;
-  logic           [BeatBytes-1:0]     st_w_strb;
-  logic                               st_w_last;
+  logic                                            ar_valid;
+  logic           [                     63:0]      ar_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]      ar_len;
+  logic           [                 TagW-1:0]      ar_tag;
+  logic                                            wb_r_ready;
+  logic           [                DataW-1:0]      wb_wr_data;
+  logic           [            BeatBytes-1:0]      wb_wr_be;
+  logic           [                     63:0]      st_aw_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]      st_aw_len;
+  logic                                            st_w_valid;
+  logic           [                DataW-1:0]      st_w_data;
+  logic           [            BeatBytes-1:0]      st_w_strb;
+  logic                                            st_w_last;
 
   // Element path
-  logic                               el_ld_start;
-  logic                               el_st_start;
-  logic                               el_abort;
-  logic                               el_kill;
-  logic                               el_wb_go;
-  logic                               el_q_req;
-  bv_sb_query_t                       el_query;
-  logic                               el_rd_idx_valid;
-  logic                               el_rd_data_valid;
-  logic           [     EgW-1:0]      el_rd_eg;
-  bv_sb_rd_prog_t                     el_prog;
-  logic                               el_ann_valid;
-  logic           [     EgW-1:0]      el_ann_eg;
-  logic           [   DataW-1:0]      el_wr_data;
-  logic           [BeatBytes-1:0]     el_wr_be;
-  logic                               el_wrote_q;
-  logic                               el_xreq_valid;
-  logic           [    VpnW-1:0]      el_xreq_vpn;
-  logic                               el_xrsp_valid;
-  bv_lsu_page_t                       el_xrsp;
-  logic                               el_ar_valid;
-  logic           [        63:0]      el_ar_addr;
-  logic                               el_r_ready;
-  logic                               el_aw_valid;
-  logic                               el_aw_fire;
-  logic           [        63:0]      el_aw_addr;
-  logic                               el_w_valid;
-  logic           [   DataW-1:0]      el_w_data;
-  logic           [BeatBytes-1:0]     el_w_strb;
-  logic                               el_busy;
-  idx_t                               el_idx;
-  logic           [    TagW-1:0]      el_tag;
-  logic                               el_store;
-  logic                               el_issued;
-  logic                               el_fin;
-  bv_lsu_end_e                        el_result;
-  logic           [   ElemW-1:0]      el_vstart;
-  logic           [         5:0]      el_cause;
-  logic           [        63:0]      el_tval;
+  logic                                            el_ld_start;
+  logic                                            el_st_start;
+  logic                                            el_abort;
+  logic                                            el_kill;
+  logic                                            el_wb_go;
+  logic                                            el_q_req;
+  bv_sb_query_t                                    el_query;
+  logic                                            el_rd_idx_valid;
+  logic                                            el_rd_data_valid;
+  logic           [                  EgW-1:0]      el_rd_eg;
+  bv_sb_rd_prog_t                                  el_prog;
+  logic                                            el_ann_valid;
+  logic           [                  EgW-1:0]      el_ann_eg;
+  logic           [                DataW-1:0]      el_wr_data;
+  logic           [            BeatBytes-1:0]      el_wr_be;
+  logic                                            el_wrote_q;
+  logic                                            el_xreq_valid;
+  logic           [                 VpnW-1:0]      el_xreq_vpn;
+  logic                                            el_xrsp_valid;
+  bv_lsu_page_t                                    el_xrsp;
+  logic                                            el_ar_valid;
+  logic           [                     63:0]      el_ar_addr;
+  logic                                            el_r_ready;
+  logic                                            el_aw_valid;
+  logic                                            el_aw_fire;
+  logic           [                     63:0]      el_aw_addr;
+  logic                                            el_w_valid;
+  logic           [                DataW-1:0]      el_w_data;
+  logic           [            BeatBytes-1:0]      el_w_strb;
+  logic                                            el_busy;
+  idx_t                                            el_idx;
+  logic           [                 TagW-1:0]      el_tag;
+  logic                                            el_store;
+  logic                                            el_issued;
+  logic                                            el_fin;
+  bv_lsu_end_e                                     el_result;
+  logic           [                ElemW-1:0]      el_vstart;
+  logic           [                      5:0]      el_cause;
+  logic           [                     63:0]      el_tval;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -470,8 +470,7 @@ module bv_lsu #(
   );
 
   assign prep_need_query = xl_live && !xl_e.prepped && xl_e.masked && !xl_e.empty;
-  assign prep_we         = xl_live && !xl_e.prepped
-                           && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
+  assign prep_we = xl_live && !xl_e.prepped && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
   assign page_b_va = xl_e.base + 64'(xl_e.split);
 
   // An unmasked entry is checked and sends its first request in one cycle. A masked one waits
@@ -601,7 +600,7 @@ module bv_lsu #(
         ld_skip_abort = 1'b1;
         ld_adv        = 1'b1;
       end else if (ld_e.ready) begin
-        if (ld_e.elem) begin
+        if (ld_e.elem && !ld_e.empty) begin
           el_ld_start = !el_busy && (xl_q == ld_q);
         end else if (ld_lim.none) begin
           ld_none = 1'b1;
@@ -638,7 +637,7 @@ module bv_lsu #(
         st_skip_abort = 1'b1;
         st_adv        = 1'b1;
       end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
-        if (st_e.elem) begin
+        if (st_e.elem && !st_e.empty) begin
           el_st_start = !el_busy && (xl_q == st_q);
         end else if (st_lim.none) begin
           st_none = 1'b1;
@@ -817,9 +816,9 @@ module bv_lsu #(
   );
 
   assign el_abort = ptq_q[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
-  assign el_kill  = el_busy && kill_i[el_tag];
+  assign el_kill = el_busy && kill_i[el_tag];
   assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
-  assign el_xrsp  = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
+  assign el_xrsp = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
 
   // One writer of the port at a time, and the data follows its announce by a cycle
   always_comb begin
@@ -838,15 +837,15 @@ module bv_lsu #(
   end
 
   assign vrf_wr_data_o = el_wrote_q ? el_wr_data : wb_wr_data;
-  assign vrf_wr_be_o   = el_wrote_q ? el_wr_be : wb_wr_be;
+  assign vrf_wr_be_o = el_wrote_q ? el_wr_be : wb_wr_be;
 
   // Memory requests of the burst paths and the element path never overlap
   assign lsu2mem_o.ar_valid = ar_valid || el_ar_valid;
-  assign lsu2mem_o.ar_addr  = el_ar_valid ? el_ar_addr : ar_addr;
-  assign lsu2mem_o.ar_len   = el_ar_valid ? '0 : ar_len;
-  assign lsu2mem_o.ar_tag   = el_ar_valid ? el_tag : ar_tag;
+  assign lsu2mem_o.ar_addr = el_ar_valid ? el_ar_addr : ar_addr;
+  assign lsu2mem_o.ar_len = el_ar_valid ? '0 : ar_len;
+  assign lsu2mem_o.ar_tag = el_ar_valid ? el_tag : ar_tag;
   assign lsu2mem_o.ar_precise = el_ar_valid;
-  assign lsu2mem_o.r_ready  = wb_r_ready || el_r_ready;
+  assign lsu2mem_o.r_ready = wb_r_ready || el_r_ready;
 
   // Store sequencer
   assign st_eng_e = ptq_q[st_idx];
@@ -903,16 +902,16 @@ module bv_lsu #(
     assign lsu2mem_o.w_strb[bv_mem_pkg::MemStrbW-1:BeatBytes] = '0;
   end
 
-  assign lsu2mem_o.aw_valid = st_aw_valid || el_aw_valid;
-  assign lsu2mem_o.aw_addr  = el_aw_valid ? el_aw_addr : st_aw_addr;
-  assign lsu2mem_o.aw_len   = el_aw_valid ? '0 : st_aw_len;
-  assign lsu2mem_o.w_valid  = st_w_valid || el_w_valid;
-  assign lsu2mem_o.w_data[DataW-1:0] = el_w_valid ? el_w_data : st_w_data;
+  assign lsu2mem_o.aw_valid              = st_aw_valid || el_aw_valid;
+  assign lsu2mem_o.aw_addr               = el_aw_valid ? el_aw_addr : st_aw_addr;
+  assign lsu2mem_o.aw_len                = el_aw_valid ? '0 : st_aw_len;
+  assign lsu2mem_o.w_valid               = st_w_valid || el_w_valid;
+  assign lsu2mem_o.w_data[DataW-1:0]     = el_w_valid ? el_w_data : st_w_data;
   assign lsu2mem_o.w_strb[BeatBytes-1:0] = el_w_valid ? el_w_strb : st_w_strb;
-  assign lsu2mem_o.w_last   = el_w_valid || st_w_last;
-  assign lsu2mem_o.kill     = kill_i;
-  assign st_aw_fire         = st_aw_valid && mem2lsu_i.aw_ready;
-  assign el_aw_fire         = el_aw_valid && mem2lsu_i.aw_ready;
+  assign lsu2mem_o.w_last                = el_w_valid || st_w_last;
+  assign lsu2mem_o.kill                  = kill_i;
+  assign st_aw_fire                      = st_aw_valid && mem2lsu_i.aw_ready;
+  assign el_aw_fire                      = el_aw_valid && mem2lsu_i.aw_ready;
 
   always_comb begin
     vrf_rd_req_o = '0;
@@ -1102,13 +1101,19 @@ module bv_lsu #(
       end
       if (ld_none) begin
         ptq_q[ld_idx].issued <= 1'b1;
+        if (ld_e.elem) begin
+          ptq_q[ld_idx].finished   <= 1'b1;
+          ptq_q[ld_idx].result     <= EndNormal;
+          ptq_q[ld_idx].vstart_out <= ld_e.vstart;
+        end
       end
       if (ld_skip_abort) begin
         ptq_q[ld_idx].issued  <= 1'b1;
         ptq_q[ld_idx].stopped <= 1'b1;
+        // An element-path load with no element left completes instead
         if (ld_e.elem) begin
           ptq_q[ld_idx].finished   <= 1'b1;
-          ptq_q[ld_idx].result     <= EndIntr;
+          ptq_q[ld_idx].result     <= ld_e.empty ? EndNormal : EndIntr;
           ptq_q[ld_idx].vstart_out <= ld_e.vstart;
         end
       end
@@ -1116,7 +1121,7 @@ module bv_lsu #(
         ptq_q[st_idx_q].issued     <= 1'b1;
         ptq_q[st_idx_q].stopped    <= 1'b1;
         ptq_q[st_idx_q].finished   <= 1'b1;
-        ptq_q[st_idx_q].result     <= EndIntr;
+        ptq_q[st_idx_q].result     <= (st_e.elem && st_e.empty) ? EndNormal : EndIntr;
         ptq_q[st_idx_q].vstart_out <= st_e.vstart;
       end
       if (st_none) begin
@@ -1214,8 +1219,7 @@ module bv_lsu #(
           EndTrim: done_q.vl_trim <= 1'b1;
           default: ;
         endcase
-        if (!head_e.store
-            && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
+        if (!head_e.store && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
           vld_cnt_q <= vld_cnt_q + 1'b1;
         end
       end
@@ -1285,8 +1289,7 @@ module bv_lsu #(
   a_aw_with_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
   a_w_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    st_w_valid |-> wr_perm_i[st_eng_e.tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_w_valid |-> wr_perm_i[st_eng_e.tag]);
   a_ann_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vrf_wr_ann_o.valid |-> el_ann_valid ? (el_busy && vld_q[el_idx]) : (wb_busy && vld_q[wb_eng_idx]));

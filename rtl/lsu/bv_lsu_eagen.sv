@@ -17,29 +17,29 @@ module bv_lsu_eagen #(
     input logic [Cfg.Vlen-1:0] v0_i,
 
     // Scoreboard query for v0 or the next index EG, and the index read
-    output logic                                   q_req_o,
-    output logic                                   q_v0_only_o,
-    output logic [             bv_lsu_pkg::EgW-1:0] q_eg_o,
-    input  logic                                   q_gnt_i,
-    input  logic                                   sb_ok_i,
-    output logic                                   rd_valid_o,
-    input  logic                                   rd_gnt_i,
-    input  logic [          bv_pkg::dlen(Cfg)-1:0] rd_data_i,
+    output logic                         q_req_o,
+    output logic                         q_v0_only_o,
+    output logic [  bv_lsu_pkg::EgW-1:0] q_eg_o,
+    input  logic                         q_gnt_i,
+    input  logic                         sb_ok_i,
+    output logic                         rd_valid_o,
+    input  logic                         rd_gnt_i,
+    input  logic [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
 
     // Translation requests and the responses that belong to this access
-    output logic                                   xreq_valid_o,
-    input  logic                                   xreq_ready_i,
-    output logic [            bv_lsu_pkg::VpnW-1:0] xreq_vpn_o,
-    input  logic                                   xrsp_valid_i,
-    input  bv_lsu_pkg::bv_lsu_page_t               xrsp_i,
+    output logic                                            xreq_valid_o,
+    input  logic                                            xreq_ready_i,
+    output logic                     [bv_lsu_pkg::VpnW-1:0] xreq_vpn_o,
+    input  logic                                            xrsp_valid_i,
+    input  bv_lsu_pkg::bv_lsu_page_t                        xrsp_i,
 
     // Pieces in order with their translation
     output logic                      piece_valid_o,
     output bv_lsu_pkg::bv_lsu_piece_t piece_o,
     output bv_lsu_pkg::bv_lsu_page_t  page_o,
     input  logic                      piece_ready_i,
-    output logic                      done_o,   // every piece has been taken
-    output logic                      quiet_o   // no translation outstanding
+    output logic                      done_o,         // every piece has been taken
+    output logic                      quiet_o         // no translation outstanding
 );
 
   import bv_lsu_pkg::*;
@@ -64,79 +64,78 @@ module bv_lsu_eagen #(
   } field_t;
 
   // Instruction, of which the tag and the store flag are not read here
-  logic                          busy_q;
+  logic                                  busy_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  bv_lsu_einst_t                 inst_q;
+  bv_lsu_einst_t                         inst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [   PieceW-1:0] elem_bytes;
+  logic          [           PieceW-1:0] elem_bytes;
 
   // Start-up multiply, base + vstart * stride by shift and add
-  logic                          setup_q;
-  logic          [    ElemW-1:0] mul_cnt_q;
-  logic          [         63:0] mul_step_q;
+  logic                                  setup_q;
+  logic          [            ElemW-1:0] mul_cnt_q;
+  logic          [                 63:0] mul_step_q;
 
   // Walk over elements and fields
-  logic                          v0_ok_q;
-  logic          [    ElemW-1:0] seg_q;
-  logic          [   FieldW-1:0] field_q;
-  logic          [         63:0] elem_va_q;
-  logic          [         63:0] field_va_q;
-  logic                          walk_left;
-  logic                          seg_active;
-  logic                          walk_go;
-  logic                          walk_skip;
-  logic          [         63:0] walk_va;
-  logic          [IdxByteW-1:0] idx_byte;
-  logic          [IdxByteW-1:0] data_byte;
+  logic                                  v0_ok_q;
+  logic          [            ElemW-1:0] seg_q;
+  logic          [           FieldW-1:0] field_q;
+  logic          [                 63:0] elem_va_q;
+  logic          [                 63:0] field_va_q;
+  logic                                  walk_left;
+  logic                                  seg_active;
+  logic                                  walk_go;
+  logic                                  walk_skip;
+  logic          [                 63:0] walk_va;
+  logic          [         IdxByteW-1:0] idx_byte;
+  logic          [         IdxByteW-1:0] data_byte;
 
   // Index buffer, one EG of the index register group
-  logic                          idx_vld_q;
-  logic                          idx_pend_q;
-  logic          [      EgW-1:0] idx_eg_q;
-  logic          [    DataW-1:0] idx_data_q;
-  logic          [      EgW-1:0] idx_eg_need;
-  logic                          idx_have;
-  logic                          idx_need_read;
-  logic          [         63:0] idx_value;
+  logic                                  idx_vld_q;
+  logic                                  idx_pend_q;
+  logic          [              EgW-1:0] idx_eg_q;
+  logic          [            DataW-1:0] idx_data_q;
+  logic          [              EgW-1:0] idx_eg_need;
+  logic                                  idx_have;
+  logic                                  idx_need_read;
+  logic          [                 63:0] idx_value;
 
   // Split and translation
-  logic                          fld_vld_q;
-  field_t                        fld_q;
-  logic                          part_q;
-  logic          [PieceW-1:0]    first_size;
-  logic                          split;
-  bv_lsu_piece_t                 piece_new;
-  logic                          vpn_vld_q;
-  logic          [     VpnW-1:0] vpn_q;
-  logic          [  CreditW-1:0] credit_q;
-  logic          [  CreditW-1:0] inflight_q;
-  logic                          push;
-  logic                          fld_take;
-  logic                          xreq_fire;
+  logic                                  fld_vld_q;
+  field_t                                fld_q;
+  logic                                  part_q;
+  logic          [           PieceW-1:0] first_size;
+  logic                                  split;
+  bv_lsu_piece_t                         piece_new;
+  logic                                  vpn_vld_q;
+  logic          [             VpnW-1:0] vpn_q;
+  logic          [          CreditW-1:0] credit_q;
+  logic          [          CreditW-1:0] inflight_q;
+  logic                                  push;
+  logic                                  fld_take;
+  logic                                  xreq_fire;
 
   // Output queues
-  logic                          pq_ready;
-  logic                          pq_valid;
-  bv_lsu_piece_t                 pq_head;
-  logic                          rq_valid;
-  logic                          rq_ready;
-  bv_lsu_page_t                  rq_head;
-  logic [$clog2(Credits+1)-1:0]  rq_count;
-  bv_lsu_page_t                  page_q;
-  logic                          take;
-  logic                          flush;
+  logic                                  pq_ready;
+  logic                                  pq_valid;
+  bv_lsu_piece_t                         pq_head;
+  logic                                  rq_valid;
+  logic                                  rq_ready;
+  bv_lsu_page_t                          rq_head;
+  logic          [$clog2(Credits+1)-1:0] rq_count;
+  bv_lsu_page_t                          page_q;
+  logic                                  take;
+  logic                                  flush;
 
   assign elem_bytes = PieceW'(1) << inst_q.deew;
-  assign flush      = stop_i || kill_i;
+  assign flush = stop_i || kill_i;
 
   // Walk
-  assign walk_left  = busy_q && !setup_q && (!inst_q.masked || v0_ok_q) && (seg_q < inst_q.evl);
+  assign walk_left = busy_q && !setup_q && (!inst_q.masked || v0_ok_q) && (seg_q < inst_q.evl);
   assign seg_active = !inst_q.masked || v0_i[seg_q[$clog2(Cfg.Vlen)-1:0]];
-  assign idx_byte   = IdxByteW'(seg_q) << inst_q.ieew;
-  assign data_byte  = IdxByteW'(seg_q) << inst_q.deew;
+  assign idx_byte = IdxByteW'(seg_q) << inst_q.ieew;
+  assign data_byte = IdxByteW'(seg_q) << inst_q.deew;
   assign idx_eg_need = inst_q.vs2_eg0 + EgW'(idx_byte >> BeatShift);
-  assign idx_have   = !inst_q.indexed || (field_q != '0)
-                      || (idx_vld_q && (idx_eg_q == idx_eg_need));
+  assign idx_have = !inst_q.indexed || (field_q != '0) || (idx_vld_q && (idx_eg_q == idx_eg_need));
 
   // Only the low 64 bits of the shifted buffer are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,16 +152,16 @@ module bv_lsu_eagen #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_skip = walk_left && (field_q == '0) && !seg_active;
-  assign walk_go   = walk_left && seg_active && idx_have && !flush && (!fld_vld_q || fld_take);
+  assign walk_go = walk_left && seg_active && idx_have && !flush && (!fld_vld_q || fld_take);
   assign walk_va   = (field_q != '0) ? field_va_q
                    : (inst_q.indexed ? inst_q.base + idx_value : elem_va_q);
 
   // v0 check first, then index reads
   assign idx_need_read = walk_left && seg_active && !idx_have && !idx_pend_q;
-  assign q_req_o       = busy_q && !flush && ((inst_q.masked && !v0_ok_q) || idx_need_read);
-  assign q_v0_only_o   = inst_q.masked && !v0_ok_q;
-  assign q_eg_o        = idx_eg_need;
-  assign rd_valid_o    = q_req_o && !q_v0_only_o && q_gnt_i && sb_ok_i;
+  assign q_req_o = busy_q && !flush && ((inst_q.masked && !v0_ok_q) || idx_need_read);
+  assign q_v0_only_o = inst_q.masked && !v0_ok_q;
+  assign q_eg_o = idx_eg_need;
+  assign rd_valid_o = q_req_o && !q_v0_only_o && q_gnt_i && sb_ok_i;
 
   // Split at the beat boundary
   assign first_size = ((BeatOffW + 1)'(fld_q.va[BeatShift-1:0]) + (BeatOffW + 1)'(elem_bytes)
@@ -171,9 +170,9 @@ module bv_lsu_eagen #(
   assign split = (first_size != elem_bytes);
 
   always_comb begin
-    piece_new       = '0;
-    piece_new.seg   = fld_q.seg;
-    piece_new.eg    = fld_q.eg;
+    piece_new     = '0;
+    piece_new.seg = fld_q.seg;
+    piece_new.eg  = fld_q.eg;
     if (!part_q) begin
       piece_new.first = fld_q.first;
       piece_new.last  = fld_q.last && !split;
@@ -194,10 +193,10 @@ module bv_lsu_eagen #(
 
   assign xreq_valid_o = fld_vld_q && !flush && piece_new.newpage && pq_ready
                         && (credit_q != CreditW'(Credits));
-  assign xreq_vpn_o   = piece_new.va[63:bv_pkg::PageBits];
-  assign xreq_fire    = xreq_valid_o && xreq_ready_i;
-  assign push         = fld_vld_q && !flush && pq_ready && (!piece_new.newpage || xreq_fire);
-  assign fld_take     = push && (part_q || !split);
+  assign xreq_vpn_o = piece_new.va[63:bv_pkg::PageBits];
+  assign xreq_fire = xreq_valid_o && xreq_ready_i;
+  assign push = fld_vld_q && !flush && pq_ready && (!piece_new.newpage || xreq_fire);
+  assign fld_take = push && (part_q || !split);
 
   bv_fifo #(
       .data_t(bv_lsu_piece_t),
@@ -235,12 +234,12 @@ module bv_lsu_eagen #(
   );
 
   assign piece_valid_o = busy_q && pq_valid && (!pq_head.newpage || rq_valid);
-  assign piece_o       = pq_head;
-  assign page_o        = pq_head.newpage ? rq_head : page_q;
-  assign take          = piece_valid_o && piece_ready_i && !flush;
+  assign piece_o = pq_head;
+  assign page_o = pq_head.newpage ? rq_head : page_q;
+  assign take = piece_valid_o && piece_ready_i && !flush;
   assign done_o        = busy_q && !setup_q && (!inst_q.masked || v0_ok_q)
                          && (seg_q >= inst_q.evl) && !fld_vld_q && !pq_valid;
-  assign quiet_o       = (inflight_q == '0);
+  assign quiet_o = (inflight_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,14 +330,14 @@ module bv_lsu_eagen #(
           seg_q     <= seg_q + 1'b1;
           elem_va_q <= elem_va_q + inst_q.stride;
         end else if (walk_go) begin
-          fld_q.seg   <= seg_q;
+          fld_q.seg <= seg_q;
           fld_q.first <= (field_q == '0);
-          fld_q.last  <= (field_q == inst_q.nf);
-          fld_q.va    <= walk_va;
+          fld_q.last <= (field_q == inst_q.nf);
+          fld_q.va <= walk_va;
           fld_q.eg    <= inst_q.vd_eg0 + (EgW'(field_q) << inst_q.field_log)
                          + EgW'(data_byte >> BeatShift);
-          fld_q.rb    <= BeatOffW'(data_byte[BeatShift-1:0]);
-          fld_q.sb    <= SegByteW'(field_q) << inst_q.deew;
+          fld_q.rb <= BeatOffW'(data_byte[BeatShift-1:0]);
+          fld_q.sb <= SegByteW'(field_q) << inst_q.deew;
           if (field_q == inst_q.nf) begin
             field_q   <= '0;
             seg_q     <= seg_q + 1'b1;
@@ -378,7 +377,9 @@ module bv_lsu_eagen #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(Credits));
   a_page_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    xrsp_valid_i && busy_q && !flush |-> rq_ready && (rq_count < ($clog2(Credits + 1))'(Credits)));
+    xrsp_valid_i && busy_q && !flush |-> rq_ready && (rq_count < ($clog2(
+      Credits + 1
+  ))'(Credits)));
   a_piece_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push |-> (piece_new.size != '0)

@@ -18,7 +18,7 @@ module bv_lsu_eld #(
     // Pieces from address generation
     input  logic                      piece_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bv_lsu_pkg::bv_lsu_piece_t piece_i,  // the page flag is read by address generation
+    input  bv_lsu_pkg::bv_lsu_piece_t piece_i,        // the page flag is read by address generation
     /* verilator lint_on UNUSEDSIGNAL */
     input  bv_lsu_pkg::bv_lsu_page_t  page_i,
     output logic                      piece_ready_o,
@@ -27,34 +27,34 @@ module bv_lsu_eld #(
     output logic                      gen_stop_o,
 
     // Reads
-    output logic                                   ar_valid_o,
-    input  logic                                   ar_ready_i,
-    output logic                        [    63:0] ar_addr_o,
+    output logic        ar_valid_o,
+    input  logic        ar_ready_i,
+    output logic [63:0] ar_addr_o,
 
     // Beats in allocation order, once older loads have taken theirs
-    input  logic                                   wb_go_i,
-    input  logic                                   r_valid_i,
-    input  logic [          bv_pkg::dlen(Cfg)-1:0] r_data_i,
-    input  logic                                   r_err_i,
-    output logic                                   r_ready_o,
+    input  logic                         wb_go_i,
+    input  logic                         r_valid_i,
+    input  logic [bv_pkg::dlen(Cfg)-1:0] r_data_i,
+    input  logic                         r_err_i,
+    output logic                         r_ready_o,
 
     // Register writes through the scoreboard
-    output logic                                   q_req_o,
-    output logic [             bv_lsu_pkg::EgW-1:0] q_eg_o,
-    input  logic                                   q_gnt_i,
-    input  logic                                   sb_ok_i,
-    output logic                                   wr_ann_valid_o,
-    input  logic                                   wr_gnt_i,
-    output logic [          bv_pkg::dlen(Cfg)-1:0] wr_data_o,
-    output logic [        bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
+    output logic                           q_req_o,
+    output logic [    bv_lsu_pkg::EgW-1:0] q_eg_o,
+    input  logic                           q_gnt_i,
+    input  logic                           sb_ok_i,
+    output logic                           wr_ann_valid_o,
+    input  logic                           wr_gnt_i,
+    output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
 
     // Outcome
-    output logic                                   issued_o,  // no more reads, translations quiet
-    output logic                                   fin_o,
-    output bv_lsu_pkg::bv_lsu_end_e                result_o,
-    output logic [           bv_lsu_pkg::ElemW-1:0] vstart_o,
-    output logic [                            5:0] cause_o,
-    output logic [                           63:0] tval_o
+    output logic issued_o,  // no more reads, translations quiet
+    output logic fin_o,
+    output bv_lsu_pkg::bv_lsu_end_e result_o,
+    output logic [bv_lsu_pkg::ElemW-1:0] vstart_o,
+    output logic [5:0] cause_o,
+    output logic [63:0] tval_o
 );
 
   import bv_lsu_pkg::*;
@@ -78,89 +78,87 @@ module bv_lsu_eld #(
 
   // Only the geometry and the policy fields of the instruction are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  bv_lsu_einst_t                                     inst_q;
+  bv_lsu_einst_t                 inst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              seg_mode;
-  logic          [     PieceW-1:0]                   elem_bytes;
+  logic                          seg_mode;
+  logic          [   PieceW-1:0] elem_bytes;
 
   // Issue state
-  logic                                              issuing_q;
-  logic                                              any_q;
-  logic          [      ElemW-1:0]                   last_seg_q;
-  logic                                              last_end_q;
-  logic                                              stop_now;
-  logic                                              fault_now;
-  logic                                              end_now;
-  logic                                              send;
-  logic          [      ElemW-1:0]                   next_seg;
+  logic                          issuing_q;
+  logic                          any_q;
+  logic          [    ElemW-1:0] last_seg_q;
+  logic                          last_end_q;
+  logic                          stop_now;
+  logic                          fault_now;
+  logic                          end_now;
+  logic                          send;
+  logic          [    ElemW-1:0] next_seg;
 
   // Outcome so far
-  logic                                              fault_q;
-  logic                                              intr_q;
-  logic          [      ElemW-1:0]                   stop_seg_q;
-  logic          [            5:0]                   cause_q;
-  logic          [           63:0]                   tval_q;
+  logic                          fault_q;
+  logic                          intr_q;
+  logic          [    ElemW-1:0] stop_seg_q;
+  logic          [          5:0] cause_q;
+  logic          [         63:0] tval_q;
 
   // Read info
-  logic                                              ri_ready;
-  logic                                              ri_valid;
-  rinfo_t                                            ri_in;
-  rinfo_t                                            ri_head;
+  logic                          ri_ready;
+  logic                          ri_valid;
+  rinfo_t                        ri_in;
+  rinfo_t                        ri_head;
 
   // Collect buffer
-  logic          [       SegW-1:0]                   col_data_q;
-  logic          [   SegBytes-1:0]                   col_ok_q;    // bytes of complete elements
-  logic          [   SegBytes-1:0]                   col_tent_q;  // bytes of the open element
-  logic          [      EgW-1:0]                     col_eg_q;
-  logic          [      ElemW-1:0]                   col_seg_q;
-  logic                                              col_any;
-  logic                                              col_flush;
-  logic                                              col_final;
-  logic                                              take;
-  logic                                              pop;
-  logic                                              err_stop;
-  logic                                              beat_ok;
-  logic          [      DataW-1:0]                   rot;
-  logic          [   SegBytes-1:0]                   piece_be;
-  logic          [       SegW-1:0]                   merged_data;
-  logic          [   SegBytes-1:0]                   merged_ok;
-  logic          [   SegBytes-1:0]                   merged_tent;
-  logic                                              seg_done;
-  logic                                              drop_q;      // discard the remaining beats
-  logic                                              wb_end;
+  logic          [     SegW-1:0] col_data_q;
+  logic          [ SegBytes-1:0] col_ok_q;  // bytes of complete elements
+  logic          [ SegBytes-1:0] col_tent_q;  // bytes of the open element
+  logic          [      EgW-1:0] col_eg_q;
+  logic          [    ElemW-1:0] col_seg_q;
+  logic                          col_any;
+  logic                          col_flush;
+  logic                          col_final;
+  logic                          take;
+  logic                          pop;
+  logic                          err_stop;
+  logic                          beat_ok;
+  logic          [    DataW-1:0] rot;
+  logic          [ SegBytes-1:0] piece_be;
+  logic          [     SegW-1:0] merged_data;
+  logic          [ SegBytes-1:0] merged_ok;
+  logic          [ SegBytes-1:0] merged_tent;
+  logic                          seg_done;
+  logic                          drop_q;  // discard the remaining beats
+  logic                          wb_end;
 
   // Drain register
-  logic                                              dr_vld_q;
-  logic                                              dr_seg_mode_q;
-  logic          [       SegW-1:0]                   dr_data_q;
-  logic          [  BeatBytes-1:0]                   dr_be_q;
-  logic          [      EgW-1:0]                     dr_eg_q;
-  logic          [      ElemW-1:0]                   dr_seg_q;
-  logic          [     FieldW-1:0]                   dr_field_q;
-  logic                                              dr_free;
-  logic                                              dr_load;
-  logic                                              go;
-  logic          [      EgW-1:0]                     wr_eg;
-  logic          [      DataW-1:0]                   wr_data;
-  logic          [  BeatBytes-1:0]                   wr_be;
-  logic          [      DataW-1:0]                   wdata_q;
-  logic          [  BeatBytes-1:0]                   wbe_q;
-  logic                                              done_q;
+  logic                          dr_vld_q;
+  logic                          dr_seg_mode_q;
+  logic          [     SegW-1:0] dr_data_q;
+  logic          [BeatBytes-1:0] dr_be_q;
+  logic          [      EgW-1:0] dr_eg_q;
+  logic          [    ElemW-1:0] dr_seg_q;
+  logic          [   FieldW-1:0] dr_field_q;
+  logic                          dr_free;
+  logic                          dr_load;
+  logic                          go;
+  logic          [      EgW-1:0] wr_eg;
+  logic          [    DataW-1:0] wr_data;
+  logic          [BeatBytes-1:0] wr_be;
+  logic          [    DataW-1:0] wdata_q;
+  logic          [BeatBytes-1:0] wbe_q;
+  logic                          done_q;
 
-  assign seg_mode   = (inst_q.nf != '0);
+  assign seg_mode = (inst_q.nf != '0);
   assign elem_bytes = PieceW'(1) << inst_q.deew;
 
   // Issue: abort stops at a segment start or where no piece is ready, faults stop at once
-  assign next_seg   = !any_q ? inst_q.vstart : (last_end_q ? last_seg_q + 1'b1 : last_seg_q);
+  assign next_seg = !any_q ? inst_q.vstart : (last_end_q ? last_seg_q + 1'b1 : last_seg_q);
   assign stop_now   = issuing_q && !drop_q && abort_i && (!piece_valid_i || piece_i.first)
                       && !(gen_done_i && !piece_valid_i);
-  assign end_now    = issuing_q && !drop_q && gen_done_i && !piece_valid_i;
+  assign end_now = issuing_q && !drop_q && gen_done_i && !piece_valid_i;
   assign fault_now  = issuing_q && !drop_q && !stop_now && piece_valid_i
                       && (page_i.page_fault || page_i.access_fault);
   assign ar_valid_o = issuing_q && !drop_q && !stop_now && piece_valid_i && !fault_now && ri_ready && !kill_i;
-  assign ar_addr_o  = {
-    8'(0), page_i.ppn, piece_i.va[bv_pkg::PageBits-1:BeatShift], BeatShift'(0)
-  };
+  assign ar_addr_o = {8'(0), page_i.ppn, piece_i.va[bv_pkg::PageBits-1:BeatShift], BeatShift'(0)};
   assign send = ar_valid_o && ar_ready_i;
   assign piece_ready_o = send;
   assign err_stop = issuing_q && drop_q;
@@ -208,10 +206,10 @@ module bv_lsu_eld #(
   end
 
   // A new EG in EG mode first moves the buffer to the drain register
-  assign col_any   = (col_ok_q != '0) || (col_tent_q != '0);
+  assign col_any = (col_ok_q != '0) || (col_tent_q != '0);
   assign col_flush = !seg_mode && ri_valid && wb_go_i && (col_ok_q != '0) && (ri_head.eg != col_eg_q);
-  assign beat_ok   = wb_go_i && ri_valid && r_valid_i && !drop_q;
-  assign seg_done  = seg_mode && ri_head.last && !r_err_i;
+  assign beat_ok = wb_go_i && ri_valid && r_valid_i && !drop_q;
+  assign seg_done = seg_mode && ri_head.last && !r_err_i;
 
   always_comb begin
     logic [SegBytes-1:0] ok_base;
@@ -239,8 +237,8 @@ module bv_lsu_eld #(
   // Drain writes. A segment drain reads one field of the buffer, an EG drain its low beat.
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    logic [SegW-1:0] field_data;
-    logic [    63:0] value;
+    logic [ SegW-1:0] field_data;
+    logic [     63:0] value;
     logic [ElemW+3:0] byte_pos;
     byte_pos   = (ElemW + 4)'(dr_seg_q) << inst_q.deew;
     field_data = dr_data_q >> {(SegByteW'(dr_field_q) << inst_q.deew), 3'b000};

@@ -9,13 +9,13 @@ module bv_lsu_elem #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                      start_i,
-    input logic                      [$clog2(Cfg.PtqDepth)-1:0] start_idx_i,
-    input bv_lsu_pkg::bv_lsu_einst_t                 inst_i,
-    input logic                                      abort_i,  // the access in work is aborting
-    input logic                                      abort_all_i,  // translations are dropped
-    input logic                                      kill_i,   // the access in work is flushed
-    input logic                                      wb_go_i,  // older loads have their beats
+    input logic start_i,
+    input logic [$clog2(Cfg.PtqDepth)-1:0] start_idx_i,
+    input bv_lsu_pkg::bv_lsu_einst_t inst_i,
+    input logic abort_i,  // the access in work is aborting
+    input logic abort_all_i,  // translations are dropped
+    input logic kill_i,  // the access in work is flushed
+    input logic wb_go_i,  // older loads have their beats
 
     input logic [Cfg.Vlen-1:0] v0_i,
 
@@ -26,56 +26,56 @@ module bv_lsu_elem #(
     input  logic                 sb_ok_i,
 
     // Register reads: index EGs on the vs2 slot, store data on the vd slot
-    output logic                                   rd_idx_valid_o,
-    output logic                                   rd_data_valid_o,
-    output logic [             bv_lsu_pkg::EgW-1:0] rd_eg_o,
-    input  logic                                   rd_idx_gnt_i,
-    input  logic                                   rd_data_gnt_i,
-    input  logic [          bv_pkg::dlen(Cfg)-1:0] rd_idx_i,
-    input  logic [          bv_pkg::dlen(Cfg)-1:0] rd_data_i,
-    output bv_pkg::bv_sb_rd_prog_t                 rd_prog_o,
+    output logic                                           rd_idx_valid_o,
+    output logic                                           rd_data_valid_o,
+    output logic                   [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
+    input  logic                                           rd_idx_gnt_i,
+    input  logic                                           rd_data_gnt_i,
+    input  logic                   [bv_pkg::dlen(Cfg)-1:0] rd_idx_i,
+    input  logic                   [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
+    output bv_pkg::bv_sb_rd_prog_t                         rd_prog_o,
 
     // Register writes
-    output logic                                   wr_ann_valid_o,
-    output logic [             bv_lsu_pkg::EgW-1:0] wr_ann_eg_o,
-    input  logic                                   wr_gnt_i,
-    output logic [          bv_pkg::dlen(Cfg)-1:0] wr_data_o,
-    output logic [        bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
+    output logic                           wr_ann_valid_o,
+    output logic [    bv_lsu_pkg::EgW-1:0] wr_ann_eg_o,
+    input  logic                           wr_gnt_i,
+    output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
 
     // Translation
-    output logic                                   xreq_valid_o,
-    input  logic                                   xreq_ready_i,
-    output logic [            bv_lsu_pkg::VpnW-1:0] xreq_vpn_o,
-    input  logic                                   xrsp_valid_i,
-    input  bv_lsu_pkg::bv_lsu_page_t               xrsp_i,
+    output logic                                            xreq_valid_o,
+    input  logic                                            xreq_ready_i,
+    output logic                     [bv_lsu_pkg::VpnW-1:0] xreq_vpn_o,
+    input  logic                                            xrsp_valid_i,
+    input  bv_lsu_pkg::bv_lsu_page_t                        xrsp_i,
 
     // Memory interface
-    output logic                                   ar_valid_o,
-    input  logic                                   ar_ready_i,
-    output logic [                           63:0] ar_addr_o,
-    input  logic                                   r_valid_i,
-    input  logic [          bv_pkg::dlen(Cfg)-1:0] r_data_i,
-    input  logic                                   r_err_i,
-    output logic                                   r_ready_o,
-    output logic                                   aw_valid_o,
-    input  logic                                   aw_ready_i,
-    output logic [                           63:0] aw_addr_o,
-    output logic                                   w_valid_o,
-    input  logic                                   w_room_i,
-    output logic [          bv_pkg::dlen(Cfg)-1:0] w_data_o,
-    output logic [        bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
+    output logic                           ar_valid_o,
+    input  logic                           ar_ready_i,
+    output logic [                   63:0] ar_addr_o,
+    input  logic                           r_valid_i,
+    input  logic [  bv_pkg::dlen(Cfg)-1:0] r_data_i,
+    input  logic                           r_err_i,
+    output logic                           r_ready_o,
+    output logic                           aw_valid_o,
+    input  logic                           aw_ready_i,
+    output logic [                   63:0] aw_addr_o,
+    output logic                           w_valid_o,
+    input  logic                           w_room_i,
+    output logic [  bv_pkg::dlen(Cfg)-1:0] w_data_o,
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
 
     // Progress and outcome
-    output logic                                             busy_o,
-    output logic                      [$clog2(Cfg.PtqDepth)-1:0] idx_o,
-    output logic                      [   bv_pkg::UopTagW-1:0] tag_o,
-    output logic                                             store_o,
-    output logic                                             issued_o,
-    output logic                                             fin_o,
-    output bv_lsu_pkg::bv_lsu_end_e                          result_o,
-    output logic                      [ bv_lsu_pkg::ElemW-1:0] vstart_o,
-    output logic                      [                   5:0] cause_o,
-    output logic                      [                  63:0] tval_o
+    output logic                                               busy_o,
+    output logic                    [$clog2(Cfg.PtqDepth)-1:0] idx_o,
+    output logic                    [     bv_pkg::UopTagW-1:0] tag_o,
+    output logic                                               store_o,
+    output logic                                               issued_o,
+    output logic                                               fin_o,
+    output bv_lsu_pkg::bv_lsu_end_e                            result_o,
+    output logic                    [   bv_lsu_pkg::ElemW-1:0] vstart_o,
+    output logic                    [                     5:0] cause_o,
+    output logic                    [                    63:0] tval_o
 );
 
   import bv_pkg::*;
@@ -91,65 +91,65 @@ module bv_lsu_elem #(
     StAccess
   } state_e;
 
-  state_e                      state_q;
-  bv_lsu_einst_t               inst_q;
-  logic          [   IdxW-1:0] idx_q;
+  state_e                    state_q;
+  bv_lsu_einst_t             inst_q;
+  logic          [ IdxW-1:0] idx_q;
 
   // Probe result of a store
-  logic                        pfault_q;
-  logic          [  ElemW-1:0] pseg_q;
-  logic          [        5:0] pcause_q;
-  logic          [       63:0] ptval_q;
+  logic                      pfault_q;
+  logic          [ElemW-1:0] pseg_q;
+  logic          [      5:0] pcause_q;
+  logic          [     63:0] ptval_q;
 
   // Address generation
-  logic                        ag_start;
-  bv_lsu_einst_t               ag_inst;
-  logic                        ag_stop;
-  logic                        ag_q_req;
-  logic                        ag_q_v0;
-  logic          [    EgW-1:0] ag_q_eg;
-  logic                        ag_rd_valid;
-  logic                        piece_valid;
-  bv_lsu_piece_t               piece;
-  bv_lsu_page_t                page;
-  logic                        piece_ready;
-  logic                        gen_done;
-  logic                        gen_quiet;
+  logic                      ag_start;
+  bv_lsu_einst_t             ag_inst;
+  logic                      ag_stop;
+  logic                      ag_q_req;
+  logic                      ag_q_v0;
+  logic          [  EgW-1:0] ag_q_eg;
+  logic                      ag_rd_valid;
+  logic                      piece_valid;
+  bv_lsu_piece_t             piece;
+  bv_lsu_page_t              page;
+  logic                      piece_ready;
+  logic                      gen_done;
+  logic                      gen_quiet;
 
   // Load path
-  logic                        ld_start;
-  logic                        ld_piece_ready;
-  logic                        ld_stop;
-  logic                        ld_q_req;
-  logic          [    EgW-1:0] ld_q_eg;
-  logic                        ld_issued;
-  logic                        ld_fin;
-  bv_lsu_end_e                 ld_result;
-  logic          [  ElemW-1:0] ld_vstart;
-  logic          [        5:0] ld_cause;
-  logic          [       63:0] ld_tval;
+  logic                      ld_start;
+  logic                      ld_piece_ready;
+  logic                      ld_stop;
+  logic                      ld_q_req;
+  logic          [  EgW-1:0] ld_q_eg;
+  logic                      ld_issued;
+  logic                      ld_fin;
+  bv_lsu_end_e               ld_result;
+  logic          [ElemW-1:0] ld_vstart;
+  logic          [      5:0] ld_cause;
+  logic          [     63:0] ld_tval;
 
   // Store path
-  logic                        st_start;
-  logic                        st_probe;
-  logic                        st_piece_ready;
-  logic                        st_stop;
-  logic                        st_q_req;
-  logic          [    EgW-1:0] st_q_eg;
-  logic                        st_rd_valid;
-  logic                        st_rd_prog;
-  logic                        st_fin;
-  logic                        st_fault;
-  logic                        st_intr;
-  logic          [  ElemW-1:0] st_seg;
-  logic          [        5:0] st_cause;
-  logic          [       63:0] st_tval;
+  logic                      st_start;
+  logic                      st_probe;
+  logic                      st_piece_ready;
+  logic                      st_stop;
+  logic                      st_q_req;
+  logic          [  EgW-1:0] st_q_eg;
+  logic                      st_rd_valid;
+  logic                      st_rd_prog;
+  logic                      st_fin;
+  logic                      st_fault;
+  logic                      st_intr;
+  logic          [ElemW-1:0] st_seg;
+  logic          [      5:0] st_cause;
+  logic          [     63:0] st_tval;
 
   // Query selection: register writes, then store data, then v0 and index reads
-  logic                        gnt_ld;
-  logic                        gnt_st;
-  logic                        gnt_ag;
-  logic                        kill;
+  logic                      gnt_ld;
+  logic                      gnt_st;
+  logic                      gnt_ag;
+  logic                      kill;
 
   assign kill = kill_i && (state_q != StIdle);
 
@@ -165,7 +165,7 @@ module bv_lsu_elem #(
   assign ld_start = start_i && !inst_i.store;
   assign st_start = (start_i && inst_i.store) || (state_q == StAccessStart);
   assign st_probe = (state_q == StIdle);
-  assign ag_stop  = (state_q == StLoad) ? ld_stop : st_stop;
+  assign ag_stop = (state_q == StLoad) ? ld_stop : st_stop;
   assign piece_ready = (state_q == StLoad) ? ld_piece_ready : st_piece_ready;
 
   bv_lsu_eagen #(

@@ -25,31 +25,31 @@ module bv_lsu_est #(
     output logic                      gen_stop_o,
 
     // Source EG reads through the scoreboard
-    output logic                                   q_req_o,
-    output logic [             bv_lsu_pkg::EgW-1:0] q_eg_o,
-    input  logic                                   q_gnt_i,
-    input  logic                                   sb_ok_i,
-    output logic                                   rd_valid_o,
-    input  logic                                   rd_gnt_i,
-    input  logic [          bv_pkg::dlen(Cfg)-1:0] rd_data_i,
-    output logic                                   rd_prog_o,   // the read moves the pointer
+    output logic                         q_req_o,
+    output logic [  bv_lsu_pkg::EgW-1:0] q_eg_o,
+    input  logic                         q_gnt_i,
+    input  logic                         sb_ok_i,
+    output logic                         rd_valid_o,
+    input  logic                         rd_gnt_i,
+    input  logic [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
+    output logic                         rd_prog_o,   // the read moves the pointer
 
     // Single-beat writes
-    output logic                                   aw_valid_o,
-    input  logic                                   aw_ready_i,
-    output logic [                           63:0] aw_addr_o,
-    output logic                                   w_valid_o,
-    input  logic                                   w_room_i,
-    output logic [          bv_pkg::dlen(Cfg)-1:0] w_data_o,
-    output logic [        bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
+    output logic                           aw_valid_o,
+    input  logic                           aw_ready_i,
+    output logic [                   63:0] aw_addr_o,
+    output logic                           w_valid_o,
+    input  logic                           w_room_i,
+    output logic [  bv_pkg::dlen(Cfg)-1:0] w_data_o,
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
 
     // Outcome of the pass
-    output logic                                   fin_o,
-    output logic                                   fault_o,
-    output logic                                   intr_o,
-    output logic [           bv_lsu_pkg::ElemW-1:0] seg_o,    // faulting or stopping segment
-    output logic [                            5:0] cause_o,
-    output logic [                           63:0] tval_o
+    output logic                         fin_o,
+    output logic                         fault_o,
+    output logic                         intr_o,
+    output logic [bv_lsu_pkg::ElemW-1:0] seg_o,    // faulting or stopping segment
+    output logic [                  5:0] cause_o,
+    output logic [                 63:0] tval_o
 );
 
   import bv_lsu_pkg::*;
@@ -69,17 +69,17 @@ module bv_lsu_est #(
   // Outcome
   logic                          fault_q;
   logic                          intr_q;
-  logic          [  ElemW-1:0]   seg_q;
-  logic          [        5:0]   cause_q;
-  logic          [       63:0]   tval_q;
+  logic          [    ElemW-1:0] seg_q;
+  logic          [          5:0] cause_q;
+  logic          [         63:0] tval_q;
   logic                          any_q;
-  logic          [  ElemW-1:0]   last_seg_q;
+  logic          [    ElemW-1:0] last_seg_q;
   logic                          last_end_q;
-  logic          [  ElemW-1:0]   next_seg;
+  logic          [    ElemW-1:0] next_seg;
 
   // Read stage
   logic                          have_eg_q;
-  logic          [    EgW-1:0]   have_eg_q_eg;
+  logic          [      EgW-1:0] have_eg_q_eg;
   logic                          need_read;
   logic                          read_go;
   logic                          advance;
@@ -90,11 +90,11 @@ module bv_lsu_est #(
   /* verilator lint_off UNUSEDSIGNAL */
   bv_lsu_piece_t                 ws_piece_q;  // the segment buffer place is a load field
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [   PpnW-1:0]   ws_ppn_q;
+  logic          [     PpnW-1:0] ws_ppn_q;
   logic                          arrive_q;
   logic                          ws_fresh_q;
-  logic          [  DataW-1:0]   data_q;
-  logic          [  DataW-1:0]   src;
+  logic          [    DataW-1:0] data_q;
+  logic          [    DataW-1:0] src;
   logic                          send;
   logic                          ws_free;
   logic                          stop_now;
@@ -143,10 +143,8 @@ module bv_lsu_est #(
   end
 
   assign aw_valid_o = send;
-  assign aw_addr_o = {
-    8'(0), ws_ppn_q, ws_piece_q.va[bv_pkg::PageBits-1:BeatShift], BeatShift'(0)
-  };
-  assign w_valid_o = send;
+  assign aw_addr_o  = {8'(0), ws_ppn_q, ws_piece_q.va[bv_pkg::PageBits-1:BeatShift], BeatShift'(0)};
+  assign w_valid_o  = send;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -156,23 +156,23 @@ module bv_lrob #(
   endfunction
 
   // Allocation
-  assign run_count     = run_wr_q - run_rd_q;
-  assign run_full      = (run_count == (IdW + 1)'(Runs));
-  assign run_empty     = (run_count == '0);
-  assign slot_used     = slot_alloc_q - slot_launch_q;
-  assign slot_free     = (SlotW + 1)'(Slots) - slot_used;
+  assign run_count = run_wr_q - run_rd_q;
+  assign run_full = (run_count == (IdW + 1)'(Runs));
+  assign run_empty = (run_count == '0);
+  assign slot_used = slot_alloc_q - slot_launch_q;
+  assign slot_free = (SlotW + 1)'(Slots) - slot_used;
   assign alloc_ready_o = !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
-  assign alloc         = alloc_valid_i && !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
-  assign alloc_id_o    = run_wr_q[IdW-1:0];
+  assign alloc = alloc_valid_i && !run_full && (slot_free > (SlotW + 1)'(alloc_len_i));
+  assign alloc_id_o = run_wr_q[IdW-1:0];
 
   // Incoming beat
-  assign beat_slot     = run_base_q[beat_id_i] + SlotW'(run_cnt_q[beat_id_i]);
-  assign beat_bank     = beat_slot[0];
-  assign beat_killed   = run_killed_q[beat_id_i] || kill_i[run_tag_q[beat_id_i]];
+  assign beat_slot = run_base_q[beat_id_i] + SlotW'(run_cnt_q[beat_id_i]);
+  assign beat_bank = beat_slot[0];
+  assign beat_killed = run_killed_q[beat_id_i] || kill_i[run_tag_q[beat_id_i]];
 
-  assign err_valid_o   = beat_valid_i && beat_resp_i[1] && !beat_killed && !run_precise_q[beat_id_i];
-  assign err_resp_o    = beat_resp_i;
-  assign err_addr_o    = run_addr_q[beat_id_i] + 64'({run_cnt_q[beat_id_i], OffW'(0)});
+  assign err_valid_o = beat_valid_i && beat_resp_i[1] && !beat_killed && !run_precise_q[beat_id_i];
+  assign err_resp_o = beat_resp_i;
+  assign err_addr_o = run_addr_q[beat_id_i] + 64'({run_cnt_q[beat_id_i], OffW'(0)});
 
   // Burst complete
   logic beat_final;
@@ -282,14 +282,14 @@ module bv_lrob #(
       end
 
       if (alloc) begin
-        run_base_q[run_wr_q[IdW-1:0]]   <= slot_alloc_q[SlotW-1:0];
-        run_cnt_q[run_wr_q[IdW-1:0]]    <= '0;
-        run_len_q[run_wr_q[IdW-1:0]]    <= alloc_len_i;
-        run_tag_q[run_wr_q[IdW-1:0]]    <= alloc_tag_i;
-        run_killed_q[run_wr_q[IdW-1:0]] <= kill_i[alloc_tag_i];
+        run_base_q[run_wr_q[IdW-1:0]]    <= slot_alloc_q[SlotW-1:0];
+        run_cnt_q[run_wr_q[IdW-1:0]]     <= '0;
+        run_len_q[run_wr_q[IdW-1:0]]     <= alloc_len_i;
+        run_tag_q[run_wr_q[IdW-1:0]]     <= alloc_tag_i;
+        run_killed_q[run_wr_q[IdW-1:0]]  <= kill_i[alloc_tag_i];
         run_precise_q[run_wr_q[IdW-1:0]] <= alloc_precise_i;
-        run_wr_q                        <= run_wr_q + 1'b1;
-        slot_alloc_q                    <= slot_alloc_q + (SlotW + 1)'(alloc_len_i) + 1'b1;
+        run_wr_q                         <= run_wr_q + 1'b1;
+        slot_alloc_q                     <= slot_alloc_q + (SlotW + 1)'(alloc_len_i) + 1'b1;
       end
 
       if (beat_valid_i) begin
