@@ -29,6 +29,8 @@ Failing tests
      - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
    * - ``top:kernel_a``
      - Measures 13 cycles against the limit of 12 (see below).
+   * - ``unit:lsu``
+     - Built with its element-path reference (``ElemPath`` set in ``dv/unit/lsu/files.f``), it reports 2 errors of about 70,000 checks, both "translation of page 13 outside the region". The testbench draws strided accesses (stride 40 to 139 bytes, ``vl`` up to VLMAX) whose active elements run past its three-page region, and the probe pass of such a store translates that page as it must. The generator, not the LSU, needs the fix.
 
 Targets not met
 ---------------
@@ -97,6 +99,12 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - Element-path accesses run one at a time
+     - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
+   * - Index reads of indexed accesses
+     - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
+   * - Element-path stores translate every page twice
+     - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Short instructions in the mask and permute units

@@ -19,11 +19,11 @@ module bv_lsu #(
     input  uop_t uop_i,
 
     // Commit control
-    input logic [Cfg.Window-1:0] kill_i,
-    input logic [Cfg.Window-1:0] wr_perm_i,
-    input logic [           3:0] head_tag_i,
-    input logic                  abort_i,
-    input logic [           3:0] abort_tag_i,
+    input logic [        Cfg.Window-1:0] kill_i,
+    input logic [        Cfg.Window-1:0] wr_perm_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
+    input logic                          abort_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] abort_tag_i,
 
     // Scoreboard
     output bv_pkg::bv_sb_query_t   sb_query_o,
@@ -44,17 +44,17 @@ module bv_lsu #(
     input  logic                   [           Cfg.Vlen-1:0]                        v0_i,
 
     // Completion
-    output done_t       done_o,
-    output logic        idle_o,
-    output logic        safe_valid_o,
-    output logic  [3:0] safe_tag_o,
-    output logic        land_valid_o,
-    output logic  [3:0] land_tag_o,
+    output done_t                          done_o,
+    output logic                           idle_o,
+    output logic                           safe_valid_o,
+    output logic  [bv_pkg::tag_w(Cfg)-1:0] safe_tag_o,
+    output logic                           land_valid_o,
+    output logic  [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
 
     // Ordering sideband
-    input  logic [15:0] st_drained_cnt_i,
-    output logic [15:0] vld_done_cnt_o,
-    output logic [15:0] vst_done_cnt_o,
+    input  logic [Cfg.CntW-1:0] st_drained_cnt_i,
+    output logic [Cfg.CntW-1:0] vld_done_cnt_o,
+    output logic [Cfg.CntW-1:0] vst_done_cnt_o,
 
     // Translation
     output logic      xlat_req_valid_o,
@@ -95,214 +95,214 @@ module bv_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Queue
-  bv_lsu_entry_t  [                Depth-1:0]      ptq_q;
-  logic           [                Depth-1:0]      vld_q;
-  ptr_t                                            head_q;
-  ptr_t                                            tail_q;
-  ptr_t                                            xl_q;
-  ptr_t                                            sf_q;
-  ptr_t                                            ld_q;
-  ptr_t                                            st_q;
-  ptr_t                                            wb_q;
-  ptr_t                                            count;
-  logic           [                Depth-1:0]      killed;
-  ptr_t                                            survivors;
-  logic                                            intake;
-  bv_lsu_entry_t                                   in_entry;
+  bv_lsu_entry_t  [                Depth-1:0]           ptq_q;
+  logic           [                Depth-1:0]           vld_q;
+  ptr_t                                                 head_q;
+  ptr_t                                                 tail_q;
+  ptr_t                                                 xl_q;
+  ptr_t                                                 sf_q;
+  ptr_t                                                 ld_q;
+  ptr_t                                                 st_q;
+  ptr_t                                                 wb_q;
+  ptr_t                                                 count;
+  logic           [                Depth-1:0]           killed;
+  ptr_t                                                 survivors;
+  logic                                                 intake;
+  bv_lsu_entry_t                                        in_entry;
 
   // Translation pointer
-  idx_t                                            xl_idx;
-  bv_lsu_entry_t                                   xl_e;
-  logic                                            xl_live;
-  logic                                            prep_need_query;
-  logic                                            prep_we;
-  logic                                            prep_act_a;
-  logic                                            prep_act_b;
-  logic           [                ElemW-1:0]      prep_first_a;
-  logic           [                ElemW-1:0]      prep_first_b;
-  logic                                            xreq_valid;
-  logic                                            xreq_ready;
-  logic                                            xreq_page;
-  logic           [                     51:0]      xreq_vpn;
-  logic                                            xl_adv;
-  logic                                            xl_quick;
-  logic                                            act_a_now;
-  logic                                            act_b_now;
-  logic           [                     63:0]      page_b_va;  // only the page number is used
-  logic                                            xrsp_valid;
-  idx_t                                            xrsp_idx;
-  logic                                            xrsp_page;
-  logic           [                 PpnW-1:0]      xrsp_ppn;
-  logic                                            xrsp_pf;
-  logic                                            xrsp_af;
-  logic                                            rewind;
-  idx_t                                            rewind_idx;
+  idx_t                                                 xl_idx;
+  bv_lsu_entry_t                                        xl_e;
+  logic                                                 xl_live;
+  logic                                                 prep_need_query;
+  logic                                                 prep_we;
+  logic                                                 prep_act_a;
+  logic                                                 prep_act_b;
+  logic           [                ElemW-1:0]           prep_first_a;
+  logic           [                ElemW-1:0]           prep_first_b;
+  logic                                                 xreq_valid;
+  logic                                                 xreq_ready;
+  logic                                                 xreq_page;
+  logic           [                     51:0]           xreq_vpn;
+  logic                                                 xl_adv;
+  logic                                                 xl_quick;
+  logic                                                 act_a_now;
+  logic                                                 act_b_now;
+  logic           [                     63:0]           page_b_va;  // only the page number is used
+  logic                                                 xrsp_valid;
+  idx_t                                                 xrsp_idx;
+  logic                                                 xrsp_page;
+  logic           [                 PpnW-1:0]           xrsp_ppn;
+  logic                                                 xrsp_pf;
+  logic                                                 xrsp_af;
+  logic                                                 rewind;
+  idx_t                                                 rewind_idx;
 
   // Ready pointer
-  idx_t                                            sf_idx;
-  bv_lsu_entry_t                                   sf_e;
-  bv_lsu_limit_t                                   sf_lim;
-  logic                                            sf_live;
-  logic                                            sf_trans_done;
-  logic                                            sf_st_ok;
-  logic                                            sf_order_ok;
-  logic           [                     15:0]      st_gap;
-  logic                                            sf_adv;
-  logic                                            sf_ready;
-  logic                                            safe_q;
-  logic           [                      3:0]      safe_tag_q;
+  idx_t                                                 sf_idx;
+  bv_lsu_entry_t                                        sf_e;
+  bv_lsu_limit_t                                        sf_lim;
+  logic                                                 sf_live;
+  logic                                                 sf_trans_done;
+  logic                                                 sf_st_ok;
+  logic                                                 sf_order_ok;
+  logic           [             Cfg.CntW-1:0]           st_gap;
+  logic                                                 sf_adv;
+  logic                                                 sf_ready;
+  logic                                                 safe_q;
+  logic           [                 TagW-1:0]           safe_tag_q;
 
   // Issue pointer
-  idx_t                                            ld_idx;
-  bv_lsu_entry_t                                   ld_e;
-  bv_lsu_limit_t                                   ld_lim;
-  logic                                            ld_live;
-  logic                                            ld_abort_now;
-  logic                                            ld_adv;
-  logic                                            ld_skip_abort;
-  logic                                            ld_none;
-  logic                                            ar_start;
-  idx_t                                            st_idx_q;
-  bv_lsu_entry_t                                   st_e;
-  bv_lsu_limit_t                                   st_lim;
-  logic                                            st_live;
-  logic                                            st_abort_now;
-  logic                                            st_adv;
-  logic                                            st_skip_abort;
-  logic                                            st_none;
-  logic                                            st_start;
+  idx_t                                                 ld_idx;
+  bv_lsu_entry_t                                        ld_e;
+  bv_lsu_limit_t                                        ld_lim;
+  logic                                                 ld_live;
+  logic                                                 ld_abort_now;
+  logic                                                 ld_adv;
+  logic                                                 ld_skip_abort;
+  logic                                                 ld_none;
+  logic                                                 ar_start;
+  idx_t                                                 st_idx_q;
+  bv_lsu_entry_t                                        st_e;
+  bv_lsu_limit_t                                        st_lim;
+  logic                                                 st_live;
+  logic                                                 st_abort_now;
+  logic                                                 st_adv;
+  logic                                                 st_skip_abort;
+  logic                                                 st_none;
+  logic                                                 st_start;
 
   // Read burst generator
-  logic                                            ar_busy;
-  idx_t                                            ar_idx;
-  logic                                            ar_req;
-  logic           [                BeatW-1:0]      ar_last;
-  logic                                            ar_done;
-  logic                                            ar_stopped;
-  logic                                            ar_abort;
-  logic                                            ar_kill;
+  logic                                                 ar_busy;
+  idx_t                                                 ar_idx;
+  logic                                                 ar_req;
+  logic           [                BeatW-1:0]           ar_last;
+  logic                                                 ar_done;
+  logic                                                 ar_stopped;
+  logic                                                 ar_abort;
+  logic                                                 ar_kill;
 
   // Writeback
-  idx_t                                            wb_idx;
-  bv_lsu_entry_t                                   wb_e;
-  bv_lsu_limit_t                                   wb_lim;
-  logic                                            wb_live;
-  ptr_t                                            wb_cand;
-  logic                                            wb_start;
-  logic                                            wb_skip;
-  logic                                            wb_busy;
-  idx_t                                            wb_eng_idx;
-  bv_lsu_entry_t                                   wb_eng_e;
-  bv_lsu_limit_t                                   wb_eng_lim;
-  logic                                            wb_fin;
-  logic                                            wb_wrote;
-  logic           [                ByteW-1:0]      wb_written_end;
-  logic                                            wb_kill;
-  logic                                            wb_q_req;
-  logic           [                      6:0]      wb_q_eg;
-  logic                                            wb_q_masked;
-  logic                                            wb_ann_valid;
-  logic           [                      6:0]      wb_ann_eg;
+  idx_t                                                 wb_idx;
+  bv_lsu_entry_t                                        wb_e;
+  bv_lsu_limit_t                                        wb_lim;
+  logic                                                 wb_live;
+  ptr_t                                                 wb_cand;
+  logic                                                 wb_start;
+  logic                                                 wb_skip;
+  logic                                                 wb_busy;
+  idx_t                                                 wb_eng_idx;
+  bv_lsu_entry_t                                        wb_eng_e;
+  bv_lsu_limit_t                                        wb_eng_lim;
+  logic                                                 wb_fin;
+  logic                                                 wb_wrote;
+  logic           [                ByteW-1:0]           wb_written_end;
+  logic                                                 wb_kill;
+  logic                                                 wb_q_req;
+  logic           [                  EgW-1:0]           wb_q_eg;
+  logic                                                 wb_q_masked;
+  logic                                                 wb_ann_valid;
+  logic           [                  EgW-1:0]           wb_ann_eg;
 
   // Store sequencer
-  logic                                            st_busy;
-  idx_t                                            st_idx;
-  bv_lsu_entry_t                                   st_eng_e;
-  logic                                            st_fin;
-  logic                                            st_stopped;
-  logic           [                ByteW-1:0]      st_stop_byte;
-  logic                                            st_abort;
-  logic                                            st_kill;
-  logic                                            st_q_req;
-  logic           [                      6:0]      st_q_eg;
-  logic                                            st_q_masked;
-  logic                                            st_rd_valid;
-  logic           [                      6:0]      st_rd_eg;
-  logic                                            st_aw_valid;
-  logic                                            st_aw_fire;
+  logic                                                 st_busy;
+  idx_t                                                 st_idx;
+  bv_lsu_entry_t                                        st_eng_e;
+  logic                                                 st_fin;
+  logic                                                 st_stopped;
+  logic           [                ByteW-1:0]           st_stop_byte;
+  logic                                                 st_abort;
+  logic                                                 st_kill;
+  logic                                                 st_q_req;
+  logic           [                  EgW-1:0]           st_q_eg;
+  logic                                                 st_q_masked;
+  logic                                                 st_rd_valid;
+  logic           [                  EgW-1:0]           st_rd_eg;
+  logic                                                 st_aw_valid;
+  logic                                                 st_aw_fire;
 
   // Query arbitration
-  logic           [             Queriers-1:0]      q_req;
-  logic           [             Queriers-1:0][3:0] q_tag;
-  logic           [             Queriers-1:0]      q_gnt;
+  logic           [             Queriers-1:0]           q_req;
+  logic           [             Queriers-1:0][TagW-1:0] q_tag;
+  logic           [             Queriers-1:0]           q_gnt;
 
   // Completion
-  idx_t                                            head_idx;
-  bv_lsu_entry_t                                   head_e;
-  bv_lsu_limit_t                                   head_lim;
-  logic                                            pop;
-  done_t                                           done_q;
-  bv_sb_fin_t                                      fin_q;
-  bv_sb_rd_prog_t                                  prog_q;
-  logic           [                     15:0]      vld_cnt_q;
+  idx_t                                                 head_idx;
+  bv_lsu_entry_t                                        head_e;
+  bv_lsu_limit_t                                        head_lim;
+  logic                                                 pop;
+  done_t                                                done_q;
+  bv_sb_fin_t                                           fin_q;
+  bv_sb_rd_prog_t                                       prog_q;
+  logic           [             Cfg.CntW-1:0]           vld_cnt_q;
 
   // Landed loads
-  logic           [                Depth-1:0]      land_hit;
-  logic           [                Depth-1:0]      land_ready;
-  logic                                            land_pick_valid;
-  idx_t                                            land_pick;
-  logic                                            land_q;
-  logic           [                      3:0]      land_tag_q;
+  logic           [                Depth-1:0]           land_hit;
+  logic           [                Depth-1:0]           land_ready;
+  logic                                                 land_pick_valid;
+  idx_t                                                 land_pick;
+  logic                                                 land_q;
+  logic           [                 TagW-1:0]           land_tag_q;
 
   // Store completion
-  logic                                            bq_full;
-  logic                                            bq_hit;
+  logic                                                 bq_full;
+  logic                                                 bq_hit;
 
   // Burst path outputs before the memory request mux
-  logic                                            ar_valid;
-  logic           [                     63:0]      ar_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0]      ar_len;
-  logic           [                 TagW-1:0]      ar_tag;
-  logic                                            wb_r_ready;
-  logic           [                DataW-1:0]      wb_wr_data;
-  logic           [            BeatBytes-1:0]      wb_wr_be;
-  logic           [                     63:0]      st_aw_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0]      st_aw_len;
-  logic                                            st_w_valid;
-  logic           [                DataW-1:0]      st_w_data;
-  logic           [            BeatBytes-1:0]      st_w_strb;
-  logic                                            st_w_last;
+  logic                                                 ar_valid;
+  logic           [                     63:0]           ar_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]           ar_len;
+  logic           [                 TagW-1:0]           ar_tag;
+  logic                                                 wb_r_ready;
+  logic           [                DataW-1:0]           wb_wr_data;
+  logic           [            BeatBytes-1:0]           wb_wr_be;
+  logic           [                     63:0]           st_aw_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]           st_aw_len;
+  logic                                                 st_w_valid;
+  logic           [                DataW-1:0]           st_w_data;
+  logic           [            BeatBytes-1:0]           st_w_strb;
+  logic                                                 st_w_last;
 
   // Element path
-  logic                                            el_ld_start;
-  logic                                            el_st_start;
-  logic                                            el_abort;
-  logic                                            el_kill;
-  logic                                            el_wb_go;
-  logic                                            el_q_req;
-  bv_sb_query_t                                    el_query;
-  logic                                            el_rd_idx_valid;
-  logic                                            el_rd_data_valid;
-  logic           [                  EgW-1:0]      el_rd_eg;
-  bv_sb_rd_prog_t                                  el_prog;
-  logic                                            el_ann_valid;
-  logic           [                  EgW-1:0]      el_ann_eg;
-  logic           [                DataW-1:0]      el_wr_data;
-  logic           [            BeatBytes-1:0]      el_wr_be;
-  logic                                            el_wrote_q;
-  logic                                            el_xreq_valid;
-  logic           [                 VpnW-1:0]      el_xreq_vpn;
-  logic                                            el_xrsp_valid;
-  bv_lsu_page_t                                    el_xrsp;
-  logic                                            el_ar_valid;
-  logic           [                     63:0]      el_ar_addr;
-  logic                                            el_r_ready;
-  logic                                            el_aw_valid;
-  logic                                            el_aw_fire;
-  logic           [                     63:0]      el_aw_addr;
-  logic                                            el_w_valid;
-  logic           [                DataW-1:0]      el_w_data;
-  logic           [            BeatBytes-1:0]      el_w_strb;
-  logic                                            el_busy;
-  idx_t                                            el_idx;
-  logic           [                 TagW-1:0]      el_tag;
-  logic                                            el_store;
-  logic                                            el_issued;
-  logic                                            el_fin;
-  bv_lsu_end_e                                     el_result;
-  logic           [                ElemW-1:0]      el_vstart;
-  logic           [                      5:0]      el_cause;
-  logic           [                     63:0]      el_tval;
+  logic                                                 el_ld_start;
+  logic                                                 el_st_start;
+  logic                                                 el_abort;
+  logic                                                 el_kill;
+  logic                                                 el_wb_go;
+  logic                                                 el_q_req;
+  bv_sb_query_t                                         el_query;
+  logic                                                 el_rd_idx_valid;
+  logic                                                 el_rd_data_valid;
+  logic           [                  EgW-1:0]           el_rd_eg;
+  bv_sb_rd_prog_t                                       el_prog;
+  logic                                                 el_ann_valid;
+  logic           [                  EgW-1:0]           el_ann_eg;
+  logic           [                DataW-1:0]           el_wr_data;
+  logic           [            BeatBytes-1:0]           el_wr_be;
+  logic                                                 el_wrote_q;
+  logic                                                 el_xreq_valid;
+  logic           [                 VpnW-1:0]           el_xreq_vpn;
+  logic                                                 el_xrsp_valid;
+  bv_lsu_page_t                                         el_xrsp;
+  logic                                                 el_ar_valid;
+  logic           [                     63:0]           el_ar_addr;
+  logic                                                 el_r_ready;
+  logic                                                 el_aw_valid;
+  logic                                                 el_aw_fire;
+  logic           [                     63:0]           el_aw_addr;
+  logic                                                 el_w_valid;
+  logic           [                DataW-1:0]           el_w_data;
+  logic           [            BeatBytes-1:0]           el_w_strb;
+  logic                                                 el_busy;
+  idx_t                                                 el_idx;
+  logic           [                 TagW-1:0]           el_tag;
+  logic                                                 el_store;
+  logic                                                 el_issued;
+  logic                                                 el_fin;
+  bv_lsu_end_e                                          el_result;
+  logic           [                ElemW-1:0]           el_vstart;
+  logic           [                      5:0]           el_cause;
+  logic           [                     63:0]           el_tval;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -370,7 +370,7 @@ module bv_lsu #(
     e.vstart    = ElemW'(u.vstart);
     e.empty     = (e.vstart >= e.evl);
     e.base      = u.scalar;
-    e.eg0       = 7'(u.vd) << EgsLog;
+    e.eg0       = EgW'(u.vd) << EgsLog;
     e.st_cnt    = u.st_cnt;
     e.rs        = ByteW'(e.vstart) << e.eew;
     e.re        = ByteW'(e.evl) << e.eew;
@@ -542,7 +542,7 @@ module bv_lsu #(
   assign sf_lim = entry_limit(sf_e);
   assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
   assign st_gap = sf_e.st_cnt - st_drained_cnt_i;
-  assign sf_st_ok = (st_gap == '0) || st_gap[15];
+  assign sf_st_ok = (st_gap == '0) || st_gap[Cfg.CntW-1];
   assign sf_trans_done = sf_e.prepped && (!sf_e.act_a || sf_e.got[0]) && (!sf_e.act_b || sf_e.got[1]);
 
   // A load waits for older overlapping stores, a store for older overlapping loads
@@ -995,7 +995,8 @@ module bv_lsu #(
 
   // Store completion in program order
   bv_lsu_bq #(
-      .Depth(BqDepth)
+      .Depth(BqDepth),
+      .CntW (Cfg.CntW)
   ) u_bq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -7,8 +7,8 @@ module bv_lsu_ar #(
     input logic rst_ni,
 
     input logic start_i,
-    input logic [2:0] start_idx_i,
-    input logic [3:0] start_tag_i,
+    input logic [$clog2(Cfg.PtqDepth)-1:0] start_idx_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] start_tag_i,
     input logic [11:0] base_i,  // page offset of the base
     input logic [bv_lsu_pkg::ByteW-1:0] r0_i,
     input logic [bv_lsu_pkg::ByteW-1:0] rlim_i,
@@ -24,14 +24,14 @@ module bv_lsu_ar #(
     input  logic                             ar_ready_i,
     output logic [                     63:0] ar_addr_o,
     output logic [bv_mem_pkg::MemBurstW-1:0] ar_len_o,
-    output logic [                      3:0] ar_tag_o,
+    output logic [   bv_pkg::tag_w(Cfg)-1:0] ar_tag_o,
 
-    output logic                         busy_o,
-    output logic [                  2:0] idx_o,
-    output logic                         req_o,     // a burst left, ending at last_o
-    output logic [bv_lsu_pkg::BeatW-1:0] last_o,
-    output logic                         done_o,    // no more bursts for the entry
-    output logic                         stopped_o  // ended by an abort
+    output logic                            busy_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
+    output logic                            req_o,     // a burst left, ending at last_o
+    output logic [   bv_lsu_pkg::BeatW-1:0] last_o,
+    output logic                            done_o,    // no more bursts for the entry
+    output logic                            stopped_o  // ended by an abort
 );
 
   import bv_lsu_pkg::*;
@@ -39,24 +39,24 @@ module bv_lsu_ar #(
   localparam int unsigned BeatBytes = bv_pkg::dlen(Cfg) / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
 
-  logic                           busy_q;
-  logic [          2:0]           idx_q;
-  logic [          3:0]           tag_q;
-  logic [    BeatW-1:0]           cur_q;
-  logic [    BeatW-1:0]           end_q;
-  logic [    BeatW-1:0]           page_q;  // first beat of the second page
-  logic                           cross_q;
-  logic [         11:0]           beat0_q;  // page offset of beat 0
-  logic [          1:0][PpnW-1:0] ppn_q;
+  logic                                      busy_q;
+  logic [$clog2(Cfg.PtqDepth)-1:0]           idx_q;
+  logic [  bv_pkg::tag_w(Cfg)-1:0]           tag_q;
+  logic [               BeatW-1:0]           cur_q;
+  logic [               BeatW-1:0]           end_q;
+  logic [               BeatW-1:0]           page_q;  // first beat of the second page
+  logic                                      cross_q;
+  logic [                    11:0]           beat0_q;  // page offset of beat 0
+  logic [                     1:0][PpnW-1:0] ppn_q;
 
-  logic [BeatShift-1:0]           offset;
-  logic [    ByteW-1:0]           first_byte;
-  logic [    ByteW-1:0]           last_byte;
-  logic [    ByteW-1:0]           page_byte;
-  logic [    BeatW-1:0]           burst_end;
-  logic [    BeatW-1:0]           cap;
-  logic [         11:0]           beat_va;
-  logic                           second_page;
+  logic [           BeatShift-1:0]           offset;
+  logic [               ByteW-1:0]           first_byte;
+  logic [               ByteW-1:0]           last_byte;
+  logic [               ByteW-1:0]           page_byte;
+  logic [               BeatW-1:0]           burst_end;
+  logic [               BeatW-1:0]           cap;
+  logic [                    11:0]           beat_va;
+  logic                                      second_page;
 
   assign offset     = base_i[BeatShift-1:0];
   assign first_byte = ByteW'(offset) + r0_i;

@@ -2,7 +2,8 @@
 // bursts and their B responses, so stores complete and are counted in order. Younger loads
 // check their address range against every store still in the queue.
 module bv_lsu_bq #(
-    parameter int unsigned Depth = 16
+    parameter int unsigned Depth = 16,
+    parameter int unsigned CntW  = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,7 +28,7 @@ module bv_lsu_bq #(
     input  logic [63:0] chk_hi_i,
     output logic        chk_hit_o,
 
-    output logic [15:0] done_cnt_o
+    output logic [CntW-1:0] done_cnt_o
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
@@ -45,7 +46,7 @@ module bv_lsu_bq #(
   entry_t [Depth-1:0] q_q;
   logic   [   PtrW:0] head_q;
   logic   [   PtrW:0] tail_q;
-  logic   [     15:0] cnt_q;
+  logic   [ CntW-1:0] cnt_q;
   logic   [   PtrW:0] used;
   logic   [ PtrW-1:0] hidx;
   logic   [ PtrW-1:0] last;

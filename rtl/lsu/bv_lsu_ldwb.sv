@@ -10,15 +10,15 @@ module bv_lsu_ldwb #(
 
     // Entry to write back
     input logic                                   start_i,
-    input logic [                            2:0] start_idx_i,
-    input logic [                            3:0] tag_i,
+    input logic [       $clog2(Cfg.PtqDepth)-1:0] start_idx_i,
+    input logic [         bv_pkg::tag_w(Cfg)-1:0] tag_i,
     input logic [$clog2(bv_pkg::dlen(Cfg)/8)-1:0] offset_i,     // base offset within a beat
     input logic [          bv_lsu_pkg::ByteW-1:0] rs_i,
     input logic [          bv_lsu_pkg::ByteW-1:0] r0_i,
     input logic [          bv_lsu_pkg::ByteW-1:0] rlim_i,
     input logic [                            1:0] eew_i,
     input logic                                   masked_i,
-    input logic [                            6:0] eg0_i,
+    input logic [            bv_lsu_pkg::EgW-1:0] eg0_i,
 
     // Progress of the burst generator on this entry
     input logic                         issued_i,
@@ -30,31 +30,31 @@ module bv_lsu_ldwb #(
     input logic [Cfg.Vlen-1:0] v0_i,
 
     // Beats in allocation order
-    input  logic                         r_valid_i,
-    input  logic [bv_pkg::dlen(Cfg)-1:0] r_data_i,
-    input  logic [                  3:0] r_tag_i,
-    output logic                         r_ready_o,
+    input  logic                          r_valid_i,
+    input  logic [ bv_pkg::dlen(Cfg)-1:0] r_data_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
+    output logic                          r_ready_o,
 
     // Scoreboard query through the unit arbiter
-    output logic       q_req_o,
-    output logic [6:0] q_eg_o,
-    output logic       q_masked_o,
-    input  logic       q_gnt_i,
-    input  logic       sb_ok_i,
+    output logic                       q_req_o,
+    output logic [bv_lsu_pkg::EgW-1:0] q_eg_o,
+    output logic                       q_masked_o,
+    input  logic                       q_gnt_i,
+    input  logic                       sb_ok_i,
 
     // Register file write
     output logic                           wr_ann_valid_o,
-    output logic [                    6:0] wr_ann_eg_o,
+    output logic [    bv_lsu_pkg::EgW-1:0] wr_ann_eg_o,
     input  logic                           wr_gnt_i,
     output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
 
     // Entry done: written_end is the first byte of the first element group not written
-    output logic                         busy_o,
-    output logic [                  2:0] idx_o,
-    output logic                         fin_o,
-    output logic                         wrote_o,
-    output logic [bv_lsu_pkg::ByteW-1:0] written_end_o
+    output logic                            busy_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
+    output logic                            fin_o,
+    output logic                            wrote_o,
+    output logic [   bv_lsu_pkg::ByteW-1:0] written_end_o
 );
 
   import bv_lsu_pkg::*;
@@ -63,42 +63,42 @@ module bv_lsu_ldwb #(
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
 
-  logic                 busy_q;
-  logic [          2:0] idx_q;
-  logic [          3:0] tag_q;
-  logic [BeatShift-1:0] offset_q;
-  logic [    ByteW-1:0] rs_q;
-  logic [    ByteW-1:0] rlim_q;
-  logic [          1:0] eew_q;
-  logic                 masked_q;
-  logic [          6:0] eg0_q;
-  logic [    BeatW-1:0] k0_q;
-  logic [    BeatW-1:0] k1_q;
-  logic [    BeatW-1:0] j1_q;
-  logic [    BeatW-1:0] beat_q;  // next beat to take
-  logic                 flush_done_q;
-  logic                 wrote_q;
-  logic [    BeatW-1:0] next_eg_q;  // first EG not yet written
-  logic [    DataW-1:0] prev_q;  // last beat taken, rotated into register order
-  logic [    DataW-1:0] wdata_q;
-  logic [BeatBytes-1:0] wbe_q;
+  logic                            busy_q;
+  logic [$clog2(Cfg.PtqDepth)-1:0] idx_q;
+  logic [  bv_pkg::tag_w(Cfg)-1:0] tag_q;
+  logic [           BeatShift-1:0] offset_q;
+  logic [               ByteW-1:0] rs_q;
+  logic [               ByteW-1:0] rlim_q;
+  logic [                     1:0] eew_q;
+  logic                            masked_q;
+  logic [     bv_lsu_pkg::EgW-1:0] eg0_q;
+  logic [               BeatW-1:0] k0_q;
+  logic [               BeatW-1:0] k1_q;
+  logic [               BeatW-1:0] j1_q;
+  logic [               BeatW-1:0] beat_q;  // next beat to take
+  logic                            flush_done_q;
+  logic                            wrote_q;
+  logic [               BeatW-1:0] next_eg_q;  // first EG not yet written
+  logic [               DataW-1:0] prev_q;  // last beat taken, rotated into register order
+  logic [               DataW-1:0] wdata_q;
+  logic [           BeatBytes-1:0] wbe_q;
 
-  logic                 have_beat;
-  logic                 emit_beat;
-  logic                 flush;
-  logic                 finish;
-  logic                 flush_next;
-  logic                 last_take;
-  logic [    BeatW-1:0] emit_k;
-  logic [    BeatW-1:0] k;
-  logic                 emit;
-  logic                 go;
-  logic                 take;
-  logic [    DataW-1:0] cur_rot;
-  logic [    DataW-1:0] eg_data;
-  logic [BeatBytes-1:0] eg_be;
-  logic [    ByteW-1:0] start_first;
-  logic [    ByteW-1:0] start_last;
+  logic                            have_beat;
+  logic                            emit_beat;
+  logic                            flush;
+  logic                            finish;
+  logic                            flush_next;
+  logic                            last_take;
+  logic [               BeatW-1:0] emit_k;
+  logic [               BeatW-1:0] k;
+  logic                            emit;
+  logic                            go;
+  logic                            take;
+  logic [               DataW-1:0] cur_rot;
+  logic [               DataW-1:0] eg_data;
+  logic [           BeatBytes-1:0] eg_be;
+  logic [               ByteW-1:0] start_first;
+  logic [               ByteW-1:0] start_last;
 
   // Where the beats fall
   assign start_first = ByteW'(offset_i) + r0_i;

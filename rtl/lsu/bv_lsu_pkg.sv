@@ -55,8 +55,8 @@ package bv_lsu_pkg;
     logic [ElemW-1:0]     vstart;
     logic [ElemW-1:0]     evl;
     logic [63:0]          base;
-    logic [6:0]           eg0;           // physical EG of element 0
-    logic [15:0]          st_cnt;
+    logic [EgW-1:0]       eg0;           // physical EG of element 0
+    logic [UopCntW-1:0]   st_cnt;
     // byte geometry in register order
     logic                 empty;         // no element in vstart .. evl - 1
     logic [ByteW-1:0]     rs;            // first byte, vstart << eew

@@ -10,14 +10,14 @@ module bv_lsu_store #(
     input logic rst_ni,
 
     input logic start_i,
-    input logic [2:0] start_idx_i,
+    input logic [$clog2(Cfg.PtqDepth)-1:0] start_idx_i,
     input logic [11:0] base_i,  // page offset of the base
     input logic [bv_lsu_pkg::ByteW-1:0] rs_i,
     input logic [bv_lsu_pkg::ByteW-1:0] r0_i,
     input logic [bv_lsu_pkg::ByteW-1:0] rlim_i,
     input logic [1:0] eew_i,
     input logic masked_i,
-    input logic [6:0] eg0_i,
+    input logic [bv_lsu_pkg::EgW-1:0] eg0_i,
     input logic cross_i,
     input logic [bv_lsu_pkg::ByteW-1:0] split_i,
     input logic [1:0][bv_lsu_pkg::PpnW-1:0] ppn_i,
@@ -27,15 +27,15 @@ module bv_lsu_store #(
     input logic [Cfg.Vlen-1:0] v0_i,
 
     // Scoreboard query through the unit arbiter
-    output logic       q_req_o,
-    output logic [6:0] q_eg_o,
-    output logic       q_masked_o,
-    input  logic       q_gnt_i,
-    input  logic       sb_ok_i,
+    output logic                       q_req_o,
+    output logic [bv_lsu_pkg::EgW-1:0] q_eg_o,
+    output logic                       q_masked_o,
+    input  logic                       q_gnt_i,
+    input  logic                       sb_ok_i,
 
     // Operand read of the store data
     output logic                         rd_valid_o,
-    output logic [                  6:0] rd_eg_o,
+    output logic [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
     input  logic                         rd_gnt_i,
     input  logic [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
 
@@ -50,11 +50,11 @@ module bv_lsu_store #(
     output logic [  bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
     output logic                             w_last_o,
 
-    output logic                         busy_o,
-    output logic [                  2:0] idx_o,
-    output logic                         fin_o,
-    output logic                         stopped_o,
-    output logic [bv_lsu_pkg::ByteW-1:0] stop_byte_o
+    output logic                            busy_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
+    output logic                            fin_o,
+    output logic                            stopped_o,
+    output logic [   bv_lsu_pkg::ByteW-1:0] stop_byte_o
 );
 
   import bv_lsu_pkg::*;
@@ -64,63 +64,63 @@ module bv_lsu_store #(
   localparam int unsigned BeatShift = $clog2(BeatBytes);
 
   // Geometry of the store in work
-  logic                           busy_q;
-  logic [          2:0]           idx_q;
-  logic [BeatShift-1:0]           offset_q;
-  logic [    ByteW-1:0]           rs_q;
-  logic [    ByteW-1:0]           rlim_q;
-  logic [          1:0]           eew_q;
-  logic                           masked_q;
-  logic [          6:0]           eg0_q;
-  logic [    BeatW-1:0]           k0_q;
-  logic [    BeatW-1:0]           k1_q;
-  logic [    BeatW-1:0]           j1_q;
-  logic [    BeatW-1:0]           page_q;
-  logic                           cross_q;
-  logic [         11:0]           beat0_q;
-  logic [          1:0][PpnW-1:0] ppn_q;
+  logic                                      busy_q;
+  logic [$clog2(Cfg.PtqDepth)-1:0]           idx_q;
+  logic [           BeatShift-1:0]           offset_q;
+  logic [               ByteW-1:0]           rs_q;
+  logic [               ByteW-1:0]           rlim_q;
+  logic [                     1:0]           eew_q;
+  logic                                      masked_q;
+  logic [     bv_lsu_pkg::EgW-1:0]           eg0_q;
+  logic [               BeatW-1:0]           k0_q;
+  logic [               BeatW-1:0]           k1_q;
+  logic [               BeatW-1:0]           j1_q;
+  logic [               BeatW-1:0]           page_q;
+  logic                                      cross_q;
+  logic [                    11:0]           beat0_q;
+  logic [                     1:0][PpnW-1:0] ppn_q;
 
   // Sequence state
-  logic                           pre_q;  // EG k0 still to read before the first beat
-  logic [    BeatW-1:0]           beat_q;  // next beat to send
-  logic                           in_burst_q;
-  logic [    BeatW-1:0]           bend_q;
-  logic                           sent_q;  // a burst has started
+  logic                                      pre_q;  // EG k0 still to read before the first beat
+  logic [               BeatW-1:0]           beat_q;  // next beat to send
+  logic                                      in_burst_q;
+  logic [               BeatW-1:0]           bend_q;
+  logic                                      sent_q;  // a burst has started
 
   // Data stage
-  logic                           d_valid_q;
-  logic                           d_read_q;
-  logic                           d_emit_q;
-  logic                           d_last_q;
-  logic [BeatBytes-1:0]           d_be_q;
-  logic [    DataW-1:0]           prev_q;
-  logic [BeatBytes-1:0]           prev_be_q;
+  logic                                      d_valid_q;
+  logic                                      d_read_q;
+  logic                                      d_emit_q;
+  logic                                      d_last_q;
+  logic [           BeatBytes-1:0]           d_be_q;
+  logic [               DataW-1:0]           prev_q;
+  logic [           BeatBytes-1:0]           prev_be_q;
 
-  logic                           emit;
-  logic                           pad_now;
-  logic                           pad;
-  logic                           pad_q;
-  logic [    BeatW-1:0]           stop_beat_q;
-  logic                           d_pad_q;
-  logic                           read;
-  logic                           bstart;
-  logic                           stop;
-  logic                           finish;
-  logic                           go;
-  logic                           read_ok;
-  logic                           room_ok;
-  logic [    BeatW-1:0]           k;
-  logic [    BeatW-1:0]           burst_end;
-  logic [    BeatW-1:0]           cap;
-  logic [    BeatW-1:0]           cur_end;
-  logic [         11:0]           beat_va;
-  logic [BeatBytes-1:0]           be;
-  logic [    DataW-1:0]           cur_rot;
-  logic [BeatBytes-1:0]           cur_be_rot;
-  logic [    ByteW-1:0]           start_first;
-  logic [    ByteW-1:0]           start_last;
-  logic [    BeatW-1:0]           start_j0;
-  logic [    BeatW-1:0]           start_k0;
+  logic                                      emit;
+  logic                                      pad_now;
+  logic                                      pad;
+  logic                                      pad_q;
+  logic [               BeatW-1:0]           stop_beat_q;
+  logic                                      d_pad_q;
+  logic                                      read;
+  logic                                      bstart;
+  logic                                      stop;
+  logic                                      finish;
+  logic                                      go;
+  logic                                      read_ok;
+  logic                                      room_ok;
+  logic [               BeatW-1:0]           k;
+  logic [               BeatW-1:0]           burst_end;
+  logic [               BeatW-1:0]           cap;
+  logic [               BeatW-1:0]           cur_end;
+  logic [                    11:0]           beat_va;
+  logic [           BeatBytes-1:0]           be;
+  logic [               DataW-1:0]           cur_rot;
+  logic [           BeatBytes-1:0]           cur_be_rot;
+  logic [               ByteW-1:0]           start_first;
+  logic [               ByteW-1:0]           start_last;
+  logic [               BeatW-1:0]           start_j0;
+  logic [               BeatW-1:0]           start_k0;
 
   assign start_first = ByteW'(base_i[BeatShift-1:0]) + r0_i;
   assign start_last  = ByteW'(base_i[BeatShift-1:0]) + rlim_i - 1'b1;

@@ -11,16 +11,16 @@ module bv_lsu_xlat #(
     input logic rst_ni,
 
     // Request from the queue
-    input  logic        req_valid_i,
-    output logic        req_ready_o,
-    input  logic [ 2:0] req_idx_i,
-    input  logic        req_page_i,
-    input  logic [ 3:0] req_tag_i,
-    input  logic [51:0] req_vpn_i,
-    input  logic        req_store_i,
+    input  logic                            req_valid_i,
+    output logic                            req_ready_o,
+    input  logic [$clog2(Cfg.PtqDepth)-1:0] req_idx_i,
+    input  logic                            req_page_i,
+    input  logic [  bv_pkg::tag_w(Cfg)-1:0] req_tag_i,
+    input  logic [                    51:0] req_vpn_i,
+    input  logic                            req_store_i,
 
-    input logic        abort_i,
-    input logic [15:0] kill_i,
+    input logic                  abort_i,
+    input logic [Cfg.Window-1:0] kill_i,
 
     // Port to the TLB
     output logic      xlat_req_valid_o,
@@ -31,26 +31,28 @@ module bv_lsu_xlat #(
     input  xlat_rsp_t xlat_rsp_i,
 
     // Live response for the queue
-    output logic                        rsp_valid_o,
-    output logic [                 2:0] rsp_idx_o,
-    output logic                        rsp_page_o,
-    output logic [bv_lsu_pkg::PpnW-1:0] rsp_ppn_o,
-    output logic                        rsp_page_fault_o,
-    output logic                        rsp_access_fault_o,
+    output logic                            rsp_valid_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] rsp_idx_o,
+    output logic                            rsp_page_o,
+    output logic [    bv_lsu_pkg::PpnW-1:0] rsp_ppn_o,
+    output logic                            rsp_page_fault_o,
+    output logic                            rsp_access_fault_o,
 
     // At the start of an abort: the oldest entry whose request is still unanswered
-    output logic       rewind_o,
-    output logic [2:0] rewind_idx_o
+    output logic                            rewind_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] rewind_idx_o
 );
 
   localparam int unsigned Depth = Cfg.MaxXlate;
   localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned IdxW = $clog2(Cfg.PtqDepth);
+  localparam int unsigned TagW = bv_pkg::tag_w(Cfg);
 
   typedef struct packed {
-    logic [2:0] idx;
-    logic       page;
-    logic [3:0] tag;
-    logic       dead;
+    logic [IdxW-1:0] idx;
+    logic            page;
+    logic [TagW-1:0] tag;
+    logic            dead;
   } pend_t;
 
   // Holding register

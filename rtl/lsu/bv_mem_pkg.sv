@@ -17,37 +17,37 @@ package bv_mem_pkg;
   // Load-store unit to memory interface
   typedef struct packed {
     // read burst, beat-aligned physical address, never crossing 4 KiB
-    logic                 ar_valid;
-    logic [63:0]          ar_addr;
+    logic ar_valid;
+    logic [63:0] ar_addr;
     logic [MemBurstW-1:0] ar_len;
-    logic [3:0]           ar_tag;
-    logic                 ar_precise;  // an error goes back with the beat, not to the syndrome
+    logic [bv_pkg::UopTagW-1:0] ar_tag;
+    logic ar_precise;  // an error goes back with the beat, not to the syndrome
     // in-order read data
-    logic                 r_ready;
+    logic r_ready;
     // write burst and its data beats, in program order
-    logic                 aw_valid;
-    logic [63:0]          aw_addr;
+    logic aw_valid;
+    logic [63:0] aw_addr;
     logic [MemBurstW-1:0] aw_len;
-    logic                 w_valid;
-    logic [MemDataW-1:0]  w_data;
-    logic [MemStrbW-1:0]  w_strb;
-    logic                 w_last;
+    logic w_valid;
+    logic [MemDataW-1:0] w_data;
+    logic [MemStrbW-1:0] w_strb;
+    logic w_last;
     // tags flushed this cycle
-    logic [15:0]          kill;
+    logic [(1 << bv_pkg::UopTagW)-1:0] kill;
   } bv_lsu2mem_t;
 
   // Memory interface to load-store unit
   typedef struct packed {
-    logic                ar_ready;  // a read ID and len + 1 LROB slots are free
-    logic                aw_ready;
-    logic                w_ready;   // room for two more beats, as w_valid has no handshake
-    logic                r_valid;   // next beat in allocation order
-    logic [MemDataW-1:0] r_data;
-    logic [3:0]          r_tag;
-    logic                r_err;     // SLVERR or DECERR on a precise read
-    logic                b_done;    // one write burst completed, in program order
-    logic                land;      // the last beat of a live read burst arrived
-    logic [3:0]          land_tag;
+    logic                       ar_ready;  // a read ID and len + 1 LROB slots are free
+    logic                       aw_ready;
+    logic                       w_ready;   // room for two more beats, as w_valid has no handshake
+    logic                       r_valid;   // next beat in allocation order
+    logic [MemDataW-1:0]        r_data;
+    logic [bv_pkg::UopTagW-1:0] r_tag;
+    logic                       r_err;     // SLVERR or DECERR on a precise read
+    logic                       b_done;    // one write burst completed, in program order
+    logic                       land;      // the last beat of a live read burst arrived
+    logic [bv_pkg::UopTagW-1:0] land_tag;
   } bv_mem2lsu_t;
 
 endpackage

@@ -14,12 +14,12 @@ module bv_lrob #(
     input  logic                             alloc_valid_i,
     output logic                             alloc_ready_o,
     input  logic [bv_mem_pkg::MemBurstW-1:0] alloc_len_i,
-    input  logic [                      3:0] alloc_tag_i,
+    input  logic [   bv_pkg::tag_w(Cfg)-1:0] alloc_tag_i,
     input  logic [                     63:0] alloc_addr_i,
     input  logic                             alloc_precise_i,
     output logic [ $clog2(Cfg.MaxReads)-1:0] alloc_id_o,
 
-    input logic [15:0] kill_i,
+    input logic [Cfg.Window-1:0] kill_i,
 
     // AXI R beats
     input logic                            beat_valid_i,
@@ -29,8 +29,8 @@ module bv_lrob #(
     input logic                            beat_last_i,
 
     // Last beat of a live burst
-    output logic       land_valid_o,
-    output logic [3:0] land_tag_o,
+    output logic                          land_valid_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
 
     // Error on a beat of a live burst that is not precise
     output logic        err_valid_o,
@@ -38,11 +38,11 @@ module bv_lrob #(
     output logic [63:0] err_addr_o,
 
     // In-order delivery
-    output logic                         out_valid_o,
-    input  logic                         out_ready_i,
-    output logic [bv_pkg::dlen(Cfg)-1:0] out_data_o,
-    output logic [                  3:0] out_tag_o,
-    output logic                         out_err_o
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output logic [ bv_pkg::dlen(Cfg)-1:0] out_data_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] out_tag_o,
+    output logic                          out_err_o
 );
 
   localparam int unsigned DataW = bv_pkg::dlen(Cfg);
@@ -57,6 +57,7 @@ module bv_lrob #(
   localparam int unsigned LenW = bv_mem_pkg::MemBurstW;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutPtrW = 2;
+  localparam int unsigned TagW = bv_pkg::tag_w(Cfg);
 
   typedef enum logic [1:0] {
     SrcBank0,
@@ -68,7 +69,7 @@ module bv_lrob #(
   logic [    Runs-1:0][    SlotW-1:0] run_base_q;
   logic [    Runs-1:0][       LenW:0] run_cnt_q;
   logic [    Runs-1:0][     LenW-1:0] run_len_q;
-  logic [    Runs-1:0][          3:0] run_tag_q;
+  logic [    Runs-1:0][     TagW-1:0] run_tag_q;
   logic [    Runs-1:0]                run_killed_q;
   logic [    Runs-1:0]                run_precise_q;
   logic [    Runs-1:0][         63:0] run_addr_q;
@@ -94,14 +95,14 @@ module bv_lrob #(
   // Launch stage, one beat between the banks and the output queue
   logic                               inf_vld_q;
   src_e                               inf_src_q;
-  logic [         3:0]                inf_tag_q;
+  logic [    TagW-1:0]                inf_tag_q;
   logic                               inf_killed_q;
   logic                               inf_err_q;
   logic [   DataW-1:0]                byp_q;
 
   // Output queue
   logic [OutDepth-1:0][    DataW-1:0] oq_data_q;
-  logic [OutDepth-1:0][          3:0] oq_tag_q;
+  logic [OutDepth-1:0][     TagW-1:0] oq_tag_q;
   logic [OutDepth-1:0]                oq_killed_q;
   logic [OutDepth-1:0]                oq_err_q;
   logic [ OutPtrW-1:0]                oq_rd_q;
@@ -144,7 +145,7 @@ module bv_lrob #(
   logic                               cand_valid;
   logic                               cand_killed;
   logic [   DataW-1:0]                cand_data;
-  logic [         3:0]                cand_tag;
+  logic [    TagW-1:0]                cand_tag;
   logic                               cand_err;
   logic                               out_pop;
   logic                               oq_push;
