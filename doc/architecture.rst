@@ -529,9 +529,10 @@ chain runs as follows.
 Two cycles are lost after the ALU. The store cannot query the scoreboard while the load
 writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first
 announce and then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle
-after the beat, as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4 to 7 met the ALU's
-reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met the multiplier's
-writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave 13 cycles.
+after the beat, as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4
+to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met
+the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
+13 cycles.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed
