@@ -231,16 +231,19 @@ they can be aborted. These are the integer divider, FP divide and square root, s
 and segment memory instructions, ``vrgather`` and ``vrgatherei16``, and the ordered FP reductions.
 Instructions that return a scalar commit when the value is known.
 
-The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain
-of dependent committed instructions drains one latency per hop, not one cycle per EG. The
-charges are ALU 2, multiplier 4, FPU 6, mask and permute 3, integer reductions 12 and unordered FP
-reductions 40, each plus the EG count, and a memory instruction 32 (a 30-cycle round trip plus
-realignment and write) plus its EGs. Once every burst of a load has landed in the LROB its memory
-charge drops to 2, because only realignment and the register write are left. The charge of a
-tag is released when it completes. An instruction whose own charge exceeds the budget is
-treated as long. With the default budget of 72 cycles a committed chain drains in at most 72
-cycles, which leaves 24 of the 96 for the oldest uncommitted instruction to reach its boundary
-and for bank conflicts.
+The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain of
+dependent committed instructions drains one latency per hop, not one cycle per EG. The charges are
+ALU 2, multiplier 4, FPU 6, mask and permute 3 and integer reductions 12, each plus the EG count,
+and a memory instruction 32 (a 30-cycle round trip plus realignment and write) plus its EGs. Once
+every burst of a load has landed in the LROB its memory charge drops to 2, because only realignment
+and the register write are left. An unordered FP reduction is bound by its serial adds instead, so
+it is charged 3 cycles (the reduction adder latency) per accumulator add and per fold level, plus 11
+for the add of ``vs1[0]``, the port pipeline, the first read and the write. For example
+``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 68, and
+``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 113) is treated as long. The charge of a tag is
+released when it completes. An instruction whose own charge exceeds the budget is treated as long.
+With the default budget of 72 cycles a committed chain drains in at most 72 cycles, which leaves 24
+of the 96 for the oldest uncommitted instruction to reach its boundary and for bank conflicts.
 
 A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
 faulting element finish, nothing at or past it is written, and the response carries the cause,

@@ -25,7 +25,10 @@ package bv_ctrl_pkg;
   localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
   localparam int unsigned MemLandedCharge = 2;  // load with all its data in the LROB
   localparam int unsigned IntRedCharge = 12;  // integer reduction tree, whole
-  localparam int unsigned FpRedCharge = 40;  // unordered FP reduction tree, whole
+  // An unordered FP reduction is latency-bound, because every accumulator add and every fold
+  // level waits for the one before it. Decode charges it one adder latency per add and per level,
+  // plus this for the add of vs1[0], the port pipeline, the first read and the write.
+  localparam int unsigned FpRedPortCharge = 11;
   localparam int unsigned ChargeW = 8;
 
   // Decode to commit, valid with disp_valid

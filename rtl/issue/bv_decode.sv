@@ -6,6 +6,7 @@
 module bv_decode
   import bv_pkg::*;
   import bv_ctrl_pkg::*;
+  import bv_fred_pkg::FredLatency;
 #(
     parameter bv_cfg_t Cfg         = BvDefaultCfg,
     parameter type     issue_req_t = bv_issue_req_t,
@@ -33,6 +34,7 @@ module bv_decode
   localparam int unsigned EgsPerReg = egs_per_reg(Cfg);
   localparam int unsigned EgShift = $clog2(EgsPerReg);
   localparam logic [9:0] VstartMask = 10'(Cfg.Vlen - 1);
+  localparam int unsigned DlenLog = $clog2(dlen(Cfg));
 
   // Major opcodes and funct3 values
   localparam logic [6:0] OpcOpV = 7'b1010111;
@@ -395,7 +397,7 @@ module bv_decode
         u.rng_vs1 = make_range(rs1_field, opv_vs1_regs);
       end
       if (opv.reduction) begin
-        unit_charge = opv.fp_reduction ? 6'(FpRedCharge) : 6'(IntRedCharge);
+        unit_charge = opv.fp_reduction ? '0 : 6'(IntRedCharge);
       end else begin
         unique case (opv.unit)
           UnitAlu:  unit_charge = 6'(AluCharge);
@@ -441,6 +443,10 @@ module bv_decode
       egs = u.rng_vs1.cnt;
     end
     charge = ChargeW'(unit_charge) + ChargeW'(egs);
+    if (is_opv && opv.fp_reduction) begin
+      charge = ChargeW'(FredLatency * ((int'(u.rng_vs2.cnt) << opv.dst_wide) + DlenLog - sew_log -
+                                       int'(opv.dst_wide)) + FpRedPortCharge);
+    end
     if (int'(charge) > int'(Cfg.CommitBudget)) begin
       long_op = 1'b1;
     end

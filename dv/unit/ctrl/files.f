@@ -2,6 +2,7 @@
 rtl/pkg/bv_pkg.sv
 rtl/lsu/bv_mem_pkg.sv
 rtl/issue/bv_ctrl_pkg.sv
+rtl/fpu/bv_fred_pkg.sv
 rtl/common/bv_fifo.sv
 rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_decode_cfg.sv
