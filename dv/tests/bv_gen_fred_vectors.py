@@ -147,7 +147,7 @@ def make_case(rng, op, sew, l2, vl, vm, frm, kind, vstart=0, scalar=None, no_act
     mask = bytes(rng.getrandbits(8) for _ in range(VLENB))
     if no_active:
         mask = bytes(VLENB)
-    elif rng.randrange(8) == 0:
+    elif kind != "intr" and rng.randrange(8) == 0:
         # mostly inactive: one or no active element
         mask = bytearray(VLENB)
         if rng.getrandbits(1) and vl:

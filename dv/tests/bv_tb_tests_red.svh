@@ -72,6 +72,12 @@ class bv_fred_case;
     return 1;
   endfunction
 
+  function int active_count();
+    int n = 0;
+    for (int i = 0; i < vl; i++) n += vm || mask[i/8][i%8];
+    return n;
+  endfunction
+
   function string describe();
     return $sformatf(
         "vf%s.vs at e%0d lmul 2^%0d vl %0d vm %0d frm %0d vstart %0d (%s data)",
@@ -161,7 +167,7 @@ class bv_test_fred_base extends bv_tb_test;
   endtask
 
   // Registers from memory, the reduction with its expected result, then vd to a result slot
-  function bv_item place(bv_fred_case c, int vd, int vs1, bit [4:0] vs2 = 5'd8);
+  function bv_item place(bv_fred_case c, int vd, int vs1, bit [4:0] vs2 = 5'd8, bit settle = 0);
     longint unsigned base = FredBase + placed * FredCaseBytes;
     int regs = c.l2 > 0 ? 1 << c.l2 : 1;
     bv_item it;
@@ -172,6 +178,7 @@ class bv_test_fred_base extends bv_tb_test;
     void'(p.v(bv_asm::vlr(regs, vs2), base));
     void'(p.v(bv_asm::vlr(1, 5'd0), base + 512));
     void'(p.v(bv_asm::vlr(1, 5'(vs1)), base + 576));
+    if (settle) p.wait_cycles(1);
     p.vset(c.vl, c.sew, c.l2);
     if (c.vstart != 0) p.csrw(CsrVstart, c.vstart);
     p.frm = c.frm;
@@ -257,13 +264,16 @@ class bv_test_intr_fred extends bv_test_fred_base;
   virtual function void build();
     read_cases();
     env.add_reg_init(p);
+    env.init_random(DataBase, 4096);
     env.use_shadow = 1;
     foreach (cases[i]) begin
       if (cases[i].kind != "intr") continue;
-      reds.push_back(place(cases[i], 16, 24));
-      // the abort lands while the reduction runs or waits for its loaded operands
-      p.abort_after($urandom_range(20, 160));
+      // operands loaded first, so that the reduction is the oldest uncommitted instruction
+      reds.push_back(place(cases[i], 16, 24, 8, 1));
+      p.abort_after($urandom_range(5, 20 + 2 * cases[i].active_count()));
       p.vv(F6Add, 24, 24, 24);
+      void'(p.v(bv_asm::vlr(2, 5'd30), DataBase));
+      p.wait_cycles(1);
     end
     env.add_final(p);
     env.axi.r_lat_min = 30;
@@ -281,7 +291,7 @@ class bv_test_intr_fred extends bv_test_fred_base;
                        ));
     env.log.check(reds.size() != 0, "intr_fred: no LMUL 8 ordered reduction vectors");
     env.log.check(
-        2 * hit >= reds.size(), $sformatf(
+        hit == reds.size(), $sformatf(
         "intr_fred: only %0d of %0d aborts found an ordered reduction in flight", hit, reds.size()
         ));
   endfunction
