@@ -18,7 +18,7 @@ Failing tests
    * - ``top:axi_stress``
      - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent. Run with other Verilator seeds it completes with mismatches under its scattered page map: whole remapped data pages that no instruction writes are reported as different, and a masked ``vlse8.v`` with one page per element differs in 26 of 60 bytes although the same instruction passes in ``top:mem_elem``. The cause, in the testbench comparison or in the element path, is not found yet.
    * - ``top:intr_latency``
-     - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run with Verilator seeds 1 and 3 instead it passes, with a worst abort-to-quiesced time of 49 cycles over 136 aborts.
+     - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run by hand with ``+verilator+seed+1`` instead (same ``+SEED=4``) it passes, with a worst abort-to-quiesced time of 54 cycles over 138 aborts against the bound of 96.
    * - ``top:dr9``
      - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
    * - ``top:fred``
