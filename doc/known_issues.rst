@@ -15,26 +15,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:axi_stress``
-     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent.
-   * - ``top:random``
-     - The random stream includes strided, indexed and segment accesses, which are not built.
-   * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built.
-   * - ``top:fault_resume``
-     - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:reset_mid``
-     - The traffic before the reset includes strided and indexed accesses, which are not built.
-   * - ``top:mem_seg_page``
-     - Its segment accesses split across a page are on the element path, which is not built.
-   * - ``top:mem_fof``
-     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
-   * - ``top:mem_probe``
-     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
-   * - ``top:mem_idx_resume``
-     - Its indexed loads are not built.
-   * - ``top:mem_axi_err``
-     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
+   * - ``unit:lsu``
+     - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
    * - ``unit:perm``
      - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
    * - ``unit:perm_abort``

@@ -122,10 +122,10 @@ run takes a few seconds of simulation.
 The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
 element masked off, empty mask stores) between plain stores and loads, and a store that must send
 its W beats before the data of an older load of other bytes returns from a 200-cycle memory. It
-prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. Its
-element-path reference (strided, indexed and segment addresses and register layout, faults per
-segment, precise read errors on beats that always fail) is checked only when the testbench is
-built with ``ElemPath`` set, because the element path is not built yet. The memory interface
+prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. It also
+draws strided, indexed and segment accesses and checks them against its element-path reference
+(addresses and register layout, faults per segment, precise read errors on beats that always
+fail), which is on through ``ElemPath`` in its file list. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.

@@ -8,9 +8,9 @@
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_lsu #(
-    // The element path (strided, indexed, segment) is answered as illegal until it is built;
-    // with ElemPath set the testbench checks it against the reference below instead
-    parameter bit ElemPath = 1'b0
+    // Strided, indexed and segment accesses are checked against the reference below; cleared,
+    // the testbench expects them to be answered as illegal, as before the element path existed
+    parameter bit ElemPath = 1'b1
 );
 
   import bv_pkg::*;
