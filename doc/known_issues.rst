@@ -15,10 +15,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:axi_stress``
-     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent. Run with other Verilator seeds it completes with mismatches under its scattered page map: whole remapped data pages that no instruction writes are reported as different, and a masked ``vlse8.v`` with one page per element differs in 26 of 60 bytes although the same instruction passes in ``top:mem_elem``. The cause, in the testbench comparison or in the element path, is not found yet.
-   * - ``top:intr_latency``
-     - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run by hand with ``+verilator+seed+1`` instead (same ``+SEED=4``) it passes, with a worst abort-to-quiesced time of 54 cycles over 138 aborts against the bound of 96.
+   * - ``unit:lsu``
+     - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
    * - ``unit:perm``
      - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
    * - ``unit:perm_abort``
@@ -27,8 +25,6 @@ Failing tests
      - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
    * - ``top:vtrace_ci_seed_34``
      - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
-   * - ``unit:lsu``
-     - Built with its element-path reference (``ElemPath`` set in ``dv/unit/lsu/files.f``), it reports 2 errors of about 70,000 checks, both "translation of page 13 outside the region". The testbench draws strided accesses (stride 40 to 139 bytes, ``vl`` up to VLMAX) whose active elements run past its three-page region, and the probe pass of such a store translates that page as it must. The generator, not the LSU, needs the fix.
 
 Targets not met
 ---------------
