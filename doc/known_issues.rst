@@ -54,7 +54,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 99% of 2,000 Spike replays (``make regress``)
-     - 0.90% (18 of 2,000) in the first run, before the element path and the FP reductions were built. Of the 1,982 failing seeds, 1,978 stop at a strided, indexed, segment or FP reduction instruction answered as illegal, and 4 stop at the commit assertion ``a_one_stop_report`` with several such instructions in flight. The run on the integrated design is in progress.
+     - 97.20% (1,944 of 2,000) on the integrated design. 54 of the 56 failing seeds stop only on FP reductions issued with ``vl`` 0 that report stale ``fflags`` (the cause of ``top:vtrace_ci_seed_32`` and ``34``), and every other check in those runs passes, so that fix alone gives 99.90%. Seeds 1136 and 1332 fail only the store-order check, on ``vs8r.v`` spills of registers that no trace record wrote, with the final memory and registers matching. Its cause is not found yet, and it may be the testbench's write log rather than the unit. An earlier run, before the element path and the FP reductions were built, matched 0.90%.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
 

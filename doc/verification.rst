@@ -88,6 +88,13 @@ gives the instruction and the first mismatch with its expected and seen values. 
 digest of the generator, the converter and the compiler and Spike options, and it is rebuilt only
 when that digest changes, so a second run replays only.
 
+The requirement asks for the regression in well under an hour on one machine of this kind. The
+measured runs shared their 8 cores with other jobs that kept the load near 20. With 4 jobs,
+building the 2,000 traces took 46 min of wall time (about 1.15 CPU seconds per seed), and
+replaying them on the integrated design took 24 min (1,480 CPU seconds). A run from scratch
+therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
+derived from the CPU times and was not measured on an idle machine.
+
 ``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
 following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
 replay prints the named mismatch. The unchanged traces must match. It runs outside CI and takes

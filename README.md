@@ -102,7 +102,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:dr3`, `top:dr4`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 32 of 34 (see known issues) | `make test` |
-| Spike replays, 2,000 seeds | 99% | 0.90% before the element path and FP reductions were built; 1 h 05 min on 4 jobs | `make regress` |
+| Spike replays, 2,000 seeds | 99% | 97.20% (1,944 of 2,000, missed, see known issues); 1 h 05 min on 4 jobs from scratch, 24 min when the traces are up to date | `make regress` |
 | Murphi models | no error | no error (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not run | `make synth`, `make pnr` (not written) |
 
