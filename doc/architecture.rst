@@ -192,7 +192,7 @@ Chained reads of ALU and multiplier results are forwarded. With every fixed-late
 ALU and the multiplier also say whether the write is full, which is the case when every element of
 the step is active and the step is not one half of a narrowing result. A read request for the
 announced EG in that cycle is granted without a bank port, and in the next cycle it gets the
-unit's write data, which is exactly what the bank will hold. A partial write still needs the old
+unit's write data, which is what the bank will hold. A partial write still needs the old
 bytes, so its readers go through the bank arbiter as before. FPU writes carry no such flag and
 are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
 multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
@@ -231,16 +231,19 @@ they can be aborted. These are the integer divider, FP divide and square root, s
 and segment memory instructions, ``vrgather`` and ``vrgatherei16``, and the ordered FP reductions.
 Instructions that return a scalar commit when the value is known.
 
-The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain
-of dependent committed instructions drains one latency per hop, not one cycle per EG. The
-charges are ALU 2, multiplier 4, FPU 6, mask and permute 3, integer reductions 12 and unordered FP
-reductions 40, each plus the EG count, and a memory instruction 32 (a 30-cycle round trip plus
-realignment and write) plus its EGs. Once every burst of a load has landed in the LROB its memory
-charge drops to 2, because only realignment and the register write are left. The charge of a
-tag is released when it completes. An instruction whose own charge exceeds the budget is
-treated as long. With the default budget of 72 cycles a committed chain drains in at most 72
-cycles, which leaves 24 of the 96 for the oldest uncommitted instruction to reach its boundary
-and for bank conflicts.
+The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain of
+dependent committed instructions drains one latency per hop, not one cycle per EG. The charges are
+ALU 2, multiplier 4, FPU 6, mask and permute 3 and integer reductions 12, each plus the EG count,
+and a memory instruction 32 (a 30-cycle round trip plus realignment and write) plus its EGs. Once
+every burst of a load has landed in the LROB its memory charge drops to 2, because only realignment
+and the register write are left. An unordered FP reduction is bound by its serial adds instead, so
+it is charged 3 cycles (the reduction adder latency) per accumulator add and per fold level, plus 11
+for the add of ``vs1[0]``, the port pipeline, the first read and the write. For example
+``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 68, and
+``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 113) is treated as long. The charge of a tag is
+released when it completes. An instruction whose own charge exceeds the budget is treated as long.
+With the default budget of 72 cycles a committed chain drains in at most 72 cycles, which leaves 24
+of the 96 for the oldest uncommitted instruction to reach its boundary and for bank conflicts.
 
 A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
 faulting element finish, nothing at or past it is written, and the response carries the cause,
@@ -310,9 +313,9 @@ with data and strobes in separate arrays of at most 4,096 bits each.
 Permutes and reductions
 -----------------------
 
-The mask and permute units share one register-file port (``bv_xlane_port``). A sequencer hands it
-one step at a time, the EGs that step reads, and the port returns the step with its operands two
-cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
+The mask and permute units each reach the register file through their own copy of
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
+and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
 up to eight instructions in contexts. An instruction takes a context when the one before it
 has issued its last step, and leaves it when its last write has happened and it has reported.
 That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
@@ -394,6 +397,12 @@ and 407 after seven.
 
 Each FMA core (``bv_fma_core``) is three stage modules in a row: ``bv_fma_front`` ends at cut 1,
 ``bv_fma_sum`` holds cuts 2 and 3, and ``bv_fma_round`` holds cuts 4 and 5.
+
+The FPU sequencer decides to issue late in the cycle, because the decision waits for the write
+slot grant. The stage 1 data registers of the FMA cores, the converters and the single-cycle
+operations therefore load on the operation decode and the active bits alone, and the issue
+valid drives only the valid flops. A register that loads without an issue is never read,
+because the next stage loads only behind a valid.
 
 .. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
    :header-rows: 1
@@ -527,11 +536,12 @@ chain runs as follows.
      - WLAST handshake
 
 Two cycles are lost after the ALU. The store cannot query the scoreboard while the load
-writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first announce and
-then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle after the beat,
-as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4 to 7 met the ALU's
-reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met the multiplier's
-writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave 13 cycles.
+writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first
+announce and then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle
+after the beat, as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4
+to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met
+the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
+13 cycles.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed

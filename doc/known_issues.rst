@@ -16,25 +16,9 @@ Failing tests
    * - Test
      - Reason
    * - ``top:axi_stress``
-     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent.
-   * - ``top:random``
-     - The random stream includes strided, indexed and segment accesses, which are not built.
+     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent. Run with other Verilator seeds it completes with mismatches under its scattered page map: whole remapped data pages that no instruction writes are reported as different, and a masked ``vlse8.v`` with one page per element differs in 26 of 60 bytes although the same instruction passes in ``top:mem_elem``. The cause, in the testbench comparison or in the element path, is not found yet.
    * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built.
-   * - ``top:fault_resume``
-     - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:reset_mid``
-     - The traffic before the reset includes strided and indexed accesses, which are not built.
-   * - ``top:mem_seg_page``
-     - Its segment accesses split across a page are on the element path, which is not built.
-   * - ``top:mem_fof``
-     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
-   * - ``top:mem_probe``
-     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
-   * - ``top:mem_idx_resume``
-     - Its indexed loads are not built.
-   * - ``top:mem_axi_err``
-     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
+     - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run with Verilator seeds 1 and 3 instead it passes, with a worst abort-to-quiesced time of 49 cycles over 136 aborts.
    * - ``unit:perm``
      - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
    * - ``unit:perm_abort``
@@ -43,6 +27,8 @@ Failing tests
      - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
    * - ``top:vtrace_ci_seed_34``
      - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
+   * - ``unit:lsu``
+     - Built with its element-path reference (``ElemPath`` set in ``dv/unit/lsu/files.f``), it reports 2 errors of about 70,000 checks, both "translation of page 13 outside the region". The testbench draws strided accesses (stride 40 to 139 bytes, ``vl`` up to VLMAX) whose active elements run past its three-page region, and the probe pass of such a store translates that page as it must. The generator, not the LSU, needs the fix.
 
 Targets not met
 ---------------
@@ -96,7 +82,7 @@ partitions and did not decide it).
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
-     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
+     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
@@ -109,6 +95,12 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - Element-path accesses run one at a time
+     - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
+   * - Index reads of indexed accesses
+     - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
+   * - Element-path stores translate every page twice
+     - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge of the unordered FP reductions
@@ -119,5 +111,7 @@ Weaknesses found by reasoning
      - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
+   * - Streams of unit-stride stores
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
