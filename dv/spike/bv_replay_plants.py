@@ -10,15 +10,14 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 import bv_run_tests  # noqa: E402
 
-# Deliberate test bugs. Each row changes one record of a copy of a trace and names the
-# mismatch that the replay must print for it. The traces themselves are never changed.
-#   name          record  site                                         change
-#   vreg element  V       first vector result of an integer OPIVV/OPIVX/OPIVI instruction with vl > 0
-#                                                                      byte 0 of the register inverted
-#   scalar result R x     first vmv.x.s, vcpop.m or vfirst.m result    bit 0 inverted
-#   vxsat write   C vxsat first vxsat write of a fixed-point instruction
-#                                                                      value inverted
-#   fflags write  C fflags first fflags write of an FP instruction     lowest clear flag set
+# Deliberate test bugs. Each row changes one record of a copy of a trace, and the replay must
+# print a mismatch for it. The traces themselves are never changed.
+#
+#   test bug        record     site                                           change
+#   vreg element    V          first integer OPIVV/OPIVX/OPIVI result, vl > 0  byte 0 inverted
+#   scalar result   R x        first vmv.x.s, vcpop.m or vfirst.m result       bit 0 inverted
+#   vxsat write     C vxsat    first vxsat write of a fixed-point instruction  value inverted
+#   fflags write    C fflags   first fflags write of an FP instruction         lowest clear flag set
 PLANTS = ("vreg element", "scalar result", "vxsat write", "fflags write")
 
 
