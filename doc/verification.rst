@@ -53,6 +53,15 @@ The reference model computes the six reductions itself (``dv/tb/bv_tb_fred.svh``
 checked against each other without the unit. In the top-level tests a vector's value and flags
 are the expected ones, and the model's own result is compared with them as well.
 
+``top:intr_fred`` loads the operands of each LMUL 8 ``vfredosum`` or ``vfwredosum`` first, so
+the reduction is the oldest uncommitted instruction, and raises ``abort_req_i`` within the
+reduction's own run time (5 to 20 + 2 x active elements cycles after its issue). Every reduction
+must be interrupted at least once. The resumed run must end equal to the unbroken run,
+``fflags`` included, and the interrupted response must carry ``vstart`` 0 and no flags.
+
+With the FP reductions built, ``top:fred`` runs about 7,200 cycles, ``top:dr9`` about 2,000,
+``top:intr_fred`` about 2,600 and ``top:short_stream`` about 400, each in a few seconds.
+
 Spike replay
 ------------
 
