@@ -99,8 +99,9 @@ Memory corner tests
 
 These top-level tests take their expected values from the reference model. In the model a
 strided, indexed or segment load also faults on a beat that the AXI memory model will answer with
-SLVERR or DECERR, as a load access fault at the first active element touching that beat. Each
-run takes a few seconds of simulation.
+SLVERR or DECERR, as a load access fault at the first active element touching that beat. On the
+current design they run for about 12,400 (``top:mem_seg_page``), 5,000 (``top:mem_fof``), 2,300
+(``top:mem_idx_resume``), 1,400 (``top:mem_axi_err``) and 1,100 (``top:mem_probe``) cycles.
 
 .. list-table::
    :header-rows: 1

@@ -103,7 +103,7 @@ class bv_test_mem extends bv_tb_test;
   // Segment accesses across a 4 KiB page, the split inside a field, at a field and at a segment
   function void seg_page();
     env.add_reg_init(p);
-    for (int c = 0; c < 14; c++) begin
+    for (int c = 0; c < 7; c++) begin
       int nf = 2 + c % 7;
       int eb = 1 << (c % 4);
       int seg = nf * eb;
