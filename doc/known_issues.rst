@@ -87,6 +87,8 @@ partitions and did not decide it).
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
      - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
+   * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
+     - ``unit:lsu`` fails on its own (see the failing tests above), so ``make mutants`` counts these rows as killed whatever the fault does. Their kills mean nothing until ``unit:lsu`` passes. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged. M23 and M27 were run after the move and are killed by ``unit:memif``.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
