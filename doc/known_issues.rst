@@ -15,22 +15,16 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:axi_stress``
-     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent. Run with other Verilator seeds it completes with mismatches under its scattered page map: whole remapped data pages that no instruction writes are reported as different, and a masked ``vlse8.v`` with one page per element differs in 26 of 60 bytes although the same instruction passes in ``top:mem_elem``. The cause, in the testbench comparison or in the element path, is not found yet.
-   * - ``top:intr_latency``
-     - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run by hand with ``+verilator+seed+1`` instead (same ``+SEED=4``) it passes, with a worst abort-to-quiesced time of 54 cycles over 138 aborts against the bound of 96.
-   * - ``top:dr9``
-     - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
-   * - ``top:fred``
-     - FP reductions are not built, so every vector is answered with cause 2.
-   * - ``top:intr_fred``
-     - FP reductions are not built, so no abort finds an ordered reduction in flight.
-   * - ``top:short_stream``
-     - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
-   * - ``top:kernel_a``
-     - Measures 13 cycles against the limit of 12 (see below).
    * - ``unit:lsu``
-     - Built with its element-path reference (``ElemPath`` set in ``dv/unit/lsu/files.f``), it reports 2 errors of about 70,000 checks, both "translation of page 13 outside the region". The testbench draws strided accesses (stride 40 to 139 bytes, ``vl`` up to VLMAX) whose active elements run past its three-page region, and the probe pass of such a store translates that page as it must. The generator, not the LSU, needs the fix.
+     - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
+   * - ``unit:perm``
+     - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
+   * - ``unit:perm_abort``
+     - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
+   * - ``top:vtrace_ci_seed_32``
+     - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
+   * - ``top:vtrace_ci_seed_34``
+     - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
 
 Targets not met
 ---------------
@@ -41,10 +35,8 @@ Targets not met
 
    * - Target
      - Best figure and reason
-   * - Kernel A within 12 cycles of the load's last R beat (``top:kernel_a`` in ``make test``)
-     - 13 cycles after two attempts (15 before the per-bank write buffers). The LSU announces each load EG one cycle after its data beat instead of in the beat's own cycle, and the ALU trails the multiplier by four cycles instead of two because of one read-bank conflict (five reads per EG against four banks) and one write-bank collision.
    * - 99% of 2,000 Spike replays (``make regress``)
-     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
+     - 97.20% (1,944 of 2,000) on the integrated design. 54 of the 56 failing seeds stop only on FP reductions issued with ``vl`` 0 that report stale ``fflags`` (the cause of ``top:vtrace_ci_seed_32`` and ``34``), and every other check in those runs passes, so that fix alone gives 99.90%. Seeds 1136 and 1332 fail only the store-order check, on ``vs8r.v`` spills of registers that no trace record wrote, with the final memory and registers matching. Its cause is not found yet, and it may be the testbench's write log rather than the unit. An earlier run, before the element path and the FP reductions were built, matched 0.90%.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
 
@@ -57,8 +49,6 @@ Features not built
 
    * - Feature
      - Reason
-   * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
-     - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
@@ -81,12 +71,14 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
+   * - M06 and M29 (``bv_perm``)
+     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
-     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
+     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` fails on its own (see the failing tests above), so ``make mutants`` counts these rows as killed whatever the fault does. Their kills mean nothing until ``unit:lsu`` passes. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged. M23 and M27 were run after the move and are killed by ``unit:memif``.
    * - M05 and M25 (removed)
@@ -109,11 +101,15 @@ Weaknesses found by reasoning
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
-   * - Short instructions in the mask and permute units
-     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG (``top:short_stream`` measures 0.408 EG per cycle for mask logic and for slides).
+   * - Commit budget charge of the unordered FP reductions
+     - Decode charges 40 plus the EGs, but the adds of an unordered FP reduction depend on each other at the adder latency of 3. Counted from the RTL, an LMUL 8 ``vfredusum`` at SEW 32 takes about 65 cycles and an LMUL 8 ``vfwredusum`` about 110, more than the 72-cycle budget, so a committed one can stretch the 96-cycle interrupt bound. Not measured by a test yet.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
-   * - Random initial state at the first clock edge
-     - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
+   * - FPU results are not forwarded
+     - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
+   * - ALU ahead of older writers on the write buffer
+     - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
+   * - Streams of unit-stride stores
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.

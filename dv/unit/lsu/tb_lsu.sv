@@ -8,9 +8,9 @@
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_lsu #(
-    // The element path (strided, indexed, segment) is answered as illegal until it is built;
-    // with ElemPath set the testbench checks it against the reference below instead
-    parameter bit ElemPath = 1'b0
+    // Strided, indexed and segment accesses are checked against the reference below; cleared,
+    // the testbench expects them to be answered as illegal, as before the element path existed
+    parameter bit ElemPath = 1'b1
 );
 
   import bv_pkg::*;
@@ -353,13 +353,13 @@ module tb_lsu #(
   // First active element at or after vstart whose bytes touch a faulting page, or for an
   // element-path load a beat with a read error
   function automatic int find_fault(insn_t in, int vstart, output int cause,
-                                    output longint unsigned tval, output longint unsigned tval_alt);
+                                    output longint unsigned tval);
     int evl;
     int deb;
     bit precise_err;
     evl = insn_evl(in);
     deb = insn_deb(in);
-    precise_err = insn_elem(in) && !in.store && in.umop != UmopFof;
+    precise_err = insn_elem(in) && !in.store;
     for (int i = vstart; i < evl; i++) begin
       if (insn_masked(in) && !ref_v0(i)) continue;
       for (int f = 0; f < insn_fields(in); f++) begin
@@ -372,13 +372,11 @@ module tb_lsu #(
             if (fault_map[vpn] == 1) cause = in.store ? 15 : 13;
             else cause = in.store ? 7 : 5;
             tval = (b == 0) ? va : (vpn << 12);
-            tval_alt = tval;
             return i;
           end
           if (precise_err && err_beats.exists(to_pa(va) & ~64'(BeatBytes - 1))) begin
-            cause    = 5;
-            tval     = (b == 0) ? va : (va & ~64'(BeatBytes - 1));
-            tval_alt = va - 64'(b);
+            cause = 5;
+            tval  = (b == 0) ? va : (va & ~64'(BeatBytes - 1));
             return i;
           end
         end
@@ -416,7 +414,9 @@ module tb_lsu #(
   function automatic void make_elem(ref insn_t in);
     int l2;
     int regs;
-    int span;
+    int fb;
+    longint unsigned mag;
+    longint unsigned extent;
     in.store = ($urandom_range(99) < 40);
     in.sew = $urandom_range(3);
     in.lmul = $urandom_range(2) - 1;
@@ -444,7 +444,6 @@ module tb_lsu #(
     in.vd = 8 * (1 + $urandom_range(1));
     in.vs2 = 24;
     in.vm = ($urandom_range(99) < 60);
-    in.vstart = ($urandom_range(99) < 10) ? $urandom_range(in.vl) : 0;
     // strides of 0, of one element, across lines and pages, and negative
     case ($urandom_range(4))
       0: in.stride = 0;
@@ -453,11 +452,21 @@ module tb_lsu #(
       3: in.stride = 64'(4096 + 8 * $urandom_range(8));
       default: in.stride = -64'(24 + $urandom_range(200));
     endcase
-    span = (in.mop == MopStrided) ? 4096 : 2048;
-    in.base = Region + 64'(4096 + $urandom_range(span));
-    if (in.mop == MopStrided && in.stride >= 4096 && in.vl > 2) in.vl = 2;
-    if (in.mop == MopStrided && in.stride[63]) in.base = Region + 64'(RegionPages * 4096 - 600);
-    if (in.mop == 0) in.base = Region + 64'(4096 - $urandom_range(64));
+    // place every byte of the access inside the region
+    fb = (in.nf + 1) << in.sew;
+    if (in.mop == MopStrided) begin
+      mag = in.stride[63] ? -in.stride : in.stride;
+      if (mag != 0 && (in.vl - 1) * mag + fb > RegionPages * 4096)
+        in.vl = (RegionPages * 4096 - fb) / mag + 1;
+      extent = (in.vl - 1) * mag + fb;
+      in.base = Region + 64'($urandom_range(RegionPages * 4096 - extent));
+      if (in.stride[63]) in.base = in.base + (in.vl - 1) * mag;
+    end else if (insn_indexed(in)) begin
+      in.base = Region + 64'($urandom_range(RegionPages * 4096 - 2048 - fb));
+    end else begin
+      in.base = Region + 64'(4096 - $urandom_range(64));
+    end
+    in.vstart = ($urandom_range(99) < 10) ? $urandom_range(in.vl) : 0;
   endfunction
 
   // Random program
@@ -1080,10 +1089,8 @@ module tb_lsu #(
           int    f;
           int    cause;
           longint unsigned tval;
-          longint unsigned tval_alt;
           in = prog[win[p].insn];
-          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval,
-                                                               tval_alt);
+          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval);
           if (insn_elem(in) && !ElemPath) begin
             check(
                 done.exc && done.cause == CauseIllegal && done.tval == '0 && int'(done.vstart) == win[p].vstart,
@@ -1111,8 +1118,7 @@ module tb_lsu #(
             void'(win.pop_back());
           end else if (f >= 0 && !(in.umop == UmopFof && f > 0)) begin
             check(
-                done.exc && int'(done.cause) == cause && (done.tval == tval || done.tval == tval_alt)
-                  && int'(done.vstart) == f,
+                done.exc && int'(done.cause) == cause && done.tval == tval && int'(done.vstart) == f,
                 $sformatf(
                 "fault report: exc %0d cause %0d/%0d tval %h/%h vstart %0d/%0d",
                 done.exc,
@@ -1407,7 +1413,8 @@ module tb_lsu #(
   initial begin
     int unsigned t0;
     int unsigned egs;
-    int store_egs[3] = '{1, 2, 4};
+    int store_egs[3];
+    store_egs = '{1, 2, 4};
     passed = 0;
     failed = 0;
     cycle  = 0;
