@@ -329,10 +329,11 @@ one-EG output buffer.
 
 Integer reductions and ``vfredusum`` and ``vfwredusum`` use a fixed order, which the checker
 reproduces exactly. Inactive elements (masked off or past ``vl``) are replaced by the identity of
-the operation, which for the FP sum is -0.0, or +0.0 when rounding down. The source EGs are first
-added element by element into one EG-wide accumulator in EG order. The accumulator's elements
-are then combined by a log-step butterfly: at each step with half-width ``h`` (``h`` = E/2, E/4,
-..., 1, where E is the number of elements per EG), element ``i`` becomes ``acc[i] + acc[i + h]``
+the operation, which for the FP sum is -0.0, or +0.0 when rounding down. When ``vl`` is
+nonzero but no element is active, every FP reduction writes ``vs1[0]`` unchanged into ``vd[0]``
+and raises no flag, as Spike does. The source EGs are first added element by element into one
+EG-wide accumulator in EG order. The accumulator's elements are then combined by a log-step
+butterfly: at each step with half-width ``h`` (``h`` = E/2, E/4, ..., 1, where E is the number of elements per EG), element ``i`` becomes ``acc[i] + acc[i + h]``
 for ``i < h``. Finally the result is ``acc[0] + vs1[0]``. Spike sums in element order, so for
 these two instructions the checker takes its expected value from this order, never from Spike.
 ``vfredosum`` and ``vfwredosum`` add the active elements one at a time in element order.
@@ -351,9 +352,9 @@ without an add.
 Every add depends on the one before it, so the datapath issues one add every three cycles and
 bypasses each result into the next add. It holds one source EG and asks for the next one only
 once the held EG has gone into the adder, which keeps the port pipeline full without a larger
-buffer. With no active element, ``vd[0]`` takes ``vs1[0]`` unchanged and no flag is raised. The
-``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported with
-completion. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
+buffer. The ``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported
+with completion, and they are cleared when the reduction leaves the unit, so a later reduction
+with ``vl`` 0 reports none. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
 the final add, so about 57 cycles after its first source EG arrives. A widening sum doubles the
 accumulator adds.
 

@@ -19,14 +19,12 @@ Failing tests
      - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent. Run with other Verilator seeds it completes with mismatches under its scattered page map: whole remapped data pages that no instruction writes are reported as different, and a masked ``vlse8.v`` with one page per element differs in 26 of 60 bytes although the same instruction passes in ``top:mem_elem``. The cause, in the testbench comparison or in the element path, is not found yet.
    * - ``top:intr_latency``
      - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run with Verilator seeds 1 and 3 instead it passes, with a worst abort-to-quiesced time of 49 cycles over 136 aborts.
+   * - ``top:short_stream``
+     - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes below come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
    * - ``unit:perm``
      - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
    * - ``unit:perm_abort``
      - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
-   * - ``top:vtrace_ci_seed_32``
-     - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
-   * - ``top:vtrace_ci_seed_34``
-     - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
 
 Targets not met
 ---------------

@@ -349,10 +349,13 @@ module bv_perm_fred
       any_active_q  <= 1'b0;
       flags_q       <= '0;
     end else if (flush_i) begin
-      phase_q     <= PhaseIdle;
-      live_q      <= '0;
-      pending_q   <= 1'b0;
-      src_valid_q <= 1'b0;
+      // A reduction with vl 0 never sends a step, so the flags of the last one must not stay
+      phase_q      <= PhaseIdle;
+      live_q       <= '0;
+      pending_q    <= 1'b0;
+      src_valid_q  <= 1'b0;
+      any_active_q <= 1'b0;
+      flags_q      <= '0;
     end else begin
       live_q <= {live_q[Latency-2:0], add_valid};
 
