@@ -20,11 +20,7 @@ Failing tests
    * - ``top:intr_latency``
      - With its random initial state (seed 4) the commit assertion ``a_scalar_units`` fires at the first clock edge (see the weaknesses below). Run with Verilator seeds 1 and 3 instead it passes, with a worst abort-to-quiesced time of 49 cycles over 136 aborts.
    * - ``top:short_stream``
-     - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes below come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
-   * - ``unit:perm``
-     - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
-   * - ``unit:perm_abort``
-     - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
+     - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
 
 Targets not met
 ---------------
@@ -71,8 +67,6 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
-   * - M06 and M29 (``bv_perm``)
-     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
