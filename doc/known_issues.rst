@@ -17,14 +17,8 @@ Failing tests
      - Reason
    * - ``unit:lsu``
      - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
-   * - ``unit:perm``
-     - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
-   * - ``unit:perm_abort``
-     - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
-   * - ``top:vtrace_ci_seed_32``
-     - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
-   * - ``top:vtrace_ci_seed_34``
-     - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
+   * - ``top:short_stream``
+     - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
 
 Targets not met
 ---------------
@@ -71,8 +65,6 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
-   * - M06 and M29 (``bv_perm``)
-     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
