@@ -17,7 +17,8 @@ module bv_fpu
     parameter  type         res_t    = bv_lane_res_t,
     parameter  int unsigned Latency  = 5,
     localparam int unsigned Dlen     = dlen(Cfg),
-    localparam int unsigned Lanes    = Cfg.Lanes
+    localparam int unsigned Lanes    = Cfg.Lanes,
+    localparam int unsigned TagW     = tag_w(Cfg)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -26,7 +27,7 @@ module bv_fpu
     input  uop_t                                uop_i,
     input  logic    [ Cfg.Window-1:0]           kill_i,
     input  logic                                abort_i,
-    input  logic    [            3:0]           abort_tag_i,
+    input  logic    [       TagW-1:0]           abort_tag_i,
     // Scoreboard
     output query_t                              sb_query_o,
     input  logic                                sb_ok_i,
