@@ -40,7 +40,7 @@ Failing tests
    * - ``top:intr_fred``
      - FP reductions are not built, so no abort finds an ordered reduction in flight.
    * - ``unit:perm``
-     - The testbench checks the six FP reductions (value, ``fflags``, restart after an abort) against the FP reduction model of the top-level testbench, and the permute unit still answers them as illegal instructions.
+     - The testbench checks the six FP reductions (value, ``fflags``, restart after an abort) against the FP reduction model of the top-level testbench, and the permute unit still answers them as illegal instructions. With the FP reductions built, a reduction at ``vl`` 0 still reports NX in its done report (seen on a trial merge).
    * - ``unit:perm_abort``
      - Same as ``unit:perm``: its random draws include FP reductions, which the permute unit still answers as illegal instructions.
    * - ``top:short_stream``
