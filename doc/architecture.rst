@@ -24,10 +24,10 @@ Units
      - Top module
      - Job
    * - Issue and decode
-     - ``bv_issue``
+     - ``bv_issue``, ``bv_decode``
      - 8-entry instruction queue, decode of one instruction per cycle, ``vtype``, ``vl``, ``vstart`` and ``vxrm`` state, the ``vsetvl`` family, legality checks, tag allocation and in-order dispatch
    * - Commit and trap
-     - ``bv_commit``
+     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``
      - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, bus-error syndrome
    * - Scoreboard
      - ``bv_scoreboard``
@@ -48,8 +48,8 @@ Units
      - ``bv_mask``
      - mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``
    * - Permute and reduction
-     - ``bv_perm``
-     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, reductions
+     - ``bv_perm``, ``bv_perm_fred``
+     - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, integer and FP reductions
    * - Load-store
      - ``bv_lsu``
      - every RVV memory instruction, the pre-translation queue, the translation port, realignment, memory ordering
@@ -98,6 +98,11 @@ operand, ``frm``, ``vxrm``, the store count for memory ordering, and the physica
 register operand. Decode computes the ranges once so the scoreboard and the sequencers never
 need LMUL arithmetic.
 
+Decode is split by instruction class. ``bv_decode_opv`` holds the OP-V table, ``bv_decode_mem``
+gives a memory instruction its access shape, register groups, ``vl`` and legality, and
+``bv_decode_cfg`` handles ``vsetvl`` and the CSR instructions. ``bv_decode`` applies the common
+SEW, LMUL and overlap rules and builds the micro-op.
+
 ``vsetvl`` instructions and CSR instructions finish in decode and go straight to commit with their
 result. Illegal instructions take a tag and are reported in order with cause 2. Dispatch gives
 every other micro-op a tag from the commit window and places it in its unit's input queue, in
@@ -106,8 +111,8 @@ decode copy of ``vstart`` returns to zero, because only the first instruction af
 return sees a nonzero ``vstart``. A fault-only-first load stops decode until the LSU has resolved
 its final ``vl``.
 
-Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit`` keeps the
-committed copy of each. It updates them when a ``vsetvl`` or CSR tag commits and when a
+Decode's ``vtype``, ``vl``, ``vxrm`` and ``vstart`` run ahead of commit. ``bv_commit_csr`` keeps the
+committed copy of each, and the bus-error syndrome. It updates them when a ``vsetvl`` or CSR tag commits and when a
 fault-only-first load commits with a trimmed ``vl``. It sets the committed ``vstart`` from every
 exception and interrupted response and clears it when any other instruction commits, except a CSR
 write to ``vstart``. Every flush reloads decode's copy from the committed copy before
@@ -143,7 +148,11 @@ destination or a narrowing source covers twice the EGs of the other side. Writer
 destination EGs in increasing order and readers read their sources in increasing order.
 
 Each unit asks one question per cycle: may this tag read these source EGs and write this
-destination EG now. The answer is computed against every older tag in parallel on flops.
+destination EG now. The answer is computed against every older tag in parallel on flops. The
+mask and permute units hold several instructions at once, reading for one while the results of
+an earlier one wait in their write queue, so each of them also has a write-only question of its
+own. Its read question and its write question name different tags and are answered in the same
+cycle, which lets a stream of one-EG instructions move one EG per cycle.
 
 * Read of EG ``p`` (RAW): no older tag writes ``p`` with its write pointer at or below ``p``.
 * Write of EG ``p`` (WAR): no older tag reads ``p`` with its read pointer at or below ``p``.
@@ -161,7 +170,9 @@ A writer announces each write one cycle ahead, and a bank returns the new data t
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the
 announce cycle, and the bank arbitration for a chained read happens in that same cycle, so the
 read lands in the write cycle. A consumer therefore reads an EG in the cycle its producer writes
-it, with no extra arbitration cycle per hop.
+it, with no extra arbitration cycle per hop. When the producer is the ALU or the multiplier and
+its write covers every byte of the EG, the chained read takes the data from the producer's write
+bus instead of the bank, so it needs no bank read port (see the register file below).
 
 Register file
 -------------
@@ -173,15 +184,31 @@ in different banks in most cases. For example ``v0``, ``v4``, ``v8`` and ``v16``
 banks 0, 2, 1 and 3.
 
 A read request names a tag, a physical EG and an operand slot. The arbiter grants at most one
-request per bank per cycle, oldest tag first, and the data arrives in the next cycle. Operand
-queues of at least two EGs per operand let a sequencer read ahead around conflicts. A
-fixed-latency unit reserves the write port of the destination bank for the cycle its result
+request per bank per cycle, oldest tag first, and the data arrives in the next cycle. Requests
+for the EG that a bank is reading share that read. Operand queues of at least two EGs per operand
+let a sequencer read ahead around conflicts.
+
+Chained reads of ALU and multiplier results are forwarded. With every fixed-latency announce the
+ALU and the multiplier also say whether the write is full, which is the case when every element of
+the step is active and the step is not one half of a narrowing result. A read request for the
+announced EG in that cycle is granted without a bank port, and in the next cycle it gets the
+unit's write data, which is what the bank will hold. A partial write still needs the old
+bytes, so its readers go through the bank arbiter as before. FPU writes carry no such flag and
+are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
+multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
+
+A fixed-latency unit reserves the write port of the destination bank for the cycle its result
 leaves the pipeline. A variable-latency writer raises an announce in cycle ``N``, is granted if
 no reservation and no older writer holds that bank for cycle ``N + 1``, and presents its data in
 cycle ``N + 1``. Each bank also has a one-entry write buffer. A variable-latency writer that meets
 a reserved write on its bank is still granted when the buffer will be free, and its data waits in
-the buffer until the port is idle. The port drains the buffer first, so writes to one EG reach
-the bank in order, and a read sees the buffered data and both arriving writes, oldest first.
+the buffer until the port is idle. The one-stage ALU reserves in its announce cycle, exactly like
+a variable writer, so it may take the buffer in the same way. It then has priority over the
+variable writers, including the LSU, because its issue cannot wait on their grants without a
+combinational loop through the scoreboard. A bank therefore takes at most two writes per cycle,
+one to the port and one to the buffer. The port drains the buffer first, so writes to one EG
+reach the bank in order, and a read sees the buffered data and both arriving writes, oldest
+first.
 
 Commit, traps and interrupts
 ----------------------------
@@ -204,16 +231,19 @@ they can be aborted. These are the integer divider, FP divide and square root, s
 and segment memory instructions, ``vrgather`` and ``vrgatherei16``, and the ordered FP reductions.
 Instructions that return a scalar commit when the value is known.
 
-The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain
-of dependent committed instructions drains one latency per hop, not one cycle per EG. The
-charges are ALU 2, multiplier 4, FPU 6, mask and permute 3, integer reductions 12 and unordered FP
-reductions 40, each plus the EG count, and a memory instruction 32 (a 30-cycle round trip plus
-realignment and write) plus its EGs. Once every burst of a load has landed in the LROB its memory
-charge drops to 2, because only realignment and the register write are left. The charge of a
-tag is released when it completes. An instruction whose own charge exceeds the budget is
-treated as long. With the default budget of 72 cycles a committed chain drains in at most 72
-cycles, which leaves 24 of the 96 for the oldest uncommitted instruction to reach its boundary
-and for bank conflicts.
+The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain of
+dependent committed instructions drains one latency per hop, not one cycle per EG. The charges are
+ALU 2, multiplier 4, FPU 6, mask and permute 3 and integer reductions 12, each plus the EG count,
+and a memory instruction 32 (a 30-cycle round trip plus realignment and write) plus its EGs. Once
+every burst of a load has landed in the LROB its memory charge drops to 2, because only realignment
+and the register write are left. An unordered FP reduction is bound by its serial adds instead, so
+it is charged 3 cycles (the reduction adder latency) per accumulator add and per fold level, plus 11
+for the add of ``vs1[0]``, the port pipeline, the first read and the write. For example
+``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 68, and
+``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 113) is treated as long. The charge of a tag is
+released when it completes. An instruction whose own charge exceeds the budget is treated as long.
+With the default budget of 72 cycles a committed chain drains in at most 72 cycles, which leaves 24
+of the 96 for the oldest uncommitted instruction to reach its boundary and for bank conflicts.
 
 A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
 faulting element finish, nothing at or past it is written, and the response carries the cause,
@@ -246,12 +276,32 @@ masked off cannot fault.
 
 Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
-register byte order, so a misaligned base costs one extra beat. Strided, indexed and segment
-accesses move one element per cycle through an element path as single aligned beats with byte
-strobes, and an element that crosses a beat or page boundary is split in two. Strided and indexed
-stores translate all their elements in a probe pass before the first write, because no data write
-may leave before every page of the instruction is translated. Indexed accesses always run in
-element order, which satisfies both the ordered and unordered forms.
+register byte order, so a misaligned base costs one extra beat.
+
+Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``), one
+instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
+``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
+and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
+``vstart`` per cycle. An indexed access keeps one EG of its index group in a buffer, read through
+the scoreboard like any other source, and adds the selected index to the base. A field that
+crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
+with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
+
+For a load, ``bv_lsu_eld`` sends each piece as a one-beat read and remembers where its bytes go,
+with up to 16 reads in flight. Returning beats are rotated into a collect buffer, which holds
+one EG for a plain access and one segment (up to 64 bytes) for a segment access. The bytes of an
+element count only once its last piece has arrived, so a fault, an abort or a bus error inside an
+element, or inside a segment, leaves that element or segment unwritten. A drain register then
+writes the EG, or the fields of the segment one per cycle, while the next one collects. Plain
+accesses write their EGs in increasing order and chain like unit-stride loads. Segment accesses
+publish their destination at completion.
+
+For a store, ``bv_lsu_est`` first runs a probe pass over the same pieces, which only checks
+translations, because no data write may leave before every page of the instruction is
+translated. The access pass then runs the address generator again, reads each source EG once
+through the scoreboard, rotates the field into place and sends one AW and one W beat per piece.
+Indexed accesses always run in element order, which satisfies both the ordered and unordered
+forms.
 
 The memory interface allocates a free read ID and a contiguous run of LROB slots for each AR. R
 beats land in their slots in any ID order, and the LSU consumes slots strictly in allocation order.
@@ -262,6 +312,14 @@ with data and strobes in separate arrays of at most 4,096 bits each.
 
 Permutes and reductions
 -----------------------
+
+The mask and permute units each reach the register file through their own copy of
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
+and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
+up to eight instructions in contexts. An instruction takes a context when the one before it
+has issued its last step, and leaves it when its last write has happened and it has reported.
+That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
+instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 
 Slides keep the previous source EG in a register, so each source EG is read once and a slide
 moves one EG per cycle. ``vslidedown`` reads past VLMAX as zero.
@@ -281,6 +339,26 @@ are then combined by a log-step butterfly: at each step with half-width ``h`` (`
 for ``i < h``. Finally the result is ``acc[0] + vs1[0]``. Spike sums in element order, so for
 these two instructions the checker takes its expected value from this order, never from Spike.
 ``vfredosum`` and ``vfwredosum`` add the active elements one at a time in element order.
+
+The FP reductions run in ``bv_perm_fred`` on one reduction adder slice per 64-bit word of an EG
+(``bv_fred_add``, three cycles, one binary64 or two binary32 operations per slice). The first
+source EG is copied into the accumulator, and every later one is added to it in all slices at
+once. ``vfwredusum`` widens each source EG into two binary64 halves and adds the low half, then
+the high half. Each fold level of the butterfly is one add across the slices whose elements are
+below the half-width, with the other lanes fed the identity so that they raise no flag. The last
+add takes ``vs1[0]``. ``vfredmin`` and ``vfredmax`` use the same order with the canonical NaN as
+identity, which minimumNumber and maximumNumber pass over, so their result and flags equal those
+of the element order. The ordered sums keep one accumulator element and skip inactive elements
+without an add.
+
+Every add depends on the one before it, so the datapath issues one add every three cycles and
+bypasses each result into the next add. It holds one source EG and asks for the next one only
+once the held EG has gone into the adder, which keeps the port pipeline full without a larger
+buffer. With no active element, ``vd[0]`` takes ``vs1[0]`` unchanged and no flag is raised. The
+``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported with
+completion. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
+the final add, so about 57 cycles after its first source EG arrives. A widening sum doubles the
+accumulator adds.
 
 Pipelines and budgets
 ---------------------
@@ -316,6 +394,15 @@ multiplier and of the shared rounding and saturation block behind ``vsmul``, ``v
 
 Cutting stage 1 earlier would keep more bits: 3,308 before compression, 645 after five levels
 and 407 after seven.
+
+Each FMA core (``bv_fma_core``) is three stage modules in a row: ``bv_fma_front`` ends at cut 1,
+``bv_fma_sum`` holds cuts 2 and 3, and ``bv_fma_round`` holds cuts 4 and 5.
+
+The FPU sequencer decides to issue late in the cycle, because the decision waits for the write
+slot grant. The stage 1 data registers of the FMA cores, the converters and the single-cycle
+operations therefore load on the operation decode and the active bits alone, and the issue
+valid drives only the valid flops. A register that loads without an issue is never read,
+because the next stage loads only behind a valid.
 
 .. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
    :header-rows: 1
@@ -415,7 +502,8 @@ announce cycle A (the producer writes in A + 1).
 The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
 bypass covers announces of the fixed pipelines and of the LSU. Consumers of mask, permute and
 divider results are granted one cycle later, because those writers are granted in the announce
-cycle itself.
+cycle itself. The read data of a hop from the ALU or the multiplier comes from the producer's
+write bus when the write is full, and from the bank otherwise, with the same timing.
 
 Kernel A is ``vle32.v v0,(a0)``, ``vmul.vv v8,v0,v4``, ``vadd.vv v16,v16,v8``,
 ``vse32.v v16,(a1)`` at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs), with aligned addresses. From the R
@@ -424,6 +512,36 @@ realignment, one for the register write (read through by the multiplier), three 
 one write (read through by the ALU), one ALU stage, one write (read through by the store), one
 cycle of store realignment into the write-data buffer and one for the W beat. That is 10 cycles
 against the limit of 12 to the WLAST handshake.
+
+``top:kernel_a`` measures 11 cycles in ``make test``. With the last R handshake in cycle R, the
+chain runs as follows.
+
+.. list-table:: Kernel A, last element group
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R + 1
+     - The LSU announces ``v0`` EG 7 (the LROB bypass register holds the beat) and the multiplier
+       reads it through the bank
+   * - R + 3
+     - The multiplier issues EG 7
+   * - R + 5
+     - The multiplier announces ``v8`` EG 7 and the ALU reads it from the multiplier's write bus
+   * - R + 7
+     - The ALU issues and announces ``v16`` EG 7
+   * - R + 9
+     - The store reads ``v16`` EG 7
+   * - R + 11
+     - WLAST handshake
+
+Two cycles are lost after the ALU. The store cannot query the scoreboard while the load
+writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first
+announce and then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle
+after the beat, as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4
+to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met
+the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
+13 cycles.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed
@@ -445,3 +563,9 @@ exceeds 4,096 bits.
 There is one clock and one reset. The reset is asserted asynchronously and released through
 ``bv_rst_sync``. All control state is reset. Data registers are not, and no logic relies on an
 initial value.
+
+The output of ``bv_rst_sync`` is the AND of its second stage and ``rst_ni``. In silicon the
+stages clear on the reset level, so the gate changes nothing. In simulation a reset that is
+already low at time zero has no falling edge, and without the gate the stages would keep random
+initial values up to the first clock edge. The units would then run one edge unreset, and their
+assertions would see that edge as a normal cycle.

@@ -15,54 +15,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_elem``
-     - Strided, indexed and segment accesses are not built, so they are answered as illegal instructions.
-   * - ``top:mem_fault``
-     - Its later-element faults land on strided loads and stores, which are not built.
-   * - ``top:axi_stress``
-     - Its stream mixes in strided, indexed and segment accesses, which are not built. With its random initial state (seed 2) a queue assertion can also fire at the first clock edge (see the weaknesses below).
-   * - ``top:corner``
-     - The segment load split across a page is not built.
-   * - ``top:random``
-     - The random stream includes strided, indexed and segment accesses, which are not built.
-   * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built. With its random initial state (seed 4) an assertion can also fire at the first clock edge (see the weaknesses below).
-   * - ``top:fault_resume``
-     - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:dr1``
-     - The faulting long load of the DR-1 sequence is a ``vlse32.v``, which is not built.
-   * - ``top:dr2``
-     - The faulting instruction of the DR-2 sequence is a ``vlse32.v``, which is not built.
-   * - ``top:dr9``
-     - FP reductions are not built, so the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors are answered with cause 2.
-   * - ``top:fred``
-     - FP reductions are not built, so every vector is answered with cause 2.
-   * - ``top:intr_fred``
-     - FP reductions are not built, so no abort finds an ordered reduction in flight.
+   * - ``unit:lsu``
+     - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
    * - ``unit:perm``
-     - The testbench checks the six FP reductions (value, ``fflags``, restart after an abort) against the FP reduction model of the top-level testbench, and the permute unit still answers them as illegal instructions. With the FP reductions built, a reduction at ``vl`` 0 still reports NX in its done report (seen on a trial merge).
+     - The testbench checks the six FP reductions (value, ``fflags``, restart after an abort) against the FP reduction model of the top-level testbench. Every check passes except the ``fflags`` of FP reductions with ``vl`` 0, which report NX where no flag may be raised (the cause of ``top:vtrace_ci_seed_32`` and ``34``).
    * - ``unit:perm_abort``
-     - Same as ``unit:perm``: its random draws include FP reductions, which the permute unit still answers as illegal instructions.
+     - Same testbench as ``unit:perm``, failing only on FP reductions with ``vl`` 0 for the same reason.
    * - ``top:short_stream``
-     - Back-to-back one-EG mask logic instructions and slides each run at 0.408 EG per cycle (31 EGs over 76 cycles between the first and last completion reports), and the two interleaved at 0.738, against 1.0 (see the weakness below).
-   * - ``top:dr10``
-     - The element-path stores of the DR-10 sequence are not built.
-   * - ``top:rev1``
-     - The fault after the fault-only-first trim is taken on a strided load, which is not built.
-   * - ``top:reset_mid``
-     - The traffic before the reset includes strided and indexed accesses, which are not built.
-   * - ``top:kernel_a``
-     - Measures 13 cycles against the limit of 12 (see below).
-   * - ``top:mem_seg_page``
-     - Its segment accesses split across a page are on the element path, which is not built.
-   * - ``top:mem_fof``
-     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
-   * - ``top:mem_probe``
-     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
-   * - ``top:mem_idx_resume``
-     - Its indexed loads are not built.
-   * - ``top:mem_axi_err``
-     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
+     - Back-to-back one-EG instructions on independent registers run below one EG per cycle between the first and last completion reports: mask logic 0.660 (31 EGs over 47 cycles), slides 0.500 (31 over 62), the two interleaved 0.969 (31 over 32).
+   * - ``top:vtrace_ci_seed_32``
+     - Two ``vfredmax.vs`` issued with ``vl`` 0 report ``fflags`` 0x1 and 0x11 in their completion reports, where no flag may be raised. The flags look left over from an earlier reduction.
+   * - ``top:vtrace_ci_seed_34``
+     - A ``vfredosum.vs`` issued with ``vl`` 0 reports ``fflags`` 0x1, where no flag may be raised (same cause as seed 32).
 
 Targets not met
 ---------------
@@ -73,10 +37,8 @@ Targets not met
 
    * - Target
      - Best figure and reason
-   * - Kernel A within 12 cycles of the load's last R beat (``top:kernel_a`` in ``make test``)
-     - 13 cycles after two attempts (15 before the per-bank write buffers). The LSU announces each load EG one cycle after its data beat instead of in the beat's own cycle, and the ALU trails the multiplier by four cycles instead of two because of one read-bank conflict (five reads per EG against four banks) and one write-bank collision.
    * - 99% of 2,000 Spike replays (``make regress``)
-     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed, segment and FP reduction classes, which are not built.
+     - 97.20% (1,944 of 2,000) on the integrated design. 54 of the 56 failing seeds stop only on FP reductions issued with ``vl`` 0 that report stale ``fflags`` (the cause of ``top:vtrace_ci_seed_32`` and ``34``), and every other check in those runs passes, so that fix alone gives 99.90%. Seeds 1136 and 1332 fail only the store-order check, on ``vs8r.v`` spills of registers that no trace record wrote, with the final memory and registers matching. Its cause is not found yet, and it may be the testbench's write log rather than the unit. An earlier run, before the element path and the FP reductions were built, matched 0.90%.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
 
@@ -89,12 +51,6 @@ Features not built
 
    * - Feature
      - Reason
-   * - Strided, indexed and segment loads and stores (the LSU element path)
-     - Not built yet. Such an instruction is answered with an illegal-instruction exception and ``tval`` 0, so it never hangs. ``unit:lsu`` expects that answer and checks its element-path reference only when built with ``ElemPath`` set, which must be made the default when the element path lands.
-   * - FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``, ``vfwredusum``, ``vfwredosum``)
-     - Not built yet. They are answered with an illegal-instruction exception. The tree order they must follow is fixed in ``architecture.rst``, and ``dv/spike/bv_fred_tree.py`` implements it.
-   * - Precise access fault on an AXI error of an uncommitted load
-     - Needs the element path. Unit-stride reads are sent only once the instruction cannot fault, so their errors are always reported as bus errors. ``top:mem_axi_err`` checks both kinds.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
    * - ``make synth`` and ``make pnr``
@@ -117,12 +73,14 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
+   * - M06 and M29 (``bv_perm``)
+     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
-     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
+     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
@@ -135,13 +93,23 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - Element-path accesses run one at a time
+     - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
+   * - Index reads of indexed accesses
+     - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
+   * - Element-path stores translate every page twice
+     - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
-   * - Short instructions in the mask and permute units
-     - One scoreboard query per unit per cycle lets reads of one instruction and writes of another only take turns, so a stream of one-EG mask instructions runs at about two cycles per EG (``top:short_stream`` measures 0.408 EG per cycle for mask logic and for slides).
+   * - Commit budget charge of the unordered FP reductions
+     - Decode charges 40 plus the EGs, but the adds of an unordered FP reduction depend on each other at the adder latency of 3. Counted from the RTL, an LMUL 8 ``vfredusum`` at SEW 32 takes about 65 cycles and an LMUL 8 ``vfwredusum`` about 110, more than the 72-cycle budget, so a committed one can stretch the 96-cycle interrupt bound. Not measured by a test yet.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
-   * - Random initial state at the first clock edge
-     - With some random initial states (seeds 2, 4, 9 and 10 of ``top:smoke``) queue and commit assertions fire at the first clock edge. The synchronized reset can start low in simulation, so no falling edge resets the flops behind it before that edge. Silicon resets on the level; the testbench or the synchronizer model still needs a fix.
+   * - FPU results are not forwarded
+     - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
+   * - ALU ahead of older writers on the write buffer
+     - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
+   * - Streams of unit-stride stores
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.

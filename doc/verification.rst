@@ -68,10 +68,69 @@ Spike replay
 Compiled kernels are generated from seeds by ``dv/spike``, built with ``riscv64-unknown-elf-gcc``
 and run in Spike as RV64GCV with VLEN 512 and ELEN 64 with ``--log-commits``. The commit log is
 converted into a replay file that holds the initial memory, every vector instruction with its
-scalar operands, the scalar stores between them and the expected results. The core model replays
-it and the scoreboard compares every vector register, scalar result and CSR write. CI runs a fixed
-subset of seeds. ``make regress`` runs the 2,000 seeds of ``dv/cases/spike_seeds_full.txt`` and
-reports the match rate against the 99% target, with the mismatches listed.
+scalar operands, the scalar stores between them and the expected results. Each program has 16
+blocks, and each block draws one operation from a class: ``alu``, ``mul``, ``div``, ``fixp``,
+``mask``, ``perm``, ``red``, ``mem`` (unit-stride), ``smem`` (strided), ``imem`` (indexed),
+``seg``, ``ff`` (fault-only-first), ``fp``, ``fred`` (FP reductions) and ``csr``. A seed list
+holds a seed or a range per line, optionally followed by the classes that line's programs draw
+from.
+
+The core model replays a file as its issue stream, and the checks fall in three places.
+
+* The reference model executes every instruction and is compared with every vector register,
+  ``vl``, ``vtype``, ``vstart``, ``vxrm`` and ``vxsat`` write in the file. It then takes the
+  file's register values, so an FP result that the model does not compute is known from there on.
+* Every scalar result in the file (``vsetvl``, ``vmv.x.s``, ``vcpop``, ``vfirst``, ``vfmv.f.s``
+  and CSR reads) is compared with the unit's commit response. The ``fflags`` writes in the file
+  are accrued values, so the core's accrued ``fflags`` is compared with each of them as the
+  completion reports arrive in order.
+* The unit's registers and memory are compared with the model at the end, and the values stored
+  at every address are checked in program order, which covers the results that later blocks
+  overwrite.
+
+CI replays the 34 seeds of ``dv/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
+permute and unit-stride classes, and three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
+``imem``, ``seg`` and ``fred`` alone. Building their traces from scratch takes about 70 s with
+2 jobs on a loaded machine, and a replay takes about 1.5 s. ``make regress`` runs the 2,000 seeds of ``dv/cases/spike_seeds_regress.txt`` over all
+15 classes and reports the match rate against the 99% target, with one line per failing seed that
+gives the instruction and the first mismatch with its expected and seen values. A trace records a
+digest of the generator, the converter and the compiler and Spike options, and it is rebuilt only
+when that digest changes, so a second run replays only.
+
+The requirement asks for the regression in well under an hour on one machine of this kind. The
+measured runs shared their 8 cores with other jobs that kept the load near 20. With 4 jobs,
+building the 2,000 traces took 46 min of wall time (about 1.15 CPU seconds per seed), and
+replaying them on the integrated design took 24 min (1,480 CPU seconds). A run from scratch
+therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
+derived from the CPU times and was not measured on an idle machine.
+
+``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
+following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
+replay prints the named mismatch. The unchanged traces must match. It runs outside CI and takes
+about 16 s once the testbench and the CI traces are built. The ``fflags`` row relies on the check
+at each completion report. Without it the model only takes each write's value and the end of the
+test compares the last one, so a wrong write followed by a later one goes unreported.
+
+.. list-table:: Deliberate test bugs of ``make replay-plants``
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test bug
+     - Change to the copy
+     - Report required
+   * - Register element
+     - Byte 0 of the first result register of an integer ``OPIVV``, ``OPIVX`` or ``OPIVI``
+       instruction with ``vl`` above 0 is inverted
+     - The model differs from the trace on that register after that instruction
+   * - Scalar result
+     - Bit 0 of the first ``vmv.x.s``, ``vcpop.m`` or ``vfirst.m`` result is inverted
+     - Scalar result expected (trace) differs from the response
+   * - ``vxsat`` write
+     - The first ``vxsat`` write of a fixed-point instruction is inverted
+     - The model's ``vxsat`` differs from the trace after that instruction
+   * - ``fflags`` write
+     - The lowest clear flag is set in the first ``fflags`` write of an FP instruction
+     - The accrued ``fflags`` at that completion report differs from the trace
 
 Test plan
 ---------
@@ -126,15 +185,15 @@ run takes a few seconds of simulation.
    * - ``top:mem_idx_resume``
      - Indexed loads, ordered and unordered, with index EEW 16 to 64, one page per element in shuffled order, some elements straddling two pages, segments of two fields, page and access faults on three random element pages and aborts at a 30-cycle memory latency; the resumed run must equal the unbroken run
    * - ``top:mem_axi_err``
-     - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
+     - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element with ``tval`` at the element's first byte in the failing beat, a segment fault-only-first load trims ``vl`` on such an error past segment 0 and traps on one in segment 0, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
 
 The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
 element masked off, empty mask stores) between plain stores and loads, and a store that must send
 its W beats before the data of an older load of other bytes returns from a 200-cycle memory. It
-prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. Its
-element-path reference (strided, indexed and segment addresses and register layout, faults per
-segment, precise read errors on beats that always fail) is checked only when the testbench is
-built with ``ElemPath`` set, because the element path is not built yet. The memory interface
+prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. It also
+draws strided, indexed and segment accesses and checks them against its element-path reference
+(addresses and register layout, faults per segment, precise read errors on beats that always
+fail), which is on through ``ElemPath`` in its file list. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.

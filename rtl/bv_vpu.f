@@ -6,12 +6,15 @@ rtl/alu/bv_simd_pkg.sv
 rtl/lsu/bv_lsu_pkg.sv
 rtl/vrf/bv_seq_pkg.sv
 rtl/perm/bv_perm_pkg.sv
+rtl/fpu/bv_fma_pkg.sv
 rtl/fpu/bv_fred_pkg.sv
 rtl/alu/bv_alu.sv
 rtl/alu/bv_alu_lane.sv
 rtl/alu/bv_fxp_round.sv
 rtl/alu/bv_simd_add.sv
 rtl/commit/bv_commit.sv
+rtl/commit/bv_commit_abort.sv
+rtl/commit/bv_commit_csr.sv
 rtl/common/bv_age_arb.sv
 rtl/common/bv_fifo.sv
 rtl/common/bv_ram_1r1w.sv
@@ -21,8 +24,11 @@ rtl/common/bv_rst_sync.sv
 rtl/fpu/bv_fdiv_lane.sv
 rtl/fpu/bv_fdiv_unit.sv
 rtl/fpu/bv_fma_core.sv
+rtl/fpu/bv_fma_front.sv
 rtl/fpu/bv_fma_lane.sv
 rtl/fpu/bv_fma_mul.sv
+rtl/fpu/bv_fma_round.sv
+rtl/fpu/bv_fma_sum.sv
 rtl/fpu/bv_fp_add.sv
 rtl/fpu/bv_fp_csa_tree.sv
 rtl/fpu/bv_fp_cvt.sv
@@ -37,11 +43,16 @@ rtl/fpu/bv_frec7_table.sv
 rtl/fpu/bv_frsqrt7_table.sv
 rtl/issue/bv_decode.sv
 rtl/issue/bv_decode_cfg.sv
+rtl/issue/bv_decode_mem.sv
 rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_issue.sv
 rtl/lsu/bv_lsu.sv
 rtl/lsu/bv_lsu_ar.sv
 rtl/lsu/bv_lsu_bq.sv
+rtl/lsu/bv_lsu_eagen.sv
+rtl/lsu/bv_lsu_eld.sv
+rtl/lsu/bv_lsu_elem.sv
+rtl/lsu/bv_lsu_est.sv
 rtl/lsu/bv_lsu_ldwb.sv
 rtl/lsu/bv_lsu_mask.sv
 rtl/lsu/bv_lsu_store.sv
@@ -57,6 +68,8 @@ rtl/memif/bv_lrob.sv
 rtl/memif/bv_mem_if.sv
 rtl/memif/bv_wbuf.sv
 rtl/perm/bv_perm.sv
+rtl/perm/bv_perm_step.sv
+rtl/perm/bv_perm_fred.sv
 rtl/perm/bv_perm_gather.sv
 rtl/perm/bv_perm_red.sv
 rtl/perm/bv_perm_setup.sv

@@ -19,11 +19,11 @@ module bv_lsu #(
     input  uop_t uop_i,
 
     // Commit control
-    input logic [Cfg.Window-1:0] kill_i,
-    input logic [Cfg.Window-1:0] wr_perm_i,
-    input logic [           3:0] head_tag_i,
-    input logic                  abort_i,
-    input logic [           3:0] abort_tag_i,
+    input logic [        Cfg.Window-1:0] kill_i,
+    input logic [        Cfg.Window-1:0] wr_perm_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
+    input logic                          abort_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] abort_tag_i,
 
     // Scoreboard
     output bv_pkg::bv_sb_query_t   sb_query_o,
@@ -44,17 +44,17 @@ module bv_lsu #(
     input  logic                   [           Cfg.Vlen-1:0]                        v0_i,
 
     // Completion
-    output done_t       done_o,
-    output logic        idle_o,
-    output logic        safe_valid_o,
-    output logic  [3:0] safe_tag_o,
-    output logic        land_valid_o,
-    output logic  [3:0] land_tag_o,
+    output done_t                          done_o,
+    output logic                           idle_o,
+    output logic                           safe_valid_o,
+    output logic  [bv_pkg::tag_w(Cfg)-1:0] safe_tag_o,
+    output logic                           land_valid_o,
+    output logic  [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
 
     // Ordering sideband
-    input  logic [15:0] st_drained_cnt_i,
-    output logic [15:0] vld_done_cnt_o,
-    output logic [15:0] vst_done_cnt_o,
+    input  logic [Cfg.CntW-1:0] st_drained_cnt_i,
+    output logic [Cfg.CntW-1:0] vld_done_cnt_o,
+    output logic [Cfg.CntW-1:0] vst_done_cnt_o,
 
     // Translation
     output logic      xlat_req_valid_o,
@@ -79,11 +79,13 @@ module bv_lsu #(
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned VlenBytesLog = $clog2(Cfg.Vlen / 8);
   localparam int unsigned EgsLog = $clog2(egs_per_reg(Cfg));
+  localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned BqDepth = 16;
   localparam int unsigned QueryWb = 0;
   localparam int unsigned QueryStore = 1;
   localparam int unsigned QueryPrep = 2;
-  localparam int unsigned Queriers = 3;
+  localparam int unsigned QueryElem = 3;
+  localparam int unsigned Queriers = 4;
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [IdxW-1:0] idx_t;
@@ -93,158 +95,214 @@ module bv_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Queue
-  bv_lsu_entry_t  [   Depth-1:0]      ptq_q;
-  logic           [   Depth-1:0]      vld_q;
-  ptr_t                               head_q;
-  ptr_t                               tail_q;
-  ptr_t                               xl_q;
-  ptr_t                               sf_q;
-  ptr_t                               ld_q;
-  ptr_t                               st_q;
-  ptr_t                               wb_q;
-  ptr_t                               count;
-  logic           [   Depth-1:0]      killed;
-  ptr_t                               survivors;
-  logic                               intake;
-  bv_lsu_entry_t                      in_entry;
+  bv_lsu_entry_t  [                Depth-1:0]           ptq_q;
+  logic           [                Depth-1:0]           vld_q;
+  ptr_t                                                 head_q;
+  ptr_t                                                 tail_q;
+  ptr_t                                                 xl_q;
+  ptr_t                                                 sf_q;
+  ptr_t                                                 ld_q;
+  ptr_t                                                 st_q;
+  ptr_t                                                 wb_q;
+  ptr_t                                                 count;
+  logic           [                Depth-1:0]           killed;
+  ptr_t                                                 survivors;
+  logic                                                 intake;
+  bv_lsu_entry_t                                        in_entry;
 
   // Translation pointer
-  idx_t                               xl_idx;
-  bv_lsu_entry_t                      xl_e;
-  logic                               xl_live;
-  logic                               prep_need_query;
-  logic                               prep_we;
-  logic                               prep_act_a;
-  logic                               prep_act_b;
-  logic           [   ElemW-1:0]      prep_first_a;
-  logic           [   ElemW-1:0]      prep_first_b;
-  logic                               xreq_valid;
-  logic                               xreq_ready;
-  logic                               xreq_page;
-  logic           [        51:0]      xreq_vpn;
-  logic                               xl_adv;
-  logic                               xl_quick;
-  logic                               act_a_now;
-  logic                               act_b_now;
-  logic           [        63:0]      page_b_va;  // only the page number is used
-  logic                               xrsp_valid;
-  idx_t                               xrsp_idx;
-  logic                               xrsp_page;
-  logic           [    PpnW-1:0]      xrsp_ppn;
-  logic                               xrsp_pf;
-  logic                               xrsp_af;
-  logic                               rewind;
-  idx_t                               rewind_idx;
+  idx_t                                                 xl_idx;
+  bv_lsu_entry_t                                        xl_e;
+  logic                                                 xl_live;
+  logic                                                 prep_need_query;
+  logic                                                 prep_we;
+  logic                                                 prep_act_a;
+  logic                                                 prep_act_b;
+  logic           [                ElemW-1:0]           prep_first_a;
+  logic           [                ElemW-1:0]           prep_first_b;
+  logic                                                 xreq_valid;
+  logic                                                 xreq_ready;
+  logic                                                 xreq_page;
+  logic           [                     51:0]           xreq_vpn;
+  logic                                                 xl_adv;
+  logic                                                 xl_quick;
+  logic                                                 act_a_now;
+  logic                                                 act_b_now;
+  logic           [                     63:0]           page_b_va;  // only the page number is used
+  logic                                                 xrsp_valid;
+  idx_t                                                 xrsp_idx;
+  logic                                                 xrsp_page;
+  logic           [                 PpnW-1:0]           xrsp_ppn;
+  logic                                                 xrsp_pf;
+  logic                                                 xrsp_af;
+  logic                                                 rewind;
+  idx_t                                                 rewind_idx;
 
   // Ready pointer
-  idx_t                               sf_idx;
-  bv_lsu_entry_t                      sf_e;
-  bv_lsu_limit_t                      sf_lim;
-  logic                               sf_live;
-  logic                               sf_trans_done;
-  logic                               sf_st_ok;
-  logic                               sf_order_ok;
-  logic           [        15:0]      st_gap;
-  logic                               sf_adv;
-  logic                               sf_ready;
-  logic                               safe_q;
-  logic           [         3:0]      safe_tag_q;
+  idx_t                                                 sf_idx;
+  bv_lsu_entry_t                                        sf_e;
+  bv_lsu_limit_t                                        sf_lim;
+  logic                                                 sf_live;
+  logic                                                 sf_trans_done;
+  logic                                                 sf_st_ok;
+  logic                                                 sf_order_ok;
+  logic           [             Cfg.CntW-1:0]           st_gap;
+  logic                                                 sf_adv;
+  logic                                                 sf_ready;
+  logic                                                 safe_q;
+  logic           [                 TagW-1:0]           safe_tag_q;
 
   // Issue pointer
-  idx_t                               ld_idx;
-  bv_lsu_entry_t                      ld_e;
-  bv_lsu_limit_t                      ld_lim;
-  logic                               ld_live;
-  logic                               ld_abort_now;
-  logic                               ld_adv;
-  logic                               ld_skip_abort;
-  logic                               ld_none;
-  logic                               ar_start;
-  idx_t                               st_idx_q;
-  bv_lsu_entry_t                      st_e;
-  bv_lsu_limit_t                      st_lim;
-  logic                               st_live;
-  logic                               st_abort_now;
-  logic                               st_adv;
-  logic                               st_skip_abort;
-  logic                               st_none;
-  logic                               st_start;
+  idx_t                                                 ld_idx;
+  bv_lsu_entry_t                                        ld_e;
+  bv_lsu_limit_t                                        ld_lim;
+  logic                                                 ld_live;
+  logic                                                 ld_abort_now;
+  logic                                                 ld_adv;
+  logic                                                 ld_skip_abort;
+  logic                                                 ld_none;
+  logic                                                 ar_start;
+  idx_t                                                 st_idx_q;
+  bv_lsu_entry_t                                        st_e;
+  bv_lsu_limit_t                                        st_lim;
+  logic                                                 st_live;
+  logic                                                 st_abort_now;
+  logic                                                 st_adv;
+  logic                                                 st_skip_abort;
+  logic                                                 st_none;
+  logic                                                 st_start;
 
   // Read burst generator
-  logic                               ar_busy;
-  idx_t                               ar_idx;
-  logic                               ar_req;
-  logic           [   BeatW-1:0]      ar_last;
-  logic                               ar_done;
-  logic                               ar_stopped;
-  logic                               ar_abort;
-  logic                               ar_kill;
+  logic                                                 ar_busy;
+  idx_t                                                 ar_idx;
+  logic                                                 ar_req;
+  logic           [                BeatW-1:0]           ar_last;
+  logic                                                 ar_done;
+  logic                                                 ar_stopped;
+  logic                                                 ar_abort;
+  logic                                                 ar_kill;
 
   // Writeback
-  idx_t                               wb_idx;
-  bv_lsu_entry_t                      wb_e;
-  bv_lsu_limit_t                      wb_lim;
-  logic                               wb_live;
-  ptr_t                               wb_cand;
-  logic                               wb_start;
-  logic                               wb_skip;
-  logic                               wb_busy;
-  idx_t                               wb_eng_idx;
-  bv_lsu_entry_t                      wb_eng_e;
-  bv_lsu_limit_t                      wb_eng_lim;
-  logic                               wb_fin;
-  logic                               wb_wrote;
-  logic           [   ByteW-1:0]      wb_written_end;
-  logic                               wb_kill;
-  logic                               wb_q_req;
-  logic           [         6:0]      wb_q_eg;
-  logic                               wb_q_masked;
-  logic                               wb_ann_valid;
-  logic           [         6:0]      wb_ann_eg;
+  idx_t                                                 wb_idx;
+  bv_lsu_entry_t                                        wb_e;
+  bv_lsu_limit_t                                        wb_lim;
+  logic                                                 wb_live;
+  ptr_t                                                 wb_cand;
+  logic                                                 wb_start;
+  logic                                                 wb_skip;
+  logic                                                 wb_busy;
+  idx_t                                                 wb_eng_idx;
+  bv_lsu_entry_t                                        wb_eng_e;
+  bv_lsu_limit_t                                        wb_eng_lim;
+  logic                                                 wb_fin;
+  logic                                                 wb_wrote;
+  logic           [                ByteW-1:0]           wb_written_end;
+  logic                                                 wb_kill;
+  logic                                                 wb_q_req;
+  logic           [                  EgW-1:0]           wb_q_eg;
+  logic                                                 wb_q_masked;
+  logic                                                 wb_ann_valid;
+  logic           [                  EgW-1:0]           wb_ann_eg;
 
   // Store sequencer
-  logic                               st_busy;
-  idx_t                               st_idx;
-  bv_lsu_entry_t                      st_eng_e;
-  logic                               st_fin;
-  logic                               st_stopped;
-  logic           [   ByteW-1:0]      st_stop_byte;
-  logic                               st_abort;
-  logic                               st_kill;
-  logic                               st_q_req;
-  logic           [         6:0]      st_q_eg;
-  logic                               st_q_masked;
-  logic                               st_rd_valid;
-  logic           [         6:0]      st_rd_eg;
-  logic                               st_aw_valid;
-  logic                               st_aw_fire;
+  logic                                                 st_busy;
+  idx_t                                                 st_idx;
+  bv_lsu_entry_t                                        st_eng_e;
+  logic                                                 st_fin;
+  logic                                                 st_stopped;
+  logic           [                ByteW-1:0]           st_stop_byte;
+  logic                                                 st_abort;
+  logic                                                 st_kill;
+  logic                                                 st_q_req;
+  logic           [                  EgW-1:0]           st_q_eg;
+  logic                                                 st_q_masked;
+  logic                                                 st_rd_valid;
+  logic           [                  EgW-1:0]           st_rd_eg;
+  logic                                                 st_aw_valid;
+  logic                                                 st_aw_fire;
 
   // Query arbitration
-  logic           [Queriers-1:0]      q_req;
-  logic           [Queriers-1:0][3:0] q_tag;
-  logic           [Queriers-1:0]      q_gnt;
+  logic           [             Queriers-1:0]           q_req;
+  logic           [             Queriers-1:0][TagW-1:0] q_tag;
+  logic           [             Queriers-1:0]           q_gnt;
 
   // Completion
-  idx_t                               head_idx;
-  bv_lsu_entry_t                      head_e;
-  bv_lsu_limit_t                      head_lim;
-  logic                               pop;
-  done_t                              done_q;
-  bv_sb_fin_t                         fin_q;
-  bv_sb_rd_prog_t                     prog_q;
-  logic           [        15:0]      vld_cnt_q;
+  idx_t                                                 head_idx;
+  bv_lsu_entry_t                                        head_e;
+  bv_lsu_limit_t                                        head_lim;
+  logic                                                 pop;
+  done_t                                                done_q;
+  bv_sb_fin_t                                           fin_q;
+  bv_sb_rd_prog_t                                       prog_q;
+  logic           [             Cfg.CntW-1:0]           vld_cnt_q;
 
   // Landed loads
-  logic           [   Depth-1:0]      land_hit;
-  logic           [   Depth-1:0]      land_ready;
-  logic                               land_pick_valid;
-  idx_t                               land_pick;
-  logic                               land_q;
-  logic           [         3:0]      land_tag_q;
+  logic           [                Depth-1:0]           land_hit;
+  logic           [                Depth-1:0]           land_ready;
+  logic                                                 land_pick_valid;
+  idx_t                                                 land_pick;
+  logic                                                 land_q;
+  logic           [                 TagW-1:0]           land_tag_q;
 
   // Store completion
-  logic                               bq_full;
-  logic                               bq_hit;
+  logic                                                 bq_full;
+  logic                                                 bq_hit;
+
+  // Burst path outputs before the memory request mux
+  logic                                                 ar_valid;
+  logic           [                     63:0]           ar_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]           ar_len;
+  logic           [                 TagW-1:0]           ar_tag;
+  logic                                                 wb_r_ready;
+  logic           [                DataW-1:0]           wb_wr_data;
+  logic           [            BeatBytes-1:0]           wb_wr_be;
+  logic           [                     63:0]           st_aw_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]           st_aw_len;
+  logic                                                 st_w_valid;
+  logic           [                DataW-1:0]           st_w_data;
+  logic           [            BeatBytes-1:0]           st_w_strb;
+  logic                                                 st_w_last;
+
+  // Element path
+  logic                                                 el_ld_start;
+  logic                                                 el_st_start;
+  logic                                                 el_abort;
+  logic                                                 el_kill;
+  logic                                                 el_wb_go;
+  logic                                                 el_q_req;
+  bv_sb_query_t                                         el_query;
+  logic                                                 el_rd_idx_valid;
+  logic                                                 el_rd_data_valid;
+  logic           [                  EgW-1:0]           el_rd_eg;
+  bv_sb_rd_prog_t                                       el_prog;
+  logic                                                 el_ann_valid;
+  logic           [                  EgW-1:0]           el_ann_eg;
+  logic           [                DataW-1:0]           el_wr_data;
+  logic           [            BeatBytes-1:0]           el_wr_be;
+  logic                                                 el_wrote_q;
+  logic                                                 el_xreq_valid;
+  logic           [                 VpnW-1:0]           el_xreq_vpn;
+  logic                                                 el_xrsp_valid;
+  bv_lsu_page_t                                         el_xrsp;
+  logic                                                 el_ar_valid;
+  logic           [                     63:0]           el_ar_addr;
+  logic                                                 el_r_ready;
+  logic                                                 el_aw_valid;
+  logic                                                 el_aw_fire;
+  logic           [                     63:0]           el_aw_addr;
+  logic                                                 el_w_valid;
+  logic           [                DataW-1:0]           el_w_data;
+  logic           [            BeatBytes-1:0]           el_w_strb;
+  logic                                                 el_busy;
+  idx_t                                                 el_idx;
+  logic           [                 TagW-1:0]           el_tag;
+  logic                                                 el_store;
+  logic                                                 el_issued;
+  logic                                                 el_fin;
+  bv_lsu_end_e                                          el_result;
+  logic           [                ElemW-1:0]           el_vstart;
+  logic           [                      5:0]           el_cause;
+  logic           [                     63:0]           el_tval;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -264,6 +322,16 @@ module bv_lsu #(
     return (alo < bhi) && (blo < ahi);
   endfunction
 
+  // EGs per field of a segment access, log2: EMUL = LMUL * EEW / SEW, at least one register
+  function automatic logic [2:0] field_log(logic [2:0] lmul, logic [1:0] sew, logic [1:0] eew);
+    int emul;
+    emul = (lmul[2] ? int'(lmul) - 8 : int'(lmul)) + int'(eew) - int'(sew);
+    if (emul < 0) begin
+      emul = 0;
+    end
+    return 3'(emul + int'(EgsLog));
+  endfunction
+
   // Entry fields from a uop
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bv_lsu_entry_t make_entry(uop_t u);
@@ -271,14 +339,30 @@ module bv_lsu #(
     logic [63:0] first_va;
     logic [63:0] last_va;
     logic [63:0] page_b;
+    logic [ByteW-1:0] seg_bytes;
     e = '0;
     e.tag = u.tag;
     e.store = u.mem.store;
-    e.illegal = (u.mem.mop != MopUnit)
-                || (((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof)) && (u.mem.nf != '0));
+    e.elem = (u.mem.mop != MopUnit)
+             || (((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof)) && (u.mem.nf != '0));
+    e.indexed = u.mem.mop[0];
     e.fof = (u.mem.umop == UmopFof);
     e.masked = !u.vm && ((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof));
     e.eew = (u.mem.umop == UmopMask) ? 2'd0 : u.mem.eew;
+    // Indexed accesses move data at SEW and read indices at the encoded EEW
+    if (e.indexed) begin
+      e.eew  = u.sew;
+      e.ieew = u.mem.eew;
+    end
+    e.nf = e.elem ? u.mem.nf : '0;
+    seg_bytes = (ByteW'(u.mem.nf) + ByteW'(1)) << u.mem.eew;
+    unique case (u.mem.mop)
+      MopStrided: e.stride = u.scalar2;
+      MopUnit:    e.stride = 64'(seg_bytes);
+      default:    e.stride = '0;
+    endcase
+    e.vs2_eg0   = EgW'(u.vs2) << EgsLog;
+    e.field_log = field_log(u.lmul, u.sew, e.eew);
     unique case (u.mem.umop)
       UmopWhole: e.evl = ElemW'(((ByteW'(u.mem.nf) + 1'b1) << VlenBytesLog) >> e.eew);
       default:   e.evl = ElemW'(u.vl);
@@ -286,7 +370,7 @@ module bv_lsu #(
     e.vstart    = ElemW'(u.vstart);
     e.empty     = (e.vstart >= e.evl);
     e.base      = u.scalar;
-    e.eg0       = 7'(u.vd) << EgsLog;
+    e.eg0       = EgW'(u.vd) << EgsLog;
     e.st_cnt    = u.st_cnt;
     e.rs        = ByteW'(e.vstart) << e.eew;
     e.re        = ByteW'(e.evl) << e.eew;
@@ -297,7 +381,38 @@ module bv_lsu #(
     e.split     = ByteW'(page_b - e.base);
     e.lo        = first_va;
     e.hi        = e.base + 64'(e.re);
+    // The element path is ordered against every access of the other kind, as if its range
+    // were all of memory
+    if (e.elem) begin
+      e.lo        = '0;
+      e.hi        = '1;
+      e.two_pages = 1'b0;
+      e.prepped   = 1'b1;
+    end
     return e;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Engine view of an element-path entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bv_lsu_einst_t make_einst(bv_lsu_entry_t e);
+    bv_lsu_einst_t i;
+    i.tag       = e.tag;
+    i.store     = e.store;
+    i.indexed   = e.indexed;
+    i.masked    = e.masked;
+    i.fof       = e.fof;
+    i.nf        = e.nf;
+    i.deew      = e.eew;
+    i.ieew      = e.ieew;
+    i.vstart    = e.vstart;
+    i.evl       = e.evl;
+    i.base      = e.base;
+    i.stride    = e.stride;
+    i.vd_eg0    = e.eg0;
+    i.vs2_eg0   = e.vs2_eg0;
+    i.field_log = e.field_log;
+    return i;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -354,9 +469,8 @@ module bv_lsu #(
       .first_b_o(prep_first_b)
   );
 
-  assign prep_need_query = xl_live && !xl_e.illegal && !xl_e.prepped && xl_e.masked && !xl_e.empty;
-  assign prep_we         = xl_live && !xl_e.illegal && !xl_e.prepped
-                           && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
+  assign prep_need_query = xl_live && !xl_e.prepped && xl_e.masked && !xl_e.empty;
+  assign prep_we = xl_live && !xl_e.prepped && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
   assign page_b_va = xl_e.base + 64'(xl_e.split);
 
   // An unmasked entry is checked and sends its first request in one cycle. A masked one waits
@@ -371,8 +485,9 @@ module bv_lsu #(
     xreq_vpn   = xl_e.lo[63:PageBits];
     xl_adv     = 1'b0;
     if (xl_live) begin
-      if (xl_e.illegal) begin
-        xl_adv = 1'b1;
+      // The element path translates as it goes, and younger accesses wait for all of it
+      if (xl_e.elem) begin
+        xl_adv = xl_e.issued || xl_e.finished;
       end else if (xl_e.prepped || xl_quick) begin
         if (act_a_now && !xl_e.sent[0]) begin
           xreq_valid = 1'b1;
@@ -396,13 +511,13 @@ module bv_lsu #(
   ) u_xlat (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .req_valid_i       (xreq_valid),
+      .req_valid_i       (xreq_valid || el_xreq_valid),
       .req_ready_o       (xreq_ready),
-      .req_idx_i         (xl_idx),
+      .req_idx_i         (el_xreq_valid ? el_idx : xl_idx),
       .req_page_i        (xreq_page),
-      .req_tag_i         (xl_e.tag),
-      .req_vpn_i         (xreq_vpn),
-      .req_store_i       (xl_e.store),
+      .req_tag_i         (el_xreq_valid ? el_tag : xl_e.tag),
+      .req_vpn_i         (el_xreq_valid ? el_xreq_vpn : xreq_vpn),
+      .req_store_i       (el_xreq_valid ? el_store : xl_e.store),
       .abort_i           (abort_i),
       .kill_i            (kill_i),
       .xlat_req_valid_o  (xlat_req_valid_o),
@@ -427,7 +542,7 @@ module bv_lsu #(
   assign sf_lim = entry_limit(sf_e);
   assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
   assign st_gap = sf_e.st_cnt - st_drained_cnt_i;
-  assign sf_st_ok = (st_gap == '0) || st_gap[15];
+  assign sf_st_ok = (st_gap == '0) || st_gap[Cfg.CntW-1];
   assign sf_trans_done = sf_e.prepped && (!sf_e.act_a || sf_e.got[0]) && (!sf_e.act_b || sf_e.got[1]);
 
   // A load waits for older overlapping stores, a store for older overlapping loads
@@ -438,7 +553,7 @@ module bv_lsu #(
       logic other_kind;
       logic hit;
       older      = vld_q[i] && (slot_rel(idx_t'(i), idx_t'(head_q)) < rel(sf_q, head_q));
-      other_kind = !ptq_q[i].illegal && !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
+      other_kind = !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
       hit        = overlap(ptq_q[i].lo, ptq_q[i].hi, sf_e.lo, sf_e.hi);
       if (older && other_kind && hit) begin
         sf_order_ok = 1'b0;
@@ -453,7 +568,7 @@ module bv_lsu #(
     sf_adv   = 1'b0;
     sf_ready = 1'b0;
     if (sf_live) begin
-      if (sf_e.illegal || sf_e.aborting || sf_e.finished) begin
+      if (sf_e.aborting || sf_e.finished) begin
         sf_adv = 1'b1;
       end else if (sf_trans_done && sf_st_ok && sf_order_ok) begin
         sf_adv   = 1'b1;
@@ -475,14 +590,19 @@ module bv_lsu #(
     ar_start      = 1'b0;
     ld_skip_abort = 1'b0;
     ld_none       = 1'b0;
+    el_ld_start   = 1'b0;
     if (ld_live && !(ar_busy && (ar_idx == ld_idx))) begin
-      if (ld_e.illegal || ld_e.store || ld_e.issued) begin
+      if (ld_e.store || ld_e.issued) begin
         ld_adv = 1'b1;
+      end else if (el_busy && (el_idx == ld_idx)) begin
+        ld_adv = 1'b0;
       end else if (ld_abort_now) begin
         ld_skip_abort = 1'b1;
         ld_adv        = 1'b1;
       end else if (ld_e.ready) begin
-        if (ld_lim.none) begin
+        if (ld_e.elem && !ld_e.empty) begin
+          el_ld_start = !el_busy && (xl_q == ld_q);
+        end else if (ld_lim.none) begin
           ld_none = 1'b1;
           ld_adv  = 1'b1;
         end else begin
@@ -507,14 +627,19 @@ module bv_lsu #(
     st_start      = 1'b0;
     st_skip_abort = 1'b0;
     st_none       = 1'b0;
+    el_st_start   = 1'b0;
     if (st_live && !(st_busy && (st_idx == st_idx_q))) begin
-      if (st_e.illegal || !st_e.store || st_e.issued) begin
+      if (!st_e.store || st_e.issued) begin
         st_adv = 1'b1;
+      end else if (el_busy && (el_idx == st_idx_q)) begin
+        st_adv = 1'b0;
       end else if (st_abort_now) begin
         st_skip_abort = 1'b1;
         st_adv        = 1'b1;
       end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
-        if (st_lim.none) begin
+        if (st_e.elem && !st_e.empty) begin
+          el_st_start = !el_busy && (xl_q == st_q);
+        end else if (st_lim.none) begin
           st_none = 1'b1;
           st_adv  = 1'b1;
         end else begin
@@ -547,11 +672,11 @@ module bv_lsu #(
       .ppn_i      (ld_e.ppn),
       .abort_i    (ar_abort),
       .kill_i     (ar_kill),
-      .ar_valid_o (lsu2mem_o.ar_valid),
+      .ar_valid_o (ar_valid),
       .ar_ready_i (mem2lsu_i.ar_ready),
-      .ar_addr_o  (lsu2mem_o.ar_addr),
-      .ar_len_o   (lsu2mem_o.ar_len),
-      .ar_tag_o   (lsu2mem_o.ar_tag),
+      .ar_addr_o  (ar_addr),
+      .ar_len_o   (ar_len),
+      .ar_tag_o   (ar_tag),
       .busy_o     (ar_busy),
       .idx_o      (ar_idx),
       .req_o      (ar_req),
@@ -571,9 +696,9 @@ module bv_lsu #(
     wb_start = 1'b0;
     wb_skip  = 1'b0;
     if (wb_live && (!wb_busy || wb_fin)) begin
-      if (wb_e.illegal || wb_e.store || wb_e.finished) begin
+      if (wb_e.store || wb_e.finished) begin
         wb_skip = 1'b1;
-      end else if (wb_e.any_req || wb_e.issued) begin
+      end else if (!wb_e.elem && (wb_e.any_req || wb_e.issued)) begin
         wb_start = 1'b1;
       end
     end
@@ -607,7 +732,7 @@ module bv_lsu #(
       .r_valid_i     (mem2lsu_i.r_valid),
       .r_data_i      (mem2lsu_i.r_data[DataW-1:0]),
       .r_tag_i       (mem2lsu_i.r_tag),
-      .r_ready_o     (lsu2mem_o.r_ready),
+      .r_ready_o     (wb_r_ready),
       .q_req_o       (wb_q_req),
       .q_eg_o        (wb_q_eg),
       .q_masked_o    (wb_q_masked),
@@ -616,8 +741,8 @@ module bv_lsu #(
       .wr_ann_valid_o(wb_ann_valid),
       .wr_ann_eg_o   (wb_ann_eg),
       .wr_gnt_i      (vrf_wr_gnt_i),
-      .wr_data_o     (vrf_wr_data_o),
-      .wr_be_o       (vrf_wr_be_o),
+      .wr_data_o     (wb_wr_data),
+      .wr_be_o       (wb_wr_be),
       .busy_o        (wb_busy),
       .idx_o         (wb_eng_idx),
       .fin_o         (wb_fin),
@@ -625,7 +750,102 @@ module bv_lsu #(
       .written_end_o (wb_written_end)
   );
 
-  assign vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+  // Element loads take their beats once the writeback pointer reaches them, after every older
+  // load has taken its own
+  assign el_wb_go = el_busy && wb_live && (wb_idx == el_idx) && !wb_busy;
+
+  bv_lsu_elem #(
+      .Cfg(Cfg)
+  ) u_elem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (el_ld_start || el_st_start),
+      .start_idx_i    (el_ld_start ? ld_idx : st_idx_q),
+      .inst_i         (el_ld_start ? make_einst(ld_e) : make_einst(st_e)),
+      .abort_i        (el_abort),
+      .abort_all_i    (abort_i),
+      .kill_i         (el_kill),
+      .wb_go_i        (el_wb_go),
+      .v0_i           (v0_i),
+      .q_req_o        (el_q_req),
+      .query_o        (el_query),
+      .q_gnt_i        (q_gnt[QueryElem]),
+      .sb_ok_i        (sb_ok_i),
+      .rd_idx_valid_o (el_rd_idx_valid),
+      .rd_data_valid_o(el_rd_data_valid),
+      .rd_eg_o        (el_rd_eg),
+      .rd_idx_gnt_i   (vrf_rd_gnt_i[OpndVs2]),
+      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd]),
+      .rd_idx_i       (vrf_rd_data_i[OpndVs2]),
+      .rd_data_i      (vrf_rd_data_i[OpndVd]),
+      .rd_prog_o      (el_prog),
+      .wr_ann_valid_o (el_ann_valid),
+      .wr_ann_eg_o    (el_ann_eg),
+      .wr_gnt_i       (vrf_wr_gnt_i),
+      .wr_data_o      (el_wr_data),
+      .wr_be_o        (el_wr_be),
+      .xreq_valid_o   (el_xreq_valid),
+      .xreq_ready_i   (xreq_ready),
+      .xreq_vpn_o     (el_xreq_vpn),
+      .xrsp_valid_i   (el_xrsp_valid),
+      .xrsp_i         (el_xrsp),
+      .ar_valid_o     (el_ar_valid),
+      .ar_ready_i     (mem2lsu_i.ar_ready),
+      .ar_addr_o      (el_ar_addr),
+      .r_valid_i      (mem2lsu_i.r_valid),
+      .r_data_i       (mem2lsu_i.r_data[DataW-1:0]),
+      .r_err_i        (mem2lsu_i.r_err),
+      .r_ready_o      (el_r_ready),
+      .aw_valid_o     (el_aw_valid),
+      .aw_ready_i     (mem2lsu_i.aw_ready),
+      .aw_addr_o      (el_aw_addr),
+      .w_valid_o      (el_w_valid),
+      .w_room_i       (mem2lsu_i.w_ready),
+      .w_data_o       (el_w_data),
+      .w_strb_o       (el_w_strb),
+      .busy_o         (el_busy),
+      .idx_o          (el_idx),
+      .tag_o          (el_tag),
+      .store_o        (el_store),
+      .issued_o       (el_issued),
+      .fin_o          (el_fin),
+      .result_o       (el_result),
+      .vstart_o       (el_vstart),
+      .cause_o        (el_cause),
+      .tval_o         (el_tval)
+  );
+
+  assign el_abort = ptq_q[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
+  assign el_kill = el_busy && kill_i[el_tag];
+  assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
+  assign el_xrsp = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
+
+  // One writer of the port at a time, and the data follows its announce by a cycle
+  always_comb begin
+    vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+    if (el_ann_valid) begin
+      vrf_wr_ann_o = '{valid: 1'b1, tag: el_tag, eg: el_ann_eg};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      el_wrote_q <= 1'b0;
+    end else begin
+      el_wrote_q <= el_ann_valid;
+    end
+  end
+
+  assign vrf_wr_data_o = el_wrote_q ? el_wr_data : wb_wr_data;
+  assign vrf_wr_be_o = el_wrote_q ? el_wr_be : wb_wr_be;
+
+  // Memory requests of the burst paths and the element path never overlap
+  assign lsu2mem_o.ar_valid = ar_valid || el_ar_valid;
+  assign lsu2mem_o.ar_addr = el_ar_valid ? el_ar_addr : ar_addr;
+  assign lsu2mem_o.ar_len = el_ar_valid ? '0 : ar_len;
+  assign lsu2mem_o.ar_tag = el_ar_valid ? el_tag : ar_tag;
+  assign lsu2mem_o.ar_precise = el_ar_valid;
+  assign lsu2mem_o.r_ready = wb_r_ready || el_r_ready;
 
   // Store sequencer
   assign st_eng_e = ptq_q[st_idx];
@@ -663,13 +883,13 @@ module bv_lsu #(
       .rd_data_i  (vrf_rd_data_i[OpndVd]),
       .aw_valid_o (st_aw_valid),
       .aw_ready_i (mem2lsu_i.aw_ready),
-      .aw_addr_o  (lsu2mem_o.aw_addr),
-      .aw_len_o   (lsu2mem_o.aw_len),
-      .w_valid_o  (lsu2mem_o.w_valid),
+      .aw_addr_o  (st_aw_addr),
+      .aw_len_o   (st_aw_len),
+      .w_valid_o  (st_w_valid),
       .w_room_i   (mem2lsu_i.w_ready),
-      .w_data_o   (lsu2mem_o.w_data[DataW-1:0]),
-      .w_strb_o   (lsu2mem_o.w_strb[BeatBytes-1:0]),
-      .w_last_o   (lsu2mem_o.w_last),
+      .w_data_o   (st_w_data),
+      .w_strb_o   (st_w_strb),
+      .w_last_o   (st_w_last),
       .busy_o     (st_busy),
       .idx_o      (st_idx),
       .fin_o      (st_fin),
@@ -682,13 +902,24 @@ module bv_lsu #(
     assign lsu2mem_o.w_strb[bv_mem_pkg::MemStrbW-1:BeatBytes] = '0;
   end
 
-  assign lsu2mem_o.aw_valid = st_aw_valid;
-  assign lsu2mem_o.kill     = kill_i;
-  assign st_aw_fire         = st_aw_valid && mem2lsu_i.aw_ready;
+  assign lsu2mem_o.aw_valid              = st_aw_valid || el_aw_valid;
+  assign lsu2mem_o.aw_addr               = el_aw_valid ? el_aw_addr : st_aw_addr;
+  assign lsu2mem_o.aw_len                = el_aw_valid ? '0 : st_aw_len;
+  assign lsu2mem_o.w_valid               = st_w_valid || el_w_valid;
+  assign lsu2mem_o.w_data[DataW-1:0]     = el_w_valid ? el_w_data : st_w_data;
+  assign lsu2mem_o.w_strb[BeatBytes-1:0] = el_w_valid ? el_w_strb : st_w_strb;
+  assign lsu2mem_o.w_last                = el_w_valid || st_w_last;
+  assign lsu2mem_o.kill                  = kill_i;
+  assign st_aw_fire                      = st_aw_valid && mem2lsu_i.aw_ready;
+  assign el_aw_fire                      = el_aw_valid && mem2lsu_i.aw_ready;
 
   always_comb begin
     vrf_rd_req_o = '0;
     vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_eng_e.tag, eg: st_rd_eg};
+    if (el_rd_data_valid) begin
+      vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_tag, eg: el_rd_eg};
+    end
+    vrf_rd_req_o[OpndVs2] = '{valid: el_rd_idx_valid, tag: el_tag, eg: el_rd_eg};
   end
 
   // Scoreboard query, oldest requester first
@@ -698,10 +929,12 @@ module bv_lsu #(
   assign q_tag[QueryWb]    = wb_eng_e.tag;
   assign q_tag[QueryStore] = st_eng_e.tag;
   assign q_tag[QueryPrep]  = xl_e.tag;
+  assign q_req[QueryElem]  = el_q_req;
+  assign q_tag[QueryElem]  = el_tag;
 
   bv_age_arb #(
       .N   (Queriers),
-      .TagW(4)
+      .TagW(TagW)
   ) u_query_arb (
       .req_i (q_req),
       .tag_i (q_tag),
@@ -726,6 +959,8 @@ module bv_lsu #(
       sb_query_o.valid  = 1'b1;
       sb_query_o.tag    = xl_e.tag;
       sb_query_o.rd_use = 4'b1000;
+    end else if (q_gnt[QueryElem]) begin
+      sb_query_o = el_query;
     end
   end
 
@@ -737,7 +972,7 @@ module bv_lsu #(
     for (int i = 0; i < Depth; i++) begin
       land_hit[i] = mem2lsu_i.land && vld_q[i] && !ptq_q[i].store
                     && (ptq_q[i].tag == mem2lsu_i.land_tag);
-      land_ready[i] = vld_q[i] && !killed[i] && !ptq_q[i].store && !ptq_q[i].illegal
+      land_ready[i] = vld_q[i] && !killed[i] && !ptq_q[i].store && !ptq_q[i].elem
                       && ptq_q[i].issued && !ptq_q[i].stopped && ptq_q[i].any_req
                       && !ptq_q[i].land_seen && !ptq_q[i].finished
                       && (ptq_q[i].landed == ptq_q[i].bursts);
@@ -760,19 +995,20 @@ module bv_lsu #(
 
   // Store completion in program order
   bv_lsu_bq #(
-      .Depth(BqDepth)
+      .Depth(BqDepth),
+      .CntW (Cfg.CntW)
   ) u_bq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_i       (st_start || st_none),
+      .push_i       (st_start || st_none || el_st_start),
       .push_lo_i    (st_e.lo),
       .push_hi_i    (st_e.hi),
       .push_sealed_i(st_none),
       .push_count_i (!st_lim.fault),
       .full_o       (bq_full),
-      .burst_i      (st_aw_fire),
-      .seal_i       (st_fin),
-      .seal_count_i (!st_stopped && !st_eng_e.lim.fault),
+      .burst_i      (st_aw_fire || el_aw_fire),
+      .seal_i       (st_fin || (el_fin && el_store)),
+      .seal_count_i (el_fin ? (el_result == EndNormal) : (!st_stopped && !st_eng_e.lim.fault)),
       .b_done_i     (mem2lsu_i.b_done),
       .chk_lo_i     (sf_e.lo),
       .chk_hi_i     (sf_e.hi),
@@ -832,7 +1068,7 @@ module bv_lsu #(
       if (xreq_valid && xreq_ready && !rewind) begin
         ptq_q[xl_idx].sent[xreq_page] <= 1'b1;
       end
-      if (xrsp_valid) begin
+      if (xrsp_valid && !el_xrsp_valid) begin
         ptq_q[xrsp_idx].got[xrsp_page]          <= 1'b1;
         ptq_q[xrsp_idx].ppn[xrsp_page]          <= xrsp_ppn;
         ptq_q[xrsp_idx].page_fault[xrsp_page]   <= xrsp_pf;
@@ -866,16 +1102,27 @@ module bv_lsu #(
       end
       if (ld_none) begin
         ptq_q[ld_idx].issued <= 1'b1;
+        if (ld_e.elem) begin
+          ptq_q[ld_idx].finished   <= 1'b1;
+          ptq_q[ld_idx].result     <= EndNormal;
+          ptq_q[ld_idx].vstart_out <= ld_e.vstart;
+        end
       end
       if (ld_skip_abort) begin
         ptq_q[ld_idx].issued  <= 1'b1;
         ptq_q[ld_idx].stopped <= 1'b1;
+        // An element-path load with no element left completes instead
+        if (ld_e.elem) begin
+          ptq_q[ld_idx].finished   <= 1'b1;
+          ptq_q[ld_idx].result     <= ld_e.empty ? EndNormal : EndIntr;
+          ptq_q[ld_idx].vstart_out <= ld_e.vstart;
+        end
       end
       if (st_skip_abort) begin
         ptq_q[st_idx_q].issued     <= 1'b1;
         ptq_q[st_idx_q].stopped    <= 1'b1;
         ptq_q[st_idx_q].finished   <= 1'b1;
-        ptq_q[st_idx_q].result     <= EndIntr;
+        ptq_q[st_idx_q].result     <= (st_e.elem && st_e.empty) ? EndNormal : EndIntr;
         ptq_q[st_idx_q].vstart_out <= st_e.vstart;
       end
       if (st_none) begin
@@ -883,6 +1130,19 @@ module bv_lsu #(
         ptq_q[st_idx_q].finished   <= 1'b1;
         ptq_q[st_idx_q].result     <= st_lim.fault ? EndExc : EndNormal;
         ptq_q[st_idx_q].vstart_out <= st_lim.fault ? st_lim.fault_elem : st_e.vstart;
+      end
+
+      // Element path
+      if (el_issued) begin
+        ptq_q[el_idx].issued <= 1'b1;
+      end
+      if (el_fin) begin
+        ptq_q[el_idx].issued     <= 1'b1;
+        ptq_q[el_idx].finished   <= 1'b1;
+        ptq_q[el_idx].result     <= el_result;
+        ptq_q[el_idx].vstart_out <= el_vstart;
+        ptq_q[el_idx].lim.cause  <= el_cause;
+        ptq_q[el_idx].lim.tval   <= el_tval;
       end
 
       // Load and store completion
@@ -926,11 +1186,6 @@ module bv_lsu #(
       if (intake) begin
         ptq_q[idx_t'(head_q+survivors)] <= in_entry;
         vld_q[idx_t'(head_q+survivors)] <= 1'b1;
-        if (in_entry.illegal) begin
-          ptq_q[idx_t'(head_q+survivors)].finished   <= 1'b1;
-          ptq_q[idx_t'(head_q+survivors)].result     <= EndExc;
-          ptq_q[idx_t'(head_q+survivors)].vstart_out <= in_entry.vstart;
-        end
       end
     end
   end
@@ -958,20 +1213,19 @@ module bv_lsu #(
         unique case (head_e.result)
           EndExc: begin
             done_q.exc   <= 1'b1;
-            done_q.cause <= head_e.illegal ? CauseIllegal : head_lim.cause;
-            done_q.tval  <= head_e.illegal ? '0 : head_lim.tval;
+            done_q.cause <= head_lim.cause;
+            done_q.tval  <= head_lim.tval;
           end
           EndIntr: done_q.intr <= 1'b1;
           EndTrim: done_q.vl_trim <= 1'b1;
           default: ;
         endcase
-        if (!head_e.store && !head_e.illegal
-            && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
+        if (!head_e.store && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
           vld_cnt_q <= vld_cnt_q + 1'b1;
         end
       end
 
-      prog_q <= '0;
+      prog_q <= el_prog;
       if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
         prog_q.valid   <= 1'b1;
         prog_q.tag     <= st_eng_e.tag;
@@ -979,7 +1233,7 @@ module bv_lsu #(
         prog_q.next_eg <= st_rd_eg + 1'b1;
       end
 
-      safe_q     <= sf_ready && !sf_lim.fault;
+      safe_q     <= sf_ready && !sf_lim.fault && !sf_e.elem;
       safe_tag_q <= sf_e.tag;
       land_q     <= land_pick_valid;
       land_tag_q <= ptq_q[land_pick].tag;
@@ -1036,11 +1290,24 @@ module bv_lsu #(
   a_aw_with_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
   a_w_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu2mem_o.w_valid |-> wr_perm_i[st_eng_e.tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_w_valid |-> wr_perm_i[st_eng_e.tag]);
   a_ann_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> wb_busy && vld_q[wb_eng_idx]);
+    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_busy && vld_q[el_idx]) : (wb_busy && vld_q[wb_eng_idx]));
+  a_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid && wb_ann_valid));
+  a_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_rd_data_valid && st_rd_valid));
+  a_one_xreq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_xreq_valid && xreq_valid));
+  a_one_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ar_valid && ar_valid));
+  a_one_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_w_valid && st_w_valid));
+  a_one_beat_taker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_r_ready && wb_r_ready));
+  a_el_w_with_permission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) el_w_valid |-> wr_perm_i[el_tag]);
   a_one_land_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_hit));
   a_land_after_issue :
