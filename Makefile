@@ -74,9 +74,10 @@ regress:
 	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_regress.txt --out $(BUILD)/spike/regress -j 4
 	$(PYTHON) dv/bv_run_tests.py --no-unit --top-list /dev/null --vtrace-dir $(BUILD)/spike/regress --target 99
 
-# Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI
+# Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI (SYN_TOP=<unit> for one unit)
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_OUT := $(BUILD)/syn
+SYN_TOP ?= bv_vpu
 SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
 SYN_SEQ := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYN_LIBS = $(foreach c,$(SYN_CELLS),$(SYN_OUT)/lib/asap7sc7p5t_$(c).lib) $(SYN_SEQ)
@@ -85,11 +86,11 @@ synth:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "synth: FLOW_HOME has no asap7 platform"; exit 1; }
 	@mkdir -p $(SYN_OUT)/lib
 	@for c in $(SYN_CELLS); do zcat $(ASAP7_LIB)/asap7sc7p5t_$$c.lib.gz > $(SYN_OUT)/lib/asap7sc7p5t_$$c.lib; done
-	TMPDIR=/tmp BV_SYN_OUT=$(SYN_OUT) BV_SYN_LIBS="$(SYN_LIBS)" BV_SYN_SEQ_LIB=$(SYN_SEQ) \
+	TMPDIR=/tmp BV_SYN_OUT=$(SYN_OUT) BV_SYN_TOP=$(SYN_TOP) BV_SYN_LIBS="$(SYN_LIBS)" BV_SYN_SEQ_LIB=$(SYN_SEQ) \
 	  BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib \
-	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/bv_synth.tcl
-	BV_SYN_OUT=$(SYN_OUT) BV_SYN_LIBS="$(SYN_LIBS)" BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib \
-	  sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/sta.log
+	  yosys -q -l $(SYN_OUT)/$(SYN_TOP)_yosys.log -c syn/bv_synth.tcl
+	set -o pipefail; BV_SYN_OUT=$(SYN_OUT) BV_SYN_TOP=$(SYN_TOP) BV_SYN_LIBS="$(SYN_LIBS)" \
+	  BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/$(SYN_TOP)_sta.log
 
 clean:
 	rm -rf $(BUILD)

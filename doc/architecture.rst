@@ -562,3 +562,39 @@ stages clear on the reset level, so the gate changes nothing. In simulation a re
 already low at time zero has no falling edge, and without the gate the stages would keep random
 initial values up to the first clock edge. The units would then run one edge unreset, and their
 assertions would see that edge as a normal cycle.
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes the default build with Yosys (``read_slang``) to the ASAP7 RVT cells and
+the LROB macros, and times the netlist with OpenSTA at the slow corner against the 2,500 ps
+clock. Every top-level unit instance stays one module, so the report gives the worst slack per
+unit. Inputs and outputs carry 750 ps of external delay (50 ps minimum). Before placement only
+data pins are timed, because the reset and clock nets are still unbuffered, so recovery, removal
+and clock skew are left to the layout run. The reports are written to ``build/syn``, and the
+target fails when a check cannot run or any slack is negative.
+
+The full design has not yet been timed. Its first run was stopped by the memory limit of the
+shared build machine during technology mapping (5.4 GB). The two control units were synthesized
+alone with ``make synth SYN_TOP=bv_issue`` and ``make synth SYN_TOP=bv_commit``, with the same
+port delays.
+
+.. list-table:: Worst setup slack at the slow corner, 2,500 ps, before placement
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack
+     - Worst path
+   * - ``bv_issue``
+     - 530 ps
+     - instruction queue read pointer through decode to the commit payload register
+   * - ``bv_commit``
+     - 703 ps
+     - abort tag through the commit decision to the bus-error syndrome
+   * - ``bv_commit``, stop bus
+     - 704 ps
+     - unit done report (input, 750 ps) through the oldest-report selection to the tval entry
+
+Before the budget sum became a balanced tree, ``bv_commit`` missed by 596 ps (commit response
+ready through the kill set into the stop bus) and by 364 ps (the budget sum as a chain of 16
+adds).

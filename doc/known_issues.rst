@@ -52,7 +52,7 @@ Targets not met
    * - 99% of 2,000 Spike replays (``make regress``)
      - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed and segment classes, which are not built.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
+     - Not measured on the full design. The first ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). ``bv_issue`` (530 ps) and ``bv_commit`` (703 ps) meet 2,500 ps alone (``make synth SYN_TOP=...``). Unit-level estimates of the other designers: FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement. ``make pnr`` is not written.
 
 Features not built
 ------------------
@@ -65,7 +65,7 @@ Features not built
      - Reason
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
-   * - ``make synth`` and ``make pnr``
+   * - ``make pnr``
      - Not written yet.
 
 Mutation results

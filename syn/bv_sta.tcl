@@ -1,6 +1,8 @@
-# Slow-corner timing of the synthesized bv_vpu: worst slack per top-level unit and worst paths.
+# Slow-corner timing of the synthesized design: worst slack per unit and worst paths.
 # Only data pins are timed before placement, because the reset and clock nets are unbuffered.
+# A single unit can be synthesized alone, and then its own submodules are the groups.
 set out $::env(BV_SYN_OUT)
+set top $::env(BV_SYN_TOP)
 set units {u_issue u_commit u_scoreboard u_vrf u_mask u_perm u_lsu u_mem_if u_alu u_mdu u_fpu
   g_lane[0].u_lane g_lane[1].u_lane g_lane[2].u_lane g_lane[3].u_lane}
 
@@ -8,10 +10,10 @@ foreach lib $::env(BV_SYN_LIBS) {
   read_liberty $lib
 }
 read_liberty $::env(BV_SYN_MACRO_LIB)
-read_verilog $out/bv_vpu.v
-link_design bv_vpu
+read_verilog $out/$top.v
+link_design $top
 read_sdc syn/bv_vpu.sdc
-if {[llength [get_cells -quiet u_rst_sync/*]] == 0} {
+if {$top eq "bv_vpu" && [llength [get_cells -quiet u_rst_sync/*]] == 0} {
   puts "synth: no reset synchronizer cells to exclude"
   exit 1
 }
@@ -23,8 +25,10 @@ proc fail {msg} {
 
 # Endpoints by unit: register D pins and macro inputs but the clock, then the output ports
 set endpoints [dict create]
-foreach unit $units {
-  dict set endpoints $unit {}
+if {$top eq "bv_vpu"} {
+  foreach unit $units {
+    dict set endpoints $unit {}
+  }
 }
 set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]
 set macro_pins [get_pins -quiet -of_objects $macros -filter "direction == input"]
@@ -44,7 +48,10 @@ foreach pin $data_pins {
   if {[string match u_rst_sync/* $name]} {
     continue
   }
-  if {![regexp {^([^/]+)/} $name match unit] || ![dict exists $endpoints $unit]} {
+  if {![regexp {^([^/]+)/.+/} $name match unit]} {
+    set unit $top
+  }
+  if {$top eq "bv_vpu" && ![dict exists $endpoints $unit]} {
     fail "endpoint $name belongs to no known unit"
   }
   dict lappend endpoints $unit $pin
@@ -52,7 +59,7 @@ foreach pin $data_pins {
 dict set endpoints ports [all_outputs]
 
 # Worst slack per unit
-set report [open $out/bv_vpu_timing.rpt w]
+set report [open $out/${top}_timing.rpt w]
 puts $report "Setup at the ASAP7 RVT slow corner against 2500 ps, before placement."
 puts $report "Only data pins are timed: the reset and clock nets are unbuffered until placement,"
 puts $report "so recovery, removal and clock skew are left to the layout run.\n"
@@ -93,14 +100,14 @@ close $report
 # Worst paths in full
 report_checks -path_delay max -to [concat $data_pins [all_outputs]] -group_path_count 20 \
   -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} -digits 1 \
-  >> $out/bv_vpu_timing.rpt
-file delete -force $out/bv_vpu_paths_by_unit.rpt
+  >> $out/${top}_timing.rpt
+file delete -force $out/${top}_paths_by_unit.rpt
 foreach unit [dict keys $endpoints] {
   report_checks -path_delay max -to [dict get $endpoints $unit] -fields {fanout} -digits 1 \
-    >> $out/bv_vpu_paths_by_unit.rpt
+    >> $out/${top}_paths_by_unit.rpt
 }
 
-set summary [open $out/bv_vpu_timing.rpt r]
+set summary [open $out/${top}_timing.rpt r]
 puts [read $summary]
 close $summary
 if {$worst_all < 0} {

@@ -2,6 +2,7 @@
 yosys -import
 
 set out $::env(BV_SYN_OUT)
+set top $::env(BV_SYN_TOP)
 set libs $::env(BV_SYN_LIBS)
 set platform $::env(FLOW_HOME)/platforms/asap7
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
@@ -14,15 +15,15 @@ foreach lib $libs {
 foreach lib [concat $libs $::env(BV_SYN_MACRO_LIB)] {
   read_liberty -lib $lib
 }
-read_slang -f rtl/bv_vpu.f --top bv_vpu -D BV_ASAP7_MACROS --ignore-assertions --keep-hierarchy
-hierarchy -check -top bv_vpu
+read_slang -f rtl/bv_vpu.f --top $top -D BV_ASAP7_MACROS --ignore-assertions --keep-hierarchy
+hierarchy -check -top $top
 
-# Every top-level unit stays one module, so timing reports group by unit
-setattr -mod -set keep_hierarchy 1 bv_vpu/c:* %M
+# Every unit under the top stays one module, so timing reports group by unit
+setattr -mod -set keep_hierarchy 1 $top/c:* %M
 
 # Generic synthesis with fast carry chains and no early ABC pass. Resource sharing is left out,
 # because it puts muxes in front of shared arithmetic and its SAT search is slow on this design.
-synth -top bv_vpu -flatten -noabc -noshare \
+synth -top $top -flatten -noabc -noshare \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 opt -purge
 
@@ -43,5 +44,5 @@ opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 insbuf -buf BUFx2_ASAP7_75t_R A Y
 check -assert -mapped
-tee -o $out/bv_vpu_stat.txt stat {*}$lib_args -liberty $::env(BV_SYN_MACRO_LIB)
-write_verilog -noattr -noexpr -nohex -nodec $out/bv_vpu.v
+tee -o $out/${top}_stat.txt stat {*}$lib_args -liberty $::env(BV_SYN_MACRO_LIB)
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v

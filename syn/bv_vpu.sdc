@@ -12,4 +12,6 @@ set_load 3.898 [all_outputs]
 
 # The reset tree is built at placement, so reset timing is left to the layout run
 set_false_path -from [get_ports rst_ni]
-set_false_path -from [get_cells u_rst_sync/*]
+if {[llength [get_cells -quiet u_rst_sync/*]] > 0} {
+  set_false_path -from [get_cells u_rst_sync/*]
+}

@@ -151,14 +151,20 @@ module bv_commit
   logic [SumW-1:0] charge_sum;
   logic [ChargeW-1:0] cand_charge;
 
+  // Summed as a balanced tree, because a chain of Window adds does not fit the cycle
+  logic [SumW-1:0] charge_tree[2*Window-1];
+
   always_comb begin
-    charge_sum = '0;
     for (int t = 0; t < Window; t++) begin
-      if (valid_q[t] && committed_q[t] && !done_q[t]) begin
-        charge_sum = charge_sum + SumW'(live_charge(info_q[t].charge, landed_q[t]));
-      end
+      charge_tree[Window-1+t] = (valid_q[t] && committed_q[t] && !done_q[t]) ?
+          SumW'(live_charge(info_q[t].charge, landed_q[t])) : '0;
+    end
+    for (int n = Window - 2; n >= 0; n--) begin
+      charge_tree[n] = charge_tree[2*n+1] + charge_tree[2*n+2];
     end
   end
+
+  assign charge_sum  = charge_tree[0];
 
   assign cand_charge = live_charge(cand_info.charge, landed_q[cand]);
 
@@ -317,41 +323,50 @@ module bv_commit
   // Faults, interrupt stops and fault-only-first trims share one write bus into the window for
   // their cause, vstart and tval. When two units report in one cycle the oldest tag takes the
   // bus. The younger report is lost, which is safe only because the winner is then an exception
-  // and its response will flush the loser.
+  // whose response will flush the loser, or is itself being killed. Kills are not looked at
+  // here, to keep the commit response handshake off this path. Only uncommitted tags report
+  // stops and a kill takes every uncommitted tag from some point on, so a killed winner means
+  // killed losers, and writing a dead entry does no harm.
   logic                stop_valid;
   logic                stop_exc;
   tag_t                stop_tag;
-  tag_t                stop_age;
   logic [         5:0] stop_cause;
   logic [         9:0] stop_vstart;
   logic [        63:0] stop_tval;
   logic [NumUnits-1:0] stop_req;
   logic [NumUnits-1:0] stop_sel;
 
+  tag_t [NumUnits-1:0] stop_ages;
+
+  // The oldest requester is found by comparing every pair at once, not along a chain
   always_comb begin
-    stop_valid = 1'b0;
+    for (int u = 0; u < NumUnits; u++) begin
+      stop_req[u] = done_i[u].valid && valid_q[done_i[u].tag] &&
+          (done_i[u].exc || done_i[u].intr || done_i[u].vl_trim);
+      stop_ages[u] = tag_t'(done_i[u].tag - head);
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      stop_sel[u] = stop_req[u];
+      for (int v = 0; v < NumUnits; v++) begin
+        if (stop_req[v] && ((stop_ages[v] < stop_ages[u]) ||
+                            ((stop_ages[v] == stop_ages[u]) && (v < u)))) begin
+          stop_sel[u] = 1'b0;
+        end
+      end
+    end
+    stop_valid = |stop_req;
     stop_exc = 1'b0;
     stop_tag = '0;
-    stop_age = '0;
     stop_cause = '0;
     stop_vstart = '0;
     stop_tval = '0;
-    stop_sel = '0;
     for (int u = 0; u < NumUnits; u++) begin
-      stop_req[u] = done_i[u].valid && valid_q[done_i[u].tag] && !kill_next[done_i[u].tag] &&
-          (done_i[u].exc || done_i[u].intr || done_i[u].vl_trim);
-    end
-    for (int u = 0; u < NumUnits; u++) begin
-      if (stop_req[u] && (!stop_valid || (tag_t'(done_i[u].tag - head) < stop_age))) begin
-        stop_valid = 1'b1;
-        stop_exc = done_i[u].exc;
-        stop_tag = done_i[u].tag;
-        stop_age = tag_t'(done_i[u].tag - head);
-        stop_cause = done_i[u].cause;
-        stop_vstart = done_i[u].vstart;
-        stop_tval = done_i[u].tval;
-        stop_sel = '0;
-        stop_sel[u] = 1'b1;
+      if (stop_sel[u]) begin
+        stop_exc = stop_exc | done_i[u].exc;
+        stop_tag = stop_tag | done_i[u].tag;
+        stop_cause = stop_cause | done_i[u].cause;
+        stop_vstart = stop_vstart | done_i[u].vstart;
+        stop_tval = stop_tval | done_i[u].tval;
       end
     end
   end
@@ -570,8 +585,11 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(done_i[UnitAlu].res_valid || done_i[UnitMdu].res_valid || done_i[UnitFpu].res_valid ||
       done_i[UnitLsu].res_valid));
+  a_one_stop_winner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_valid |-> $onehot(stop_sel));
   a_lost_stop_flushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (stop_req & ~stop_sel) != '0 |-> stop_exc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stop_req & ~stop_sel) != '0 |-> stop_exc || kill_next[stop_tag]);
   a_committed_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !cand_fault);
   a_budget :
