@@ -192,7 +192,7 @@ Chained reads of ALU and multiplier results are forwarded. With every fixed-late
 ALU and the multiplier also say whether the write is full, which is the case when every element of
 the step is active and the step is not one half of a narrowing result. A read request for the
 announced EG in that cycle is granted without a bank port, and in the next cycle it gets the
-unit's write data, which is exactly what the bank will hold. A partial write still needs the old
+unit's write data, which is what the bank will hold. A partial write still needs the old
 bytes, so its readers go through the bank arbiter as before. FPU writes carry no such flag and
 are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
 multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
@@ -313,9 +313,9 @@ with data and strobes in separate arrays of at most 4,096 bits each.
 Permutes and reductions
 -----------------------
 
-The mask and permute units share one register-file port (``bv_xlane_port``). A sequencer hands it
-one step at a time, the EGs that step reads, and the port returns the step with its operands two
-cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
+The mask and permute units each reach the register file through their own copy of
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
+and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
 up to eight instructions in contexts. An instruction takes a context when the one before it
 has issued its last step, and leaves it when its last write has happened and it has reported.
 That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
@@ -332,10 +332,11 @@ one-EG output buffer.
 
 Integer reductions and ``vfredusum`` and ``vfwredusum`` use a fixed order, which the checker
 reproduces exactly. Inactive elements (masked off or past ``vl``) are replaced by the identity of
-the operation, which for the FP sum is -0.0, or +0.0 when rounding down. The source EGs are first
-added element by element into one EG-wide accumulator in EG order. The accumulator's elements
-are then combined by a log-step butterfly: at each step with half-width ``h`` (``h`` = E/2, E/4,
-..., 1, where E is the number of elements per EG), element ``i`` becomes ``acc[i] + acc[i + h]``
+the operation, which for the FP sum is -0.0, or +0.0 when rounding down. When ``vl`` is
+nonzero but no element is active, every FP reduction writes ``vs1[0]`` unchanged into ``vd[0]``
+and raises no flag, as Spike does. The source EGs are first added element by element into one
+EG-wide accumulator in EG order. The accumulator's elements are then combined by a log-step
+butterfly: at each step with half-width ``h`` (``h`` = E/2, E/4, ..., 1, where E is the number of elements per EG), element ``i`` becomes ``acc[i] + acc[i + h]``
 for ``i < h``. Finally the result is ``acc[0] + vs1[0]``. Spike sums in element order, so for
 these two instructions the checker takes its expected value from this order, never from Spike.
 ``vfredosum`` and ``vfwredosum`` add the active elements one at a time in element order.
@@ -354,9 +355,9 @@ without an add.
 Every add depends on the one before it, so the datapath issues one add every three cycles and
 bypasses each result into the next add. It holds one source EG and asks for the next one only
 once the held EG has gone into the adder, which keeps the port pipeline full without a larger
-buffer. With no active element, ``vd[0]`` takes ``vs1[0]`` unchanged and no flag is raised. The
-``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported with
-completion. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
+buffer. The ``fflags`` of every add (and NV from widening a signaling NaN) are ORed and reported
+with completion, and they are cleared when the reduction leaves the unit, so a later reduction
+with ``vl`` 0 reports none. An unordered sum of LMUL 8 at SEW 32 takes 15 accumulator adds, three fold levels and
 the final add, so about 57 cycles after its first source EG arrives. A widening sum doubles the
 accumulator adds.
 
@@ -397,6 +398,12 @@ and 407 after seven.
 
 Each FMA core (``bv_fma_core``) is three stage modules in a row: ``bv_fma_front`` ends at cut 1,
 ``bv_fma_sum`` holds cuts 2 and 3, and ``bv_fma_round`` holds cuts 4 and 5.
+
+The FPU sequencer decides to issue late in the cycle, because the decision waits for the write
+slot grant. The stage 1 data registers of the FMA cores, the converters and the single-cycle
+operations therefore load on the operation decode and the active bits alone, and the issue
+valid drives only the valid flops. A register that loads without an issue is never read,
+because the next stage loads only behind a valid.
 
 .. list-table:: FMA cuts (``bv_fma_core``), binary64 and binary32
    :header-rows: 1
@@ -530,11 +537,12 @@ chain runs as follows.
      - WLAST handshake
 
 Two cycles are lost after the ALU. The store cannot query the scoreboard while the load
-writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first announce and
-then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle after the beat,
-as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4 to 7 met the ALU's
-reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met the multiplier's
-writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave 13 cycles.
+writeback holds the LSU's one query slot, so it starts two cycles after the ALU's first
+announce and then moves at one EG per cycle, the ALU's own rate. The LSU announce comes a cycle
+after the beat, as the table shows. Before forwarding, the multiplier's reads of ``v0`` EGs 4
+to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met
+the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
+13 cycles.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed

@@ -15,30 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:axi_stress``
-     - With its random initial state (seed 2) the multiplier's queue assertion ``a_no_overflow`` fires at the first clock edge (see the weaknesses below), before any instruction is sent.
-   * - ``top:random``
-     - The random stream includes strided, indexed and segment accesses, which are not built.
-   * - ``top:intr_latency``
-     - The in-flight mix includes indexed loads and strided stores, which are not built.
-   * - ``top:fault_resume``
-     - Its page faults land on strided and indexed accesses, which are not built.
-   * - ``top:reset_mid``
-     - The traffic before the reset includes strided and indexed accesses, which are not built.
-   * - ``top:mem_seg_page``
-     - Its segment accesses split across a page are on the element path, which is not built.
-   * - ``top:mem_fof``
-     - The unit-stride cases pass. The segment fault-only-first loads are on the element path, which is not built.
-   * - ``top:mem_probe``
-     - Its strided and indexed stores are not built, so no probe pass runs and the port checks find no faulting translation.
-   * - ``top:mem_idx_resume``
-     - Its indexed loads are not built.
-   * - ``top:mem_axi_err``
-     - The unit-stride bus error passes. The precise access faults are expected on strided, indexed and segment loads, which are not built.
-   * - ``unit:perm``
-     - The testbench still expects the six FP reductions to be answered as illegal instructions (its ``is_illegal``, ``combo_legal`` and ``random_uop``), but the permute unit now executes them, so every FP reduction draw fails with a completion instead of an exception. Every other draw passes. The testbench needs an FP reduction model or must leave FP reductions to the top-level tests.
-   * - ``unit:perm_abort``
-     - Same testbench as ``unit:perm``, with the same FP reduction draws failing for the same reason.
+   * - ``unit:lsu``
+     - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
+   * - ``top:short_stream``
+     - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
 
 Targets not met
 ---------------
@@ -50,7 +30,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 99% of 2,000 Spike replays (``make regress``)
-     - Not run on the design yet. The 10 CI seeds of the implemented classes pass in ``make test``. The full set includes strided, indexed and segment classes, which are not built.
+     - 97.20% (1,944 of 2,000) on the integrated design. 54 of the 56 failing seeds stop only on FP reductions issued with ``vl`` 0 that report stale ``fflags`` (the cause of ``top:vtrace_ci_seed_32`` and ``34``), and every other check in those runs passes, so that fix alone gives 99.90%. Seeds 1136 and 1332 fail only the store-order check, on ``vs8r.v`` spills of registers that no trace record wrote, with the final memory and registers matching. Its cause is not found yet, and it may be the testbench's write log rather than the unit. An earlier run, before the element path and the FP reductions were built, matched 0.90%.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not measured on the full design. The first ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). ``bv_issue`` (530 ps) and ``bv_commit`` (703 ps) meet 2,500 ps alone (``make synth SYN_TOP=...``). Unit-level estimates of the other designers: FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement. ``make pnr`` is not written.
 
@@ -85,14 +65,14 @@ partitions and did not decide it).
      - Waived as equivalent. The default only reaches vset, CSR and illegal instructions, whose uop flag is cleared again and whose budget charge is zero.
    * - M20 (``bv_decode``, ``use_vd`` of a decode-only uop)
      - Waived as equivalent. Decode-only uops have empty EG ranges and go to no unit, so the flag is never read.
-   * - M06 and M29 (``bv_perm``)
-     - Both were killed (M06 by ``unit:perm_abort``, M29 by ``unit:perm``) before the FP reductions were built. Their tests now fail on the FP reduction draws (see the failing tests above), so a run of these rows cannot show a kill until the testbench is updated.
    * - M01 (removed)
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
-     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. No target is stated for a stream of stores, so the rate is not checked and no test kills the row. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
+     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
+   * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
+     - ``unit:lsu`` fails on its own (see the failing tests above), so ``make mutants`` counts these rows as killed whatever the fault does. Their kills mean nothing until ``unit:lsu`` passes. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged. M23 and M27 were run after the move and are killed by ``unit:memif``.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
@@ -105,6 +85,12 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - Element-path accesses run one at a time
+     - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
+   * - Index reads of indexed accesses
+     - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
+   * - Element-path stores translate every page twice
+     - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge of the unordered FP reductions
@@ -115,5 +101,7 @@ Weaknesses found by reasoning
      - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
+   * - Streams of unit-stride stores
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
