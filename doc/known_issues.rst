@@ -32,7 +32,7 @@ Targets not met
    * - 99% of 2,000 Spike replays (``make regress``)
      - 97.20% (1,944 of 2,000) on the integrated design. 54 of the 56 failing seeds stop only on FP reductions issued with ``vl`` 0 that report stale ``fflags`` (the cause of ``top:vtrace_ci_seed_32`` and ``34``), and every other check in those runs passes, so that fix alone gives 99.90%. Seeds 1136 and 1332 fail only the store-order check, on ``vs8r.v`` spills of registers that no trace record wrote, with the final memory and registers matching. Its cause is not found yet, and it may be the testbench's write log rather than the unit. The 56 failing seeds were replayed again after the later commit and LSU merges and fail the same way. An earlier run, before the element path and the FP reductions were built, matched 0.90%.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not run. Only unit-level synthesis estimates exist (FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement).
+     - Not measured on the full design. The first ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). ``bv_issue`` (530 ps) and ``bv_commit`` (703 ps) meet 2,500 ps alone (``make synth SYN_TOP=...``). Unit-level estimates of the other designers: FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement. ``make pnr`` is not written.
 
 Features not built
 ------------------
@@ -45,7 +45,7 @@ Features not built
      - Reason
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
-   * - ``make synth`` and ``make pnr``
+   * - ``make pnr``
      - Not written yet.
 
 Mutation results
