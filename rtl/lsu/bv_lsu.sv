@@ -633,6 +633,10 @@ module bv_lsu #(
         st_adv = 1'b1;
       end else if (el_busy && (el_idx == st_idx_q)) begin
         st_adv = 1'b0;
+      end else if (st_abort_now && st_e.elem && st_e.empty) begin
+        // An element-path store with no element left completes and is counted
+        st_none = !bq_full;
+        st_adv  = !bq_full;
       end else if (st_abort_now) begin
         st_skip_abort = 1'b1;
         st_adv        = 1'b1;
@@ -1122,7 +1126,7 @@ module bv_lsu #(
         ptq_q[st_idx_q].issued     <= 1'b1;
         ptq_q[st_idx_q].stopped    <= 1'b1;
         ptq_q[st_idx_q].finished   <= 1'b1;
-        ptq_q[st_idx_q].result     <= (st_e.elem && st_e.empty) ? EndNormal : EndIntr;
+        ptq_q[st_idx_q].result     <= EndIntr;
         ptq_q[st_idx_q].vstart_out <= st_e.vstart;
       end
       if (st_none) begin
