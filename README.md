@@ -38,7 +38,7 @@ core's TLB, an ordering sideband and one AXI4 manager with 256-bit data.
 | `doc/` | Specification (`interface.rst`, `architecture.rst`), test plan, design review, known issues |
 | `dv/` | Top-level testbench, unit testbenches, Spike trace flow, mutation table |
 | `model/` | Murphi models of the commit, abort and translation protocol |
-| `syn/` | Elaboration checks run by `make elab` |
+| `syn/` | Elaboration checks run by `make elab`, Yosys and OpenSTA scripts and the SDC of `make synth` |
 
 The shipped builds are `bv_vpu` (default configuration) and `bv_vpu_reduced` (VLEN 128, two
 lanes, 128-bit AXI), which is the size used for proofs and the reduced smoke test.
@@ -58,8 +58,10 @@ driven net) and `make mutants` (the one-line faults of `dv/mutants/mutants.tsv`,
 against its test). Tests listed in `doc/known_issues.rst` are run and reported as known
 failures without failing the command. `.ci/run`
 installs the packages these use and then runs the same command. `make model` runs the Murphi
-models with rumur, `make regress` runs the full Spike replay and `make replay-plants` checks that
-the replay reports deliberately wrong traces; none of them is part of CI.
+models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
+the replay reports deliberately wrong traces, and `make synth` synthesizes the default build to
+ASAP7 with Yosys and times it with OpenSTA at the slow corner against 2,500 ps (`SYN_TOP=<unit>`
+times one unit alone); none of them is part of CI.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3. The Spike flow uses
 the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
@@ -83,13 +85,16 @@ Built and tested at the top level:
   `vxrm` modes with exact `vxsat`.
 - Mask unit (mask logic, `vcpop`, `vfirst`, `vmsbf`, `vmsif`, `vmsof`, `viota`, `vid`) and
   permute unit (scalar moves, slides, whole-register moves, `vrgather`, `vrgatherei16`,
-  `vcompress`, integer reductions with a log-step butterfly).
+  `vcompress`, integer and unordered FP reductions in a fixed tree order, `vfredosum` and
+  `vfwredosum` in element order, with exact `fflags`).
 - Unit-stride, mask, whole-register and fault-only-first loads and stores with realignment,
   page crossing, precise page and access faults, the ordering counts in both directions,
   16 reads and 8 writes outstanding on AXI and a 64-entry load reorder buffer.
-
-Not built yet (see `doc/known_issues.rst`): strided, indexed and segment accesses and the FP
-reductions. They are answered with an illegal-instruction exception.
+- Strided, indexed (ordered and unordered, index EEW 8 to 64) and segment (NF 2 to 8, segment
+  fault-only-first included) loads and stores on an element path that moves one element per
+  cycle as single beats, splits elements that cross a beat or page, translates every page of a
+  store in a probe pass before its first write, and reports read errors of these loads as
+  precise access faults.
 
 ## Measured results
 
