@@ -15,8 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit:lsu``
-     - An indexed load (``vluxei16.v``, SEW 8, ``vl`` 46) whose reads returned long before an abort reached it reports ``vstart`` 1 but writes element 0 with the wrong byte: the strobe selects byte 0 of the EG while the returned byte sits at byte 28 of the write data. The resumed copy starts at element 1, so the wrong byte stays. Seen with the element-path reference on, at cycle 74279 of the default seed.
    * - ``top:short_stream``
      - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
 
@@ -72,7 +70,7 @@ partitions and did not decide it).
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
      - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
-     - ``unit:lsu`` fails on its own (see the failing tests above), so ``make mutants`` counts these rows as killed whatever the fault does. Their kills mean nothing until ``unit:lsu`` passes. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged. M23 and M27 were run after the move and are killed by ``unit:memif``.
+     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
