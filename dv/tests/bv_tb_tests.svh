@@ -1665,6 +1665,7 @@ endclass
 
 `include "bv_tb_tests_mem.svh"
 `include "bv_tb_tests_red.svh"
+`include "bv_tb_tests_karev.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1698,6 +1699,7 @@ class bv_tb_tests;
     bv_test_dr9 dr9;
     bv_test_intr_fred intr_fred;
     bv_test_short_stream short_stream;
+    bv_test_karev karev;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1807,6 +1809,10 @@ class bv_tb_tests;
       "short_stream": begin
         short_stream = new(name, tif, vlen, dbytes);
         t = short_stream;
+      end
+      "karev_abort", "karev_fault", "karev_partial", "karev_bank", "karev_v0": begin
+        karev = new(name, tif, vlen, dbytes);
+        t = karev;
       end
       default: begin
         $display("unknown test %s", name);
