@@ -127,3 +127,65 @@ Second review
      - data corruption
      - ``abort_req_i`` always flushes decode and the queue before ``quiesced_o`` rises, and the core re-sends every instruction without a response.
      - ``unit:ctrl`` (abort with no uncommitted tag); ``top:rev5``; ``model/bv_protocol.m``
+
+Review of chained-read forwarding
+---------------------------------
+
+Forwarding of full ALU and multiplier writes to chained reads, and the ALU's use of a bank's
+write buffer ahead of the variable writers, were reviewed against the register file, chaining and
+pipeline sections of ``architecture.rst`` and against ``interface.rst``, without the RTL. Each case
+below was turned into a top-level test with expected values from the reference model. None of
+them broke the design, so no fix was needed, and the severity column gives the damage the case
+would have done. The testbench sees only the top's ports, so these tests show that the results are
+right under the stated traffic, not that a given read was forwarded or that a given write took
+the buffer. The cover point for a forwarded read is not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - An interrupt in the announce cycle of a forwarded write. Chains of ``vmul.vv v8,v0,v16``, ``vadd.vv v16,v16,v8`` and ``vxor.vv v24,v16,v8`` at LMUL 8 (SEW 32 at VLMAX, SEW 64 at VLMAX minus 3) exceed the commit budget, so later producers are uncommitted when the abort arrives 0 to 26 cycles after issue. A reader that took a withdrawn write from the bus, or a resumed run that skipped or repeated an EG, would leave wrong registers.
+     - data corruption
+     - None needed. 48 aborts, 45 interrupted responses, all resumed runs equal the unbroken run, and ``quiesced_o`` came within 70 cycles at worst.
+     - ``top:karev_abort``
+   * - DR-21
+     - A page fault on an older ``vlse32.v v4`` at element 2 to 7 while the younger ``vmul.vv v8,v0,v4``, ``vadd.vv v16,v16,v8``, ``vsub.vv v20,v16,v8`` and ``vse32.v v20`` chain behind it. The flushed producers must leave no forwarded data behind.
+     - data corruption
+     - None needed. Six exceptions were taken and resumed, and the final registers and memory match.
+     - ``top:karev_fault``
+   * - DR-22
+     - Partial writes with a chained ALU and multiplier reader, which must read the old bytes through the bank: masked with mask undisturbed, tail undisturbed at ``vl`` 37, prestart with ``vstart`` 5 and 11, ``vnsrl.wi``, ``vnclip.wv`` and ``vnclipu.wx``, compares read as data and as a mask, ``vwmul.vv``, ``vwadd.vv``, ``vwadd.wv``, ``vzext.vf2``, ``vsext.vf4``, ``vsext.vf8``, and a ``vwmul.vv`` at ``vl`` 19 read after a change to SEW 64.
+     - data corruption
+     - None needed. Every saved reader result matches and no assertion fired, ``a_fwd_full`` included.
+     - ``top:karev_partial``
+   * - DR-23
+     - ALU, multiplier, FPU and LSU writes on one bank pair (``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27`` and ``v30`` all place their EGs in banks 0 and 1 at LMUL 1) in the same cycles, with a multiplier and an ALU write to ``v17`` in program order, a load overwriting an ALU result, and random interrupts at a 30-cycle memory latency.
+     - data corruption, requirement missed (96-cycle bound)
+     - None needed. All results match, and ``quiesced_o`` came within 23 cycles over 7 aborts.
+     - ``top:karev_bank``
+   * - DR-24
+     - ``v0`` written in full by the ALU (``vxor.vv v0``, ``vadd.vv v0``) while the multiplier writes the same banks, followed by a masked ``vadd``, a masked ``vmul.vv v27,v20,v0`` and ``vmerge.vxm`` at every SEW, with all four policy settings and random interrupts. A reader that used the mask shadow before the buffered write reached it would use the old mask.
+     - data corruption
+     - None needed. All results match.
+     - ``top:karev_v0``
+   * - DR-25
+     - ``vmul.vv v17`` and then ``vadd.vv v17,v3,v4`` at LMUL 1, with 0 to 3 ALU instructions and an optional multiplier write of ``v15`` in front to shift them, so both write the same EGs in the same or adjacent cycles. The multiplier (``vmul.vv v27,v17,v6``), the FPU (``vfsgnj.vv v10,v17,v17``) and a store read ``v17`` at once, and a younger multiplier and ALU pair rewrites it. A reader forwarded the older unit's bus, or the bank keeping the multiplier's value, would be wrong.
+     - data corruption
+     - None needed. All results and stored data match.
+     - ``top:karev_waw``
+   * - DR-26
+     - A load of ``v17`` lands while 24 multiplier and ALU instructions write ``v5``, ``v10``, ``v15``, ``v20``, ``v27`` and ``v30`` (the same banks), then a younger ``vadd.vv v17,v17,v3`` and a store read the loaded data. The ALU takes the buffer ahead of the older load write, so a reader that counted the load's announce as a write before its grant would read stale data. Random interrupts ran too, but only one landed in this run.
+     - data corruption, requirement missed (96-cycle bound)
+     - None needed. All results match, and the one abort quiesced in 12 cycles. The bound under this traffic is shown by a single abort only.
+     - ``top:karev_starve``
+   * - DR-27
+     - A load of ``v17`` while 4 to 18 multiplier writes of ``v10`` and ``v15`` hold its banks, then a younger ``vadd.vv v17,v3,v4`` or ``vmul.vv v17,v3,v4`` that does not read ``v17``, read by ``vmul.vv v27,v17,v17`` and a store. If the younger write reached the bank before the buffered load write, ``v17`` would end with the loaded data.
+     - data corruption
+     - None needed. All results and stored data match.
+     - ``top:karev_load_waw``

@@ -1810,7 +1810,8 @@ class bv_tb_tests;
         short_stream = new(name, tif, vlen, dbytes);
         t = short_stream;
       end
-      "karev_abort", "karev_fault", "karev_partial", "karev_bank", "karev_v0": begin
+      "karev_abort", "karev_fault", "karev_partial", "karev_bank", "karev_v0",
+          "karev_waw", "karev_starve", "karev_load_waw": begin
         karev = new(name, tif, vlen, dbytes);
         t = karev;
       end

@@ -162,6 +162,62 @@ class bv_test_karev extends bv_test_dr;
           save(30, 1);
         end
       end
+      // The multiplier and the ALU write one EG back to back, read by other units
+      "karev_waw": begin
+        for (int k = 0; k < 8; k++) begin
+          p.vset(vlmax(32, 0), 32, 0);
+          for (int i = 0; i < k % 4; i++) p.vv(F6Add, 20, 3, 4);
+          if (k >= 4) p.mvv(F6Mul, 15, 1, 2);
+          p.mvv(F6Mul, 17, 1, 2);
+          p.vv(F6Add, 17, 3, 4);
+          p.mvv(F6Mul, 27, 17, 6);
+          p.fvv(F6Fsgnj, 10, 17, 17);
+          p.st(32, 17, ResBase + 4096 * 4 + 64 * k);
+          p.vv(F6Add, 17, 17, 5);
+          p.mvv(F6Mul, 17, 17, 7);
+          p.vv(F6Xor, 30, 17, 9);
+          save(27, 1);
+          save(10, 1);
+          save(30, 1);
+        end
+      end
+      // A load meets a stream of ALU and multiplier writes on its banks, then a younger ALU
+      // writes the loaded EGs, under random interrupts
+      "karev_starve": begin
+        env.abort_pct_x1000 = 5;
+        for (int k = 0; k < 4; k++) begin
+          p.vset(vlmax(32, 0), 32, 0);
+          p.ld(32, 17, DataBase + 64 * k);
+          for (int i = 0; i < 8; i++) begin
+            p.mvv(F6Mul, (i % 2) ? 15 : 10, 1, 2);
+            p.vv(F6Add, (i % 2) ? 20 : 27, 3, 4);
+            p.vv(F6Sub, (i % 2) ? 30 : 5, 6, 7);
+          end
+          p.vv(F6Add, 17, 17, 3);
+          p.mvv(F6Mul, 27, 17, 17);
+          p.st(32, 17, ResBase + 4096 * 4 + 64 * k);
+          p.ld(32, 20, DataBase + 1024 + 64 * k);
+          p.vv(F6Xor, 20, 1, 2);
+          p.vv(F6Add, 30, 20, 20);
+          save(17, 1);
+          save(27, 1);
+          save(30, 1);
+        end
+      end
+      // A younger ALU or multiplier overwrites a loaded EG while multiplier writes hold the bank
+      "karev_load_waw": begin
+        for (int k = 0; k < 8; k++) begin
+          p.vset(vlmax(32, 0), 32, 0);
+          p.ld(32, 17, DataBase + 128 * k);
+          for (int i = 0; i < 4 + 2 * k; i++) p.mvv(F6Mul, (i % 2) ? 15 : 10, 1, 2);
+          if (k % 2 == 0) p.vv(F6Add, 17, 3, 4);
+          else p.mvv(F6Mul, 17, 3, 4);
+          p.mvv(F6Mul, 27, 17, 17);
+          p.st(32, 17, ResBase + 4096 * 4 + 64 * k);
+          save(17, 1);
+          save(27, 1);
+        end
+      end
       default: env.log.error({"karev: unknown case ", name});
     endcase
     env.add_final(p);
