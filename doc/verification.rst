@@ -154,7 +154,7 @@ Test plan
    * - Chaining
      - A consumer reads an EG in its producer's write cycle; a ``vsetvli`` that changes SEW between chained instructions; ``v0`` hazards
    * - Forwarded chained reads
-     - Interrupts swept over the announce cycles of forwarded multiplier and ALU writes with resumed runs (``top:karev_abort``); a fault on an older load that flushes a forwarding chain (``top:karev_fault``); masked, tail-undisturbed, prestart, narrowing, compare, widening and extension results read by chained ALU and multiplier consumers (``top:karev_partial``); ALU, multiplier, FPU and LSU writes on one bank pair under interrupts (``top:karev_bank``); a multiplier and an ALU write of one EG back to back, read by the multiplier, the FPU and a store (``top:karev_waw``); a load that meets a stream of ALU and multiplier writes on its banks and is then overwritten by a younger ALU write, under interrupts (``top:karev_starve``); a load overwritten by a younger ALU or multiplier write while multiplier writes hold its banks (``top:karev_load_waw``); ``v0`` written in full by the ALU ahead of masked readers (``top:karev_v0``). Each runs 600 to 4,000 cycles, about a second
+     - Interrupts swept over the announce cycles of forwarded multiplier and ALU writes with resumed runs (``top:karev_abort``); a fault on an older load that flushes a forwarding chain (``top:karev_fault``); masked, tail-undisturbed, prestart, narrowing, compare, widening and extension results read by chained ALU and multiplier consumers (``top:karev_partial``); ALU, multiplier, FPU and LSU writes on one bank pair under interrupts (``top:karev_bank``); a multiplier and an ALU write of one EG back to back, read by the multiplier, the FPU and a store (``top:karev_waw``); a load that meets a stream of ALU and multiplier writes on its banks and is then overwritten by a younger ALU write, under interrupts (``top:karev_starve``); a load overwritten by a younger ALU or multiplier write while multiplier writes hold its banks (``top:karev_load_waw``); ``v0`` written in full by the ALU ahead of masked readers (``top:karev_v0``). Each runs 440 to 3,900 cycles, about a second
    * - Traps and interrupts
      - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``)
    * - Corner cases
