@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
 review of the plan followed later with the same brief. Every fault below was fixed in the plan,
-and each row names the test or run that covers it. Test names are those of
+and each row names the test or run that covers it. The forwarding of chained reads, added later
+to meet the Kernel A target, had its own review from the requirements and the changed
+specification only, and its cases are in the last table. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
