@@ -27,10 +27,8 @@ Targets not met
 
    * - Target
      - Best figure and reason
-   * - 99% of 2,000 Spike replays (``make regress``)
-     - 97.20% (1,944 of 2,000) on the integrated design. 54 of the 56 failing seeds stop only on FP reductions issued with ``vl`` 0 that report stale ``fflags`` (the cause of ``top:vtrace_ci_seed_32`` and ``34``), and every other check in those runs passes, so that fix alone gives 99.90%. Seeds 1136 and 1332 fail only the store-order check, on ``vs8r.v`` spills of registers that no trace record wrote, with the final memory and registers matching. Its cause is not found yet, and it may be the testbench's write log rather than the unit. The 56 failing seeds were replayed again after the later commit and LSU merges and fail the same way. An earlier run, before the element path and the FP reductions were built, matched 0.90%.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not measured on the full design. The first ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). ``bv_issue`` (530 ps) and ``bv_commit`` (703 ps) meet 2,500 ps alone (``make synth SYN_TOP=...``). Unit-level estimates of the other designers: FMA lane, multiplier, ALU and divider lanes meet 2.5 ns without placement. ``make pnr`` is not written.
+     - Not measured on the whole design, so the per-unit worst slack of the full build is not known and no failing path outside the commit unit has been found or fixed. The first whole-design ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). A second run on the final RTL was still in Yosys's generic optimization after 40 minutes and did not finish within the session. Run alone (``make synth SYN_TOP=bv_issue`` and ``SYN_TOP=bv_commit``), ``bv_issue`` meets 2,500 ps with 530 ps of slack and ``bv_commit`` with 703 ps, after its budget sum and report select were restructured (it was at -596 ps before). These figures are before placement and time data pins only. ``make pnr`` is not written.
 
 Features not built
 ------------------
@@ -95,6 +93,8 @@ Weaknesses found by reasoning
      - The element path went into its own modules (address generation, element loads, element stores and their sequencer), but ``bv_lsu.sv`` still holds the pre-translation queue, its pointers and the unit-stride control in about 1,320 lines (about 950 of logic), past the house limit of about 600. The queue and its pointers are the boundary to split along.
    * - Architecture changes without a design review
      - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The Kernel A forwarding change has (see ``design_review.rst``).
+   * - Replay seeds 1136 and 1332
+     - They fail only the testbench's store-order check, on ``vs8r.v`` spills of registers that no trace record wrote (seed 1136: v9 to v15 at 0x80008f20), while the final memory and registers match. The check does not skip bytes whose value the reference model cannot know, or the model marks them as known. The cause is not settled, so these two seeds are counted as failures in the 99.90%.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

@@ -102,7 +102,9 @@ measured runs shared their 8 cores with other jobs that kept the load near 20. W
 building the 2,000 traces took 46 min of wall time (about 1.15 CPU seconds per seed), and
 replaying them on the integrated design took 24 min (1,480 CPU seconds). A run from scratch
 therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
-derived from the CPU times and was not measured on an idle machine.
+derived from the CPU times and was not measured on an idle machine. The traces of that run were
+replayed once more on the final design with the testbench binary of ``make test``, one trace per
+job on 3 jobs, in 11 min 43 s: 1,998 of 2,000 matched (99.90%).
 
 ``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
 following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
