@@ -28,7 +28,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not measured on the whole design, so the per-unit worst slack of the full build is not known and no failing path outside the commit unit has been found or fixed. The first whole-design ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). A second run on the final RTL was still in Yosys's generic optimization after 40 minutes and did not finish within the session. Run alone (``make synth SYN_TOP=bv_issue`` and ``SYN_TOP=bv_commit``), ``bv_issue`` meets 2,500 ps with 530 ps of slack and ``bv_commit`` with 703 ps, after its budget sum and report select were restructured (it was at -596 ps before). These figures are before placement and time data pins only. ``make pnr`` is not written.
+     - Not measured on the whole design, so the per-unit worst slack of the full build is not known and no failing path outside the commit unit has been found or fixed. The first whole-design ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). A second run on the final RTL was still in Yosys's generic optimization after 40 minutes and was stopped there to leave the machine to the final CI run. Run alone (``make synth SYN_TOP=bv_issue`` and ``SYN_TOP=bv_commit``), ``bv_issue`` meets 2,500 ps with 530 ps of slack and ``bv_commit`` with 703 ps, after its budget sum and report select were restructured (it was at -596 ps before). These figures are before placement and time data pins only. ``make pnr`` is not written.
 
 Features not built
 ------------------
