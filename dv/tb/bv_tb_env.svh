@@ -576,7 +576,9 @@ class bv_tb_env;
               rsp_q.fflags == 0, $sformatf(
               "%s: interrupted at vstart 0, expected fflags 0, seen 0x%0h", where, rsp_q.fflags));
         end else
-          log.check(dut_vstart >= e.elem_lo && dut_vstart < e.elem_hi, $sformatf(
+          // an instruction stopped before its first EG reports its own vstart, even with no elements
+          log.check(dut_vstart >= e.elem_lo &&
+                    (dut_vstart < e.elem_hi || dut_vstart == e.elem_lo), $sformatf(
                     "%s: interrupted vstart %0d outside the element range %0d to %0d",
                     where,
                     dut_vstart,
