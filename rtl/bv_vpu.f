@@ -46,6 +46,7 @@ rtl/issue/bv_decode_cfg.sv
 rtl/issue/bv_decode_mem.sv
 rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_issue.sv
+rtl/lsu/bv_lsu_ptq.sv
 rtl/lsu/bv_lsu.sv
 rtl/lsu/bv_lsu_ar.sv
 rtl/lsu/bv_lsu_bq.sv
