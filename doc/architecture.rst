@@ -51,7 +51,7 @@ Units
      - ``bv_perm``, ``bv_perm_fred``
      - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, integer and FP reductions
    * - Load-store
-     - ``bv_lsu``
+     - ``bv_lsu``, ``bv_lsu_ptq``
      - every RVV memory instruction, the pre-translation queue, the translation port, realignment, memory ordering
    * - Memory interface
      - ``bv_mem_if``
@@ -273,6 +273,13 @@ ahead of execution with up to four requests outstanding, so unit-stride instruct
 A unit-stride access touches at most two pages, because a whole register group is at most 512
 bytes. Masked-off elements are never translated or accessed, and a page whose elements are all
 masked off cannot fault.
+
+The queue itself is ``bv_lsu_ptq``. It holds the entries and five pointers that walk them in
+program order: the translation pointer, the ready pointer (which applies the ordering rules and
+sends the safe report), the load and store issue pointers and the writeback pointer. The engines
+report their progress to the queue, and completions are reported from its head. When commit kills
+the youngest entries, every pointer is pulled back into the survivors. ``bv_lsu`` holds the
+decisions of the translation and issue pointers and the engines behind them.
 
 Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and

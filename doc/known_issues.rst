@@ -68,7 +68,7 @@ partitions and did not decide it).
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
      - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
-     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged.
+     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
@@ -89,8 +89,6 @@ Weaknesses found by reasoning
      - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
    * - Element-path stores translate every page twice
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
-   * - ``bv_lsu.sv`` past the module size rule
-     - The element path went into its own modules (address generation, element loads, element stores and their sequencer), but ``bv_lsu.sv`` still holds the pre-translation queue, its pointers and the unit-stride control in about 1,320 lines (about 950 of logic), past the house limit of about 600. The queue and its pointers are the boundary to split along.
    * - Architecture changes without a design review
      - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The Kernel A forwarding change has (see ``design_review.rst``).
    * - Length of ``make ci``

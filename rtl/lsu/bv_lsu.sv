@@ -74,11 +74,8 @@ module bv_lsu #(
 
   localparam int unsigned Depth = Cfg.PtqDepth;
   localparam int unsigned IdxW = $clog2(Depth);
-  localparam int unsigned PtrW = IdxW + 1;
   localparam int unsigned DataW = dlen(Cfg);
   localparam int unsigned BeatBytes = DataW / 8;
-  localparam int unsigned VlenBytesLog = $clog2(Cfg.Vlen / 8);
-  localparam int unsigned EgsLog = $clog2(egs_per_reg(Cfg));
   localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned BqDepth = 16;
   localparam int unsigned QueryWb = 0;
@@ -87,28 +84,16 @@ module bv_lsu #(
   localparam int unsigned QueryElem = 3;
   localparam int unsigned Queriers = 4;
 
-  typedef logic [PtrW-1:0] ptr_t;
   typedef logic [IdxW-1:0] idx_t;
-
 
   // Entries and limits are read field by field, so many of their bits have no reader here
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Queue
-  bv_lsu_entry_t  [                Depth-1:0]           ptq_q;
-  logic           [                Depth-1:0]           vld_q;
-  ptr_t                                                 head_q;
-  ptr_t                                                 tail_q;
-  ptr_t                                                 xl_q;
-  ptr_t                                                 sf_q;
-  ptr_t                                                 ld_q;
-  ptr_t                                                 st_q;
-  ptr_t                                                 wb_q;
-  ptr_t                                                 count;
-  logic           [                Depth-1:0]           killed;
-  ptr_t                                                 survivors;
-  logic                                                 intake;
-  bv_lsu_entry_t                                        in_entry;
+  bv_lsu_entry_t  [                Depth-1:0]           entries;
+  logic           [                Depth-1:0]           entry_valid;
+  logic                                                 ld_at_xl;
+  logic                                                 st_at_xl;
 
   // Translation pointer
   idx_t                                                 xl_idx;
@@ -141,16 +126,6 @@ module bv_lsu #(
   // Ready pointer
   idx_t                                                 sf_idx;
   bv_lsu_entry_t                                        sf_e;
-  bv_lsu_limit_t                                        sf_lim;
-  logic                                                 sf_live;
-  logic                                                 sf_trans_done;
-  logic                                                 sf_st_ok;
-  logic                                                 sf_order_ok;
-  logic           [             Cfg.CntW-1:0]           st_gap;
-  logic                                                 sf_adv;
-  logic                                                 sf_ready;
-  logic                                                 safe_q;
-  logic           [                 TagW-1:0]           safe_tag_q;
 
   // Issue pointer
   idx_t                                                 ld_idx;
@@ -187,7 +162,6 @@ module bv_lsu #(
   bv_lsu_entry_t                                        wb_e;
   bv_lsu_limit_t                                        wb_lim;
   logic                                                 wb_live;
-  ptr_t                                                 wb_cand;
   logic                                                 wb_start;
   logic                                                 wb_skip;
   logic                                                 wb_busy;
@@ -226,23 +200,8 @@ module bv_lsu #(
   logic           [             Queriers-1:0][TagW-1:0] q_tag;
   logic           [             Queriers-1:0]           q_gnt;
 
-  // Completion
-  idx_t                                                 head_idx;
-  bv_lsu_entry_t                                        head_e;
-  bv_lsu_limit_t                                        head_lim;
-  logic                                                 pop;
-  done_t                                                done_q;
-  bv_sb_fin_t                                           fin_q;
+  // Read progress
   bv_sb_rd_prog_t                                       prog_q;
-  logic           [             Cfg.CntW-1:0]           vld_cnt_q;
-
-  // Landed loads
-  logic           [                Depth-1:0]           land_hit;
-  logic           [                Depth-1:0]           land_ready;
-  logic                                                 land_pick_valid;
-  idx_t                                                 land_pick;
-  logic                                                 land_q;
-  logic           [                 TagW-1:0]           land_tag_q;
 
   // Store completion
   logic                                                 bq_full;
@@ -306,93 +265,6 @@ module bv_lsu #(
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic ptr_t rel(ptr_t p, ptr_t head);
-    return p - head;
-  endfunction
-
-  // Position of queue slot i from the head, computed in slot width so it wraps
-  function automatic ptr_t slot_rel(idx_t i, idx_t head);
-    idx_t d;
-    d = i - head;
-    return ptr_t'(d);
-  endfunction
-
-  function automatic logic overlap(logic [63:0] alo, logic [63:0] ahi, logic [63:0] blo,
-                                   logic [63:0] bhi);
-    return (alo < bhi) && (blo < ahi);
-  endfunction
-
-  // EGs per field of a segment access, log2: EMUL = LMUL * EEW / SEW, at least one register
-  function automatic logic [2:0] field_log(logic [2:0] lmul, logic [1:0] sew, logic [1:0] eew);
-    int emul;
-    emul = (lmul[2] ? int'(lmul) - 8 : int'(lmul)) + int'(eew) - int'(sew);
-    if (emul < 0) begin
-      emul = 0;
-    end
-    return 3'(emul + int'(EgsLog));
-  endfunction
-
-  // Entry fields from a uop
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bv_lsu_entry_t make_entry(uop_t u);
-    bv_lsu_entry_t e;
-    logic [63:0] first_va;
-    logic [63:0] last_va;
-    logic [63:0] page_b;
-    logic [ByteW-1:0] seg_bytes;
-    e = '0;
-    e.tag = u.tag;
-    e.store = u.mem.store;
-    e.elem = (u.mem.mop != MopUnit)
-             || (((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof)) && (u.mem.nf != '0));
-    e.indexed = u.mem.mop[0];
-    e.fof = (u.mem.umop == UmopFof);
-    e.masked = !u.vm && ((u.mem.umop == UmopNormal) || (u.mem.umop == UmopFof));
-    e.eew = (u.mem.umop == UmopMask) ? 2'd0 : u.mem.eew;
-    // Indexed accesses move data at SEW and read indices at the encoded EEW
-    if (e.indexed) begin
-      e.eew  = u.sew;
-      e.ieew = u.mem.eew;
-    end
-    e.nf = e.elem ? u.mem.nf : '0;
-    seg_bytes = (ByteW'(u.mem.nf) + ByteW'(1)) << u.mem.eew;
-    unique case (u.mem.mop)
-      MopStrided: e.stride = u.scalar2;
-      MopUnit:    e.stride = 64'(seg_bytes);
-      default:    e.stride = '0;
-    endcase
-    e.vs2_eg0   = EgW'(u.vs2) << EgsLog;
-    e.field_log = field_log(u.lmul, u.sew, e.eew);
-    unique case (u.mem.umop)
-      UmopWhole: e.evl = ElemW'(((ByteW'(u.mem.nf) + 1'b1) << VlenBytesLog) >> e.eew);
-      default:   e.evl = ElemW'(u.vl);
-    endcase
-    e.vstart    = ElemW'(u.vstart);
-    e.empty     = (e.vstart >= e.evl);
-    e.base      = u.scalar;
-    e.eg0       = EgW'(u.vd) << EgsLog;
-    e.st_cnt    = u.st_cnt;
-    e.rs        = ByteW'(e.vstart) << e.eew;
-    e.re        = ByteW'(e.evl) << e.eew;
-    first_va    = e.base + 64'(e.rs);
-    last_va     = e.base + 64'(e.re) - 64'd1;
-    page_b      = {last_va[63:PageBits], PageBits'(0)};
-    e.two_pages = !e.empty && (first_va[63:PageBits] != last_va[63:PageBits]);
-    e.split     = ByteW'(page_b - e.base);
-    e.lo        = first_va;
-    e.hi        = e.base + 64'(e.re);
-    // The element path is ordered against every access of the other kind, as if its range
-    // were all of memory
-    if (e.elem) begin
-      e.lo        = '0;
-      e.hi        = '1;
-      e.two_pages = 1'b0;
-      e.prepped   = 1'b1;
-    end
-    return e;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Engine view of an element-path entry
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bv_lsu_einst_t make_einst(bv_lsu_entry_t e);
@@ -416,41 +288,93 @@ module bv_lsu #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Clamp a pointer into the surviving entries after kills and the head pop
-  function automatic ptr_t clamp(ptr_t p, ptr_t head, ptr_t live, logic popped);
-    ptr_t r;
-    r = p - head;
-    if (r > live) begin
-      r = live;
-    end
-    if (popped && (r == '0)) begin
-      r = 1;
-    end
-    return head + r;
-  endfunction
-
-  assign count = tail_q - head_q;
-
-  // Kills, which always take the youngest entries
-  always_comb begin
-    survivors = '0;
-    for (int i = 0; i < Depth; i++) begin
-      killed[i] = vld_q[i] && kill_i[ptq_q[i].tag];
-      if (vld_q[i] && !killed[i]) begin
-        survivors = survivors + 1'b1;
-      end
-    end
-  end
-
-  // Intake
-  assign uop_ready_o = rst_ni && (count != ptr_t'(Depth));
-  assign intake      = uop_valid_i && (count != ptr_t'(Depth));
-  assign in_entry    = make_entry(uop_i);
+  // Queue and its pointers
+  bv_lsu_ptq #(
+      .Cfg   (Cfg),
+      .uop_t (uop_t),
+      .done_t(done_t)
+  ) u_ptq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .uop_valid_i        (uop_valid_i),
+      .uop_ready_o        (uop_ready_o),
+      .uop_i              (uop_i),
+      .kill_i             (kill_i),
+      .wr_perm_i          (wr_perm_i),
+      .abort_i            (abort_i),
+      .abort_tag_i        (abort_tag_i),
+      .entries_o          (entries),
+      .valid_o            (entry_valid),
+      .xl_idx_o           (xl_idx),
+      .xl_live_o          (xl_live),
+      .xl_adv_i           (xl_adv),
+      .rewind_i           (rewind),
+      .rewind_idx_i       (rewind_idx),
+      .sf_idx_o           (sf_idx),
+      .st_drained_cnt_i   (st_drained_cnt_i),
+      .bq_hit_i           (bq_hit),
+      .safe_valid_o       (safe_valid_o),
+      .safe_tag_o         (safe_tag_o),
+      .ld_idx_o           (ld_idx),
+      .ld_live_o          (ld_live),
+      .ld_at_xl_o         (ld_at_xl),
+      .ld_adv_i           (ld_adv),
+      .ld_none_i          (ld_none),
+      .ld_skip_abort_i    (ld_skip_abort),
+      .st_idx_o           (st_idx_q),
+      .st_live_o          (st_live),
+      .st_at_xl_o         (st_at_xl),
+      .st_adv_i           (st_adv),
+      .st_none_i          (st_none),
+      .st_skip_abort_i    (st_skip_abort),
+      .wb_idx_o           (wb_idx),
+      .wb_live_o          (wb_live),
+      .wb_skip_i          (wb_skip),
+      .prep_we_i          (prep_we),
+      .prep_act_a_i       (prep_act_a),
+      .prep_act_b_i       (prep_act_b),
+      .prep_first_a_i     (prep_first_a),
+      .prep_first_b_i     (prep_first_b),
+      .xreq_sent_i        (xreq_valid && xreq_ready),
+      .xreq_page_i        (xreq_page),
+      .xrsp_valid_i       (xrsp_valid && !el_xrsp_valid),
+      .xrsp_idx_i         (xrsp_idx),
+      .xrsp_page_i        (xrsp_page),
+      .xrsp_ppn_i         (xrsp_ppn),
+      .xrsp_page_fault_i  (xrsp_pf),
+      .xrsp_access_fault_i(xrsp_af),
+      .ar_req_i           (ar_req),
+      .ar_done_i          (ar_done),
+      .ar_idx_i           (ar_idx),
+      .ar_last_i          (ar_last),
+      .ar_stopped_i       (ar_stopped),
+      .land_i             (mem2lsu_i.land),
+      .land_tag_i         (mem2lsu_i.land_tag),
+      .land_valid_o       (land_valid_o),
+      .land_tag_o         (land_tag_o),
+      .wb_fin_i           (wb_fin),
+      .wb_eng_idx_i       (wb_eng_idx),
+      .wb_wrote_i         (wb_wrote),
+      .wb_written_end_i   (wb_written_end),
+      .st_fin_i           (st_fin),
+      .st_eng_idx_i       (st_idx),
+      .st_stopped_i       (st_stopped),
+      .st_stop_byte_i     (st_stop_byte),
+      .el_issued_i        (el_issued),
+      .el_fin_i           (el_fin),
+      .el_idx_i           (el_idx),
+      .el_result_i        (el_result),
+      .el_vstart_i        (el_vstart),
+      .el_cause_i         (el_cause),
+      .el_tval_i          (el_tval),
+      .done_o             (done_o),
+      .sb_fin_o           (sb_fin_o),
+      .vld_done_cnt_o     (vld_done_cnt_o),
+      .idle_o             (idle_o)
+  );
 
   // Translation pointer: mask check, then one request per active page
-  assign xl_idx      = idx_t'(xl_q);
-  assign xl_e        = ptq_q[xl_idx];
-  assign xl_live     = (rel(xl_q, head_q) < count) && vld_q[xl_idx] && !killed[xl_idx];
+  assign xl_e = entries[xl_idx];
 
   bv_lsu_mask #(
       .Cfg(Cfg)
@@ -536,53 +460,13 @@ module bv_lsu #(
       .rewind_idx_o      (rewind_idx)
   );
 
-  // Ready pointer: translation complete and ordering waits met, in program order
-  assign sf_idx = idx_t'(sf_q);
-  assign sf_e = ptq_q[sf_idx];
-  assign sf_lim = entry_limit(sf_e);
-  assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
-  assign st_gap = sf_e.st_cnt - st_drained_cnt_i;
-  assign sf_st_ok = (st_gap == '0) || st_gap[Cfg.CntW-1];
-  assign sf_trans_done = sf_e.prepped && (!sf_e.act_a || sf_e.got[0]) && (!sf_e.act_b || sf_e.got[1]);
-
-  // A load waits for older overlapping stores, a store for older overlapping loads
-  always_comb begin
-    sf_order_ok = 1'b1;
-    for (int i = 0; i < Depth; i++) begin
-      logic older;
-      logic other_kind;
-      logic hit;
-      older      = vld_q[i] && (slot_rel(idx_t'(i), idx_t'(head_q)) < rel(sf_q, head_q));
-      other_kind = !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
-      hit        = overlap(ptq_q[i].lo, ptq_q[i].hi, sf_e.lo, sf_e.hi);
-      if (older && other_kind && hit) begin
-        sf_order_ok = 1'b0;
-      end
-    end
-    if (!sf_e.store && bq_hit) begin
-      sf_order_ok = 1'b0;
-    end
-  end
-
-  always_comb begin
-    sf_adv   = 1'b0;
-    sf_ready = 1'b0;
-    if (sf_live) begin
-      if (sf_e.aborting || sf_e.finished) begin
-        sf_adv = 1'b1;
-      end else if (sf_trans_done && sf_st_ok && sf_order_ok) begin
-        sf_adv   = 1'b1;
-        sf_ready = 1'b1;
-      end
-    end
-  end
+  // Ready pointer
+  assign sf_e         = entries[sf_idx];
 
   // Load issue pointer. A load may pass older stores because the ready pointer has already
   // checked that their ranges do not meet.
-  assign ld_idx       = idx_t'(ld_q);
-  assign ld_e         = ptq_q[ld_idx];
+  assign ld_e         = entries[ld_idx];
   assign ld_lim       = ld_e.lim;
-  assign ld_live      = (rel(ld_q, head_q) < count) && vld_q[ld_idx] && !killed[ld_idx];
   assign ld_abort_now = ld_e.aborting || (abort_i && (abort_tag_i == ld_e.tag));
 
   always_comb begin
@@ -601,7 +485,7 @@ module bv_lsu #(
         ld_adv        = 1'b1;
       end else if (ld_e.ready) begin
         if (ld_e.elem && !ld_e.empty) begin
-          el_ld_start = !el_busy && (xl_q == ld_q);
+          el_ld_start = !el_busy && ld_at_xl;
         end else if (ld_lim.none) begin
           ld_none = 1'b1;
           ld_adv  = 1'b1;
@@ -616,10 +500,8 @@ module bv_lsu #(
   end
 
   // Store issue pointer, starting each store once it may write
-  assign st_idx_q     = idx_t'(st_q);
-  assign st_e         = ptq_q[st_idx_q];
+  assign st_e         = entries[st_idx_q];
   assign st_lim       = st_e.lim;
-  assign st_live      = (rel(st_q, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
   assign st_abort_now = st_e.aborting || (abort_i && (abort_tag_i == st_e.tag));
 
   always_comb begin
@@ -642,7 +524,7 @@ module bv_lsu #(
         st_adv        = 1'b1;
       end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
         if (st_e.elem && !st_e.empty) begin
-          el_st_start = !el_busy && (xl_q == st_q);
+          el_st_start = !el_busy && st_at_xl;
         end else if (st_lim.none) begin
           st_none = 1'b1;
           st_adv  = 1'b1;
@@ -656,8 +538,8 @@ module bv_lsu #(
     end
   end
 
-  assign ar_abort = ptq_q[ar_idx].aborting || (abort_i && (abort_tag_i == ptq_q[ar_idx].tag));
-  assign ar_kill  = kill_i[ptq_q[ar_idx].tag];
+  assign ar_abort = entries[ar_idx].aborting || (abort_i && (abort_tag_i == entries[ar_idx].tag));
+  assign ar_kill  = kill_i[entries[ar_idx].tag];
 
   bv_lsu_ar #(
       .Cfg(Cfg)
@@ -690,11 +572,8 @@ module bv_lsu #(
   );
 
   // Writeback pointer over the loads, starting the next one in the cycle the last one ends
-  assign wb_cand = wb_q + ptr_t'(wb_fin);
-  assign wb_idx  = idx_t'(wb_cand);
-  assign wb_e    = ptq_q[wb_idx];
-  assign wb_lim  = wb_e.lim;
-  assign wb_live = (rel(wb_cand, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
+  assign wb_e   = entries[wb_idx];
+  assign wb_lim = wb_e.lim;
 
   always_comb begin
     wb_start = 1'b0;
@@ -708,7 +587,7 @@ module bv_lsu #(
     end
   end
 
-  assign wb_eng_e   = ptq_q[wb_eng_idx];
+  assign wb_eng_e   = entries[wb_eng_idx];
   assign wb_eng_lim = wb_eng_e.lim;
   assign wb_kill    = kill_i[wb_eng_e.tag];
 
@@ -819,7 +698,7 @@ module bv_lsu #(
       .tval_o         (el_tval)
   );
 
-  assign el_abort = ptq_q[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
+  assign el_abort = entries[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
   assign el_kill = el_busy && kill_i[el_tag];
   assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
   assign el_xrsp = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
@@ -852,7 +731,7 @@ module bv_lsu #(
   assign lsu2mem_o.r_ready = wb_r_ready || el_r_ready;
 
   // Store sequencer
-  assign st_eng_e = ptq_q[st_idx];
+  assign st_eng_e = entries[st_idx];
   assign st_abort = st_eng_e.aborting || (abort_i && (abort_tag_i == st_eng_e.tag));
   assign st_kill = kill_i[st_eng_e.tag];
 
@@ -968,35 +847,6 @@ module bv_lsu #(
     end
   end
 
-  // A load whose bursts have all landed is reported to commit, which then charges only its
-  // writeback. One report per cycle, lowest slot first.
-  always_comb begin
-    land_pick_valid = 1'b0;
-    land_pick       = '0;
-    for (int i = 0; i < Depth; i++) begin
-      land_hit[i] = mem2lsu_i.land && vld_q[i] && !ptq_q[i].store
-                    && (ptq_q[i].tag == mem2lsu_i.land_tag);
-      land_ready[i] = vld_q[i] && !killed[i] && !ptq_q[i].store && !ptq_q[i].elem
-                      && ptq_q[i].issued && !ptq_q[i].stopped && ptq_q[i].any_req
-                      && !ptq_q[i].land_seen && !ptq_q[i].finished
-                      && (ptq_q[i].landed == ptq_q[i].bursts);
-    end
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (land_ready[i]) begin
-        land_pick_valid = 1'b1;
-        land_pick       = idx_t'(i);
-      end
-    end
-  end
-
-  // Completion from the head, only with write permission, so a reported tag is never flushed
-  // and the counts never include flushed work
-  assign head_idx = idx_t'(head_q);
-  assign head_e = ptq_q[head_idx];
-  assign head_lim = head_e.lim;
-  assign pop      = (count != '0) && vld_q[head_idx] && !killed[head_idx] && head_e.finished
-                    && wr_perm_i[head_e.tag];
-
   // Store completion in program order
   bv_lsu_bq #(
       .Depth(BqDepth),
@@ -1020,215 +870,11 @@ module bv_lsu #(
       .done_cnt_o   (vst_done_cnt_o)
   );
 
-  // Queue state
+  // Read progress of the store and element paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptq_q  <= '0;
-      vld_q  <= '0;
-      head_q <= '0;
-      tail_q <= '0;
-      xl_q   <= '0;
-      sf_q   <= '0;
-      ld_q   <= '0;
-      st_q   <= '0;
-      wb_q   <= '0;
+      prog_q <= '0;
     end else begin
-      // Pointers
-      head_q <= head_q + ptr_t'(pop);
-      tail_q <= head_q + survivors + ptr_t'(intake);
-      if (rewind && (slot_rel(rewind_idx, idx_t'(head_q)) < rel(xl_q, head_q))) begin
-        xl_q <= clamp(head_q + slot_rel(rewind_idx, idx_t'(head_q)), head_q, survivors, pop);
-      end else begin
-        xl_q <= clamp(xl_q + ptr_t'(xl_adv), head_q, survivors, pop);
-      end
-      sf_q <= clamp(sf_q + ptr_t'(sf_adv), head_q, survivors, pop);
-      ld_q <= clamp(ld_q + ptr_t'(ld_adv), head_q, survivors, pop);
-      st_q <= clamp(st_q + ptr_t'(st_adv), head_q, survivors, pop);
-      wb_q <= clamp(wb_cand + ptr_t'(wb_skip), head_q, survivors, pop);
-
-      for (int i = 0; i < Depth; i++) begin
-        if (killed[i]) begin
-          vld_q[i] <= 1'b0;
-        end
-        if (vld_q[i] && abort_i && (abort_tag_i == ptq_q[i].tag)) begin
-          ptq_q[i].aborting <= 1'b1;
-        end
-        if (rewind) begin
-          ptq_q[i].sent <= ptq_q[i].sent & ptq_q[i].got;
-        end
-      end
-      if (pop) begin
-        vld_q[head_idx] <= 1'b0;
-      end
-
-      // Mask check and translation
-      if (prep_we) begin
-        ptq_q[xl_idx].prepped <= 1'b1;
-        ptq_q[xl_idx].act_a   <= prep_act_a;
-        ptq_q[xl_idx].act_b   <= prep_act_b;
-        ptq_q[xl_idx].first_a <= prep_first_a;
-        ptq_q[xl_idx].first_b <= prep_first_b;
-      end
-      if (xreq_valid && xreq_ready && !rewind) begin
-        ptq_q[xl_idx].sent[xreq_page] <= 1'b1;
-      end
-      if (xrsp_valid && !el_xrsp_valid) begin
-        ptq_q[xrsp_idx].got[xrsp_page]          <= 1'b1;
-        ptq_q[xrsp_idx].ppn[xrsp_page]          <= xrsp_ppn;
-        ptq_q[xrsp_idx].page_fault[xrsp_page]   <= xrsp_pf;
-        ptq_q[xrsp_idx].access_fault[xrsp_page] <= xrsp_af;
-      end
-
-      // Ready and issue
-      if (sf_ready) begin
-        ptq_q[sf_idx].ready <= 1'b1;
-        ptq_q[sf_idx].lim   <= sf_lim;
-      end
-      if (sf_adv) begin
-        ptq_q[sf_idx].safe_seen <= 1'b1;
-      end
-      if (ar_req) begin
-        ptq_q[ar_idx].any_req  <= 1'b1;
-        ptq_q[ar_idx].last_req <= ar_last;
-        ptq_q[ar_idx].bursts   <= ptq_q[ar_idx].bursts + 1'b1;
-      end
-      for (int i = 0; i < Depth; i++) begin
-        if (land_hit[i]) begin
-          ptq_q[i].landed <= ptq_q[i].landed + 1'b1;
-        end
-      end
-      if (land_pick_valid) begin
-        ptq_q[land_pick].land_seen <= 1'b1;
-      end
-      if (ar_done) begin
-        ptq_q[ar_idx].issued  <= 1'b1;
-        ptq_q[ar_idx].stopped <= ar_stopped;
-      end
-      if (ld_none) begin
-        ptq_q[ld_idx].issued <= 1'b1;
-        if (ld_e.elem) begin
-          ptq_q[ld_idx].finished   <= 1'b1;
-          ptq_q[ld_idx].result     <= EndNormal;
-          ptq_q[ld_idx].vstart_out <= ld_e.vstart;
-        end
-      end
-      if (ld_skip_abort) begin
-        ptq_q[ld_idx].issued  <= 1'b1;
-        ptq_q[ld_idx].stopped <= 1'b1;
-        // An element-path load with no element left completes instead
-        if (ld_e.elem) begin
-          ptq_q[ld_idx].finished   <= 1'b1;
-          ptq_q[ld_idx].result     <= ld_e.empty ? EndNormal : EndIntr;
-          ptq_q[ld_idx].vstart_out <= ld_e.vstart;
-        end
-      end
-      if (st_skip_abort) begin
-        ptq_q[st_idx_q].issued     <= 1'b1;
-        ptq_q[st_idx_q].stopped    <= 1'b1;
-        ptq_q[st_idx_q].finished   <= 1'b1;
-        ptq_q[st_idx_q].result     <= EndIntr;
-        ptq_q[st_idx_q].vstart_out <= st_e.vstart;
-      end
-      if (st_none) begin
-        ptq_q[st_idx_q].issued     <= 1'b1;
-        ptq_q[st_idx_q].finished   <= 1'b1;
-        ptq_q[st_idx_q].result     <= st_lim.fault ? EndExc : EndNormal;
-        ptq_q[st_idx_q].vstart_out <= st_lim.fault ? st_lim.fault_elem : st_e.vstart;
-      end
-
-      // Element path
-      if (el_issued) begin
-        ptq_q[el_idx].issued <= 1'b1;
-      end
-      if (el_fin) begin
-        ptq_q[el_idx].issued     <= 1'b1;
-        ptq_q[el_idx].finished   <= 1'b1;
-        ptq_q[el_idx].result     <= el_result;
-        ptq_q[el_idx].vstart_out <= el_vstart;
-        ptq_q[el_idx].lim.cause  <= el_cause;
-        ptq_q[el_idx].lim.tval   <= el_tval;
-      end
-
-      // Load and store completion
-      if (wb_fin) begin
-        ptq_q[wb_eng_idx].finished <= 1'b1;
-        if (wb_eng_e.stopped) begin
-          ptq_q[wb_eng_idx].result     <= EndIntr;
-          ptq_q[wb_eng_idx].vstart_out <= wb_eng_e.vstart;
-          if (wb_wrote && (ElemW'(wb_written_end >> wb_eng_e.eew) > wb_eng_e.vstart)) begin
-            ptq_q[wb_eng_idx].vstart_out <= ElemW'(wb_written_end >> wb_eng_e.eew);
-          end
-        end else if (wb_eng_lim.fault) begin
-          ptq_q[wb_eng_idx].result     <= (wb_eng_e.fof && (wb_eng_lim.fault_elem != '0))
-                                          ? EndTrim : EndExc;
-          ptq_q[wb_eng_idx].vstart_out <= wb_eng_lim.fault_elem;
-        end else begin
-          ptq_q[wb_eng_idx].result     <= EndNormal;
-          ptq_q[wb_eng_idx].vstart_out <= wb_eng_e.vstart;
-        end
-      end
-      if (st_fin) begin
-        ptq_q[st_idx].issued   <= 1'b1;
-        ptq_q[st_idx].finished <= 1'b1;
-        if (st_stopped) begin
-          ptq_q[st_idx].stopped    <= 1'b1;
-          ptq_q[st_idx].result     <= EndIntr;
-          ptq_q[st_idx].vstart_out <= st_eng_e.vstart;
-          if (ElemW'(st_stop_byte >> st_eng_e.eew) > st_eng_e.vstart) begin
-            ptq_q[st_idx].vstart_out <= ElemW'(st_stop_byte >> st_eng_e.eew);
-          end
-        end else if (st_eng_e.lim.fault) begin
-          ptq_q[st_idx].result     <= EndExc;
-          ptq_q[st_idx].vstart_out <= st_eng_e.lim.fault_elem;
-        end else begin
-          ptq_q[st_idx].result     <= EndNormal;
-          ptq_q[st_idx].vstart_out <= st_eng_e.vstart;
-        end
-      end
-
-      // New entry
-      if (intake) begin
-        ptq_q[idx_t'(head_q+survivors)] <= in_entry;
-        vld_q[idx_t'(head_q+survivors)] <= 1'b1;
-      end
-    end
-  end
-
-  // Completion report, safe pulse, counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q     <= '0;
-      fin_q      <= '0;
-      prog_q     <= '0;
-      safe_q     <= 1'b0;
-      safe_tag_q <= '0;
-      land_q     <= 1'b0;
-      land_tag_q <= '0;
-      vld_cnt_q  <= '0;
-    end else begin
-      done_q <= '0;
-      fin_q  <= '0;
-      if (pop) begin
-        done_q.valid  <= 1'b1;
-        done_q.tag    <= head_e.tag;
-        done_q.vstart <= head_e.vstart_out;
-        fin_q.valid   <= 1'b1;
-        fin_q.tag     <= head_e.tag;
-        unique case (head_e.result)
-          EndExc: begin
-            done_q.exc   <= 1'b1;
-            done_q.cause <= head_lim.cause;
-            done_q.tval  <= head_lim.tval;
-          end
-          EndIntr: done_q.intr <= 1'b1;
-          EndTrim: done_q.vl_trim <= 1'b1;
-          default: ;
-        endcase
-        if (!head_e.store && ((head_e.result == EndNormal) || (head_e.result == EndTrim))) begin
-          vld_cnt_q <= vld_cnt_q + 1'b1;
-        end
-      end
-
       prog_q <= el_prog;
       if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
         prog_q.valid   <= 1'b1;
@@ -1236,68 +882,22 @@ module bv_lsu #(
         prog_q.opnd    <= OpndVd;
         prog_q.next_eg <= st_rd_eg + 1'b1;
       end
-
-      safe_q     <= sf_ready && !sf_lim.fault && !sf_e.elem;
-      safe_tag_q <= sf_e.tag;
-      land_q     <= land_pick_valid;
-      land_tag_q <= ptq_q[land_pick].tag;
-
     end
   end
 
-  assign done_o         = done_q;
-  assign sb_fin_o       = fin_q;
-  assign sb_rd_prog_o   = prog_q;
-  assign safe_valid_o   = safe_q && !kill_i[safe_tag_q];
-  assign safe_tag_o     = safe_tag_q;
-  assign land_valid_o   = land_q && !kill_i[land_tag_q];
-  assign land_tag_o     = land_tag_q;
-  assign vld_done_cnt_o = vld_cnt_q;
-  assign idle_o         = (count == '0) && !done_q.valid;
+  assign sb_rd_prog_o = prog_q;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
 
-  // Killed entries are the youngest ones
-  logic kill_suffix;
-  always_comb begin
-    kill_suffix = 1'b1;
-    for (int r = 1; r < Depth; r++) begin
-      if (ptr_t'(r) < count && killed[idx_t'(head_q + ptr_t'(r - 1))]
-          && !killed[idx_t'(head_q + ptr_t'(r))]) begin
-        kill_suffix = 1'b0;
-      end
-    end
-  end
-
-  ptr_t xl_pos;
-  ptr_t sf_pos;
-  ptr_t ld_pos;
-  ptr_t st_pos;
-  ptr_t wb_pos;
-  logic ptrs_in_range;
-  assign xl_pos = xl_q - head_q;
-  assign sf_pos = sf_q - head_q;
-  assign ld_pos = ld_q - head_q;
-  assign st_pos = st_q - head_q;
-  assign wb_pos = wb_q - head_q;
-  assign ptrs_in_range = (xl_pos <= count) && (sf_pos <= count) && (ld_pos <= count) && (st_pos <= count)
-      && (wb_pos <= count);
-
-  a_kill_suffix :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_suffix);
-  a_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= ptr_t'(Depth));
-  a_pointers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ptrs_in_range);
   a_aw_with_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
   a_w_with_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_w_valid |-> wr_perm_i[st_eng_e.tag]);
   a_ann_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_busy && vld_q[el_idx]) : (wb_busy && vld_q[wb_eng_idx]));
+    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_busy && entry_valid[el_idx]) : (wb_busy && entry_valid[wb_eng_idx]));
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid && wb_ann_valid));
   a_one_reader :
@@ -1312,11 +912,6 @@ module bv_lsu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_r_ready && wb_r_ready));
   a_el_w_with_permission :
   assert property (@(posedge clk_i) disable iff (!rst_ni) el_w_valid |-> wr_perm_i[el_tag]);
-  a_one_land_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_hit));
-  a_land_after_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    land_pick_valid |-> ptq_q[land_pick].bursts != '0);
   a_uop_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitLsu);
   /* verilator lint_on SYNCASYNCNET */

@@ -16,6 +16,7 @@ rtl/lsu/bv_lsu_eagen.sv
 rtl/lsu/bv_lsu_eld.sv
 rtl/lsu/bv_lsu_elem.sv
 rtl/lsu/bv_lsu_est.sv
+rtl/lsu/bv_lsu_ptq.sv
 rtl/lsu/bv_lsu.sv
 rtl/memif/bv_wbuf.sv
 rtl/memif/bv_lrob.sv

@@ -1222,20 +1222,20 @@ module tb_lsu #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && $test$plusargs("trace") && u_lsu.sf_ready) begin
+    if (rst_n && $test$plusargs("trace") && u_lsu.u_ptq.sf_ready) begin
       $display("%0d: ready tag %0d store %0d order_ok %0d lo %h hi %h sf %0d head %0d", cycle,
-               u_lsu.sf_e.tag, u_lsu.sf_e.store, u_lsu.sf_order_ok, u_lsu.sf_e.lo, u_lsu.sf_e.hi,
-               u_lsu.sf_q, u_lsu.head_q);
+               u_lsu.sf_e.tag, u_lsu.sf_e.store, u_lsu.u_ptq.sf_order_ok, u_lsu.sf_e.lo, u_lsu.sf_e.hi,
+               u_lsu.u_ptq.sf_q, u_lsu.u_ptq.head_q);
       for (int i = 0; i < 8; i++)
       $display(
           "    entry %0d vld %0d tag %0d store %0d fin %0d lo %h hi %h",
           i,
-          u_lsu.vld_q[i],
-          u_lsu.ptq_q[i].tag,
-          u_lsu.ptq_q[i].store,
-          u_lsu.ptq_q[i].finished,
-          u_lsu.ptq_q[i].lo,
-          u_lsu.ptq_q[i].hi
+          u_lsu.u_ptq.vld_q[i],
+          u_lsu.u_ptq.ptq_q[i].tag,
+          u_lsu.u_ptq.ptq_q[i].store,
+          u_lsu.u_ptq.ptq_q[i].finished,
+          u_lsu.u_ptq.ptq_q[i].lo,
+          u_lsu.u_ptq.ptq_q[i].hi
       );
     end
   end
@@ -1255,7 +1255,7 @@ module tb_lsu #(
   int unsigned cov_split_fault;
   always @(posedge clk) begin
     if (rst_n && u_lsu.u_store.pad_now && u_lsu.u_store.go) cov_pad++;
-    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.st_pos < u_lsu.ld_pos)) cov_pass++;
+    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
         && (done.tval[11:0] == 12'h000)) begin
       cov_split_fault++;
@@ -1317,15 +1317,15 @@ module tb_lsu #(
     end
     $display(
         "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
-        u_lsu.head_q, u_lsu.tail_q, u_lsu.xl_q, u_lsu.sf_q, u_lsu.ld_q, u_lsu.wb_q, u_lsu.ar_busy,
+        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.ar_busy,
         u_lsu.st_busy, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
           "  entry %0d vld %0d tag %0d prepped %0d act %0d%0d sent %b got %b ready %0d issued %0d any_req %0d last %0d fin %0d",
-          i, u_lsu.vld_q[i], u_lsu.ptq_q[i].tag, u_lsu.ptq_q[i].prepped, u_lsu.ptq_q[i].act_a,
-          u_lsu.ptq_q[i].act_b, u_lsu.ptq_q[i].sent, u_lsu.ptq_q[i].got, u_lsu.ptq_q[i].ready,
-          u_lsu.ptq_q[i].issued, u_lsu.ptq_q[i].any_req, u_lsu.ptq_q[i].last_req,
-          u_lsu.ptq_q[i].finished);
+          i, u_lsu.u_ptq.vld_q[i], u_lsu.u_ptq.ptq_q[i].tag, u_lsu.u_ptq.ptq_q[i].prepped, u_lsu.u_ptq.ptq_q[i].act_a,
+          u_lsu.u_ptq.ptq_q[i].act_b, u_lsu.u_ptq.ptq_q[i].sent, u_lsu.u_ptq.ptq_q[i].got, u_lsu.u_ptq.ptq_q[i].ready,
+          u_lsu.u_ptq.ptq_q[i].issued, u_lsu.u_ptq.ptq_q[i].any_req, u_lsu.u_ptq.ptq_q[i].last_req,
+          u_lsu.u_ptq.ptq_q[i].finished);
     end
     $display("st_drained %0d scalar %0d bq head %0d tail %0d abort %0d tag %0d active %0d", drained,
              scalar_stores, u_lsu.u_bq.head_q, u_lsu.u_bq.tail_q, abort, abort_tag, abort_active);
