@@ -78,23 +78,28 @@ regress:
 replay-plants: spike-ci
 	$(PYTHON) dv/spike/bv_replay_plants.py --traces $(BUILD)/spike/ci
 
-# Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI (SYN_TOP=<unit> for one unit)
+# Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI (SYN_TOP=<unit> for one unit).
+# One elaboration writes a checkpoint per unit, the units are synthesized SYN_JOBS at a time,
+# and the netlists are timed together.
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_OUT := $(BUILD)/syn
 SYN_TOP ?= bv_vpu
+SYN_JOBS ?= 4
 SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
 SYN_SEQ := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYN_LIBS = $(foreach c,$(SYN_CELLS),$(SYN_OUT)/lib/asap7sc7p5t_$(c).lib) $(SYN_SEQ)
+SYN_ENV = TMPDIR=/tmp BV_SYN_OUT=$(SYN_OUT) BV_SYN_TOP=$(SYN_TOP) BV_SYN_LIBS="$(SYN_LIBS)" \
+  BV_SYN_SEQ_LIB=$(SYN_SEQ) BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib
 
 synth:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "synth: FLOW_HOME has no asap7 platform"; exit 1; }
-	@mkdir -p $(SYN_OUT)/lib
+	@rm -rf $(SYN_OUT)/elab $(SYN_OUT)/net
+	@mkdir -p $(SYN_OUT)/lib $(SYN_OUT)/log
 	@for c in $(SYN_CELLS); do zcat $(ASAP7_LIB)/asap7sc7p5t_$$c.lib.gz > $(SYN_OUT)/lib/asap7sc7p5t_$$c.lib; done
-	TMPDIR=/tmp BV_SYN_OUT=$(SYN_OUT) BV_SYN_TOP=$(SYN_TOP) BV_SYN_LIBS="$(SYN_LIBS)" BV_SYN_SEQ_LIB=$(SYN_SEQ) \
-	  BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib \
-	  yosys -q -l $(SYN_OUT)/$(SYN_TOP)_yosys.log -c syn/bv_synth.tcl
-	set -o pipefail; BV_SYN_OUT=$(SYN_OUT) BV_SYN_TOP=$(SYN_TOP) BV_SYN_LIBS="$(SYN_LIBS)" \
-	  BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/$(SYN_TOP)_sta.log
+	$(SYN_ENV) yosys -q -l $(SYN_OUT)/log/elab.log -c syn/bv_elab.tcl
+	$(SYN_ENV) xargs -a $(SYN_OUT)/elab/modules.txt -P $(SYN_JOBS) -I{} \
+	  env BV_SYN_MODULE={} yosys -q -l $(SYN_OUT)/log/{}.log -c syn/bv_synth.tcl
+	set -o pipefail; $(SYN_ENV) sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/log/sta.log
 
 clean:
 	rm -rf $(BUILD)

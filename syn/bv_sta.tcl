@@ -1,26 +1,35 @@
 # Slow-corner timing of the synthesized design: worst slack per unit and worst paths.
 # Only data pins are timed before placement, because the reset and clock nets are unbuffered.
-# A single unit can be synthesized alone, and then its own submodules are the groups.
+# The unit netlists and the top's glue are linked into one design, so paths between units are
+# timed whole. A unit synthesized alone is grouped by its own submodule instances.
 set out $::env(BV_SYN_OUT)
 set top $::env(BV_SYN_TOP)
+set full [string match bv_vpu* $top]
 set units {u_issue u_commit u_scoreboard u_vrf u_mask u_perm u_lsu u_mem_if u_alu u_mdu u_fpu
   g_lane[0].u_lane g_lane[1].u_lane g_lane[2].u_lane g_lane[3].u_lane}
+
+proc fail {msg} {
+  puts "synth: $msg"
+  exit 1
+}
 
 foreach lib $::env(BV_SYN_LIBS) {
   read_liberty $lib
 }
 read_liberty $::env(BV_SYN_MACRO_LIB)
-read_verilog $out/$top.v
+set handle [open $out/elab/modules.txt r]
+set modules [split [string trim [read $handle]] "\n"]
+close $handle
+foreach module $modules {
+  if {![file exists $out/net/$module.v]} {
+    fail "no netlist of $module"
+  }
+  read_verilog $out/net/$module.v
+}
 link_design $top
 read_sdc syn/bv_vpu.sdc
-if {$top eq "bv_vpu" && [llength [get_cells -quiet u_rst_sync/*]] == 0} {
-  puts "synth: no reset synchronizer cells to exclude"
-  exit 1
-}
-
-proc fail {msg} {
-  puts "synth: $msg"
-  exit 1
+if {$full && [llength [get_cells -quiet u_rst_sync/*]] == 0} {
+  fail "no reset synchronizer cells to exclude"
 }
 
 # Endpoints by unit: register D pins and macro inputs but the clock, then the output ports
@@ -48,7 +57,12 @@ foreach pin $data_pins {
   if {[string match u_rst_sync/* $name]} {
     continue
   }
-  if {![regexp {^([^/]+)/.+/} $name match unit]} {
+  if {$full} {
+    set found [regexp {^([^/]+)/.+/} $name match unit]
+  } else {
+    set found [regexp {^((g_[^./]+\.)*u_[^./]+)\.} $name match unit]
+  }
+  if {!$found} {
     set unit $top
   }
   if {$top eq "bv_vpu" && ![dict exists $endpoints $unit]} {

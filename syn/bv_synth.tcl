@@ -1,29 +1,27 @@
-# Synthesis of bv_vpu to ASAP7 cells at the slow corner, run by make synth
+# Synthesis of one checkpoint module to ASAP7 cells at the slow corner, run by make synth
 yosys -import
 
 set out $::env(BV_SYN_OUT)
-set top $::env(BV_SYN_TOP)
+set module $::env(BV_SYN_MODULE)
 set libs $::env(BV_SYN_LIBS)
-set platform $::env(FLOW_HOME)/platforms/asap7
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 set lib_args {}
 foreach lib $libs {
   lappend lib_args -liberty $lib
 }
+file mkdir $out/net $out/log
 
 # Cells and the LROB macro as black boxes with their port directions
 foreach lib [concat $libs $::env(BV_SYN_MACRO_LIB)] {
   read_liberty -lib $lib
 }
-read_slang -f rtl/bv_vpu.f --top $top -D BV_ASAP7_MACROS --ignore-assertions --keep-hierarchy
-hierarchy -check -top $top
-
-# Every unit under the top stays one module, so timing reports group by unit
-setattr -mod -set keep_hierarchy 1 $top/c:* %M
+read_rtlil $out/elab/$module.il
+hierarchy -check -top $module
 
 # Generic synthesis with fast carry chains and no early ABC pass. Resource sharing is left out,
 # because it puts muxes in front of shared arithmetic and its SAT search is slow on this design.
-synth -top $top -flatten -noabc -noshare \
+# The units inside the top's checkpoint are black boxes and stay instances.
+synth -top $module -flatten -noabc -noshare \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 opt -purge
 
@@ -33,16 +31,16 @@ dfflibmap -liberty $::env(BV_SYN_SEQ_LIB) {*}$dont_use
 opt
 setundef -zero
 
-set constr [open $out/abc.constr w]
+set constr [open $out/log/$module.abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-abc -D 2500 {*}$lib_args {*}$dont_use -constr $out/abc.constr
+abc -D 2500 {*}$lib_args {*}$dont_use -constr $out/log/$module.abc.constr
 
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 insbuf -buf BUFx2_ASAP7_75t_R A Y
 check -assert -mapped
-tee -o $out/${top}_stat.txt stat {*}$lib_args -liberty $::env(BV_SYN_MACRO_LIB)
-write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+tee -o $out/log/${module}_stat.txt stat {*}$lib_args -liberty $::env(BV_SYN_MACRO_LIB)
+write_verilog -noattr -noexpr -nohex -nodec $out/net/$module.v
