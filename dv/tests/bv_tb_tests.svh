@@ -1666,6 +1666,7 @@ endclass
 `include "bv_tb_tests_mem.svh"
 `include "bv_tb_tests_red.svh"
 `include "bv_tb_tests_karev.svh"
+`include "bv_tb_tests_qrev.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1700,6 +1701,7 @@ class bv_tb_tests;
     bv_test_intr_fred intr_fred;
     bv_test_short_stream short_stream;
     bv_test_karev karev;
+    bv_test_qrev qrev;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1814,6 +1816,11 @@ class bv_tb_tests;
           "karev_waw", "karev_starve", "karev_load_waw": begin
         karev = new(name, tif, vlen, dbytes);
         t = karev;
+      end
+      "qrev_raw", "qrev_war", "qrev_waw", "qrev_full", "qrev_intr", "qrev_empty", "qrev_vset",
+          "qrev_units", "qrev_budget", "qrev_reset", "qrev_starve": begin
+        qrev = new(name, tif, vlen, dbytes);
+        t = qrev;
       end
       default: begin
         $display("unknown test %s", name);
