@@ -294,6 +294,14 @@ the scoreboard like any other source, and adds the selected index to the base. A
 crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
 with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
 
+An abort of any instruction drops every translation then outstanding, so an access that is not
+the one stopped by the abort would be left with pieces whose answers never come, and the next
+answers would be paired with the wrong pieces. The queue handles this for unit-stride entries by
+rewinding its translation pointer to the oldest entry that lost an answer. The address generator
+keeps the page number of every request until it is answered, and once the abort is over it sends
+the unanswered ones again, in their first order and ahead of any new page, so every piece still
+gets its own translation.
+
 For a load, ``bv_lsu_eld`` sends each piece as a one-beat read and remembers where its bytes go,
 with up to 16 reads in flight. Returning beats are rotated into a collect buffer, which holds
 one EG for a plain access and one segment (up to 64 bytes) for a segment access. The bytes of an

@@ -81,8 +81,6 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Interrupted element-path loads under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed (78,823 checks), and with Verilator seeds 2, 4, 5, 9, 10 and 11. With seeds 3, 6, 7 and 8 it reports register groups that differ from the reference after an interrupt (for example seed 7, load 56 at base 0x10e1b with stride 0: bytes of EG 16 below the reported ``vstart`` hold old data). The cause is not found yet. The indexed-load case first reported at cycle 74279 of the CI seed no longer shows on the current design.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses

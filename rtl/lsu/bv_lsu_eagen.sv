@@ -1,7 +1,9 @@
 // Element address generation. It walks the active elements of a strided, indexed or segment
 // access from vstart, one field per cycle, and cuts every field that crosses a beat into two
 // pieces. A piece on a page other than the one before it sends a translation request, with up
-// to MaxXlate outstanding, and pieces leave in order together with their translation.
+// to MaxXlate outstanding, and pieces leave in order together with their translation. An abort
+// of any access drops every translation then outstanding, so we keep the page numbers sent until
+// they are answered and send the unanswered ones again, in order, once the abort is over.
 module bv_lsu_eagen #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -51,6 +53,7 @@ module bv_lsu_eagen #(
   localparam int unsigned CreditW = $clog2(Credits + 1);
   localparam int unsigned PieceDepth = 8;
   localparam int unsigned IdxByteW = ElemW + 3;
+  localparam int unsigned SlotW = (Credits > 1) ? $clog2(Credits) : 1;
 
   // Field record between the walk and the split
   typedef struct packed {
@@ -113,6 +116,17 @@ module bv_lsu_eagen #(
   logic                                  push;
   logic                                  fld_take;
   logic                                  xreq_fire;
+  logic                                  new_fire;
+
+  // Pages sent and not yet answered, of which the last resend_q go again after an abort
+  logic          [             VpnW-1:0] sent_vpn_q    [Credits];
+  logic          [            SlotW-1:0] sent_head_q;
+  logic          [          CreditW-1:0] unans_q;
+  logic          [          CreditW-1:0] resend_q;
+  logic                                  replay;
+  logic          [            SlotW-1:0] replay_slot;
+  logic          [            SlotW-1:0] sent_tail;
+  logic                                  sent_answer;
 
   // Output queues
   logic                                  pq_ready;
@@ -191,11 +205,28 @@ module bv_lsu_eagen #(
     piece_new.newpage = !vpn_vld_q || (piece_new.va[63:bv_pkg::PageBits] != vpn_q);
   end
 
-  assign xreq_valid_o = fld_vld_q && !flush && piece_new.newpage && pq_ready
-                        && (credit_q != CreditW'(Credits));
-  assign xreq_vpn_o = piece_new.va[63:bv_pkg::PageBits];
+  // Slot k after the oldest unanswered page, wrapping at Credits
+  function automatic logic [SlotW-1:0] slot_after(logic [SlotW-1:0] head, logic [CreditW-1:0] k);
+    logic [CreditW:0] sum;
+    sum = (CreditW + 1)'(head) + (CreditW + 1)'(k);
+    if (sum >= (CreditW + 1)'(Credits)) begin
+      sum = sum - (CreditW + 1)'(Credits);
+    end
+    return SlotW'(sum);
+  endfunction
+
+  // Pages to send again go ahead of any new page
+  assign replay = busy_q && !flush && (resend_q != '0);
+  assign replay_slot = slot_after(sent_head_q, unans_q - resend_q);
+  assign sent_tail = slot_after(sent_head_q, unans_q);
+  assign sent_answer = xrsp_valid_i && busy_q && !flush;
+
+  assign xreq_valid_o = replay || (fld_vld_q && !flush && piece_new.newpage && pq_ready
+                                   && (credit_q != CreditW'(Credits)));
+  assign xreq_vpn_o = replay ? sent_vpn_q[replay_slot] : piece_new.va[63:bv_pkg::PageBits];
   assign xreq_fire = xreq_valid_o && xreq_ready_i;
-  assign push = fld_vld_q && !flush && pq_ready && (!piece_new.newpage || xreq_fire);
+  assign new_fire = xreq_fire && !replay;
+  assign push = fld_vld_q && !flush && pq_ready && (!piece_new.newpage || new_fire);
   assign fld_take = push && (part_q || !split);
 
   bv_fifo #(
@@ -243,27 +274,30 @@ module bv_lsu_eagen #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q     <= 1'b0;
-      inst_q     <= '0;
-      setup_q    <= 1'b0;
-      mul_cnt_q  <= '0;
-      mul_step_q <= '0;
-      v0_ok_q    <= 1'b0;
-      seg_q      <= '0;
-      field_q    <= '0;
-      elem_va_q  <= '0;
-      field_va_q <= '0;
-      idx_vld_q  <= 1'b0;
-      idx_pend_q <= 1'b0;
-      idx_eg_q   <= '0;
-      fld_vld_q  <= 1'b0;
-      fld_q      <= '0;
-      part_q     <= 1'b0;
-      vpn_vld_q  <= 1'b0;
-      vpn_q      <= '0;
-      credit_q   <= '0;
-      inflight_q <= '0;
-      page_q     <= '0;
+      busy_q      <= 1'b0;
+      inst_q      <= '0;
+      setup_q     <= 1'b0;
+      mul_cnt_q   <= '0;
+      mul_step_q  <= '0;
+      v0_ok_q     <= 1'b0;
+      seg_q       <= '0;
+      field_q     <= '0;
+      elem_va_q   <= '0;
+      field_va_q  <= '0;
+      idx_vld_q   <= 1'b0;
+      idx_pend_q  <= 1'b0;
+      idx_eg_q    <= '0;
+      fld_vld_q   <= 1'b0;
+      fld_q       <= '0;
+      part_q      <= 1'b0;
+      vpn_vld_q   <= 1'b0;
+      vpn_q       <= '0;
+      credit_q    <= '0;
+      inflight_q  <= '0;
+      page_q      <= '0;
+      sent_head_q <= '0;
+      unans_q     <= '0;
+      resend_q    <= '0;
     end else begin
       // Translations in flight, dead ones forgotten at an abort or kill
       if (abort_i || kill_i) begin
@@ -274,7 +308,24 @@ module bv_lsu_eagen #(
       if (flush) begin
         credit_q <= '0;
       end else begin
-        credit_q <= credit_q + CreditW'(xreq_fire) - CreditW'(take && pq_head.newpage);
+        credit_q <= credit_q + CreditW'(new_fire) - CreditW'(take && pq_head.newpage);
+      end
+
+      // Pages sent, answered and to be sent again
+      if (flush || start_i) begin
+        sent_head_q <= '0;
+        unans_q     <= '0;
+        resend_q    <= '0;
+      end else begin
+        if (sent_answer) begin
+          sent_head_q <= slot_after(sent_head_q, CreditW'(1));
+        end
+        unans_q <= unans_q + CreditW'(new_fire) - CreditW'(sent_answer);
+        if (abort_i) begin
+          resend_q <= unans_q - CreditW'(sent_answer);
+        end else begin
+          resend_q <= resend_q - CreditW'(xreq_fire && replay);
+        end
       end
       if (take && pq_head.newpage) begin
         page_q <= rq_head;
@@ -366,6 +417,9 @@ module bv_lsu_eagen #(
     if (idx_pend_q) begin
       idx_data_q <= rd_data_i;
     end
+    if (new_fire) begin
+      sent_vpn_q[sent_tail] <= xreq_vpn_o;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -384,6 +438,14 @@ module bv_lsu_eagen #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push |-> (piece_new.size != '0)
     && (int'(piece_new.va[BeatShift-1:0]) + int'(piece_new.size) <= BeatBytes));
+  a_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_answer |-> (unans_q != '0));
+  a_resend_within_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resend_q <= unans_q);
+  a_unanswered_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unans_q <= CreditW'(Credits));
+  a_no_request_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !xreq_fire);
   a_split_second_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push && part_q |-> piece_new.va[BeatShift-1:0] == '0);
