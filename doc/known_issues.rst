@@ -81,8 +81,6 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Interrupted element-path loads under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed (78,823 checks), and with Verilator seeds 2, 4, 5, 9, 10 and 11. With seeds 3, 6, 7 and 8 it reports register groups that differ from the reference after an interrupt (for example seed 7, load 56 at base 0x10e1b with stride 0: bytes of EG 16 below the reported ``vstart`` hold old data). The cause is not found yet. The indexed-load case first reported at cycle 74279 of the CI seed no longer shows on the current design.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
@@ -104,6 +102,6 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.47 EG per cycle for 1-EG stores, 0.62 for 2-EG and 0.80 for 4-EG stores (printed by ``unit:lsu``). The sequencer holds one store at a time, so each store still costs one cycle beyond its beats (n + 1 cycles for n beats at best, checked by ``unit:lsu``). The measured rates stay a little below n / (n + 1), and where those further cycles go has not been traced. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
