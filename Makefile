@@ -11,7 +11,9 @@ VENV := $(BUILD)/venv
 
 all: ci
 
-ci: lint test elab mutants
+# The four stages run side by side, each printed whole when it ends
+ci:
+	$(MAKE) --no-print-directory -j4 --output-sync=target lint test elab mutants
 
 # Verilator -Wall and slang on each shipped build; waivers with reasons in rtl/bv_lint.vlt
 lint:
@@ -55,7 +57,7 @@ elab:
 
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
 # Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
-mutants: fpu-vectors
+mutants: fpu-vectors fred-vectors
 	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 --waive M03 M20
 
 # Murphi protocol models, outside CI

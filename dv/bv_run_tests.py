@@ -2,17 +2,42 @@
 """Build and run the unit testbenches and the top-level tests under Verilator."""
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import re
+import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-             "--x-assign", "unique", "--x-initial", "unique", "-O2", "--build-jobs", "2"]
+             "--x-assign", "unique", "--x-initial", "unique", "-O2"]
+# The top-level build is the longest step of CI, so it gets most of the cores
+TOP_BUILD_JOBS = max(2, (os.cpu_count() or 4) - 2)
+UNIT_BUILD_JOBS = 2
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
+
+
+def use_ccache():
+    """Compile the Verilated C++ through ccache, kept in build/ccache unless the caller names one.
+
+    Mutant copies pass the cache of the main tree, so their builds reuse its objects.
+    """
+    cache = Path(os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache")))
+    cache.mkdir(parents=True, exist_ok=True)
+    if shutil.which("ccache") is None:
+        print("ccache not found, Verilator builds run uncached", flush=True)
+        return cache
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ["CCACHE_BASEDIR"] = str(ROOT)
+    os.environ["CCACHE_NOHASHDIR"] = "true"
+    # Verilator includes its precompiled header with -include, which ccache takes only with these
+    os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return cache
 
 
 def known_failing():
@@ -22,14 +47,29 @@ def known_failing():
     return set(re.findall(r"^   \* - ``((?:unit|top):[\w.-]+)``", table, re.MULTILINE))
 
 
-def build(name, filelist, top, extra):
+@contextlib.contextmanager
+def top_build_lock(cache):
+    """One top-level build at a time across the tree and its mutant copies.
+
+    A mutant build then finds the unchanged objects in the cache, and the builds stay within
+    memory.
+    """
+    with open(cache / "tb_top.lock", "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        yield
+
+
+def build(name, filelist, top, extra, cache):
     mdir = BUILD / "unit" / name if name != "tb" else BUILD / "tb_ci"
     log = mdir.with_suffix(".build.log")
     mdir.parent.mkdir(parents=True, exist_ok=True)
-    cmd = VERILATOR + ["-f", str(filelist), "--top-module", top, "-Mdir", str(mdir),
-                       "-o", top] + extra
-    with open(log, "w") as out:
+    jobs = TOP_BUILD_JOBS if name == "tb" else UNIT_BUILD_JOBS
+    cmd = VERILATOR + ["--build-jobs", str(jobs), "-f", str(filelist), "--top-module", top,
+                       "-Mdir", str(mdir), "-o", top] + extra
+    start = time.monotonic()
+    with open(log, "w") as out, top_build_lock(cache) if name == "tb" else contextlib.nullcontext():
         rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    print(f"build {top}: {time.monotonic() - start:.0f} s, exit {rc}", flush=True)
     return rc, mdir / top, log
 
 
@@ -111,25 +151,27 @@ def main():
     args = parser.parse_args()
 
     expected_fail = known_failing()
+    cache = use_ccache()
     results = []
 
     def unit_task(job):
         name, filelist = job
-        rc, binary, log = build(name, filelist, "tb_" + name, [])
+        rc, binary, log = build(name, filelist, "tb_" + name, [], cache)
         if rc != 0:
             return "unit:" + name, False, log
         ok, log = run("unit:" + name, binary, [], args.timeout)
         return "unit:" + name, ok, log
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # top-level build first, unit testbenches beside it
+        top_future = None
+        if not args.no_top:
+            top_future = pool.submit(build, "tb", ROOT / "dv" / "tb" / "files.f", "tb_top", [],
+                                     cache)
         futures = []
         if not args.no_unit:
             futures += [pool.submit(unit_task, job) for job in unit_jobs(args.unit)]
-        top_future = None
-        if not args.no_top:
-            top_future = pool.submit(build, "tb", ROOT / "dv" / "tb" / "files.f", "tb_top", [])
-        for future in futures:
-            results.append(future.result())
+        runs = []
         if top_future is not None:
             rc, binary, log = top_future.result()
             tests = []
@@ -144,15 +186,20 @@ def main():
                     tests.append([f"vtrace_{folder.name}_{trace.stem}", "+TEST=vtrace",
                                   "+VTRACE=" + str(trace.resolve())])
             if rc != 0:
-                results += [("top:" + t[0], False, log) for t in tests]
+                top_failed = [("top:" + t[0], False, log) for t in tests]
             else:
+                top_failed = []
                 # A row may run another row's test under its own name by giving +TEST=
                 runs = [pool.submit(run, "top:" + t[0], binary,
                                     ([] if t[0].startswith("vtrace_")
                                      or any(a.startswith("+TEST=") for a in t[1:])
                                      else ["+TEST=" + t[0]])
                                     + t[1:], args.timeout) for t in tests]
-                results += [("top:" + t[0],) + r.result() for t, r in zip(tests, runs)]
+        for future in futures:
+            results.append(future.result())
+        if top_future is not None:
+            results += top_failed
+            results += [("top:" + t[0],) + r.result() for t, r in zip(tests, runs)]
 
     passed = failed = known = 0
     for test_id, ok, log in results:

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import os
 import re
 import shutil
 import subprocess
@@ -101,7 +102,7 @@ def run_one(row):
     work = ROOT / "build" / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for folder in ("rtl", "dv", "doc", "build/fpu", "build/spike/ci"):
+    for folder in ("rtl", "dv", "doc", "build/fpu"):
         if (ROOT / folder).exists():
             shutil.copytree(ROOT / folder, work / folder)
     target = work / row["file"]
@@ -123,7 +124,10 @@ def run_one(row):
     else:
         cmd += ["--no-unit", "--only", name]
         build_log = work / "build" / "tb_ci.build.log"
-    proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+    # the copy compiles through the cache of this tree, so only the changed C++ is rebuilt
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, env=env)
     (work / "result.log").write_text(proc.stdout + proc.stderr)
     if not build_log.exists() or "%Error" in build_log.read_text():
         return "build error"
@@ -140,8 +144,12 @@ def run(args):
     rows = [row for row in rows if row not in held]
     waived = set(args.waive or [])
     survivors = 0
+    # Rows on the top-level testbench go last, by when the unchanged top-level build of
+    # make test is in the cache
+    order = sorted(rows, key=lambda row: row["test"].startswith("top:"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(run_one, rows))
+        done = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
+    outcomes = [done[row["id"]] for row in rows]
     for row, outcome in zip(rows, outcomes):
         if outcome == "survived" and row["id"] in waived:
             outcome = "survived, waived"
