@@ -25,7 +25,9 @@ CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
 def use_ccache():
     """Compile the Verilated C++ through ccache, kept in build/ccache unless the caller names one.
 
-    Mutant copies pass the cache of the main tree, so their builds reuse its objects.
+    Every build and mutant copy then compiles the Verilator runtime library once. A model
+    changed by a mutant misses the cache in full, because Verilator numbers its temporaries
+    across the whole design and so changes every header and the precompiled one with them.
     """
     cache = Path(os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache")))
     cache.mkdir(parents=True, exist_ok=True)
@@ -49,11 +51,7 @@ def known_failing():
 
 @contextlib.contextmanager
 def top_build_lock(cache):
-    """One top-level build at a time across the tree and its mutant copies.
-
-    A mutant build then finds the unchanged objects in the cache, and the builds stay within
-    memory.
-    """
+    """One top-level build at a time across the tree and its mutant copies, to stay in memory."""
     with open(cache / "tb_top.lock", "w") as handle:
         fcntl.flock(handle, fcntl.LOCK_EX)
         yield

@@ -124,7 +124,7 @@ def run_one(row):
     else:
         cmd += ["--no-unit", "--only", name]
         build_log = work / "build" / "tb_ci.build.log"
-    # the copy compiles through the cache of this tree, so only the changed C++ is rebuilt
+    # the copy compiles through the cache of this tree, which holds the Verilator runtime objects
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, env=env)
@@ -144,8 +144,7 @@ def run(args):
     rows = [row for row in rows if row not in held]
     waived = set(args.waive or [])
     survivors = 0
-    # Rows on the top-level testbench go last, by when the unchanged top-level build of
-    # make test is in the cache
+    # Rows on the top-level testbench go last, so the build of make test takes the build lock first
     order = sorted(rows, key=lambda row: row["test"].startswith("top:"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         done = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
