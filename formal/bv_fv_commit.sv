@@ -1,0 +1,257 @@
+// Proof harness of the commit unit: no architectural write happens at or past a faulting vstart
+module bv_fv_commit
+  import bv_pkg::*;
+  import bv_ctrl_pkg::*;
+  import bv_mem_pkg::*;
+#(
+    parameter bv_cfg_t Cfg = BvReducedCfg
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic        [     tag_w(Cfg)-1:0]   watch_tag_i,
+    input  logic                                disp_valid_i,
+    input  bv_uop_t                             disp_uop_i,
+    input  bv_iss2cm_t                          iss2cm_i,
+    input  bv_done_t    [       NumUnits-1:0]   done_i,
+    input  logic                                lsu_safe_valid_i,
+    input  logic        [     tag_w(Cfg)-1:0]   lsu_safe_tag_i,
+    input  logic                                lsu_land_valid_i,
+    input  logic        [     tag_w(Cfg)-1:0]   lsu_land_tag_i,
+    input  logic        [       NumUnits-1:0]   unit_idle_i,
+    input  bv_buserr_t                          buserr_i,
+    input  logic                                commit_ready_i,
+    input  logic                                abort_req_i,
+    output logic                                commit_valid_o,
+    output bv_commit_rsp_t                      commit_rsp_o
+);
+
+  localparam int unsigned Window = Cfg.Window;
+  localparam int unsigned TagW = tag_w(Cfg);
+
+  typedef logic [TagW-1:0] tag_t;
+
+  bv_cm2iss_t               cm2iss;
+  logic      [Window-1:0]   kill;
+  logic      [Window-1:0]   wr_perm;
+  tag_t                     head_tag;
+  logic                     abort;
+  tag_t                     abort_tag;
+
+  // Per-tag view of the units: owner, flags from decode, and what was reported
+  logic      [Window-1:0]   live_q;
+  bv_unit_e  [Window-1:0]   unit_q;
+  logic      [Window-1:0]   fof_q;
+  logic      [Window-1:0]   reported_q;
+  logic      [Window-1:0]   safe_q;
+
+  // Dispatch in order on a free tag, never during the abort sequence. Decode finishes vset,
+  // CSR and illegal instructions itself and sends them to no unit. A memory instruction either
+  // waits for the LSU to name it safe, is long, or is fault-only-first.
+  logic                     disp_valid;
+  bv_uop_t                  disp_uop;
+  bv_iss2cm_t               iss2cm;
+  tag_t                     disp_tag;
+
+  always_comb begin
+    disp_uop = disp_uop_i;
+    disp_uop.tag = cm2iss.tag_next;
+    disp_tag = tag_t'(cm2iss.tag_next);
+    iss2cm = iss2cm_i;
+    iss2cm.dec_done.intr = 1'b0;
+    iss2cm.dec_done.vl_trim = 1'b0;
+    iss2cm.dec_done.valid = (disp_uop_i.unit == UnitNone);
+    if (disp_uop_i.unit != UnitNone) begin
+      iss2cm.dec_done = '0;
+    end
+    if (disp_uop_i.unit != UnitLsu) begin
+      iss2cm.mem_safe = 1'b0;
+      iss2cm.fof = 1'b0;
+    end
+    disp_valid = disp_valid_i && cm2iss.tag_free && !cm2iss.busy;
+    if ((disp_uop_i.unit == UnitLsu) &&
+        !(iss2cm_i.mem_safe || disp_uop_i.long_op || iss2cm_i.fof)) begin
+      disp_valid = 1'b0;
+    end
+  end
+
+  // Reports: one done per live tag from its own unit. Only the LSU faults or trims vl, before
+  // it names the tag safe, and a unit stops for an interrupt only at the tag commit aborts.
+  bv_done_t  [NumUnits-1:0] done;
+  logic                     lsu_safe_valid;
+  logic                     lsu_land_valid;
+
+  always_comb begin
+    done = done_i;
+    for (int u = 0; u < NumUnits; u++) begin
+      tag_t tag;
+      tag = tag_t'(done_i[u].tag);
+      done[u].tag = UopTagW'(tag);
+      if (!live_q[tag] || reported_q[tag] || (unit_q[tag] != bv_unit_e'(u))) begin
+        done[u].valid = 1'b0;
+      end
+      if ((u != int'(UnitLsu)) || safe_q[tag]) begin
+        done[u].exc = 1'b0;
+      end
+      if ((u != int'(UnitLsu)) || !fof_q[tag]) begin
+        done[u].vl_trim = 1'b0;
+      end
+      if (!abort || (tag != abort_tag)) begin
+        done[u].intr = 1'b0;
+      end
+    end
+    lsu_safe_valid = lsu_safe_valid_i && live_q[lsu_safe_tag_i] &&
+        (unit_q[lsu_safe_tag_i] == UnitLsu) && !reported_q[lsu_safe_tag_i];
+    lsu_land_valid = lsu_land_valid_i && live_q[lsu_land_tag_i] &&
+        (unit_q[lsu_land_tag_i] == UnitLsu);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q     <= '0;
+      unit_q     <= '0;
+      fof_q      <= '0;
+      reported_q <= '0;
+      safe_q     <= '0;
+    end else begin
+      for (int u = 0; u < NumUnits; u++) begin
+        if (done[u].valid) begin
+          reported_q[done[u].tag] <= 1'b1;
+        end
+      end
+      if (lsu_safe_valid) begin
+        safe_q[lsu_safe_tag_i] <= 1'b1;
+      end
+      live_q <= live_q & ~kill;
+      if (disp_valid) begin
+        live_q[disp_tag]     <= 1'b1;
+        unit_q[disp_tag]     <= disp_uop.unit;
+        fof_q[disp_tag]      <= iss2cm.fof;
+        reported_q[disp_tag] <= (disp_uop.unit == UnitNone);
+        safe_q[disp_tag]     <= 1'b0;
+      end
+    end
+  end
+
+  bv_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .disp_valid_i    (disp_valid),
+      .disp_uop_i      (disp_uop),
+      .iss2cm_i        (iss2cm),
+      .cm2iss_o        (cm2iss),
+      .done_i          (done),
+      .lsu_safe_valid_i(lsu_safe_valid),
+      .lsu_safe_tag_i  (lsu_safe_tag_i),
+      .lsu_land_valid_i(lsu_land_valid),
+      .lsu_land_tag_i  (lsu_land_tag_i),
+      .unit_idle_i     (unit_idle_i),
+      .buserr_i        (buserr_i),
+      .kill_o          (kill),
+      .wr_perm_o       (wr_perm),
+      .head_tag_o      (head_tag),
+      .abort_o         (abort),
+      .abort_tag_o     (abort_tag),
+      .commit_valid_o  (commit_valid_o),
+      .commit_ready_i  (commit_ready_i),
+      .commit_rsp_o    (commit_rsp_o),
+      .compl_valid_o   (),
+      .compl_rpt_o     (),
+      .compl_pending_o (),
+      .abort_req_i     (abort_req_i),
+      .quiesced_o      (),
+      .bus_err_irq_o   ()
+  );
+
+  // Watched tag: the stop it reported and the tags dispatched after it
+  logic                     watch_live_q;
+  logic                     watch_stop_q;
+  logic                     watch_exc_q;
+  logic      [         9:0] watch_vstart_q;
+  logic      [         5:0] watch_cause_q;
+  logic      [Window-1:0]   after_q;
+  logic                     rsp_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_live_q   <= 1'b0;
+      watch_stop_q   <= 1'b0;
+      watch_exc_q    <= 1'b0;
+      watch_vstart_q <= '0;
+      watch_cause_q  <= '0;
+      after_q        <= '0;
+      rsp_held_q     <= 1'b0;
+    end else begin
+      rsp_held_q <= commit_valid_o && !commit_ready_i;
+      if (disp_valid && (disp_tag == watch_tag_i)) begin
+        watch_live_q   <= 1'b1;
+        watch_stop_q   <= iss2cm.dec_done.exc;
+        watch_exc_q    <= iss2cm.dec_done.exc;
+        watch_vstart_q <= iss2cm.dec_done.vstart;
+        watch_cause_q  <= iss2cm.dec_done.cause;
+        after_q        <= '0;
+      end else if (kill[watch_tag_i]) begin
+        watch_live_q <= 1'b0;
+        watch_stop_q <= 1'b0;
+      end else begin
+        if (disp_valid && watch_live_q) begin
+          after_q[disp_tag] <= 1'b1;
+        end
+        for (int u = 0; u < NumUnits; u++) begin
+          if (done[u].valid && (tag_t'(done[u].tag) == watch_tag_i) &&
+              (done[u].exc || done[u].intr)) begin
+            watch_stop_q   <= 1'b1;
+            watch_exc_q    <= done[u].exc;
+            watch_vstart_q <= done[u].vstart;
+            watch_cause_q  <= done[u].cause;
+          end
+        end
+      end
+    end
+  end
+
+  // Once the watched tag has stopped, no tag after it may write
+  logic younger_write;
+
+  assign younger_write = watch_live_q && watch_stop_q && ((wr_perm & after_q) != '0);
+
+  // The first cycle of the stop response of the watched tag: its kill comes with the response
+  // and takes only the tag and tags after it
+  logic watch_rsp;
+  logic rsp_exact;
+
+  assign watch_rsp = commit_valid_o && !rsp_held_q && (commit_rsp_o.status != RspCommitted) &&
+      watch_stop_q && kill[watch_tag_i] &&
+      ((kill & ~after_q & ~(Window'(1) << watch_tag_i)) == '0);
+  assign rsp_exact = (commit_rsp_o.vstart == watch_vstart_q) &&
+      (commit_rsp_o.status == (watch_exc_q ? RspException : RspInterrupted)) &&
+      (!watch_exc_q || (commit_rsp_o.cause == watch_cause_q));
+
+`ifdef FORMAL
+  // Reset in the first cycle, and one arbitrary watched tag for the whole trace
+  logic init_q = 1'b1;
+  tag_t watch_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q      <= 1'b0;
+    watch_tag_q <= watch_tag_i;
+  end
+
+  a_reset_first :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
+  a_watch_fixed :
+  assume property (@(posedge clk_i) init_q || (watch_tag_i == watch_tag_q));
+
+  a_no_write_after_stop :
+  assert property (@(posedge clk_i) !rst_ni || !younger_write);
+  a_stop_vstart :
+  assert property (@(posedge clk_i) !rst_ni || !watch_rsp || rsp_exact);
+`else
+  a_no_write_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !younger_write);
+  a_stop_vstart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_rsp |-> rsp_exact);
+`endif
+
+endmodule

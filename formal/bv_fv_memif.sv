@@ -1,0 +1,312 @@
+// Proof harness of the memory interface: no AXI response is lost or duplicated, and stores leave
+// in program order
+module bv_fv_memif
+  import bv_pkg::*;
+  import bv_mem_pkg::*;
+#(
+    parameter bv_cfg_t Cfg = BvReducedCfg
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   watch_pick_i,
+    input bv_lsu2mem_t                            lsu2mem_i,
+    input logic                                   ar_ready_i,
+    input logic                                   aw_ready_i,
+    input logic                                   w_ready_i,
+    input logic                                   r_valid_i,
+    input logic        [$clog2(Cfg.MaxReads)-1:0] r_id_i,
+    input logic        [                     1:0] r_resp_i,
+    input logic                                   b_valid_i,
+    input logic        [                     1:0] b_resp_i
+);
+
+  localparam int unsigned Ids = Cfg.MaxReads;
+  localparam int unsigned IdW = $clog2(Ids);
+  localparam int unsigned TagW = tag_w(Cfg);
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned IdxW = MemBurstW;
+
+  typedef logic [IdW-1:0] id_t;
+  typedef logic [SeqW-1:0] seq_t;
+
+  // Marks carried in the low bits of every R beat: the beat index, whether the beat belongs to
+  // the watched burst, and whether its burst was sent after the watched one
+  typedef struct packed {
+    logic            later;
+    logic            watched;
+    logic [IdxW-1:0] index;
+  } mark_t;
+
+  localparam int unsigned MarkW = $bits(mark_t);
+
+  bv_mem2lsu_t   mem2lsu;
+  bv_axi_r_req_t axi_req;
+  bv_axi_r_rsp_t axi_rsp;
+  bv_buserr_t    buserr;
+
+  // Watched read burst: picked when the LSU request is accepted, identified by its AR
+  logic               watch_armed_q;
+  logic               watch_sent_q;
+  logic               watch_axi_done_q;
+  logic               watch_done_q;
+  seq_t               watch_seq_q;
+  id_t                watch_id_q;
+  logic [IdxW-1:0]    watch_len_q;
+  logic [63:0]        watch_addr_q;
+  logic [TagW-1:0]    watch_tag_q;
+  logic [IdxW:0]      watch_next_q;
+  logic               watch_pending;
+
+  assign watch_pending = watch_armed_q && !watch_done_q;
+
+  // AXI read side: one burst per ID at a time, beats counted per ID
+  logic [Ids-1:0]                open_q;
+  logic [Ids-1:0]                later_q;
+  logic [Ids-1:0][IdxW-1:0]      len_q;
+  logic [Ids-1:0][IdxW:0]        cnt_q;
+  seq_t                          rd_acc_q;
+  seq_t                          rd_sent_q;
+
+  // Write side counters: beats pushed and sent, bursts opened and closed, responses
+  seq_t                          w_push_q;
+  seq_t                          w_sent_q;
+  seq_t                          aw_push_q;
+  seq_t                          aw_sent_q;
+  seq_t                          w_last_q;
+  seq_t                          b_q;
+
+  // LSU side: the watched tag is not flushed while its burst is pending, W beats are pushed only
+  // with room, and every pushed beat and burst carries its sequence number
+  bv_lsu2mem_t lsu2mem;
+
+  always_comb begin
+    lsu2mem = lsu2mem_i;
+    lsu2mem.ar_tag = UopTagW'(lsu2mem_i.ar_tag[TagW-1:0]);
+    lsu2mem.kill = '0;
+    lsu2mem.kill[Cfg.Window-1:0] = lsu2mem_i.kill[Cfg.Window-1:0];
+    if (watch_pending) begin
+      lsu2mem.kill[watch_tag_q] = 1'b0;
+    end
+    if (watch_pick_i && !watch_armed_q) begin
+      lsu2mem.kill[lsu2mem.ar_tag[TagW-1:0]] = 1'b0;
+    end
+    lsu2mem.ar_addr = {lsu2mem_i.ar_addr[63:12], 12'h000};
+    lsu2mem.aw_addr = {44'h0, aw_push_q, 12'h000};
+    lsu2mem.w_valid = lsu2mem_i.w_valid && mem2lsu.w_ready;
+    lsu2mem.w_data = '0;
+    lsu2mem.w_data[SeqW-1:0] = w_push_q;
+  end
+
+  // Memory side: R beats only for open bursts with the right last flag, B only for closed bursts
+  logic  r_valid;
+  logic  b_valid;
+  mark_t r_mark;
+
+  always_comb begin
+    r_valid = r_valid_i && open_q[r_id_i];
+    b_valid = b_valid_i && (b_q != aw_sent_q) && (b_q != w_last_q);
+    r_mark = '{
+        later: later_q[r_id_i],
+        watched: watch_sent_q && !watch_axi_done_q && (r_id_i == watch_id_q),
+        index: cnt_q[r_id_i][IdxW-1:0]
+    };
+
+    axi_rsp = '0;
+    axi_rsp.ar_ready = ar_ready_i;
+    axi_rsp.aw_ready = aw_ready_i;
+    axi_rsp.w_ready = w_ready_i;
+    axi_rsp.r_valid = r_valid;
+    axi_rsp.r.id = 4'(r_id_i);
+    axi_rsp.r.resp = r_resp_i;
+    axi_rsp.r.last = (cnt_q[r_id_i] == {1'b0, len_q[r_id_i]});
+    axi_rsp.r.data[MarkW-1:0] = r_mark;
+    axi_rsp.b_valid = b_valid;
+    axi_rsp.b.resp = b_resp_i;
+  end
+
+  bv_mem_if #(
+      .Cfg      (Cfg),
+      .axi_req_t(bv_axi_r_req_t),
+      .axi_rsp_t(bv_axi_r_rsp_t)
+  ) u_mem_if (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lsu2mem_i(lsu2mem),
+      .mem2lsu_o(mem2lsu),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .buserr_o (buserr)
+  );
+
+  logic  rd_acc;
+  logic  ar_fire;
+  logic  aw_fire;
+  logic  w_fire;
+  logic  out_fire;
+  mark_t out_mark;
+  id_t   ar_id;
+
+  assign rd_acc   = lsu2mem.ar_valid && mem2lsu.ar_ready;
+  assign ar_fire  = axi_req.ar_valid && ar_ready_i;
+  assign aw_fire  = axi_req.aw_valid && aw_ready_i;
+  assign w_fire   = axi_req.w_valid && w_ready_i;
+  assign out_fire = mem2lsu.r_valid && lsu2mem.r_ready;
+  assign out_mark = mark_t'(mem2lsu.r_data[MarkW-1:0]);
+  assign ar_id    = id_t'(axi_req.ar.id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_armed_q    <= 1'b0;
+      watch_sent_q     <= 1'b0;
+      watch_axi_done_q <= 1'b0;
+      watch_done_q     <= 1'b0;
+      watch_seq_q      <= '0;
+      watch_id_q       <= '0;
+      watch_len_q      <= '0;
+      watch_addr_q     <= '0;
+      watch_tag_q      <= '0;
+      watch_next_q     <= '0;
+      open_q           <= '0;
+      later_q          <= '0;
+      len_q            <= '0;
+      cnt_q            <= '0;
+      rd_acc_q         <= '0;
+      rd_sent_q        <= '0;
+      w_push_q         <= '0;
+      w_sent_q         <= '0;
+      aw_push_q        <= '0;
+      aw_sent_q        <= '0;
+      w_last_q         <= '0;
+      b_q              <= '0;
+    end else begin
+      // Read requests and the watched one
+      if (rd_acc) begin
+        rd_acc_q <= rd_acc_q + 1'b1;
+        if (watch_pick_i && !watch_armed_q) begin
+          watch_armed_q <= 1'b1;
+          watch_seq_q   <= rd_acc_q;
+          watch_len_q   <= lsu2mem.ar_len;
+          watch_addr_q  <= lsu2mem.ar_addr;
+          watch_tag_q   <= lsu2mem.ar_tag[TagW-1:0];
+        end
+      end
+
+      // Read bursts on AXI
+      if (ar_fire) begin
+        rd_sent_q     <= rd_sent_q + 1'b1;
+        open_q[ar_id] <= 1'b1;
+        len_q[ar_id]  <= axi_req.ar.len[IdxW-1:0];
+        cnt_q[ar_id]  <= '0;
+        later_q[ar_id] <= watch_sent_q;
+        if (watch_armed_q && !watch_sent_q && (rd_sent_q == watch_seq_q)) begin
+          watch_sent_q <= 1'b1;
+          watch_id_q   <= ar_id;
+        end
+      end
+      if (r_valid) begin
+        cnt_q[r_id_i] <= cnt_q[r_id_i] + 1'b1;
+        if (axi_rsp.r.last) begin
+          open_q[r_id_i] <= 1'b0;
+          if (r_mark.watched) begin
+            watch_axi_done_q <= 1'b1;
+          end
+        end
+      end
+
+      // Delivery of the watched burst
+      if (out_fire && out_mark.watched) begin
+        watch_next_q <= watch_next_q + 1'b1;
+        if (watch_next_q == {1'b0, watch_len_q}) begin
+          watch_done_q <= 1'b1;
+        end
+      end
+
+      // Writes
+      if (lsu2mem.aw_valid && mem2lsu.aw_ready) begin
+        aw_push_q <= aw_push_q + 1'b1;
+      end
+      if (lsu2mem.w_valid) begin
+        w_push_q <= w_push_q + 1'b1;
+      end
+      if (aw_fire) begin
+        aw_sent_q <= aw_sent_q + 1'b1;
+      end
+      if (w_fire) begin
+        w_sent_q <= w_sent_q + 1'b1;
+        if (axi_req.w.last) begin
+          w_last_q <= w_last_q + 1'b1;
+        end
+      end
+      if (b_valid) begin
+        b_q <= b_q + 1'b1;
+      end
+    end
+  end
+
+  // Read requests leave on AR in order and carry the LSU's length and address
+  logic ar_exact;
+
+  assign ar_exact = !ar_fire || !watch_armed_q || watch_sent_q || (rd_sent_q != watch_seq_q) ||
+      ((axi_req.ar.len[IdxW-1:0] == watch_len_q) && (axi_req.ar.addr == watch_addr_q));
+
+  // An ID is never reused while its burst is open
+  logic ar_id_free;
+
+  assign ar_id_free = !ar_fire || !open_q[ar_id];
+
+  // R and B are always taken, and every B is passed on once
+  logic rsp_taken;
+
+  assign rsp_taken = (!r_valid || axi_req.r_ready) && (!b_valid || axi_req.b_ready) &&
+      (mem2lsu.b_done == b_valid);
+
+  // The watched burst reaches the LSU once, beat by beat in order, with its tag, and no beat of
+  // a later burst overtakes it
+  logic read_exact;
+
+  assign read_exact = !out_fire ||
+      (out_mark.watched ? (!watch_done_q && ({1'b0, out_mark.index} == watch_next_q) &&
+                           (mem2lsu.r_tag[TagW-1:0] == watch_tag_q))
+                        : !(out_mark.later && watch_pending));
+
+  // W beats and AW bursts leave in the order they were pushed, and a beat never leads its AW
+  logic write_exact;
+
+  assign write_exact = (!w_fire || ((axi_req.w.data[SeqW-1:0] == w_sent_q) &&
+                                    (w_last_q != aw_sent_q))) &&
+      (!aw_fire || (axi_req.aw.addr[12+:SeqW] == aw_sent_q));
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  a_reset_first :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
+
+  a_ar_exact :
+  assert property (@(posedge clk_i) !rst_ni || ar_exact);
+  a_ar_id_free :
+  assert property (@(posedge clk_i) !rst_ni || ar_id_free);
+  a_rsp_taken :
+  assert property (@(posedge clk_i) !rst_ni || rsp_taken);
+  a_read_exact :
+  assert property (@(posedge clk_i) !rst_ni || read_exact);
+  a_write_exact :
+  assert property (@(posedge clk_i) !rst_ni || write_exact);
+`else
+  a_ar_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_exact);
+  a_ar_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_id_free);
+  a_rsp_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_taken);
+  a_read_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_exact);
+  a_write_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_exact);
+`endif
+
+endmodule
