@@ -7,11 +7,11 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants model regress synth clean
+.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants formal model regress synth clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # Verilator -Wall and slang on each shipped build; waivers with reasons in rtl/bv_lint.vlt
 lint:
@@ -57,6 +57,37 @@ elab:
 # Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
 mutants: fpu-vectors
 	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 --waive M03 M20
+
+# SymbiYosys jobs of the three invariants at the reduced size, after the same properties run as
+# concurrent assertions under Verilator. A job passes only on PASS, and a job listed as
+# formal:<job> in doc/known_issues.rst is reported as a known failure.
+FORMAL_JOBS := sb commit memif
+FORMAL_OUT := $(BUILD)/formal
+
+formal:
+	@for tool in verilator yosys yosys-abc sby bitwuzla; do \
+	  command -v $$tool > /dev/null || { echo "formal: missing tool $$tool"; exit 1; }; \
+	done
+	@mkdir -p $(FORMAL_OUT)
+	@echo "formal: verilator harnesses"
+	@verilator --binary --assert --timing -Wno-fatal -DSYNTHESIS --build-jobs 2 -f formal/bv_fv.f \
+	  --top-module bv_fv_tb -Mdir $(FORMAL_OUT)/sim -o bv_fv_tb > $(FORMAL_OUT)/sim_build.log 2>&1 \
+	  || { tail -n 20 $(FORMAL_OUT)/sim_build.log; exit 1; }
+	$(FORMAL_OUT)/sim/bv_fv_tb
+	@fail=0; for job in $(FORMAL_JOBS); do \
+	  sby_file=formal/bv_fv_$$job.sby; \
+	  mode=$$(sed -n 's/^mode //p' $$sby_file); depth=$$(sed -n 's/^depth //p' $$sby_file); \
+	  (cd formal && sby -f bv_fv_$$job.sby -d ../$(FORMAL_OUT)/$$job) > $(FORMAL_OUT)/$$job.log 2>&1; \
+	  status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_OUT)/$$job.log); \
+	  time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_OUT)/$$job.log); \
+	  if [ "$$mode" = bmc ]; then scope="bounded, depth $$depth"; else scope="unbounded"; fi; \
+	  echo "formal: $$job $${status:-ERROR} ($$mode, $$scope, $${time:-?} s)"; \
+	  if [ "$$status" != PASS ]; then \
+	    grep -E "failed assertion|summary" $(FORMAL_OUT)/$$job.log | tail -n 5; \
+	    if grep -q "formal:$$job\b" doc/known_issues.rst; then echo "formal: $$job is a known issue"; \
+	    else fail=1; fi; \
+	  fi; \
+	done; exit $$fail
 
 # Murphi protocol models, outside CI
 model:

@@ -39,8 +39,8 @@ Features not built
 
    * - Feature
      - Reason
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
+   * - Coverage target
+     - ``make coverage`` is not written yet, so the 90% line and branch target has not been run.
    * - ``make pnr``
      - Not written yet.
 
@@ -97,6 +97,13 @@ Weaknesses found by reasoning
      - ``make ci`` aims at ten minutes. The last ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it.
    * - Replay seeds 1136 and 1332
      - They fail only the testbench's store-order check, on ``vs8r.v`` spills of registers that no trace record wrote (seed 1136: v9 to v15 at 0x80008f20), while the final memory and registers match. The check does not skip bytes whose value the reference model cannot know, or the model marks them as known. The cause is not settled, so these two seeds are counted as failures in the 99.90%.
+   * - Bounded proofs of commit and the memory interface
+     - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the
+       commit job (no write after a faulting ``vstart``) holds only to depth 12 and the memory
+       interface job (no AXI response lost or duplicated, stores in order) only to depth 10,
+       because neither ``abc pdr`` nor plain k-induction converged within a few minutes. The
+       memory interface job asserts no progress bound, so an LROB that held a beat forever would
+       pass it.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

@@ -281,4 +281,102 @@ Each counterexample found while the rules were settled is covered by a top-level
      - An abort that finds only committed tags and a non-empty queue: no response and no ``quiesced_o``
      - ``top:rev5``, ``unit:ctrl``
 
+Formal proofs
+-------------
+
+``make formal`` checks the three invariants of the requirements with SymbiYosys, each on the
+unit that owns it, at the reduced configuration (``BvReducedCfg``: VLEN 128, two lanes, a
+128-bit AXI port, 16 tags). A harness in ``formal/`` instantiates the unit, drives every input
+freely, and masks the inputs with the protocol of the neighbouring units as this specification
+and ``architecture.rst`` give it, so the same harness also runs under random stimulus. Yosys reads
+the unit and the harness with ``read_slang``. Each invariant is a clocked assertion of one
+expression under ``FORMAL`` and a concurrent assertion otherwise, and the unit's own assertions
+are compiled out of the proofs.
+
+The harnesses watch one arbitrary object rather than all of them. The watched tag, EG or read
+burst is a free choice at the start of the trace, so a proof holds for every one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 40 36
+
+   * - Job
+     - Unit
+     - Property
+     - Protocol the harness keeps
+   * - ``sb``
+     - ``bv_scoreboard``
+     - A shadow bit tracks whether the watched EG of the watched tag is still to be written. It is
+       set at dispatch for EGs of the destination at or past the EG that holds element
+       ``vstart``, cleared by the owning unit's announce of that EG (ordered writers only), by fin
+       and by kill. No query of a younger tag that reads the EG (``vs1``, ``vs2``, old ``vd``, or
+       ``v0`` for EGs of ``v0``) is answered ok while the bit is set, counting this cycle's
+       announces as written.
+     - Register ranges inside the file with at most 16 EGs. Only the owning unit announces the
+       watched tag, one announce per unit and cycle, and an ordered writer never announces past
+       the watched EG while it is unwritten. Head tag, kills, fins, queries and write permission
+       are free.
+   * - ``commit``
+     - ``bv_commit``
+     - Once the watched tag has reported an exception or an interrupt stop, no tag dispatched
+       after it has write permission until it is killed. The exception or interrupted response
+       of the watched tag carries the ``vstart`` it reported, the status that matches, and for
+       an exception its cause.
+     - Dispatch on the next free tag, never during the abort sequence. Decode-only instructions
+       go to no unit, and a memory instruction is safe-gated, long or fault-only-first. One done
+       per live tag from its own unit. Only the LSU raises an exception (before it names the
+       tag safe) or trims ``vl`` (fault-only-first only), an interrupt stop names the tag being
+       aborted, and only the mask and permute units return scalars.
+   * - ``memif``
+     - ``bv_mem_if``
+     - The watched read request leaves on AR with its length and address, in request order. An
+       ID is never reused while its burst is open. R and B are always taken and every B is passed
+       on once. The watched burst reaches the LSU beat by beat in order, once, with its tag, and
+       no beat of a later burst overtakes it. W beats and AW bursts leave in the order they were
+       pushed, and a beat never leads its AW.
+     - R beats only for open bursts, with ``last`` on the last beat, in any ID order. B only for
+       a burst whose AW and last W have gone. W beats pushed only with ``w_ready``. The watched
+       burst's tag is not killed while it is pending. Every R beat carries its index and marks in
+       its low data bits, and every W beat and AW its sequence number.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Job
+     - Engine and depth
+     - Result
+   * - ``sb``
+     - ``smtbmc bitwuzla``, k-induction, depth 2
+     - Proved, unbounded. The harness adds one strengthening assertion, that the watched entry
+       of the scoreboard is valid and holds the watched EG at or past its write pointer while the
+       shadow bit is set.
+   * - ``commit``
+     - ``abc bmc3``, depth 12
+     - Bounded: no failure in the first 12 cycles after reset. ``abc pdr`` did not converge in
+       7 minutes and k-induction was not tried with strengthening.
+   * - ``memif``
+     - ``abc bmc3``, depth 10
+     - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
+       requested, answered and delivered, but not for a full 16-beat burst.
+
+The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
+machine. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
+not fail it, because no progress bound is asserted. ``commit`` looks at write permission, not at
+the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
+own rule and are checked by ``top:mem_probe``.
+
+A first run of the ``sb`` proof with ``smtbmc yices`` and with ``abc pdr`` did not finish in five
+minutes. A copy of the scoreboard with ``>=`` changed to ``>`` in its read hazard check no longer
+proves (k-induction fails), so the property depends on that check.
+
+``formal/bv_fv_tb.sv`` runs all three harnesses for 20,000 cycles under Verilator with random
+stimulus and a two-cycle reset every 2,500 cycles, with the same properties as concurrent
+assertions. It prints how often each property was reached (reads of a pending watched EG, stop
+responses of the watched tag, delivered beats of watched bursts) and fails if one of them was never
+reached. The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
+stimulus is wider than what the neighbouring units send (for example announces of tags that are
+not live). The chaining invariant also runs in every top-level test as ``a_no_early_read`` of
+``bv_sb_check``.
+
 Known failures and targets not yet met are listed in ``known_issues.rst``.

@@ -1,10 +1,11 @@
-# No architectural write happens at or past a faulting vstart (bv_commit)
+# No architectural write happens at or past a faulting vstart (bv_commit), bounded at depth 12
 [options]
-mode prove
-timeout 420
+mode bmc
+depth 12
+timeout 300
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_ctrl_pkg.sv bv_commit.sv bv_commit_abort.sv bv_commit_csr.sv bv_fv_commit.sv --top bv_fv_commit

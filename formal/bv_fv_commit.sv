@@ -75,7 +75,8 @@ module bv_fv_commit
   end
 
   // Reports: one done per live tag from its own unit. Only the LSU faults or trims vl, before
-  // it names the tag safe, and a unit stops for an interrupt only at the tag commit aborts.
+  // it names the tag safe, a unit stops for an interrupt only at the tag commit aborts, and only
+  // the mask and permute units return scalars.
   bv_done_t  [NumUnits-1:0] done;
   logic                     lsu_safe_valid;
   logic                     lsu_land_valid;
@@ -97,6 +98,9 @@ module bv_fv_commit
       end
       if (!abort || (tag != abort_tag)) begin
         done[u].intr = 1'b0;
+      end
+      if ((u != int'(UnitMask)) && (u != int'(UnitPerm))) begin
+        done[u].res_valid = 1'b0;
       end
     end
     lsu_safe_valid = lsu_safe_valid_i && live_q[lsu_safe_tag_i] &&

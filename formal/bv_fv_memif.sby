@@ -1,11 +1,12 @@
-# No AXI response is lost or duplicated, and stores leave in program order (bv_mem_if)
+# No AXI response is lost or duplicated, and stores leave in program order (bv_mem_if), bounded
+# at depth 10
 [options]
 mode bmc
-depth 20
-timeout 420
+depth 10
+timeout 300
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_fifo.sv bv_ram_1rw.sv bv_wbuf.sv bv_lrob.sv bv_mem_if.sv bv_fv_memif.sv --top bv_fv_memif

@@ -2,7 +2,7 @@
 [options]
 mode prove
 depth 2
-timeout 240
+timeout 300
 
 [engines]
 smtbmc bitwuzla

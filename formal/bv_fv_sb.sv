@@ -200,7 +200,9 @@ module bv_fv_sb
     end
   end
 
-  // A granted read of the watched EG by a younger tag while the EG is still to be written
+  // A read of the watched EG by a younger tag while the EG is still to be written, and such a
+  // read granted
+  logic [NumUnits-1:0] watched_read;
   logic [NumUnits-1:0] early_read;
 
   always_comb begin
@@ -213,7 +215,8 @@ module bv_fv_sb
           (query[u].rd_use[OpndVs2] && (query[u].eg_vs2 == 7'(watch_eg_i))) ||
           (query[u].rd_use[OpndVd] && (query[u].eg_vd_rd == 7'(watch_eg_i))) ||
           (query[u].rd_use[3] && (32'(watch_eg_i) < V0Egs));
-      early_read[u] = query[u].valid && ok[u] && younger && reads && pend_now;
+      watched_read[u] = query[u].valid && younger && reads && pend_now;
+      early_read[u] = watched_read[u] && ok[u];
     end
   end
 

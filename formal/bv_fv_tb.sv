@@ -1,0 +1,261 @@
+// Random stimulus for the three proof harnesses under Verilator, with their properties as
+// concurrent assertions
+module bv_fv_tb
+  import bv_pkg::*;
+  import bv_ctrl_pkg::*;
+  import bv_mem_pkg::*;
+;
+
+  localparam bv_cfg_t Cfg = BvReducedCfg;
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned ResetEvery = 2500;
+
+  logic clk;
+  logic rst_n;
+
+  // Random bits for any packed input
+  function automatic logic [4095:0] random_bits();
+    logic [4095:0] bits;
+    for (int i = 0; i < 128; i++) begin
+      bits[i*32+:32] = $urandom;
+    end
+    return bits;
+  endfunction
+
+  // One in n
+  function automatic logic chance(int unsigned n);
+    return ($urandom % n) == 0;
+  endfunction
+
+  // Scoreboard inputs
+  logic           [tag_w(Cfg)-1:0]               sb_watch_tag;
+  logic           [ eg_w(Cfg)-1:0]               sb_watch_eg;
+  logic                                          sb_disp_valid;
+  bv_uop_t                                       sb_disp_uop;
+  logic           [  Cfg.Window-1:0]             sb_kill;
+  logic           [  Cfg.Window-1:0]             sb_wr_perm;
+  logic           [tag_w(Cfg)-1:0]               sb_head_tag;
+  bv_sb_query_t   [    NumUnits-1:0]             sb_query;
+  bv_sb_query_t   [    NumUnits-1:0]             sb_wr_query;
+  bv_sb_rd_prog_t [    NumUnits-1:0]             sb_rd_prog;
+  bv_vrf_wr_ann_t [    NumUnits-1:0]             sb_wr_ann;
+  logic           [    NumUnits-1:0]             sb_wr_gnt;
+  bv_vrf_wr_ann_t [    NumUnits-1:0]             sb_fix_ann;
+  bv_sb_fin_t     [    NumUnits-1:0]             sb_fin;
+
+  // Commit inputs
+  logic           [tag_w(Cfg)-1:0]               cm_watch_tag;
+  logic                                          cm_disp_valid;
+  bv_uop_t                                       cm_disp_uop;
+  bv_iss2cm_t                                    cm_iss2cm;
+  bv_done_t       [    NumUnits-1:0]             cm_done;
+  logic                                          cm_safe_valid;
+  logic           [tag_w(Cfg)-1:0]               cm_safe_tag;
+  logic                                          cm_land_valid;
+  logic           [tag_w(Cfg)-1:0]               cm_land_tag;
+  logic           [    NumUnits-1:0]             cm_unit_idle;
+  bv_buserr_t                                    cm_buserr;
+  logic                                          cm_commit_ready;
+  logic                                          cm_abort_req;
+  logic                                          cm_commit_valid;
+  bv_commit_rsp_t                                cm_commit_rsp;
+
+  // Memory interface inputs
+  logic                                          mi_pick;
+  bv_lsu2mem_t                                   mi_lsu2mem;
+  logic                                          mi_ar_ready;
+  logic                                          mi_aw_ready;
+  logic                                          mi_w_ready;
+  logic                                          mi_r_valid;
+  logic           [$clog2(Cfg.MaxReads)-1:0]     mi_r_id;
+  logic           [                  1:0]        mi_r_resp;
+  logic                                          mi_b_valid;
+  logic           [                  1:0]        mi_b_resp;
+
+  bv_fv_sb #(
+      .Cfg(Cfg)
+  ) u_sb (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .watch_tag_i (sb_watch_tag),
+      .watch_eg_i  (sb_watch_eg),
+      .disp_valid_i(sb_disp_valid),
+      .disp_uop_i  (sb_disp_uop),
+      .kill_i      (sb_kill),
+      .wr_perm_i   (sb_wr_perm),
+      .head_tag_i  (sb_head_tag),
+      .query_i     (sb_query),
+      .wr_query_i  (sb_wr_query),
+      .rd_prog_i   (sb_rd_prog),
+      .wr_ann_i    (sb_wr_ann),
+      .wr_gnt_i    (sb_wr_gnt),
+      .fix_ann_i   (sb_fix_ann),
+      .fin_i       (sb_fin)
+  );
+
+  bv_fv_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .watch_tag_i     (cm_watch_tag),
+      .disp_valid_i    (cm_disp_valid),
+      .disp_uop_i      (cm_disp_uop),
+      .iss2cm_i        (cm_iss2cm),
+      .done_i          (cm_done),
+      .lsu_safe_valid_i(cm_safe_valid),
+      .lsu_safe_tag_i  (cm_safe_tag),
+      .lsu_land_valid_i(cm_land_valid),
+      .lsu_land_tag_i  (cm_land_tag),
+      .unit_idle_i     (cm_unit_idle),
+      .buserr_i        (cm_buserr),
+      .commit_ready_i  (cm_commit_ready),
+      .abort_req_i     (cm_abort_req),
+      .commit_valid_o  (cm_commit_valid),
+      .commit_rsp_o    (cm_commit_rsp)
+  );
+
+  bv_fv_memif #(
+      .Cfg(Cfg)
+  ) u_memif (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .watch_pick_i(mi_pick),
+      .lsu2mem_i   (mi_lsu2mem),
+      .ar_ready_i  (mi_ar_ready),
+      .aw_ready_i  (mi_aw_ready),
+      .w_ready_i   (mi_w_ready),
+      .r_valid_i   (mi_r_valid),
+      .r_id_i      (mi_r_id),
+      .r_resp_i    (mi_r_resp),
+      .b_valid_i   (mi_b_valid),
+      .b_resp_i    (mi_b_resp)
+  );
+
+  // Scoreboard stimulus: dispatches and queries near the watched pair, sparse kills and fins
+  task automatic drive_sb();
+    sb_disp_valid = chance(2);
+    sb_disp_uop = bv_uop_t'(random_bits());
+    sb_disp_uop.rng_vd.lo = 7'($urandom % 32);
+    sb_disp_uop.rng_vd.cnt = 6'($urandom % 9);
+    sb_disp_uop.rng_vs1 = '0;
+    sb_disp_uop.rng_vs2 = '0;
+    sb_disp_uop.vstart = chance(4) ? 10'($urandom % 64) : '0;
+    sb_kill = chance(16) ? 16'($urandom) : '0;
+    sb_wr_perm = 16'($urandom);
+    sb_head_tag = chance(8) ? 4'($urandom) : sb_head_tag;
+    sb_query = (NumUnits * $bits(bv_sb_query_t))'(random_bits());
+    sb_wr_query = '0;
+    sb_rd_prog = '0;
+    sb_wr_ann = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
+    sb_wr_gnt = 6'($urandom);
+    sb_fix_ann = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
+    sb_fin = '0;
+    for (int u = 0; u < NumUnits; u++) begin
+      sb_query[u].eg_vs1 = 7'($urandom % 32);
+      sb_query[u].eg_vs2 = chance(2) ? 7'(sb_watch_eg) : 7'($urandom % 32);
+      sb_query[u].eg_vd_rd = 7'($urandom % 32);
+      sb_wr_ann[u].eg = 7'($urandom % 32);
+      sb_fix_ann[u].eg = 7'($urandom % 32);
+      sb_fin[u].valid = chance(16);
+      sb_fin[u].tag = 4'($urandom);
+    end
+  endtask
+
+  // Commit stimulus: a dispatch stream, reports on random tags, aborts held for a while
+  task automatic drive_commit();
+    cm_disp_valid = chance(2);
+    cm_disp_uop = bv_uop_t'(random_bits());
+    cm_disp_uop.unit = bv_unit_e'(chance(3) ? 3'(UnitLsu) : 3'($urandom % 6));
+    if (chance(8)) begin
+      cm_disp_uop.unit = UnitNone;
+    end
+    cm_iss2cm = bv_iss2cm_t'(random_bits());
+    cm_iss2cm.charge = 8'($urandom % 16);
+    cm_done = (NumUnits * $bits(bv_done_t))'(random_bits());
+    for (int u = 0; u < NumUnits; u++) begin
+      cm_done[u].valid = chance(3);
+      cm_done[u].exc = chance(4);
+      cm_done[u].intr = chance(2);
+      cm_done[u].vl_trim = chance(4);
+    end
+    cm_safe_valid = chance(3);
+    cm_safe_tag = 4'($urandom);
+    cm_land_valid = chance(3);
+    cm_land_tag = 4'($urandom);
+    cm_unit_idle = chance(2) ? '1 : 6'($urandom);
+    cm_buserr = '0;
+    cm_commit_ready = !chance(3);
+    if (chance(cm_abort_req ? 20 : 60)) begin
+      cm_abort_req = !cm_abort_req;
+    end
+  endtask
+
+  // Memory interface stimulus: LSU requests and AXI answers with random stalls
+  task automatic drive_memif();
+    mi_pick = chance(8);
+    mi_lsu2mem = bv_lsu2mem_t'(random_bits());
+    mi_lsu2mem.ar_valid = chance(2);
+    mi_lsu2mem.aw_valid = chance(4);
+    mi_lsu2mem.w_valid = chance(2);
+    mi_lsu2mem.w_last = chance(3);
+    mi_lsu2mem.r_ready = !chance(4);
+    mi_lsu2mem.kill = chance(16) ? 16'($urandom) : '0;
+    mi_ar_ready = !chance(3);
+    mi_aw_ready = !chance(3);
+    mi_w_ready = !chance(3);
+    mi_r_valid = chance(2);
+    mi_r_id = 4'($urandom);
+    mi_r_resp = chance(8) ? 2'b10 : 2'b00;
+    mi_b_valid = chance(2);
+    mi_b_resp = 2'b00;
+  endtask
+
+  // How often each property was reached
+  int unsigned sb_reads;
+  int unsigned cm_stops;
+  int unsigned mi_beats;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
+      cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
+      mi_beats <= mi_beats + 32'(u_memif.out_fire && u_memif.out_mark.watched);
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    sb_watch_tag = 4'($urandom);
+    sb_watch_eg = 5'($urandom);
+    cm_watch_tag = 4'($urandom);
+    sb_head_tag = '0;
+    sb_reads = 0;
+    cm_stops = 0;
+    mi_beats = 0;
+    cm_abort_req = 1'b0;
+    rst_n = 1'b0;
+    drive_sb();
+    drive_commit();
+    drive_memif();
+    repeat (3) @(posedge clk);
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      rst_n = !((cycle % ResetEvery) >= (ResetEvery - 2));
+      drive_sb();
+      drive_commit();
+      drive_memif();
+    end
+    $display("bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag, %0d beats of watched bursts",
+             Cycles, sb_reads, cm_stops, mi_beats);
+    if ((sb_reads == 0) || (cm_stops == 0) || (mi_beats == 0)) begin
+      $fatal(1, "bv_fv_tb: the stimulus did not reach every property");
+    end
+    $finish;
+  end
+
+endmodule
