@@ -354,7 +354,7 @@ burst is a free choice at the start of the trace, so a proof holds for every one
    * - ``commit``
      - ``abc bmc3``, depth 12
      - Bounded: no failure in the first 12 cycles after reset. ``abc pdr`` did not converge in
-       7 minutes and k-induction was not tried with strengthening.
+       the few minutes it was given, and k-induction was not tried with strengthening.
    * - ``memif``
      - ``abc bmc3``, depth 10
      - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
@@ -366,9 +366,35 @@ not fail it, because no progress bound is asserted. ``commit`` looks at write pe
 the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
 own rule and are checked by ``top:mem_probe``.
 
-A first run of the ``sb`` proof with ``smtbmc yices`` and with ``abc pdr`` did not finish in five
-minutes. A copy of the scoreboard with ``>=`` changed to ``>`` in its read hazard check no longer
-proves (k-induction fails), so the property depends on that check.
+Without the strengthening assertion ``abc pdr`` did not converge on ``sb`` in nine minutes, and
+with it k-induction under ``smtbmc yices`` did not finish in five.
+
+Each job was also run once by hand on a copy of its unit with one of the deliberate test bugs
+below, to show that the properties depend on the logic they guard. These runs are not part of
+``make formal``.
+
+.. list-table:: Deliberate test bugs, each in a copy of the unit
+   :header-rows: 1
+   :widths: 12 52 36
+
+   * - Job
+     - Change to the copy
+     - Result
+   * - ``sb``
+     - ``rd_eg[s] >= seen_ptr`` becomes ``rd_eg[s] > seen_ptr`` in the read hazard check
+     - k-induction fails, and a bounded run fails ``a_no_early_read`` at step 3
+   * - ``commit``
+     - Write permission for every valid tag
+     - Fails ``a_no_write_after_stop``
+   * - ``commit``
+     - The stop response takes the dispatched ``vstart`` instead of the reported one
+     - Fails ``a_stop_vstart``
+   * - ``memif``
+     - The LROB treats every beat as the last of its burst
+     - Fails ``a_read_exact``
+   * - ``memif``
+     - The write buffer presents the entry at its write pointer
+     - Fails ``a_write_exact``
 
 ``formal/bv_fv_tb.sv`` runs all three harnesses for 20,000 cycles under Verilator with random
 stimulus and a two-cycle reset every 2,500 cycles, with the same properties as concurrent
