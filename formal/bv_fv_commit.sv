@@ -6,23 +6,21 @@ module bv_fv_commit
 #(
     parameter bv_cfg_t Cfg = BvReducedCfg
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic        [     tag_w(Cfg)-1:0]   watch_tag_i,
-    input  logic                                disp_valid_i,
-    input  bv_uop_t                             disp_uop_i,
-    input  bv_iss2cm_t                          iss2cm_i,
-    input  bv_done_t    [       NumUnits-1:0]   done_i,
-    input  logic                                lsu_safe_valid_i,
-    input  logic        [     tag_w(Cfg)-1:0]   lsu_safe_tag_i,
-    input  logic                                lsu_land_valid_i,
-    input  logic        [     tag_w(Cfg)-1:0]   lsu_land_tag_i,
-    input  logic        [       NumUnits-1:0]   unit_idle_i,
-    input  bv_buserr_t                          buserr_i,
-    input  logic                                commit_ready_i,
-    input  logic                                abort_req_i,
-    output logic                                commit_valid_o,
-    output bv_commit_rsp_t                      commit_rsp_o
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic       [tag_w(Cfg)-1:0] watch_tag_i,
+    input logic                        disp_valid_i,
+    input bv_uop_t                     disp_uop_i,
+    input bv_iss2cm_t                  iss2cm_i,
+    input bv_done_t   [  NumUnits-1:0] done_i,
+    input logic                        lsu_safe_valid_i,
+    input logic       [tag_w(Cfg)-1:0] lsu_safe_tag_i,
+    input logic                        lsu_land_valid_i,
+    input logic       [tag_w(Cfg)-1:0] lsu_land_tag_i,
+    input logic       [  NumUnits-1:0] unit_idle_i,
+    input bv_buserr_t                  buserr_i,
+    input logic                        commit_ready_i,
+    input logic                        abort_req_i
 );
 
   localparam int unsigned Window = Cfg.Window;
@@ -30,27 +28,28 @@ module bv_fv_commit
 
   typedef logic [TagW-1:0] tag_t;
 
-  bv_cm2iss_t               cm2iss;
-  logic      [Window-1:0]   kill;
-  logic      [Window-1:0]   wr_perm;
-  tag_t                     head_tag;
-  logic                     abort;
-  tag_t                     abort_tag;
+  bv_cm2iss_t                  cm2iss;
+  logic           [Window-1:0] kill;
+  logic           [Window-1:0] wr_perm;
+  logic                        commit_valid;
+  bv_commit_rsp_t              commit_rsp;
+  logic                        abort;
+  tag_t                        abort_tag;
 
   // Per-tag view of the units: owner, flags from decode, and what was reported
-  logic      [Window-1:0]   live_q;
-  bv_unit_e  [Window-1:0]   unit_q;
-  logic      [Window-1:0]   fof_q;
-  logic      [Window-1:0]   reported_q;
-  logic      [Window-1:0]   safe_q;
+  logic           [Window-1:0] live_q;
+  bv_unit_e       [Window-1:0] unit_q;
+  logic           [Window-1:0] fof_q;
+  logic           [Window-1:0] reported_q;
+  logic           [Window-1:0] safe_q;
 
   // Dispatch in order on a free tag, never during the abort sequence. Decode finishes vset,
   // CSR and illegal instructions itself and sends them to no unit. A memory instruction either
   // waits for the LSU to name it safe, is long, or is fault-only-first.
-  logic                     disp_valid;
-  bv_uop_t                  disp_uop;
-  bv_iss2cm_t               iss2cm;
-  tag_t                     disp_tag;
+  logic                        disp_valid;
+  bv_uop_t                     disp_uop;
+  bv_iss2cm_t                  iss2cm;
+  tag_t                        disp_tag;
 
   always_comb begin
     disp_uop = disp_uop_i;
@@ -77,9 +76,9 @@ module bv_fv_commit
   // Reports: one done per live tag from its own unit. Only the LSU faults or trims vl, before
   // it names the tag safe, a unit stops for an interrupt only at the tag commit aborts, and only
   // the mask and permute units return scalars.
-  bv_done_t  [NumUnits-1:0] done;
-  logic                     lsu_safe_valid;
-  logic                     lsu_land_valid;
+  bv_done_t [NumUnits-1:0] done;
+  logic                    lsu_safe_valid;
+  logic                    lsu_land_valid;
 
   always_comb begin
     done = done_i;
@@ -154,12 +153,12 @@ module bv_fv_commit
       .buserr_i        (buserr_i),
       .kill_o          (kill),
       .wr_perm_o       (wr_perm),
-      .head_tag_o      (head_tag),
+      .head_tag_o      (),
       .abort_o         (abort),
       .abort_tag_o     (abort_tag),
-      .commit_valid_o  (commit_valid_o),
+      .commit_valid_o  (commit_valid),
       .commit_ready_i  (commit_ready_i),
-      .commit_rsp_o    (commit_rsp_o),
+      .commit_rsp_o    (commit_rsp),
       .compl_valid_o   (),
       .compl_rpt_o     (),
       .compl_pending_o (),
@@ -169,13 +168,13 @@ module bv_fv_commit
   );
 
   // Watched tag: the stop it reported and the tags dispatched after it
-  logic                     watch_live_q;
-  logic                     watch_stop_q;
-  logic                     watch_exc_q;
-  logic      [         9:0] watch_vstart_q;
-  logic      [         5:0] watch_cause_q;
-  logic      [Window-1:0]   after_q;
-  logic                     rsp_held_q;
+  logic              watch_live_q;
+  logic              watch_stop_q;
+  logic              watch_exc_q;
+  logic [       9:0] watch_vstart_q;
+  logic [       5:0] watch_cause_q;
+  logic [Window-1:0] after_q;
+  logic              rsp_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,7 +186,7 @@ module bv_fv_commit
       after_q        <= '0;
       rsp_held_q     <= 1'b0;
     end else begin
-      rsp_held_q <= commit_valid_o && !commit_ready_i;
+      rsp_held_q <= commit_valid && !commit_ready_i;
       if (disp_valid && (disp_tag == watch_tag_i)) begin
         watch_live_q   <= 1'b1;
         watch_stop_q   <= iss2cm.dec_done.exc;
@@ -225,12 +224,12 @@ module bv_fv_commit
   logic watch_rsp;
   logic rsp_exact;
 
-  assign watch_rsp = commit_valid_o && !rsp_held_q && (commit_rsp_o.status != RspCommitted) &&
+  assign watch_rsp = commit_valid && !rsp_held_q && (commit_rsp.status != RspCommitted) &&
       watch_stop_q && kill[watch_tag_i] &&
       ((kill & ~after_q & ~(Window'(1) << watch_tag_i)) == '0);
-  assign rsp_exact = (commit_rsp_o.vstart == watch_vstart_q) &&
-      (commit_rsp_o.status == (watch_exc_q ? RspException : RspInterrupted)) &&
-      (!watch_exc_q || (commit_rsp_o.cause == watch_cause_q));
+  assign rsp_exact = (commit_rsp.vstart == watch_vstart_q) &&
+      (commit_rsp.status == (watch_exc_q ? RspException : RspInterrupted)) &&
+      (!watch_exc_q || (commit_rsp.cause == watch_cause_q));
 
 `ifdef FORMAL
   // Reset in the first cycle, and one arbitrary watched tag for the whole trace

@@ -39,45 +39,45 @@ module bv_fv_memif
 
   localparam int unsigned MarkW = $bits(mark_t);
 
-  bv_mem2lsu_t   mem2lsu;
-  bv_axi_r_req_t axi_req;
-  bv_axi_r_rsp_t axi_rsp;
-  bv_buserr_t    buserr;
+  bv_mem2lsu_t              mem2lsu;
+  bv_axi_r_req_t            axi_req;
+  bv_axi_r_rsp_t            axi_rsp;
+  bv_buserr_t               buserr;
 
   // Watched read burst: picked when the LSU request is accepted, identified by its AR
-  logic               watch_armed_q;
-  logic               watch_sent_q;
-  logic               watch_axi_done_q;
-  logic               watch_done_q;
-  seq_t               watch_seq_q;
-  id_t                watch_id_q;
-  logic [IdxW-1:0]    watch_len_q;
-  logic [63:0]        watch_addr_q;
-  logic [TagW-1:0]    watch_tag_q;
-  logic [IdxW:0]      watch_next_q;
-  logic               watch_pending;
+  logic                     watch_armed_q;
+  logic                     watch_sent_q;
+  logic                     watch_axi_done_q;
+  logic                     watch_done_q;
+  seq_t                     watch_seq_q;
+  id_t                      watch_id_q;
+  logic          [IdxW-1:0] watch_len_q;
+  logic          [    63:0] watch_addr_q;
+  logic          [TagW-1:0] watch_tag_q;
+  logic          [  IdxW:0] watch_next_q;
+  logic                     watch_pending;
 
   assign watch_pending = watch_armed_q && !watch_done_q;
 
   // AXI read side: one burst per ID at a time, beats counted per ID
-  logic [Ids-1:0]                open_q;
-  logic [Ids-1:0]                later_q;
-  logic [Ids-1:0][IdxW-1:0]      len_q;
-  logic [Ids-1:0][IdxW:0]        cnt_q;
-  seq_t                          rd_acc_q;
-  seq_t                          rd_sent_q;
+  logic        [Ids-1:0]           open_q;
+  logic        [Ids-1:0]           later_q;
+  logic        [Ids-1:0][IdxW-1:0] len_q;
+  logic        [Ids-1:0][  IdxW:0] cnt_q;
+  seq_t                            rd_acc_q;
+  seq_t                            rd_sent_q;
 
   // Write side counters: beats pushed and sent, bursts opened and closed, responses
-  seq_t                          w_push_q;
-  seq_t                          w_sent_q;
-  seq_t                          aw_push_q;
-  seq_t                          aw_sent_q;
-  seq_t                          w_last_q;
-  seq_t                          b_q;
+  seq_t                            w_push_q;
+  seq_t                            w_sent_q;
+  seq_t                            aw_push_q;
+  seq_t                            aw_sent_q;
+  seq_t                            w_last_q;
+  seq_t                            b_q;
 
   // LSU side: the watched tag is not flushed while its burst is pending, W beats are pushed only
   // with room, and every pushed beat and burst carries its sequence number
-  bv_lsu2mem_t lsu2mem;
+  bv_lsu2mem_t                     lsu2mem;
 
   always_comb begin
     lsu2mem = lsu2mem_i;
@@ -193,10 +193,10 @@ module bv_fv_memif
 
       // Read bursts on AXI
       if (ar_fire) begin
-        rd_sent_q     <= rd_sent_q + 1'b1;
-        open_q[ar_id] <= 1'b1;
-        len_q[ar_id]  <= axi_req.ar.len[IdxW-1:0];
-        cnt_q[ar_id]  <= '0;
+        rd_sent_q      <= rd_sent_q + 1'b1;
+        open_q[ar_id]  <= 1'b1;
+        len_q[ar_id]   <= axi_req.ar.len[IdxW-1:0];
+        cnt_q[ar_id]   <= '0;
         later_q[ar_id] <= watch_sent_q;
         if (watch_armed_q && !watch_sent_q && (rd_sent_q == watch_seq_q)) begin
           watch_sent_q <= 1'b1;

@@ -4,25 +4,24 @@ module bv_fv_sb
 #(
     parameter bv_cfg_t Cfg = BvReducedCfg
 ) (
-    input logic                                           clk_i,
-    input logic                                           rst_ni,
-    input logic           [         tag_w(Cfg)-1:0]       watch_tag_i,
-    input logic           [          eg_w(Cfg)-1:0]       watch_eg_i,
-    input logic                                           disp_valid_i,
-    input bv_uop_t                                        disp_uop_i,
-    input logic           [         Cfg.Window-1:0]       kill_i,
-    input logic           [         Cfg.Window-1:0]       wr_perm_i,
-    input logic           [         tag_w(Cfg)-1:0]       head_tag_i,
-    input bv_sb_query_t   [           NumUnits-1:0]       query_i,
-    input bv_sb_query_t   [           NumUnits-1:0]       wr_query_i,
-    input bv_sb_rd_prog_t [           NumUnits-1:0]       rd_prog_i,
-    input bv_vrf_wr_ann_t [           NumUnits-1:0]       wr_ann_i,
-    input logic           [           NumUnits-1:0]       wr_gnt_i,
-    input bv_vrf_wr_ann_t [           NumUnits-1:0]       fix_ann_i,
-    input bv_sb_fin_t     [           NumUnits-1:0]       fin_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic           [tag_w(Cfg)-1:0] watch_tag_i,
+    input logic           [ eg_w(Cfg)-1:0] watch_eg_i,
+    input logic                            disp_valid_i,
+    input bv_uop_t                         disp_uop_i,
+    input logic           [Cfg.Window-1:0] kill_i,
+    input logic           [Cfg.Window-1:0] wr_perm_i,
+    input logic           [tag_w(Cfg)-1:0] head_tag_i,
+    input bv_sb_query_t   [  NumUnits-1:0] query_i,
+    input bv_sb_query_t   [  NumUnits-1:0] wr_query_i,
+    input bv_sb_rd_prog_t [  NumUnits-1:0] rd_prog_i,
+    input bv_vrf_wr_ann_t [  NumUnits-1:0] wr_ann_i,
+    input logic           [  NumUnits-1:0] wr_gnt_i,
+    input bv_vrf_wr_ann_t [  NumUnits-1:0] fix_ann_i,
+    input bv_sb_fin_t     [  NumUnits-1:0] fin_i
 );
 
-  localparam int unsigned Window = Cfg.Window;
   localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned EgW = eg_w(Cfg);
   localparam int unsigned NumEgs = num_egs(Cfg);
@@ -117,7 +116,6 @@ module bv_fv_sb
   end
 
   logic [NumUnits-1:0] ok;
-  logic [NumUnits-1:0] wr_ok;
 
   bv_scoreboard #(
       .Cfg(Cfg)
@@ -132,7 +130,7 @@ module bv_fv_sb
       .query_i     (query),
       .ok_o        (ok),
       .wr_query_i  (wr_query),
-      .wr_ok_o     (wr_ok),
+      .wr_ok_o     (),
       .rd_prog_i   (rd_prog),
       .wr_ann_i    (wr_ann),
       .wr_gnt_i    (wr_gnt_i),
@@ -142,11 +140,11 @@ module bv_fv_sb
 
   // Shadow of the watched EG. A producer dispatched with a nonzero vstart starts at the EG that
   // holds element vstart, so the EGs below it stay as they are and count as written.
-  logic               disp_watch;
-  logic [WideW-1:0]   start_eg;
-  logic [WideW-1:0]   end_eg;
-  int unsigned        dst_log;
-  logic               disp_ordered;
+  logic                    disp_watch;
+  logic        [WideW-1:0] start_eg;
+  logic        [WideW-1:0] end_eg;
+  int unsigned             dst_log;
+  logic                    disp_ordered;
 
   always_comb begin
     dst_log = disp_uop.dst_mask ? 0 : 32'(disp_uop.sew) + 3 + 32'(disp_uop.dst_wide);
@@ -165,12 +163,14 @@ module bv_fv_sb
     written_now  = 1'b0;
     finished_now = kill_i[watch_tag_i];
     for (int u = 0; u < NumUnits; u++) begin
-      if (watch_ordered_q && ann_of_watch(wr_ann[u], wr_gnt_i[u], u) &&
-          (wr_ann[u].eg == 7'(watch_eg_i))) begin
+      if (watch_ordered_q && ann_of_watch(
+              wr_ann[u], wr_gnt_i[u], u
+          ) && (wr_ann[u].eg == 7'(watch_eg_i))) begin
         written_now = 1'b1;
       end
-      if (watch_ordered_q && ann_of_watch(fix_ann[u], 1'b1, u) &&
-          (fix_ann[u].eg == 7'(watch_eg_i))) begin
+      if (watch_ordered_q && ann_of_watch(
+              fix_ann[u], 1'b1, u
+          ) && (fix_ann[u].eg == 7'(watch_eg_i))) begin
         written_now = 1'b1;
       end
       if (fin[u].valid && (tag_t'(fin[u].tag) == watch_tag_i)) begin
@@ -230,9 +230,9 @@ module bv_fv_sb
 
 `ifdef FORMAL
   // Reset in the first cycle, and one arbitrary watched tag and EG for the whole trace
-  logic                init_q = 1'b1;
-  logic [TagW-1:0]     watch_tag_q;
-  logic [ EgW-1:0]     watch_eg_q;
+  logic            init_q = 1'b1;
+  logic [TagW-1:0] watch_tag_q;
+  logic [ EgW-1:0] watch_eg_q;
 
   always_ff @(posedge clk_i) begin
     init_q      <= 1'b0;

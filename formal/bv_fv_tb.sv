@@ -28,49 +28,47 @@ module bv_fv_tb
   endfunction
 
   // Scoreboard inputs
-  logic           [tag_w(Cfg)-1:0]               sb_watch_tag;
-  logic           [ eg_w(Cfg)-1:0]               sb_watch_eg;
-  logic                                          sb_disp_valid;
-  bv_uop_t                                       sb_disp_uop;
-  logic           [  Cfg.Window-1:0]             sb_kill;
-  logic           [  Cfg.Window-1:0]             sb_wr_perm;
-  logic           [tag_w(Cfg)-1:0]               sb_head_tag;
-  bv_sb_query_t   [    NumUnits-1:0]             sb_query;
-  bv_sb_query_t   [    NumUnits-1:0]             sb_wr_query;
-  bv_sb_rd_prog_t [    NumUnits-1:0]             sb_rd_prog;
-  bv_vrf_wr_ann_t [    NumUnits-1:0]             sb_wr_ann;
-  logic           [    NumUnits-1:0]             sb_wr_gnt;
-  bv_vrf_wr_ann_t [    NumUnits-1:0]             sb_fix_ann;
-  bv_sb_fin_t     [    NumUnits-1:0]             sb_fin;
+  logic           [          tag_w(Cfg)-1:0] sb_watch_tag;
+  logic           [           eg_w(Cfg)-1:0] sb_watch_eg;
+  logic                                      sb_disp_valid;
+  bv_uop_t                                   sb_disp_uop;
+  logic           [          Cfg.Window-1:0] sb_kill;
+  logic           [          Cfg.Window-1:0] sb_wr_perm;
+  logic           [          tag_w(Cfg)-1:0] sb_head_tag;
+  bv_sb_query_t   [            NumUnits-1:0] sb_query;
+  bv_sb_query_t   [            NumUnits-1:0] sb_wr_query;
+  bv_sb_rd_prog_t [            NumUnits-1:0] sb_rd_prog;
+  bv_vrf_wr_ann_t [            NumUnits-1:0] sb_wr_ann;
+  logic           [            NumUnits-1:0] sb_wr_gnt;
+  bv_vrf_wr_ann_t [            NumUnits-1:0] sb_fix_ann;
+  bv_sb_fin_t     [            NumUnits-1:0] sb_fin;
 
   // Commit inputs
-  logic           [tag_w(Cfg)-1:0]               cm_watch_tag;
-  logic                                          cm_disp_valid;
-  bv_uop_t                                       cm_disp_uop;
-  bv_iss2cm_t                                    cm_iss2cm;
-  bv_done_t       [    NumUnits-1:0]             cm_done;
-  logic                                          cm_safe_valid;
-  logic           [tag_w(Cfg)-1:0]               cm_safe_tag;
-  logic                                          cm_land_valid;
-  logic           [tag_w(Cfg)-1:0]               cm_land_tag;
-  logic           [    NumUnits-1:0]             cm_unit_idle;
-  bv_buserr_t                                    cm_buserr;
-  logic                                          cm_commit_ready;
-  logic                                          cm_abort_req;
-  logic                                          cm_commit_valid;
-  bv_commit_rsp_t                                cm_commit_rsp;
+  logic           [          tag_w(Cfg)-1:0] cm_watch_tag;
+  logic                                      cm_disp_valid;
+  bv_uop_t                                   cm_disp_uop;
+  bv_iss2cm_t                                cm_iss2cm;
+  bv_done_t       [            NumUnits-1:0] cm_done;
+  logic                                      cm_safe_valid;
+  logic           [          tag_w(Cfg)-1:0] cm_safe_tag;
+  logic                                      cm_land_valid;
+  logic           [          tag_w(Cfg)-1:0] cm_land_tag;
+  logic           [            NumUnits-1:0] cm_unit_idle;
+  bv_buserr_t                                cm_buserr;
+  logic                                      cm_commit_ready;
+  logic                                      cm_abort_req;
 
   // Memory interface inputs
-  logic                                          mi_pick;
-  bv_lsu2mem_t                                   mi_lsu2mem;
-  logic                                          mi_ar_ready;
-  logic                                          mi_aw_ready;
-  logic                                          mi_w_ready;
-  logic                                          mi_r_valid;
-  logic           [$clog2(Cfg.MaxReads)-1:0]     mi_r_id;
-  logic           [                  1:0]        mi_r_resp;
-  logic                                          mi_b_valid;
-  logic           [                  1:0]        mi_b_resp;
+  logic                                      mi_pick;
+  bv_lsu2mem_t                               mi_lsu2mem;
+  logic                                      mi_ar_ready;
+  logic                                      mi_aw_ready;
+  logic                                      mi_w_ready;
+  logic                                      mi_r_valid;
+  logic           [$clog2(Cfg.MaxReads)-1:0] mi_r_id;
+  logic           [                     1:0] mi_r_resp;
+  logic                                      mi_b_valid;
+  logic           [                     1:0] mi_b_resp;
 
   bv_fv_sb #(
       .Cfg(Cfg)
@@ -110,9 +108,7 @@ module bv_fv_tb
       .unit_idle_i     (cm_unit_idle),
       .buserr_i        (cm_buserr),
       .commit_ready_i  (cm_commit_ready),
-      .abort_req_i     (cm_abort_req),
-      .commit_valid_o  (cm_commit_valid),
-      .commit_rsp_o    (cm_commit_rsp)
+      .abort_req_i     (cm_abort_req)
   );
 
   bv_fv_memif #(
@@ -216,7 +212,7 @@ module bv_fv_tb
   int unsigned cm_stops;
   int unsigned mi_beats;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n) begin
       sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
       cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
@@ -250,8 +246,9 @@ module bv_fv_tb
       drive_commit();
       drive_memif();
     end
-    $display("bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag, %0d beats of watched bursts",
-             Cycles, sb_reads, cm_stops, mi_beats);
+    $display(
+        "bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag, %0d beats of watched bursts",
+        Cycles, sb_reads, cm_stops, mi_beats);
     if ((sb_reads == 0) || (cm_stops == 0) || (mi_beats == 0)) begin
       $fatal(1, "bv_fv_tb: the stimulus did not reach every property");
     end
