@@ -26,7 +26,7 @@ if {[string match bv_vpu* $top]} {
   foreach path [read_list $elab/cells.txt] {
     set cell [string range $path [expr {[string length $top] + 1}] end]
     tee -q -o $elab/module.txt select -list-mod $top/$cell %M
-    set module [read_list $elab/module.txt]
+    set module [lindex [read_list $elab/module.txt] 0]
     if {$module eq {}} {
       continue
     }
@@ -51,6 +51,7 @@ foreach unit $units {
 # The top with the units as black boxes, or a lone unit whole
 if {[llength $units] > 0} {
   blackbox {*}$units
+  hierarchy -top $top
 }
 write_rtlil $elab/$top.il
 
