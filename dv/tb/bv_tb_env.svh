@@ -958,33 +958,69 @@ class bv_tb_env;
              ));
   endfunction
 
-  // Stores reached every address in program order: per address, the written values match
+  function string byte_list(byte unsigned values[$], bit unknown[$]);
+    string text = "";
+    foreach (values[i])
+    text = {text, i == 0 ? "" : " ", (i < unknown.size() && unknown[i]) ? "??" : $sformatf("%02h", values[i])};
+    return text;
+  endfunction
+
+  // Stores reached every address in program order: per address, the distinct values written
+  // match. A write of a value the reference does not know (a register byte never written since
+  // reset) can match anything, so such an address is checked only from its last unknown write on.
   function void store_order_check();
     int bad = 0;
+    int partial = 0;
     foreach (vmem.wlog[a]) begin
       byte unsigned want[$], got[$];
-      bit wunk[$];
+      bit wunk[$], none[$];
+      int last_unknown = -1;
+      int first;
       longint unsigned pa = pages.pa(a);
       // a wrong final value is reported by the memory comparison already
       if (vmem.known(a) && vmem.rd(a) != phys.rd(pa)) continue;
       foreach (vmem.wlog[a][i])
-      if (i == 0 || vmem.wlog[a][i] != vmem.wlog[a][i-1] || vmem.wlog_unknown[a][i]) begin
+      if (i == 0 || vmem.wlog_unknown[a][i] || vmem.wlog_unknown[a][i-1] ||
+          vmem.wlog[a][i] != vmem.wlog[a][i-1]) begin
         want.push_back(vmem.wlog[a][i]);
         wunk.push_back(vmem.wlog_unknown[a][i]);
       end
       if (phys.wlog.exists(pa))
         foreach (phys.wlog[pa][i])
         if (i == 0 || phys.wlog[pa][i] != phys.wlog[pa][i-1]) got.push_back(phys.wlog[pa][i]);
-      if (want.size() != got.size() && wunk.sum() == 0) begin
+      foreach (wunk[i]) if (wunk[i]) last_unknown = i;
+      if (last_unknown >= 0) begin
+        // the unit's own value of the unknown write may equal the next one and merge with it,
+        // so the seen list must end with the known writes after it
+        bit ok;
+        partial++;
+        first = got.size() - (want.size() - last_unknown - 1);
+        ok = first >= 0;
+        for (int i = last_unknown + 1; ok && i < want.size(); i++)
+        if (got[first+i-last_unknown-1] != want[i]) ok = 0;
+        if (!ok) begin
+          bad++;
+          if (bad <= 10)
+            log.error($sformatf(
+                      "store order at 0x%0h: expected the writes after the last unknown one in program order (%s), seen %0d (%s)",
+                      a,
+                      byte_list(want, wunk),
+                      got.size(),
+                      byte_list(got, none)
+                      ));
+        end
+      end else if (want.size() != got.size()) begin
         bad++;
         if (bad <= 10)
           log.error($sformatf(
-                    "store order at 0x%0h: expected %0d distinct writes in program order, seen %0d",
+                    "store order at 0x%0h: expected %0d distinct writes in program order (%s), seen %0d (%s)",
                     a,
                     want.size(),
-                    got.size()
+                    byte_list(want, wunk),
+                    got.size(),
+                    byte_list(got, none)
                     ));
-      end else if (wunk.sum() == 0) begin
+      end else begin
         foreach (want[i])
         if (want[i] != got[i]) begin
           bad++;
@@ -1000,6 +1036,11 @@ class bv_tb_env;
         end
       end
     end
+    if (partial != 0)
+      log.note($sformatf(
+               "store order: %0d addresses had a write of unknown value and were checked from their last such write",
+               partial
+               ));
     log.check(bad == 0, $sformatf("store order: %0d addresses out of program order", bad));
   endfunction
 
