@@ -28,7 +28,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not measured on the whole design, so the per-unit worst slack of the full build is not known and no failing path outside the commit unit has been found or fixed. The first whole-design ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). A second run on the final RTL was still in Yosys's generic optimization after 40 minutes and was stopped there to leave the machine to the final CI run. Run alone (``make synth SYN_TOP=bv_issue`` and ``SYN_TOP=bv_commit``), ``bv_issue`` meets 2,500 ps with 530 ps of slack and ``bv_commit`` with 703 ps, after its budget sum and report select were restructured (it was at -596 ps before). These figures are before placement and time data pins only. ``make pnr`` is not written.
+     - Not met. ``make synth`` now runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run ``bv_perm`` was stopped twice by the memory limit of the shared machine and ``bv_lsu`` was still in technology mapping, so those two units and every path through them are untimed. Of the rest, before placement at the slow corner, ``bv_mask`` misses by 2,009 ps, ``bv_commit`` by 1,787 ps, ``bv_scoreboard`` by 1,485 ps, ``bv_issue`` by 1,475 ps, ``bv_fpu`` by 1,442 ps, ``bv_alu`` by 1,372 ps, ``bv_mdu`` by 1,370 ps, each lane by 228 ps and ``bv_vrf`` by 188 ps, and ``bv_mem_if`` meets with 651 ps. Most of these endpoints sit behind one path through six units in a cycle: the mask unit's ``uop_ready_o`` waits on its step handshake, which waits on read arbitration in ``bv_vrf`` and the scoreboard's chaining check, and dispatch in ``bv_issue`` then writes commit, the scoreboard and every unit's queue. The mask datapath adds a ripple chain of about 170 cells that fits its 256-step ``vfirst`` and ``vcpop`` loops. Before the whole design could be timed, ``bv_commit`` alone missed by 596 ps, and its budget sum and report select were restructured, but no path has been fixed since the whole-design figures came in. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
 
 Features not built
 ------------------
