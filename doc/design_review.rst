@@ -6,7 +6,9 @@ plan. They worked concrete cases through it and reported the faults they could s
 review of the plan followed later with the same brief. Every fault below was fixed in the plan,
 and each row names the test or run that covers it. The forwarding of chained reads, added later
 to meet the Kernel A target, had its own review from the requirements and the changed
-specification only, and its cases are in the last table. Test names are those of
+specification only, and its cases are in the third table. The write-only scoreboard question and
+the eight instruction contexts of the mask and permute units were reviewed in the same way, and
+their cases are in the last table. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -191,3 +193,86 @@ the buffer. The cover point for a forwarded read is not written yet.
      - data corruption
      - None needed. All results and stored data match.
      - ``top:karev_load_waw``
+
+Review of the mask and permute contexts
+---------------------------------------
+
+The second, write-only scoreboard question of the mask and permute units and their eight
+instruction contexts were reviewed against the scoreboard, chaining, commit and permute sections
+of ``architecture.rst`` and against ``interface.rst``, without the RTL. Each case below was turned
+into a top-level test with expected values from the reference model, and the tests with
+interrupts also compare the resumed run with an unbroken one. The testbench sees only the top's
+ports, so it cannot tell how many contexts were taken in a given cycle or which question a write
+used. The tests show only that results, responses and the interrupt bound are right under the
+stated traffic. Where a row gives a figure, it is the worst over the aborts of that test with its
+CI seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-28
+     - RAW across two contexts. ``vmand``-family writes of ``v5`` are read by the next mask instruction (``vmor.mm v17,v5,v20``) after 0 to 3 independent one-EG mask instructions, so the older context's write question and the younger one's read question name EG 10 in the same cycle at one of the spacings. The results go on through ``vmsbf``, ``vcpop``, ``vfirst``, three dependent one-EG slides and an ALU add, then an LMUL 8 ``viota`` read by an LMUL 8 slide, integer reductions over the slide, and ``vwredsum`` and ``vwredsumu`` behind a slide of their source group. A reader that ran ahead of the older context's write would see the old data.
+     - data corruption
+     - None needed. All saved registers and scalar results match.
+     - ``top:qrev_raw``
+   * - DR-29
+     - WAR where the older instruction still reads. An LMUL 4 ``vrgather.vv`` or ``vrgatherei16.vv`` reads ``v8`` and ``v24`` while a younger slide rewrites ``v8``, ``vmxor.mm`` rewrites ``v24`` and an ALU add rewrites ``v26``. The same with an LMUL 8 reduction against a younger ``viota`` and slide, ``vcompress`` against a younger writer of its mask ``v5``, and LMUL 8 ``vfsgnjx``, ``vdivu`` and a store against younger slide and mask writes.
+     - data corruption
+     - None needed. All saved registers and stored data match.
+     - ``top:qrev_war``
+   * - DR-30
+     - WAR against a read that is late. A store of ``v5`` waits a full memory round trip for an older load of overlapping bytes, and a younger ``vid.v``, ``vmv.s.x``, ``vmand.mm`` or ``vslide1up`` writes ``v5`` without reading anything in its bank. A slide, ``vrgather``, ``vcompress`` or ``vredsum`` reads ``v5`` behind twelve older ALU and multiplier reads of the same bank, and a younger ``vid.v`` or ``vmv.s.x`` rewrites it. A load of ``v7`` is followed by a younger ``vid.v`` or slide into ``v7`` (WAW), and a load of ``v9`` by mask and slide readers (RAW).
+     - data corruption
+     - None needed. The stored bytes hold the old ``v5`` and every register matches.
+     - ``top:qrev_late``
+   * - DR-31
+     - WAW between two contexts of one unit and between the units. Three mask instructions write ``v5`` back to back, three slides write ``v16`` followed by an ALU add, a slide and a mask write of ``v16``, an LMUL 2 ``viota`` is overlapped by a slide into ``v17`` and a ``vmsbf`` into ``v16``, and an LMUL 8 ``vid.v`` and slide are overlapped by single-register mask, slide and reduction writes inside the group. A ``vwredsum`` writes ``v17`` inside a ``vid.v`` group.
+     - data corruption
+     - None needed. All saved registers match.
+     - ``top:qrev_waw``
+   * - DR-32
+     - Full contexts and the ninth instruction. Twelve one-EG mask and slide instructions, half of them ``vcpop`` and ``vfirst`` that write no register, queue behind an uncommitted LMUL 8 ``vdivu``, an LMUL 8 ``vrgather.vv`` or a ``vlse32.v`` that page-faults at element 2, 5 or 8. They can read but not write, so the contexts and the write queue fill and the later instructions wait at the unit. Three rounds run through, three take the fault, which kills the queued tags, and six are interrupted 12 to 280 cycles after the last issue.
+     - data corruption, hang, duplicated response
+     - None needed. All results and scalar values match, every response came once, and ``quiesced_o`` came within 26 cycles over 6 aborts.
+     - ``top:qrev_full``
+   * - DR-33
+     - The 96-cycle bound with eight long permute instructions queued. Eight ``vrgather.vv`` at SEW 8 and LMUL 8 (up to 16 source EGs per destination EG), eight ``vrgatherei16.vv`` at SEW 8 and LMUL 4, or eight ``vrgather.vv`` at SEW 64 and LMUL 8 are interrupted 3 to 900 cycles after the last issue. In a second test two LMUL 4 gathers follow a committed load and two committed ``vfmacc.vf`` that read the same banks, and the abort comes 5 to 59 cycles after issue.
+     - requirement missed (96-cycle bound), data corruption
+     - None needed. The resumed runs equal the unbroken runs, and ``quiesced_o`` came within 67 cycles over 9 aborts (8 interrupted responses), and within QMIX cycles over 10 aborts in the second test.
+     - ``top:qrev_intr``; ``top:qrev_intr_mix``
+   * - DR-34
+     - ``vl`` 0 and ``vstart`` at or past ``vl`` inside a stream. A slide, ``vcompress``, ``vredsum``, ``vwredsum``, ``viota``, ``vrgather``, mask logic, ``vcpop``, ``vfirst`` and ``vid.v`` run at ``vl`` 0 between a producer and a reader of their destinations, then slides, ``vrgather``, mask logic and ``vid.v`` run with ``vstart`` at ``vl`` and past it, and a slide with ``vstart`` 5. A ``vcompress`` with ``vstart`` 3 must raise illegal instruction. A zero-step instruction that never left its context would hang the unit, and one that wrote would change its destination.
+     - hang, data corruption
+     - None needed. Nothing was written, ``vcpop`` gave 0 and ``vfirst`` -1, and the ``vcompress`` trapped with cause 2.
+     - ``top:qrev_empty``
+   * - DR-35
+     - ``vsetvli`` changes SEW, LMUL and ``vl`` between each pair of chained instructions: a slide at SEW 8 read by a slide at SEW 32, a ``vid.v`` and ALU ``vrsub`` at SEW 16 feeding ``vrgather.vv``, an LMUL 8 ``vredsum`` at SEW 64, an ALU compare at SEW 8 and ``vl`` 37 read by mask logic, ``vcompress`` at SEW 64, ``viota`` at SEW 16 and a scalar move and reduction at SEW 32.
+     - data corruption
+     - None needed. All saved registers and scalar results match.
+     - ``top:qrev_vset``
+   * - DR-36
+     - A mask or permute write that must wait for its bank. A load of ``v3`` is read by ``vmand.mm``, a slide, ``viota`` or ``vslide1up`` into ``v17``, while 24 multiplier and ALU instructions write ``v5``, ``v10``, ``v15``, ``v20``, ``v27`` and ``v30`` (the banks of ``v17``), and the multiplier, the ALU, the mask unit, the permute unit and a store read ``v17`` at once, with random interrupts. A reader that counted the write as done before its grant would read stale data.
+     - data corruption
+     - None needed. All results and stored data match.
+     - ``top:qrev_starve``
+   * - DR-37
+     - Commit budget. Mask and permute tags are charged 3 cycles plus their EGs, so sixteen dependent one-EG instructions (64 cycles) can all be committed at once. From the chaining section a dependent mask or permute hop takes 4 to 5 cycles (grant one cycle after the producer's announce, operands two cycles after the grant, then the write queue), and a slide adds its priming step. Chains of sixteen mask instructions whose three operands share bank 0, and of alternating mask and slide instructions, are interrupted 0 to 15 cycles after the last issue.
+     - requirement missed (96-cycle bound)
+     - None needed. ``quiesced_o`` came within 31 cycles over 16 aborts with the CI seed and with five others, so the charge was not seen to fall short.
+     - ``top:qrev_budget``
+   * - DR-38
+     - Reset in mid-stream. The unit is reset 10, 55 and 100 cycles into a stream of an LMUL 8 ``vdivu``, twelve mask instructions and ``vcpop``, six slides, an LMUL 8 ``vrgather`` and a ``viota`` (7, 14 and 14 instructions in flight), with the TLB and AXI models reset too, and the same stream then runs from the first cycle after reset. A context that survived the reset would answer or write for a dropped instruction.
+     - data corruption, spurious response
+     - None needed. No response came for a dropped instruction, and the final run matches.
+     - ``top:qrev_reset``
+   * - DR-39
+     - Mask, permute, ALU, multiplier, FPU and memory instructions at random on ``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27``, ``v30`` (EG 0 of each in bank 0), ``v1`` to ``v3`` as masks and ``v0``, with random SEW and ``vl``, policies and interrupts.
+     - data corruption
+     - None needed with the CI seed (10 aborts, worst 17 cycles). Seed 6 hangs, see DR-40.
+     - ``top:qrev_units``

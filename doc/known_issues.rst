@@ -18,6 +18,9 @@ Failing tests
    * - ``top:short_stream``
      - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
 
+   * - ``top:qrev_units_seed6``
+     - ``top:qrev_units`` with seed 6 hangs. After an abort that interrupts an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask wait in the mask unit behind it, the re-sent masked ``vcpop.m`` (program item 81) never gets a commit response (design review row DR-40). The run also trips the interrupted-vstart check on a ``vmv.x.s``, which is a testbench fault (see the weaknesses below).
+
 Targets not met
 ---------------
 
@@ -91,8 +94,10 @@ Weaknesses found by reasoning
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - ``bv_lsu.sv`` past the module size rule
      - The element path went into its own modules (address generation, element loads, element stores and their sequencer), but ``bv_lsu.sv`` still holds the pre-translation queue, its pointers and the unit-stride control in about 1,320 lines (about 950 of logic), past the house limit of about 600. The queue and its pointers are the boundary to split along.
-   * - Architecture changes without a design review
-     - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The Kernel A forwarding change has (see ``design_review.rst``).
+   * - Review of the mask and permute contexts seen at the ports only
+     - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
+   * - Interrupted ``vmv.x.s`` under other seeds of ``top:qrev_units``
+     - The testbench requires the ``vstart`` of an interrupted response to lie inside the instruction's element range, which is empty for ``vmv.x.s``, so an interrupted ``vmv.x.s`` with ``vstart`` 0 (its own ``vstart``, as ``interface.rst`` asks) is reported as a mismatch. Seeds 5, 11, 18 and 22 fail on that line alone. The CI seed draws no such abort.
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes. The last ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it.
    * - Replay seeds 1136 and 1332

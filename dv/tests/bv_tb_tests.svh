@@ -1818,7 +1818,8 @@ class bv_tb_tests;
         t = karev;
       end
       "qrev_raw", "qrev_war", "qrev_waw", "qrev_full", "qrev_intr", "qrev_empty", "qrev_vset",
-          "qrev_units", "qrev_budget", "qrev_reset", "qrev_starve": begin
+          "qrev_units", "qrev_budget", "qrev_reset", "qrev_starve", "qrev_late", "qrev_intr_mix",
+          "qrev_abort_ctx": begin
         qrev = new(name, tif, vlen, dbytes);
         t = qrev;
       end

@@ -98,7 +98,7 @@ class bv_test_qrev extends bv_test_dr;
 
   virtual function void build();
     env.init_random(DataBase, 32 * 4096);
-    env.use_shadow = name != "qrev_reset";
+    env.use_shadow = !(name inside {"qrev_reset", "qrev_empty"});
     env.axi.r_lat_min = 30;
     env.axi.r_lat_max = 30;
     if (name != "qrev_reset") env.add_reg_init(p);
@@ -335,7 +335,8 @@ class bv_test_qrev extends bv_test_dr;
           save(20, 2);
           save(24, 2);
           save(28, 2);
-          save(3, 2);
+          save(3, 1);
+          save(4, 1);
           save(5, 1);
         end
       end
@@ -368,7 +369,8 @@ class bv_test_qrev extends bv_test_dr;
           save(16, 8);
           save(24, 8);
           save(8, 4);
-          save(3, 2);
+          save(3, 1);
+          save(4, 1);
           save(6, 1);
         end
       end
@@ -437,6 +439,99 @@ class bv_test_qrev extends bv_test_dr;
           save(30, 1);
         end
       end
+      // Younger mask and permute writers of a register that an older store, permute or
+      // reduction has not read yet, and of a register that an older load has not written yet
+      "qrev_late": begin
+        for (int k = 0; k < 8; k++) begin
+          longint unsigned a = DataBase + 256 * k;
+          p.vset(vlmax(8, 0), 8, 0);
+          // the store waits for the overlapping older load before it reads v5
+          p.ld(8, 6, a);
+          p.st(8, 5, a + 8 * (k % 2));
+          case (k % 4)
+            0: vid(5);
+            1: p.mvx(F6Wxunary0, 5, 0, rand64());
+            2: p.mvv(F6Mand, 5, 1, 2);
+            default: p.mvx(F6Slide1up, 5, 2, rand64());
+          endcase
+          p.ld(8, 7, a + 64);
+          if (k % 2 == 0) vid(7);
+          else p.vi(F6Slidedown, 7, 1, 3);
+          p.ld(8, 9, a + 128);
+          p.mvv(F6Mxor, 11, 9, 1);
+          p.vi(F6Slideup, 12, 9, 2);
+          cpop(9);
+          // older ALU and multiplier reads hold the bank of v5 ahead of the permute read
+          for (int i = 0; i < 6; i++) begin
+            p.vv(F6Add, 1 + i % 3, 10, 15);
+            p.mvv(F6Mul, 4, 20, 27);
+          end
+          case (k % 4)
+            0: p.vi(F6Slidedown, 3, 5, 1);
+            1: p.vv(F6Rgather, 3, 5, 6);
+            2: p.mvv(F6Compress, 3, 5, 7);
+            default: p.mvv(F6Redsum, 3, 5, 4);
+          endcase
+          if (k < 4) vid(5);
+          else p.mvx(F6Wxunary0, 5, 0, rand64());
+          save(3, 1);
+          save(5, 1);
+          save(6, 1);
+          save(7, 1);
+          save(11, 1);
+          save(12, 1);
+        end
+      end
+      // Gathers behind committed loads and FMAs, interrupted while both run
+      "qrev_intr_mix": begin
+        init_fp(DataBase + 4096 * 8, 128);
+        p.vset(vlmax(32, 2), 32, 2);
+        p.ld(32, 20, DataBase + 4096 * 8 + 256);
+        for (int r = 0; r < 10; r++) begin
+          p.vset(vlmax(32, 2), 32, 2);
+          p.ld(32, 16, DataBase + 4096 * 8 + 64 * (r % 2));
+          p.fvf(F6Fmacc, 20, 16, f32(2.0));
+          p.fvf(F6Fmacc, 20, 16, f32(0.5));
+          p.vset(vlmax(8, 2), 8, 2);
+          p.vv(F6Rgather, 12, 4, 8);
+          p.vv(F6Rgather, 24, 4, 8);
+          p.abort_after(5 + 6 * r);
+          save(12, 4);
+          save(20, 4);
+          save(24, 4);
+        end
+      end
+      // An interrupt while vcpop and vfirst of an ALU mask wait in mask contexts behind an
+      // uncommitted multiply, swept over the cycles after the last issue
+      "qrev_abort_ctx": begin
+        for (int k = 0; k < 32; k++) begin
+          p.vset(24, 16, 0, 0, 1);
+          p.st(16, 27, StoreBase + 64 * k);
+          p.ld(16, 30, DataBase + 64 * k);
+          p.mvv(F6Mul, 17, 20, 30);
+          p.mvv(F6Compress, 10, 30, 3);
+          p.vi(F6Slidedown, 27, 5, 3, 0);
+          p.mvx(F6Slide1down, 10, 5, rand64());
+          p.mvv(F6Mul, 20, 20, 20);
+          p.vv(F6Sub, 15, 27, 20);
+          p.vx(F6Msltu, 3, 20, rand64());
+          p.vi(F6Slidedown, 10, 30, 5);
+          cpop(3, 0);
+          mv_xs(15);
+          first(3);
+          p.vv(F6Add, 5, 27, 17);
+          p.vv(F6Add, 17, 10, 27);
+          p.abort_after(k % 16);
+          p.mvv(F6Mnand, 1, 3, 1);
+          p.vx(F6Rgather, 20, 5, 7);
+          cpop(2);
+          save(3, 1);
+          save(10, 1);
+          save(17, 1);
+          save(20, 1);
+          if (k == 16) p.vv(F6Mseq, 0, 10, 10);
+        end
+      end
       // Mask and permute instructions in flight when the unit is reset, then a new stream
       "qrev_reset": ;
       default: env.log.error({"qrev: unknown case ", name});
@@ -459,7 +554,7 @@ class bv_test_qrev extends bv_test_dr;
     for (int i = 0; i < 6; i++) p.vi(F6Slidedown, 1 + i % 6, 9 + i % 6, 1 + i % 5);
     p.vset(vlmax(8, 3), 8, 3);
     p.vv(F6Rgather, 16, 8, 24);
-    munary(UnIota, 0, 1);
+    munary(UnIota, 0, 8);
     p = keep;
   endfunction
 
@@ -468,16 +563,11 @@ class bv_test_qrev extends bv_test_dr;
       super.body();
       return;
     end
+    // Each stream runs on whatever the previous reset left in the registers, because a second
+    // run of the environment would replay the last cycle's handshakes
     for (int r = 0; r < 3; r++) begin
-      bv_prog init = new();
       bv_prog stream_prog = new();
       int stop = 10 + 45 * r;
-      bv_prog keep = p;
-      p = init;
-      env.add_reg_init(p);
-      p = keep;
-      env.load(init);
-      env.run();
       reset_stream(stream_prog);
       env.load(stream_prog);
       env.stop_at_cycle = env.cycle + stop;
@@ -522,6 +612,10 @@ class bv_test_qrev extends bv_test_dr;
         env.log.check(env.interrupted >= 6, $sformatf(
                       "qrev_intr: expected an interrupted gather for most of 9 aborts, seen %0d",
                       env.interrupted));
+      end
+      "qrev_intr_mix": begin
+        env.log.check(env.aborts == 10, $sformatf(
+                      "qrev_intr_mix: expected 10 aborts, seen %0d", env.aborts));
       end
       "qrev_budget": begin
         env.log.check(env.aborts == 16, $sformatf(
