@@ -237,14 +237,14 @@ CI seed.
      - None needed. All saved registers match.
      - ``top:qrev_waw``
    * - DR-32
-     - Full contexts and the ninth instruction. Twelve one-EG mask and slide instructions, half of them ``vcpop`` and ``vfirst`` that write no register, queue behind an uncommitted LMUL 8 ``vdivu``, an LMUL 8 ``vrgather.vv`` or a ``vlse32.v`` that page-faults at element 2, 5 or 8. They can read but not write, so the contexts and the write queue fill and the later instructions wait at the unit. Three rounds run through, three take the fault, which kills the queued tags, and six are interrupted 12 to 280 cycles after the last issue.
+     - Full contexts and the ninth instruction. Twelve one-EG mask and slide instructions, half of them ``vcpop`` and ``vfirst`` that write no register, queue behind an uncommitted LMUL 8 ``vdivu``, an LMUL 8 ``vrgather.vv`` or a ``vlse32.v`` that page-faults at element 2, 5 or 8. They can read but not write, so the contexts and the write queue fill and the later instructions wait at the unit. Three rounds run through, three take the fault, which kills the queued tags, and in six an abort comes 12 to 280 cycles after the last issue.
      - data corruption, hang, duplicated response
-     - None needed. All results and scalar values match, every response came once, and ``quiesced_o`` came within 26 cycles over 6 aborts.
+     - None needed. All results and scalar values match, every response came once, 4 of the aborts got an interrupted response, and ``quiesced_o`` came within 26 cycles.
      - ``top:qrev_full``
    * - DR-33
      - The 96-cycle bound with eight long permute instructions queued. Eight ``vrgather.vv`` at SEW 8 and LMUL 8 (up to 16 source EGs per destination EG), eight ``vrgatherei16.vv`` at SEW 8 and LMUL 4, or eight ``vrgather.vv`` at SEW 64 and LMUL 8 are interrupted 3 to 900 cycles after the last issue. In a second test two LMUL 4 gathers follow a committed load and two committed ``vfmacc.vf`` that read the same banks, and the abort comes 5 to 59 cycles after issue.
      - requirement missed (96-cycle bound), data corruption
-     - None needed. The resumed runs equal the unbroken runs, and ``quiesced_o`` came within 67 cycles over 9 aborts (8 interrupted responses), and within QMIX cycles over 10 aborts in the second test.
+     - None needed. The resumed runs equal the unbroken runs, and ``quiesced_o`` came within 67 cycles over 9 aborts (8 interrupted responses), and within 65 cycles over 10 aborts (8 interrupted responses) in the second test.
      - ``top:qrev_intr``; ``top:qrev_intr_mix``
    * - DR-34
      - ``vl`` 0 and ``vstart`` at or past ``vl`` inside a stream. A slide, ``vcompress``, ``vredsum``, ``vwredsum``, ``viota``, ``vrgather``, mask logic, ``vcpop``, ``vfirst`` and ``vid.v`` run at ``vl`` 0 between a producer and a reader of their destinations, then slides, ``vrgather``, mask logic and ``vid.v`` run with ``vstart`` at ``vl`` and past it, and a slide with ``vstart`` 5. A ``vcompress`` with ``vstart`` 3 must raise illegal instruction. A zero-step instruction that never left its context would hang the unit, and one that wrote would change its destination.
@@ -259,12 +259,12 @@ CI seed.
    * - DR-36
      - A mask or permute write that must wait for its bank. A load of ``v3`` is read by ``vmand.mm``, a slide, ``viota`` or ``vslide1up`` into ``v17``, while 24 multiplier and ALU instructions write ``v5``, ``v10``, ``v15``, ``v20``, ``v27`` and ``v30`` (the banks of ``v17``), and the multiplier, the ALU, the mask unit, the permute unit and a store read ``v17`` at once, with random interrupts. A reader that counted the write as done before its grant would read stale data.
      - data corruption
-     - None needed. All results and stored data match.
+     - None needed. All results and stored data match. Only 2 random aborts landed in this run, both within 19 cycles.
      - ``top:qrev_starve``
    * - DR-37
      - Commit budget. Mask and permute tags are charged 3 cycles plus their EGs, so sixteen dependent one-EG instructions (64 cycles) can all be committed at once. From the chaining section a dependent mask or permute hop takes 4 to 5 cycles (grant one cycle after the producer's announce, operands two cycles after the grant, then the write queue), and a slide adds its priming step. Chains of sixteen mask instructions whose three operands share bank 0, and of alternating mask and slide instructions, are interrupted 0 to 15 cycles after the last issue.
      - requirement missed (96-cycle bound)
-     - None needed. ``quiesced_o`` came within 31 cycles over 16 aborts with the CI seed and with five others, so the charge was not seen to fall short.
+     - None needed. ``quiesced_o`` came within 31 cycles over 16 aborts (3 interrupted responses, the others found every tag committed) with the CI seed and with seeds 2 to 6, so the charge was not seen to fall short.
      - ``top:qrev_budget``
    * - DR-38
      - Reset in mid-stream. The unit is reset 10, 55 and 100 cycles into a stream of an LMUL 8 ``vdivu``, twelve mask instructions and ``vcpop``, six slides, an LMUL 8 ``vrgather`` and a ``viota`` (7, 14 and 14 instructions in flight), with the TLB and AXI models reset too, and the same stream then runs from the first cycle after reset. A context that survived the reset would answer or write for a dropped instruction.
@@ -274,5 +274,10 @@ CI seed.
    * - DR-39
      - Mask, permute, ALU, multiplier, FPU and memory instructions at random on ``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27``, ``v30`` (EG 0 of each in bank 0), ``v1`` to ``v3`` as masks and ``v0``, with random SEW and ``vl``, policies and interrupts.
      - data corruption
-     - None needed with the CI seed (10 aborts, worst 17 cycles). Seed 6 hangs, see DR-40.
+     - None needed with the CI seed (10 aborts, worst 17 cycles). Seeds 1 to 26 were run. Seed 6 hangs (DR-40), and seeds 5, 11, 18 and 22 fail only a testbench check of an interrupted ``vmv.x.s`` that ``known_issues.rst`` lists. The worst abort over all seeds took 69 cycles.
      - ``top:qrev_units``
+   * - DR-40
+     - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs.
+     - hang
+     - Not fixed. The case went to the designer of the mask and permute units with the stimulus, and the test is listed in ``known_issues.rst``. A directed repeat of that stretch with the abort swept over 0 to 15 cycles after the last issue (32 aborts, 8 interrupted responses) did not hang, so the condition is not isolated yet.
+     - ``top:qrev_units_seed6`` (fails); ``top:qrev_abort_ctx``
