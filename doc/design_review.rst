@@ -217,7 +217,7 @@ CI seed.
      - Fix
      - Test or run
    * - DR-28
-     - RAW across two contexts. ``vmand``-family writes of ``v5`` are read by the next mask instruction (``vmor.mm v17,v5,v20``) after 0 to 3 independent one-EG mask instructions, so the older context's write question and the younger one's read question name EG 10 in the same cycle at one of the spacings. The results go on through ``vmsbf``, ``vcpop``, ``vfirst``, three dependent one-EG slides and an ALU add, then an LMUL 8 ``viota`` read by an LMUL 8 slide, integer reductions over the slide, and ``vwredsum`` and ``vwredsumu`` behind a slide of their source group. A reader that ran ahead of the older context's write would see the old data.
+     - RAW across two contexts. Each of the eight mask logic instructions writes ``v5`` and is read by the next mask instruction (``vmor.mm v17,v5,v20``) after 0 to 3 independent one-EG mask instructions, so that at one of the spacings the older context's write question and the younger one's read question name EG 10 in the same cycle. The results go on through ``vmsbf``, ``vcpop``, ``vfirst``, three dependent one-EG slides and an ALU add, then an LMUL 8 ``viota`` read by an LMUL 8 slide, integer reductions over the slide, and ``vwredsum`` and ``vwredsumu`` behind a slide of their source group. A reader that ran ahead of the older context's write would see the old data.
      - data corruption
      - None needed. All saved registers and scalar results match.
      - ``top:qrev_raw``
@@ -227,7 +227,7 @@ CI seed.
      - None needed. All saved registers and stored data match.
      - ``top:qrev_war``
    * - DR-30
-     - WAR against a read that is late. A store of ``v5`` waits a full memory round trip for an older load of overlapping bytes, and a younger ``vid.v``, ``vmv.s.x``, ``vmand.mm`` or ``vslide1up`` writes ``v5`` without reading anything in its bank. A slide, ``vrgather``, ``vcompress`` or ``vredsum`` reads ``v5`` behind twelve older ALU and multiplier reads of the same bank, and a younger ``vid.v`` or ``vmv.s.x`` rewrites it. A load of ``v7`` is followed by a younger ``vid.v`` or slide into ``v7`` (WAW), and a load of ``v9`` by mask and slide readers (RAW).
+     - WAR against a read that is late. A store of ``v5`` waits a full memory round trip for an older load of overlapping bytes, and a younger ``vid.v``, ``vmv.s.x``, ``vmand.mm`` or ``vslide1up`` writes ``v5``. A slide, ``vrgather``, ``vcompress`` or ``vredsum`` reads ``v5`` behind twelve older ALU and multiplier instructions that read the same bank, and a younger ``vid.v`` or ``vmv.s.x`` rewrites it. A load of ``v7`` is followed by a younger ``vid.v`` or slide into ``v7`` (WAW), and a load of ``v9`` by mask and slide readers (RAW).
      - data corruption
      - None needed. The stored bytes hold the old ``v5`` and every register matches.
      - ``top:qrev_late``
@@ -237,12 +237,12 @@ CI seed.
      - None needed. All saved registers match.
      - ``top:qrev_waw``
    * - DR-32
-     - Full contexts and the ninth instruction. Twelve one-EG mask and slide instructions, half of them ``vcpop`` and ``vfirst`` that write no register, queue behind an uncommitted LMUL 8 ``vdivu``, an LMUL 8 ``vrgather.vv`` or a ``vlse32.v`` that page-faults at element 2, 5 or 8. They can read but not write, so the contexts and the write queue fill and the later instructions wait at the unit. Three rounds run through, three take the fault, which kills the queued tags, and in six an abort comes 12 to 280 cycles after the last issue.
+     - Full contexts and the ninth instruction. Twelve one-EG mask and slide instructions, half of them ``vcpop`` and ``vfirst`` that write no register, queue behind an uncommitted LMUL 8 ``vdivu``, an LMUL 8 ``vrgather.vv`` or a ``vlse32.v`` that page-faults at element 4, 7 or 10. They can read but not write, so the contexts and the write queue fill and the later instructions wait at the unit. Three rounds run through, three take the fault, which kills the queued tags, and in six an abort comes 12 to 280 cycles after the last issue.
      - data corruption, hang, duplicated response
      - None needed. All results and scalar values match, every response came once, 4 of the aborts got an interrupted response, and ``quiesced_o`` came within 26 cycles.
      - ``top:qrev_full``
    * - DR-33
-     - The 96-cycle bound with eight long permute instructions queued. Eight ``vrgather.vv`` at SEW 8 and LMUL 8 (up to 16 source EGs per destination EG), eight ``vrgatherei16.vv`` at SEW 8 and LMUL 4, or eight ``vrgather.vv`` at SEW 64 and LMUL 8 are interrupted 3 to 900 cycles after the last issue. In a second test two LMUL 4 gathers follow a committed load and two committed ``vfmacc.vf`` that read the same banks, and the abort comes 5 to 59 cycles after issue.
+     - The 96-cycle bound with eight long permute instructions queued. Eight ``vrgather.vv`` at SEW 8 and LMUL 8 (up to 16 source EGs per destination EG), eight ``vrgatherei16.vv`` at SEW 8 and LMUL 4, or eight ``vrgather.vv`` at SEW 64 and LMUL 8 are interrupted 3 to 900 cycles after the last issue. In a second test two LMUL 4 gathers follow a load and two ``vfmacc.vf`` whose charges fit the budget, so those commit and drain while a gather is the oldest uncommitted tag, and the abort comes 5 to 59 cycles after issue.
      - requirement missed (96-cycle bound), data corruption
      - None needed. The resumed runs equal the unbroken runs, and ``quiesced_o`` came within 67 cycles over 9 aborts (8 interrupted responses), and within 65 cycles over 10 aborts (8 interrupted responses) in the second test.
      - ``top:qrev_intr``; ``top:qrev_intr_mix``
@@ -262,12 +262,12 @@ CI seed.
      - None needed. All results and stored data match. Only 2 random aborts landed in this run, both within 19 cycles.
      - ``top:qrev_starve``
    * - DR-37
-     - Commit budget. Mask and permute tags are charged 3 cycles plus their EGs, so sixteen dependent one-EG instructions (64 cycles) can all be committed at once. From the chaining section a dependent mask or permute hop takes 4 to 5 cycles (grant one cycle after the producer's announce, operands two cycles after the grant, then the write queue), and a slide adds its priming step. Chains of sixteen mask instructions whose three operands share bank 0, and of alternating mask and slide instructions, are interrupted 0 to 15 cycles after the last issue.
+     - Commit budget. Mask and permute tags are charged 3 cycles plus their EGs, so sixteen dependent one-EG instructions (64 cycles) can all be committed at once. By the timing of the chaining section a dependent mask or permute hop takes about 4 to 5 cycles (grant one cycle after the producer's announce, operands two cycles after the grant, then the write queue), and a slide adds its priming step. Chains of sixteen mask instructions whose three operands share bank 0, and of alternating mask and slide instructions, are interrupted 0 to 15 cycles after the last issue.
      - requirement missed (96-cycle bound)
      - None needed. ``quiesced_o`` came within 31 cycles over 16 aborts (3 interrupted responses, the others found every tag committed) with the CI seed and with seeds 2 to 6, so the charge was not seen to fall short.
      - ``top:qrev_budget``
    * - DR-38
-     - Reset in mid-stream. The unit is reset 10, 55 and 100 cycles into a stream of an LMUL 8 ``vdivu``, twelve mask instructions and ``vcpop``, six slides, an LMUL 8 ``vrgather`` and a ``viota`` (7, 14 and 14 instructions in flight), with the TLB and AXI models reset too, and the same stream then runs from the first cycle after reset. A context that survived the reset would answer or write for a dropped instruction.
+     - Reset in mid-stream. The unit is reset 10, 55 and 100 cycles into a stream of an LMUL 8 ``vdivu``, six mask logic instructions each followed by ``vcpop``, six slides, an LMUL 8 ``vrgather`` and a ``viota`` (7, 14 and 14 instructions in flight), with the TLB and AXI models reset too, and the same stream then runs from the first cycle after reset. A context that survived the reset would answer or write for a dropped instruction.
      - data corruption, spurious response
      - None needed. No response came for a dropped instruction, and the final run matches.
      - ``top:qrev_reset``
