@@ -281,4 +281,73 @@ Each counterexample found while the rules were settled is covered by a top-level
      - An abort that finds only committed tags and a non-empty queue: no response and no ``quiesced_o``
      - ``top:rev5``, ``unit:ctrl``
 
+CI run
+------
+
+``make ci`` starts lint, test, elab and mutants side by side (``make -j4
+--output-sync=target``), and each stage prints its output whole when it ends. The longest single
+step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
+it first, with two build jobs fewer than the machine has cores, and
+builds the unit testbenches beside it with two jobs each. The top-level tests start as soon as
+their binary exists and do not wait for the unit testbenches. The runner used to queue the
+top-level build behind the 13 unit builds on four workers, and in a run on a loaded machine it
+started about 38 minutes after ``make test`` did.
+
+The number of build jobs matters more than it seems, because Verilator concatenates the fast C++
+of a model into one file per build job (``--output-groups`` follows ``--build-jobs``). With two
+jobs the top-level model was two very large files, so its compile could never use more than two
+cores.
+
+Every Verilator build compiles through ccache, kept in ``build/ccache`` unless ``CCACHE_DIR``
+names another folder, and the mutant copies use the cache of the tree they were copied from. CI
+starts from a clean checkout, so the cache only helps within one run, and there it saves the
+Verilator runtime library of every build after the first. A mutated model misses the cache in
+full. Verilator numbers its DFG temporaries across the whole design, so a one-line change renames
+members in the headers of untouched modules and with them the precompiled header (for M12 on
+``bv_fdiv_unit``, 12 of the 26 generated files changed, the ``bv_fp_lzc`` headers among them).
+
+``make mutants`` runs the rows on unit testbenches first. The rows on the top-level testbench
+(M11 and M13) come last, and a lock file in the cache folder lets only one top-level build run at
+a time across the tree and its mutant copies, to keep the peak memory of the run within the
+23 GB of the CI machine. The peak was estimated from the sizes of single compiler processes
+(up to 1.4 GB for a top-level file) and not measured.
+
+No complete ``make ci`` has been timed with this schedule. One run in the old serial order and one
+with the stages side by side shared the 8 cores with other jobs at load averages up to 42, and
+both were stopped in ``make test``. The stage times they reached are given only to show where
+the time went, and the two columns are not comparable with each other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stage
+     - Old order (serial), load 4 to 42
+     - Side by side, load 27 to 42
+   * - ``make lint``
+     - 2 min 33 s
+     - 35 min 31 s
+   * - ``fpu-vectors``, ``fred-vectors``
+     - 4 s
+     - 45 s
+   * - ``spike-ci`` (34 seeds)
+     - 29 s
+     - 3 min 27 s
+   * - Top-level build
+     - started about 38 min after ``make test``
+     - started with ``make test``, not finished after 49 min
+   * - Unit builds
+     - 2 to 17 min each, the FMA testbench not finished after 38 min
+     - 4.5 and 9.6 min for the two that finished
+   * - ``make elab``
+     - not reached
+     - ``bv_vpu`` not finished after 54 min
+   * - ``make mutants``
+     - not reached
+     - first row (M04, killed) after 40 min, its ``unit:mask`` build 39 min
+
+The C++ optimization level of the model (``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``) and more
+output groups than build jobs were not measured against the test run time, so both stay at
+their defaults.
+
 Known failures and targets not yet met are listed in ``known_issues.rst``.
