@@ -20,20 +20,18 @@ module tb_fdiv;
     logic [4:0]  flags;
   } vector_t;
 
-  logic            clk;
-  logic            rst_n;
-  bv_lane_ctl_t    ctl;
-  bv_lane_opnd_t   opnd;
-  logic            ready;
-  logic            kill;
-  bv_lane_res_t    res;
+  `include "bv_vector_tb.svh"
 
-  vector_t         vectors[$];
-  longint unsigned cycle;
-  int unsigned     passed;
-  int unsigned     failed;
-  int unsigned     killed;
-  int unsigned     stray;
+  logic          rst_n;
+  bv_lane_ctl_t  ctl;
+  bv_lane_opnd_t opnd;
+  logic          ready;
+  logic          kill;
+  bv_lane_res_t  res;
+
+  vector_t       vectors[$];
+  int unsigned   killed;
+  int unsigned   stray;
 
   bv_fdiv_lane dut (
       .clk_i  (clk),
@@ -45,36 +43,16 @@ module tb_fdiv;
       .res_o  (res)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
-      $display("watchdog after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
-
   function automatic void load_vectors(string path);
     int      fd;
     int      count;
+    string   text;
     vector_t v;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("cannot open %s; run dv/unit/fdiv/bv_gen_fdiv_vectors.py first", path);
-      $display("0 passed, 1 failed");
-      $fatal(1, "no vectors");
-    end
-    while (!$feof(
-        fd
-    )) begin
-      count = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+    fd = open_vectors(path, "dv/unit/fdiv/bv_gen_fdiv_vectors.py");
+    for (int line = 1; $fgets(text, fd) != 0; line++) begin
+      count = $sscanf(
+          text,
+          "%h %h %h %h %h %h %h %h %h %h %h",
           v.op,
           v.sew,
           v.use_scalar,
@@ -87,10 +65,8 @@ module tb_fdiv;
           v.care,
           v.flags
       );
-      if (count == 11) begin
+      if (vector_line(text, count, 11, line)) begin
         vectors.push_back(v);
-      end else if (count > 0) begin
-        $fatal(1, "malformed vector line %0d", vectors.size() + 1);
       end
     end
     $fclose(fd);

@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/fpu/bv_fred_pkg.sv
 rtl/fpu/bv_fp_add.sv
 rtl/fpu/bv_fp_lzc.sv

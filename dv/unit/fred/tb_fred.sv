@@ -23,30 +23,28 @@ module tb_fred;
     longint unsigned cycle;
   } pending_t;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   valid;
-  bv_fred_op_e            op;
-  logic                   dbl;
-  logic            [ 2:0] frm;
-  logic            [63:0] a;
-  logic            [63:0] b;
-  logic                   res_valid;
-  logic            [63:0] res;
-  logic            [ 4:0] res_flags;
-  logic            [31:0] single;
-  logic            [63:0] double;
-  logic                   widen_invalid;
+  `include "bv_vector_tb.svh"
 
-  vector_t                vectors       [$];
-  int unsigned            add_index     [$];
-  pending_t               pending       [$];
-  longint unsigned        cycle;
-  int unsigned            passed;
-  int unsigned            failed;
-  int unsigned            checked;
-  int unsigned            issued;
-  int unsigned            back_to_back;
+  logic               rst_n;
+  logic               valid;
+  bv_fred_op_e        op;
+  logic               dbl;
+  logic        [ 2:0] frm;
+  logic        [63:0] a;
+  logic        [63:0] b;
+  logic               res_valid;
+  logic        [63:0] res;
+  logic        [ 4:0] res_flags;
+  logic        [31:0] single;
+  logic        [63:0] double;
+  logic               widen_invalid;
+
+  vector_t            vectors       [$];
+  int unsigned        add_index     [$];
+  pending_t           pending       [$];
+  int unsigned        checked;
+  int unsigned        issued;
+  int unsigned        back_to_back;
 
   bv_fred_add dut (
       .clk_i   (clk),
@@ -68,39 +66,17 @@ module tb_fred;
       .invalid_o(widen_invalid)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
-      $display("watchdog: no progress after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
-
   function automatic void load_vectors(string path);
     int      fd;
     int      count;
+    string   text;
     vector_t v;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("cannot open %s; run dv/unit/fred/bv_gen_fred_vectors.py first", path);
-      $display("0 passed, 1 failed");
-      $fatal(1, "no vectors");
-    end
-    while (!$feof(
-        fd
-    )) begin
-      count = $fscanf(fd, "%h %h %h %h %h %h %h %h\n", v.kind, v.op, v.dbl, v.frm, v.a, v.b, v.res,
+    fd = open_vectors(path, "dv/unit/fred/bv_gen_fred_vectors.py");
+    for (int line = 1; $fgets(text, fd) != 0; line++) begin
+      count = $sscanf(text, "%h %h %h %h %h %h %h %h", v.kind, v.op, v.dbl, v.frm, v.a, v.b, v.res,
                       v.flags);
-      if (count == 8) begin
+      if (vector_line(text, count, 8, line)) begin
         vectors.push_back(v);
-      end else if (count > 0) begin
-        $fatal(1, "malformed vector line %0d", vectors.size() + 1);
       end
     end
     $fclose(fd);
