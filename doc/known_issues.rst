@@ -28,7 +28,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not measured on the whole design, so the per-unit worst slack of the full build is not known and no failing path outside the commit unit has been found or fixed. The first whole-design ``make synth`` run was stopped by the memory limit of the shared machine during technology mapping (5.4 GB). A second run on the final RTL was still in Yosys's generic optimization after 40 minutes and was stopped there to leave the machine to the final CI run. Run alone (``make synth SYN_TOP=bv_issue`` and ``SYN_TOP=bv_commit``), ``bv_issue`` meets 2,500 ps with 530 ps of slack and ``bv_commit`` with 703 ps, after its budget sum and report select were restructured (it was at -596 ps before). These figures are before placement and time data pins only. ``make pnr`` is not written.
+     - Not met. ``make synth`` now runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run ``bv_perm`` was stopped twice by the memory limit of the shared machine and ``bv_lsu`` was still in technology mapping, so those two units and every path through them are untimed. Of the rest, before placement at the slow corner, ``bv_mask`` misses by 2,009 ps, ``bv_commit`` by 1,787 ps, ``bv_scoreboard`` by 1,485 ps, ``bv_issue`` by 1,475 ps, ``bv_fpu`` by 1,442 ps, ``bv_alu`` by 1,372 ps, ``bv_mdu`` by 1,370 ps, each lane by 228 ps and ``bv_vrf`` by 188 ps, and ``bv_mem_if`` meets with 651 ps. Most of these endpoints sit behind one path through six units in a cycle: the mask unit's ``uop_ready_o`` waits on its step handshake, which waits on read arbitration in ``bv_vrf`` and the scoreboard's chaining check, and dispatch in ``bv_issue`` then writes commit, the scoreboard and every unit's queue. The mask datapath adds a ripple chain of about 170 cells that fits its 256-step ``vfirst`` and ``vcpop`` loops. Before the whole design could be timed, ``bv_commit`` alone missed by 596 ps, and its budget sum and report select were restructured, but no path has been fixed since the whole-design figures came in. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
 
 Features not built
 ------------------
@@ -39,8 +39,8 @@ Features not built
 
    * - Feature
      - Reason
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` are not written yet, so the 90% line and branch target and the SymbiYosys proofs of the three invariants have not been run. The invariants exist as concurrent SVA in the modules and run in every Verilator test.
+   * - Coverage target
+     - ``make coverage`` is not written yet, so the 90% line and branch target has not been run.
    * - ``make pnr``
      - Not written yet.
 
@@ -68,7 +68,7 @@ partitions and did not decide it).
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
      - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
-     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and their rows follow them with the old and new text unchanged.
+     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
@@ -81,22 +81,25 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Interrupted element-path loads under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed (78,823 checks), and with Verilator seeds 2, 4, 5, 9, 10 and 11. With seeds 3, 6, 7 and 8 it reports register groups that differ from the reference after an interrupt (for example seed 7, load 56 at base 0x10e1b with stride 0: bytes of EG 16 below the reported ``vstart`` hold old data). The cause is not found yet. The indexed-load case first reported at cycle 74279 of the CI seed no longer shows on the current design.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
      - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
    * - Element-path stores translate every page twice
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
-   * - ``bv_lsu.sv`` past the module size rule
-     - The element path went into its own modules (address generation, element loads, element stores and their sequencer), but ``bv_lsu.sv`` still holds the pre-translation queue, its pointers and the unit-stride control in about 1,320 lines (about 950 of logic), past the house limit of about 600. The queue and its pointers are the boundary to split along.
    * - Architecture changes without a design review
      - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The Kernel A forwarding change has (see ``design_review.rst``).
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: both runs tried shared the machine at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
    * - Replay seeds 1136 and 1332
      - They fail only the testbench's store-order check, on ``vs8r.v`` spills of registers that no trace record wrote (seed 1136: v9 to v15 at 0x80008f20), while the final memory and registers match. The check does not skip bytes whose value the reference model cannot know, or the model marks them as known. The cause is not settled, so these two seeds are counted as failures in the 99.90%.
+   * - Bounded proofs of commit and the memory interface
+     - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the
+       commit job (no write after a faulting ``vstart``) holds only to depth 12 and the memory
+       interface job (no AXI response lost or duplicated, stores in order) only to depth 10,
+       because neither ``abc pdr`` nor plain k-induction converged within a few minutes. The
+       memory interface job asserts no progress bound, so an LROB that held a beat forever would
+       pass it.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
@@ -106,6 +109,6 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.47 EG per cycle for 1-EG stores, 0.62 for 2-EG and 0.80 for 4-EG stores (printed by ``unit:lsu``). The sequencer holds one store at a time, so each store still costs one cycle beyond its beats (n + 1 cycles for n beats at best, checked by ``unit:lsu``). The measured rates stay a little below n / (n + 1), and where those further cycles go has not been traced. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.

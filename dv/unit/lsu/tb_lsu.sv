@@ -244,6 +244,8 @@ module tb_lsu #(
   time t_first_w;
   time t_last_w;
   int unsigned w_beats;
+  time t_burst_w;  // first W beat of the latest burst
+  time min_burst_gap;
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -906,6 +908,11 @@ module tb_lsu #(
         if (t_first_w == 0) t_first_w = $time;
         t_last_w = $time;
         w_beats++;
+        if (w_beat == 0) begin
+          if (t_burst_w != 0 && (min_burst_gap == 0 || $time - t_burst_w < min_burst_gap))
+            min_burst_gap = $time - t_burst_w;
+          t_burst_w = $time;
+        end
         a = aw_q[0].addr + 64'(w_beat * BeatBytes);
         for (int b = 0; b < BeatBytes; b++) begin
           if (axi_req.w.strb[b]) dut_mem[a+64'(b)] = axi_req.w.data[b*8+:8];
@@ -1222,20 +1229,20 @@ module tb_lsu #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && $test$plusargs("trace") && u_lsu.sf_ready) begin
+    if (rst_n && $test$plusargs("trace") && u_lsu.u_ptq.sf_ready) begin
       $display("%0d: ready tag %0d store %0d order_ok %0d lo %h hi %h sf %0d head %0d", cycle,
-               u_lsu.sf_e.tag, u_lsu.sf_e.store, u_lsu.sf_order_ok, u_lsu.sf_e.lo, u_lsu.sf_e.hi,
-               u_lsu.sf_q, u_lsu.head_q);
+               u_lsu.sf_e.tag, u_lsu.sf_e.store, u_lsu.u_ptq.sf_order_ok, u_lsu.sf_e.lo, u_lsu.sf_e.hi,
+               u_lsu.u_ptq.sf_q, u_lsu.u_ptq.head_q);
       for (int i = 0; i < 8; i++)
       $display(
           "    entry %0d vld %0d tag %0d store %0d fin %0d lo %h hi %h",
           i,
-          u_lsu.vld_q[i],
-          u_lsu.ptq_q[i].tag,
-          u_lsu.ptq_q[i].store,
-          u_lsu.ptq_q[i].finished,
-          u_lsu.ptq_q[i].lo,
-          u_lsu.ptq_q[i].hi
+          u_lsu.u_ptq.vld_q[i],
+          u_lsu.u_ptq.ptq_q[i].tag,
+          u_lsu.u_ptq.ptq_q[i].store,
+          u_lsu.u_ptq.ptq_q[i].finished,
+          u_lsu.u_ptq.ptq_q[i].lo,
+          u_lsu.u_ptq.ptq_q[i].hi
       );
     end
   end
@@ -1255,7 +1262,7 @@ module tb_lsu #(
   int unsigned cov_split_fault;
   always @(posedge clk) begin
     if (rst_n && u_lsu.u_store.pad_now && u_lsu.u_store.go) cov_pad++;
-    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.st_pos < u_lsu.ld_pos)) cov_pass++;
+    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
         && (done.tval[11:0] == 12'h000)) begin
       cov_split_fault++;
@@ -1317,15 +1324,15 @@ module tb_lsu #(
     end
     $display(
         "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
-        u_lsu.head_q, u_lsu.tail_q, u_lsu.xl_q, u_lsu.sf_q, u_lsu.ld_q, u_lsu.wb_q, u_lsu.ar_busy,
+        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.ar_busy,
         u_lsu.st_busy, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
           "  entry %0d vld %0d tag %0d prepped %0d act %0d%0d sent %b got %b ready %0d issued %0d any_req %0d last %0d fin %0d",
-          i, u_lsu.vld_q[i], u_lsu.ptq_q[i].tag, u_lsu.ptq_q[i].prepped, u_lsu.ptq_q[i].act_a,
-          u_lsu.ptq_q[i].act_b, u_lsu.ptq_q[i].sent, u_lsu.ptq_q[i].got, u_lsu.ptq_q[i].ready,
-          u_lsu.ptq_q[i].issued, u_lsu.ptq_q[i].any_req, u_lsu.ptq_q[i].last_req,
-          u_lsu.ptq_q[i].finished);
+          i, u_lsu.u_ptq.vld_q[i], u_lsu.u_ptq.ptq_q[i].tag, u_lsu.u_ptq.ptq_q[i].prepped, u_lsu.u_ptq.ptq_q[i].act_a,
+          u_lsu.u_ptq.ptq_q[i].act_b, u_lsu.u_ptq.ptq_q[i].sent, u_lsu.u_ptq.ptq_q[i].got, u_lsu.u_ptq.ptq_q[i].ready,
+          u_lsu.u_ptq.ptq_q[i].issued, u_lsu.u_ptq.ptq_q[i].any_req, u_lsu.u_ptq.ptq_q[i].last_req,
+          u_lsu.u_ptq.ptq_q[i].finished);
     end
     $display("st_drained %0d scalar %0d bq head %0d tail %0d abort %0d tag %0d active %0d", drained,
              scalar_stores, u_lsu.u_bq.head_q, u_lsu.u_bq.tail_q, abort, abort_tag, abort_active);
@@ -1585,8 +1592,9 @@ module tb_lsu #(
     end
 
     // Streaming stores of 1, 2 and 4 EGs with B responses after 2 cycles, so the write limit
-    // does not bound them. No target is stated for a stream of stores, so the rate is printed
-    // and not checked.
+    // does not bound them. No rate is required for a stream of stores, so the rate is printed.
+    // The spacing of store starts is the design's own figure (Brayton-VPU architecture, section
+    // Memory): a store of n beats starts n + 1 cycles after the store before it at the earliest.
     mem_lat_min = 2;
     foreach (store_egs[k]) begin
       prog.delete();
@@ -1605,11 +1613,18 @@ module tb_lsu #(
       next_vstart = -1;
       t_first_w   = 0;
       w_beats     = 0;
+      t_burst_w   = 0;
+      min_burst_gap = 0;
       wait_program();
       compare_state("streaming stores");
       t0 = (t_last_w - t_first_w) / 10 + 1;
       $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
                store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
+      $display("streaming stores of %0d EGs: closest store starts %0d cycles apart",
+               store_egs[k], min_burst_gap / 10);
+      check(min_burst_gap == 10 * (store_egs[k] + 1), $sformatf(
+            "stores of %0d EGs start %0d cycles apart at best, expected %0d", store_egs[k],
+            min_burst_gap / 10, store_egs[k] + 1));
     end
 
     $display("loads %0d, stores %0d, traps %0d, interrupts %0d, trims %0d, element-path %0d",
