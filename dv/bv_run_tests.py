@@ -64,8 +64,8 @@ def build(name, filelist, top, extra, cache):
     jobs = TOP_BUILD_JOBS if name == "tb" else UNIT_BUILD_JOBS
     cmd = VERILATOR + ["--build-jobs", str(jobs), "-f", str(filelist), "--top-module", top,
                        "-Mdir", str(mdir), "-o", top] + extra
-    start = time.monotonic()
     with open(log, "w") as out, top_build_lock(cache) if name == "tb" else contextlib.nullcontext():
+        start = time.monotonic()
         rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
     print(f"build {top}: {time.monotonic() - start:.0f} s, exit {rc}", flush=True)
     return rc, mdir / top, log
