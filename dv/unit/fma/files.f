@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 +incdir+rtl/pkg
 rtl/pkg/bv_pkg.sv
 rtl/fpu/bv_fma_pkg.sv

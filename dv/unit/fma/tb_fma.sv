@@ -31,18 +31,16 @@ module tb_fma;
     longint unsigned cycle;
   } pending_t;
 
-  logic            clk;
-  logic            rst_n;
-  bv_lane_ctl_t    ctl;
-  bv_lane_opnd_t   opnd;
-  bv_lane_res_t    res;
+  `include "bv_vector_tb.svh"
 
-  vector_t         vectors [$];
-  pending_t        pending [$];
-  longint unsigned cycle;
-  int unsigned     passed;
-  int unsigned     failed;
-  int unsigned     checked;
+  logic          rst_n;
+  bv_lane_ctl_t  ctl;
+  bv_lane_opnd_t opnd;
+  bv_lane_res_t  res;
+
+  vector_t       vectors [$];
+  pending_t      pending [$];
+  int unsigned   checked;
 
   bv_fma_lane dut (
       .clk_i (clk),
@@ -52,36 +50,16 @@ module tb_fma;
       .res_o (res)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
-      $display("watchdog: no progress after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
-
   function automatic void load_vectors(string path);
     int      fd;
     int      count;
+    string   text;
     vector_t v;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("cannot open %s; run dv/unit/fma/bv_gen_fma_vectors.py first", path);
-      $display("0 passed, 1 failed");
-      $fatal(1, "no vectors");
-    end
-    while (!$feof(
-        fd
-    )) begin
-      count = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+    fd = open_vectors(path, "dv/unit/fma/bv_gen_fma_vectors.py");
+    for (int line = 1; $fgets(text, fd) != 0; line++) begin
+      count = $sscanf(
+          text,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           v.op,
           v.sew,
           v.dst_wide,
@@ -100,10 +78,8 @@ module tb_fma;
           v.mask_care,
           v.flags
       );
-      if (count == 17) begin
+      if (vector_line(text, count, 17, line)) begin
         vectors.push_back(v);
-      end else if (count > 0) begin
-        $fatal(1, "malformed vector line %0d", vectors.size() + 1);
       end
     end
     $fclose(fd);
