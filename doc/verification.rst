@@ -104,7 +104,17 @@ replaying them on the integrated design took 24 min (1,480 CPU seconds). A run f
 therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
 derived from the CPU times and was not measured on an idle machine. The traces of that run were
 replayed once more on the final design with the testbench binary of ``make test``, one trace per
-job on 3 jobs, in 11 min 43 s: 1,998 of 2,000 matched (99.90%).
+job on 3 jobs, in 11 min 43 s: 1,998 of 2,000 matched (99.90%). Seeds 1136 and 1332 failed only
+the store-order check, because the check summed its unknown-write flags as one-bit values and so
+took an address with two writes of unknown value (spills of registers never written since reset)
+as fully known. After that was corrected, the two traces were built again and replayed alone, and
+both match. The other 1,998 seeds have not been replayed with the corrected check, so the
+measured figure of the full run stays 99.90%.
+
+The store-order check compares, per address, the distinct values the unit wrote with the ones
+the model wrote in program order. When one of the model's writes has an unknown value, the unit's
+value for it can equal its neighbours and merge with them, so the address is checked only from
+its last unknown write on: the unit's writes must end with the known ones after it.
 
 ``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
 following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
