@@ -235,6 +235,9 @@ module tb_lsu #(
   logic [3:0] abort_tag_q;
   int kill_pending;
   longint unsigned cycle;
+  longint unsigned abort_cycle;
+  int explained;
+  eg_t old_vrf[Egs];
   longint unsigned watch;
   time t_last_r;
   time t_last_vrf_write;
@@ -770,13 +773,20 @@ module tb_lsu #(
         check(t.vpn >= (Region >> 12) && t.vpn < (Region >> 12) + RegionPages, $sformatf(
               "translation of page %h outside the region", t.vpn));
         tlb_q.push_back(t);
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: translation request id %0d vpn %h", cycle, t.id, t.vpn);
       end
       if (xlat_rsp_valid && xlat_rsp_ready) begin
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: translation response id %0d ppn %h%s", cycle, xlat_rsp.id, xlat_rsp.ppn,
+                   tlb_q[0].stale ? " (stale)" : "");
         void'(tlb_q.pop_front());
       end
       // The unit must drop every response to a request outstanding when an abort starts, so
       // those answers are poisoned with a wrong page and a random fault
       if (abort && !tlb_abort_q) begin
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: abort seen with %0d translations outstanding", cycle, tlb_q.size());
         foreach (tlb_q[i]) tlb_q[i].stale = 1'b1;
       end
       tlb_abort_q = abort;
@@ -849,6 +859,8 @@ module tb_lsu #(
               "read burst crosses 4 KiB");
         rd_q.push_back(r);
         rd_outstanding++;
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: AR id %0d addr %h len %0d", cycle, r.id, r.addr, r.len);
         check(rd_outstanding <= int'(Cfg.MaxReads), "read limit");
       end
       if (axi_rsp.r_valid && axi_req.r_ready) begin
@@ -887,6 +899,8 @@ module tb_lsu #(
             injected_errors++;
           end
           n.r.last = (rd_q[k].sent == rd_q[k].len);
+          if ($test$plusargs("trace_axi"))
+            $display("%0d: R id %0d addr %h resp %0d last %0d", cycle, n.r.id, a, n.r.resp, n.r.last);
           for (int b = 0; b < BeatBytes; b++) n.r.data[b*8+:8] = dut_read(a + 64'(b));
           if (watch != 0 && (to_pa(watch) >> 5) == (a >> 5))
             $display("%0d: AXI read beat of %h = %h", cycle, watch, dut_read(to_pa(watch)));
@@ -990,6 +1004,38 @@ module tb_lsu #(
       if (vrf[e] !== ref_vrf[e]) bad++;
     end
     check(bad == 0, $sformatf("%s: %0d register groups differ from the reference", what, bad));
+  endfunction
+
+  // Name every register byte of an instruction that differs from the reference, by element,
+  // field and byte, and count the differing bytes that belong to no element of it
+  function automatic void explain_diff(insn_t in, int idx, int vstart, int vend, string what);
+    bit mine[int];
+    int other;
+    $display("%0d: %s of load %0d: mop %0d umop %0d nf %0d eew %0d sew %0d lmul %0d vl %0d vm %0d vd %0d vs2 %0d stride %0h base %h, vstart %0d to %0d, abort raised at cycle %0d",
+             cycle, what, idx, in.mop, in.umop, in.nf, insn_eew(in), in.sew, in.lmul, in.vl, in.vm,
+             in.vd, in.vs2, in.stride, in.base, vstart, vend, abort_cycle);
+    for (int i = 0; i < insn_evl(in); i++) begin
+      for (int f = 0; f < insn_fields(in); f++) begin
+        for (int b = 0; b < insn_deb(in); b++) begin
+          int r;
+          r = elem_reg_byte(in, i, f, b);
+          mine[r] = 1'b1;
+          if (vrf[r/BeatBytes][(r%BeatBytes)*8+:8] !== ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8])
+            $display("  element %0d field %0d byte %0d (EG %0d byte %0d, va %h, %s vstart%s): dut %h ref %h old %h",
+                     i, f, b, r / BeatBytes, r % BeatBytes, elem_va(in, i, f) + 64'(b),
+                     i < vend ? "below" : "at or past",
+                     (insn_masked(in) && !ref_v0(i)) ? ", masked off" : "",
+                     vrf[r/BeatBytes][(r%BeatBytes)*8+:8], ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8],
+                     old_vrf[r/BeatBytes][(r%BeatBytes)*8+:8]);
+        end
+      end
+    end
+    other = 0;
+    for (int r = 0; r < Egs * BeatBytes; r++) begin
+      if (!mine.exists(r) && vrf[r/BeatBytes][(r%BeatBytes)*8+:8] !== ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8])
+        other++;
+    end
+    $display("  %0d differing bytes outside the instruction's elements", other);
   endfunction
 
   // A finished load's group must match the reference: younger writers wait for it
@@ -1111,7 +1157,12 @@ module tb_lsu #(
             intrs++;
             abort_active = 1'b0;
             abort <= 1'b0;
+            old_vrf = ref_vrf;
             ref_apply(in, win[p].vstart, done.vstart);
+            if (!in.store && vrf != ref_vrf && explained < 5) begin
+              explained++;
+              explain_diff(in, win[p].insn, win[p].vstart, done.vstart, "interrupt");
+            end
             check_vrf_now("interrupt");
             flush_after(p, win[p].insn, done.vstart);
             kill_now = 1'b1;
@@ -1152,6 +1203,8 @@ module tb_lsu #(
             if (abort_active && abort_tag_q == done.tag) begin
               abort_active = 1'b0;
               abort <= 1'b0;
+              flush_after(p, win[p].insn + 1, -1);
+              kill_now = 1'b1;
             end
           end else begin
             check(!done.exc && !done.intr && !done.vl_trim, $sformatf(
@@ -1161,9 +1214,13 @@ module tb_lsu #(
             if (in.store) stores_done++;
             else loads_done++;
             win[p].done = 1'b1;
+            // The abort's own instruction finished first and commits, and the younger ones are
+            // flushed as at an interrupted response
             if (abort_active && abort_tag_q == done.tag) begin
               abort_active = 1'b0;
               abort <= 1'b0;
+              flush_after(p, win[p].insn + 1, -1);
+              kill_now = 1'b1;
             end
           end
           if (win.size() > 0 && win[0].done) void'(win.pop_front());
@@ -1190,6 +1247,7 @@ module tb_lsu #(
             if (!aborted_once.exists(win[w].insn)) begin
               aborted_once[win[w].insn] = 1'b1;
               abort_active = 1'b1;
+              abort_cycle = cycle;
               abort_tag_q = win[w].tag;
               abort     <= 1'b1;
               abort_tag <= win[w].tag;
@@ -1267,6 +1325,7 @@ module tb_lsu #(
     if (rst_n && lsu2mem.ar_valid && mem2lsu.ar_ready) begin
       int p;
       p = win_pos(lsu2mem.ar_tag);
+      if ($test$plusargs("trace_axi")) $display("%0d: read request of tag %0d", cycle, lsu2mem.ar_tag);
       if (p >= 0) begin
         check(int'(16'(drained - prog[win[p].insn].st_cnt)) < 32768,
               "read before older scalar stores drained");
