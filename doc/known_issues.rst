@@ -81,8 +81,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Interrupted element-path loads under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed (78,823 checks), and with Verilator seeds 2, 4, 5, 9, 10 and 11. With seeds 3, 6, 7 and 8 it reports register groups that differ from the reference after an interrupt (for example seed 7, load 56 at base 0x10e1b with stride 0: bytes of EG 16 below the reported ``vstart`` hold old data). The cause is not found yet. The indexed-load case first reported at cycle 74279 of the CI seed no longer shows on the current design.
+   * - Killed element-path loads under other seeds of ``unit:lsu``
+     - ``unit:lsu`` passes with its CI seed and with Verilator seeds 1 to 4, 6 and 9 to 12. With seeds 5, 7 and 8 it stops on the LSU assertion ``a_ann_with_entry`` a few cycles after an abort whose own instruction finished normally: the younger instructions are flushed, one of them an element-path load still sending reads, and its tag is sent again two to three cycles later. The cause is not found. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 were a testbench fault (it let younger instructions run on in that case, which the specification does not allow). A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
