@@ -84,6 +84,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - Killed element-path loads under other seeds of ``unit:lsu``
+     - ``unit:lsu`` passes with its CI seed and with Verilator seeds 1 to 4, 6 and 9 to 12. With seeds 5, 7 and 8 it stops on the LSU assertion ``a_ann_with_entry`` a few cycles after an abort whose own instruction finished normally: the younger instructions are flushed, one of them an element-path load still sending reads, and its tag is sent again two to three cycles later. The cause is not found. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 were a testbench fault (it let younger instructions run on in that case, which the specification does not allow). A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
@@ -96,8 +98,8 @@ Weaknesses found by reasoning
      - The testbench requires the ``vstart`` of an interrupted response to lie inside the instruction's element range, which is empty for ``vmv.x.s``, so an interrupted ``vmv.x.s`` with ``vstart`` 0 (its own ``vstart``, as ``interface.rst`` asks) is reported as a mismatch. Seeds 5, 11, 18 and 22 fail on that line alone. The CI seed draws no such abort.
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: both runs tried shared the machine at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
-   * - Replay seeds 1136 and 1332
-     - They fail only the testbench's store-order check, on ``vs8r.v`` spills of registers that no trace record wrote (seed 1136: v9 to v15 at 0x80008f20), while the final memory and registers match. The check does not skip bytes whose value the reference model cannot know, or the model marks them as known. The cause is not settled, so these two seeds are counted as failures in the 99.90%.
+   * - Replay reference takes Spike's values of undefined register bytes
+     - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface
      - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the
        commit job (no write after a faulting ``vstart``) holds only to depth 12 and the memory
