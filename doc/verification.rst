@@ -353,12 +353,18 @@ burst is a free choice at the start of the trace, so a proof holds for every one
        shadow bit is set.
    * - ``commit``
      - ``abc bmc3``, depth 12
-     - Bounded: no failure in the first 12 cycles after reset. ``abc pdr`` did not converge in
-       the few minutes it was given, and k-induction was not tried with strengthening.
+     - Bounded: no failure in the first 12 cycles after reset. The harness also asserts the
+       invariants that an induction would need (the window holds exactly the tags from head to
+       tail, committed tags end at the commit pointer, tags after the watched one sit after it,
+       a stopped tag stays uncommitted with its stop recorded, and a fresh stop response belongs
+       to the tag its kill took). They hold to the same depth and in the Verilator run, but
+       k-induction with them did not decide the proof in five minutes, and ``abc pdr`` without
+       them timed out after 15 minutes.
    * - ``memif``
      - ``abc bmc3``, depth 10
      - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
-       requested, answered and delivered, but not for a full 16-beat burst.
+       requested, answered and delivered, but not for a full 16-beat burst. ``abc pdr`` timed
+       out after 15 minutes.
 
 The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
 machine. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would

@@ -225,11 +225,121 @@ module bv_fv_commit
   logic rsp_exact;
 
   assign watch_rsp = commit_valid && !rsp_held_q && (commit_rsp.status != RspCommitted) &&
-      watch_stop_q && kill[watch_tag_i] &&
+      watch_live_q && watch_stop_q && kill[watch_tag_i] &&
       ((kill & ~after_q & ~(Window'(1) << watch_tag_i)) == '0);
   assign rsp_exact = (commit_rsp.vstart == watch_vstart_q) &&
       (commit_rsp.status == (watch_exc_q ? RspException : RspInterrupted)) &&
       (!watch_exc_q || (commit_rsp.cause == watch_cause_q));
+
+  // Induction strengthening. The window holds exactly the tags from head to tail and the
+  // committed ones exactly up to the commit pointer. A live tag that has not reported is valid and
+  // not done. Tags after the watched one sit after it in the window, also in the cycle of their
+  // kill. A stopped watched tag stays uncommitted with its stop recorded, and once it is killed
+  // every tag after it is gone too.
+  logic [TagW:0] used;
+  logic [TagW:0] committed;
+  tag_t          watch_pos;
+  logic          older_stopped;
+  logic          window_ok;
+  logic          entry_ok;
+  logic          order_ok;
+  logic          stop_ok;
+  logic          rsp_ok;
+
+  always_comb begin
+    used = u_commit.tail_q - u_commit.head_q;
+    committed = u_commit.cm_q - u_commit.head_q;
+    watch_pos = watch_tag_i - tag_t'(u_commit.head_q);
+    window_ok = (used <= (TagW + 1)'(Window)) && (committed <= used);
+    entry_ok = 1'b1;
+    order_ok = 1'b1;
+    stop_ok = 1'b1;
+    older_stopped = 1'b0;
+    for (int t = 0; t < Window; t++) begin
+      tag_t pos;
+      pos = tag_t'(t) - tag_t'(u_commit.head_q);
+
+      // Window
+      if (u_commit.valid_q[t] != ({1'b0, pos} < used)) begin
+        window_ok = 1'b0;
+      end
+      if (u_commit.valid_q[t] && (u_commit.committed_q[t] != ({1'b0, pos} < committed))) begin
+        window_ok = 1'b0;
+      end
+      if (kill[t] && ({1'b0, pos} < used)) begin
+        window_ok = 1'b0;
+      end
+
+      // Entries against the reports the harness let through
+      if (live_q[t] && !kill[t] && !reported_q[t] &&
+          !(u_commit.valid_q[t] && !u_commit.done_q[t])) begin
+        entry_ok = 1'b0;
+      end
+      if (u_commit.valid_q[t]) begin
+        if (!live_q[t] || (u_commit.done_q[t] && !reported_q[t]) ||
+            (u_commit.safe_q[t] && !safe_q[t]) || (fof_q[t] != u_commit.info_q[t].fof)) begin
+          entry_ok = 1'b0;
+        end
+        if ((unit_q[t] == UnitLsu) && !(u_commit.info_q[t].mem_safe ||
+                                        u_commit.info_q[t].long_op || u_commit.info_q[t].fof)) begin
+          entry_ok = 1'b0;
+        end
+        if (u_commit.committed_q[t] && u_commit.done_q[t] &&
+            (u_commit.status_q[t].exc || u_commit.status_q[t].intr)) begin
+          entry_ok = 1'b0;
+        end
+        if (u_commit.committed_q[t] && !u_commit.done_q[t] &&
+            (fof_q[t] || ((unit_q[t] == UnitLsu) && !safe_q[t]))) begin
+          entry_ok = 1'b0;
+        end
+      end
+
+      // Tags after the watched one
+      if (watch_live_q && after_q[t] && (u_commit.valid_q[t] || kill[t]) &&
+          (u_commit.valid_q[watch_tag_i] || kill[watch_tag_i]) && !(pos > watch_pos)) begin
+        order_ok = 1'b0;
+      end
+
+      if (u_commit.valid_q[t] && (pos < watch_pos) && u_commit.done_q[t] &&
+          (u_commit.status_q[t].exc || u_commit.status_q[t].intr)) begin
+        older_stopped = 1'b1;
+      end
+    end
+
+    // A fresh stop response belongs to the tag at the tail that its kill took, and for the
+    // watched tag it carries the recorded stop
+    rsp_ok = 1'b1;
+    if (commit_valid && !rsp_held_q && (commit_rsp.status != RspCommitted)) begin
+      if (!kill[u_commit.rsp_tag_q] || (u_commit.tail_q != u_commit.cm_q) ||
+          (tag_t'(u_commit.tail_q) != u_commit.rsp_tag_q)) begin
+        rsp_ok = 1'b0;
+      end
+      if (watch_live_q && watch_stop_q && (u_commit.rsp_tag_q == watch_tag_i) && !rsp_exact) begin
+        rsp_ok = 1'b0;
+      end
+    end
+
+    // Stopped watched tag
+    if ((watch_stop_q || live_q[watch_tag_i]) && !watch_live_q) begin
+      stop_ok = 1'b0;
+    end
+    if (watch_live_q && watch_stop_q) begin
+      if (u_commit.valid_q[watch_tag_i]) begin
+        if (u_commit.committed_q[watch_tag_i] || !u_commit.done_q[watch_tag_i] ||
+            !(u_commit.status_q[watch_tag_i].exc || u_commit.status_q[watch_tag_i].intr)) begin
+          stop_ok = 1'b0;
+        end
+        if (!older_stopped && ((u_commit.stop_q[watch_tag_i] != watch_vstart_q) ||
+            (u_commit.status_q[watch_tag_i].exc != watch_exc_q) ||
+            !(watch_exc_q || u_commit.status_q[watch_tag_i].intr) ||
+            (watch_exc_q && (u_commit.cause_q[watch_tag_i] != watch_cause_q)))) begin
+          stop_ok = 1'b0;
+        end
+      end else if (!kill[watch_tag_i] || ((after_q & u_commit.valid_q) != '0)) begin
+        stop_ok = 1'b0;
+      end
+    end
+  end
 
 `ifdef FORMAL
   // Reset in the first cycle, and one arbitrary watched tag for the whole trace
@@ -250,11 +360,31 @@ module bv_fv_commit
   assert property (@(posedge clk_i) !rst_ni || !younger_write);
   a_stop_vstart :
   assert property (@(posedge clk_i) !rst_ni || !watch_rsp || rsp_exact);
+  a_window :
+  assert property (@(posedge clk_i) !rst_ni || window_ok);
+  a_entry :
+  assert property (@(posedge clk_i) !rst_ni || entry_ok);
+  a_order :
+  assert property (@(posedge clk_i) !rst_ni || order_ok);
+  a_stop :
+  assert property (@(posedge clk_i) !rst_ni || stop_ok);
+  a_rsp :
+  assert property (@(posedge clk_i) !rst_ni || rsp_ok);
 `else
   a_no_write_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !younger_write);
   a_stop_vstart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_rsp |-> rsp_exact);
+  a_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_ok);
+  a_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_ok);
+  a_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+  a_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_ok);
+  a_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ok);
 `endif
 
 endmodule
