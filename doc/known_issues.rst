@@ -101,7 +101,8 @@ Weaknesses found by reasoning
      - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the
        commit job (no write after a faulting ``vstart``) holds only to depth 12 and the memory
        interface job (no AXI response lost or duplicated, stores in order) only to depth 10,
-       because neither ``abc pdr`` nor plain k-induction converged within a few minutes. The
+       because neither ``abc pdr`` (15 minutes) nor k-induction (five minutes, with the commit
+       window invariants asserted) decided them. The
        memory interface job asserts no progress bound, so an LROB that held a beat forever would
        pass it.
    * - Aliased virtual pages

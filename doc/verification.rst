@@ -394,7 +394,7 @@ below, to show that the properties depend on the logic they guard. These runs ar
      - Fails ``a_no_write_after_stop``
    * - ``commit``
      - The stop response takes the dispatched ``vstart`` instead of the reported one
-     - Fails ``a_stop_vstart``
+     - Fails ``a_stop_vstart`` and the strengthening assertion on fresh stop responses
    * - ``memif``
      - The LROB treats every beat as the last of its burst
      - Fails ``a_read_exact``
