@@ -287,14 +287,16 @@ Formal proofs
 ``make formal`` checks the three invariants of the requirements with SymbiYosys, each on the
 unit that owns it, at the reduced configuration (``BvReducedCfg``: VLEN 128, two lanes, a
 128-bit AXI port, 16 tags). A harness in ``formal/`` instantiates the unit, drives every input
-freely, and masks the inputs with the protocol of the neighbouring units as this specification
-and ``architecture.rst`` give it, so the same harness also runs under random stimulus. Yosys reads
+freely, and masks the inputs with the protocol of the neighbouring units as the interface
+specification and the architecture document give it, so the same harness also runs under random
+stimulus. Yosys reads
 the unit and the harness with ``read_slang``. Each invariant is a clocked assertion of one
 expression under ``FORMAL`` and a concurrent assertion otherwise, and the unit's own assertions
 are compiled out of the proofs.
 
-The harnesses watch one arbitrary object rather than all of them. The watched tag, EG or read
-burst is a free choice at the start of the trace, so a proof holds for every one.
+The harnesses watch one arbitrary object rather than all of them. The watched tag and EG are
+inputs that the prover may choose but must hold for the whole trace, and the watched read burst
+is picked by a free input at any accepted request, so a proof holds for every one.
 
 .. list-table::
    :header-rows: 1
@@ -367,7 +369,8 @@ burst is a free choice at the start of the trace, so a proof holds for every one
        out after 15 minutes.
 
 The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
-machine. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
+machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded and 8 min 26 s
+under a load near 35 on its 8 cores, most of it the Verilator build of the harnesses. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
 not fail it, because no progress bound is asserted. ``commit`` looks at write permission, not at
 the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
 own rule and are checked by ``top:mem_probe``.
