@@ -369,9 +369,9 @@ is picked by a free input at any accepted request, so a proof holds for every on
        out after 15 minutes.
 
 The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
-machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded and 8 min 26 s
-under a load near 35 on its 8 cores, in both cases about half of it the Verilator build of the
-harnesses. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
+machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded, of which the
+Verilator build of the harnesses took about 80 s, and 8 min 26 s under a load near 35 on its 8
+cores. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
 not fail it, because no progress bound is asserted. ``commit`` looks at write permission, not at
 the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
 own rule and are checked by ``top:mem_probe``.
