@@ -297,14 +297,16 @@ Formal proofs
 ``make formal`` checks the three invariants of the requirements with SymbiYosys, each on the
 unit that owns it, at the reduced configuration (``BvReducedCfg``: VLEN 128, two lanes, a
 128-bit AXI port, 16 tags). A harness in ``formal/`` instantiates the unit, drives every input
-freely, and masks the inputs with the protocol of the neighbouring units as this specification
-and ``architecture.rst`` give it, so the same harness also runs under random stimulus. Yosys reads
+freely, and masks the inputs with the protocol of the neighbouring units as the interface
+specification and the architecture document give it, so the same harness also runs under random
+stimulus. Yosys reads
 the unit and the harness with ``read_slang``. Each invariant is a clocked assertion of one
 expression under ``FORMAL`` and a concurrent assertion otherwise, and the unit's own assertions
 are compiled out of the proofs.
 
-The harnesses watch one arbitrary object rather than all of them. The watched tag, EG or read
-burst is a free choice at the start of the trace, so a proof holds for every one.
+The harnesses watch one arbitrary object rather than all of them. The watched tag and EG are
+inputs that the prover may choose but must hold for the whole trace, and the watched read burst
+is picked by a free input at any accepted request, so a proof holds for every one.
 
 .. list-table::
    :header-rows: 1
@@ -363,15 +365,23 @@ burst is a free choice at the start of the trace, so a proof holds for every one
        shadow bit is set.
    * - ``commit``
      - ``abc bmc3``, depth 12
-     - Bounded: no failure in the first 12 cycles after reset. ``abc pdr`` did not converge in
-       the few minutes it was given, and k-induction was not tried with strengthening.
+     - Bounded: no failure in the first 12 cycles after reset. The harness also asserts the
+       invariants that an induction would need (the window holds exactly the tags from head to
+       tail, committed tags end at the commit pointer, tags after the watched one sit after it,
+       a stopped tag stays uncommitted with its stop recorded, and a fresh stop response belongs
+       to the tag its kill took). They hold to the same depth and in the Verilator run, but
+       k-induction with them did not decide the proof in five minutes, and ``abc pdr`` without
+       them timed out after 15 minutes.
    * - ``memif``
      - ``abc bmc3``, depth 10
      - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
-       requested, answered and delivered, but not for a full 16-beat burst.
+       requested, answered and delivered, but not for a full 16-beat burst. ``abc pdr`` timed
+       out after 15 minutes.
 
 The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
-machine. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
+machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded, of which the
+Verilator build of the harnesses took about 80 s, and 8 min 26 s under a load near 35 on its 8
+cores. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
 not fail it, because no progress bound is asserted. ``commit`` looks at write permission, not at
 the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
 own rule and are checked by ``top:mem_probe``.
@@ -398,7 +408,7 @@ below, to show that the properties depend on the logic they guard. These runs ar
      - Fails ``a_no_write_after_stop``
    * - ``commit``
      - The stop response takes the dispatched ``vstart`` instead of the reported one
-     - Fails ``a_stop_vstart``
+     - Fails ``a_stop_vstart`` and the strengthening assertion on fresh stop responses
    * - ``memif``
      - The LROB treats every beat as the last of its burst
      - Fails ``a_read_exact``
