@@ -596,18 +596,20 @@ assertions would see that edge as a normal cycle.
 Synthesis and timing
 --------------------
 
-``make synth`` synthesizes the default build with Yosys (``read_slang``) to the ASAP7 RVT cells and
-the LROB macros, and times the netlist with OpenSTA at the slow corner against the 2,500 ps
-clock. Every top-level unit instance stays one module, so the report gives the worst slack per
-unit. Inputs and outputs carry 750 ps of external delay (50 ps minimum). Before placement only
-data pins are timed, because the reset and clock nets are still unbuffered, so recovery, removal
-and clock skew are left to the layout run. The reports are written to ``build/syn``, and the
-target fails when a check cannot run or any slack is negative.
+``make synth`` elaborates the default build once with Yosys (``read_slang``) and writes one
+RTLIL checkpoint per unit and one for the top, in which the units are black boxes. Every unit is
+then synthesized alone to the ASAP7 RVT cells and the LROB macros, four Yosys runs at a time
+(``SYN_JOBS``), and the four lanes share one module and one run. OpenSTA reads all the netlists,
+links ``bv_vpu`` and times it as one design at the slow corner against the 2,500 ps clock, so a
+path that crosses units is timed whole and is charged to the unit of its endpoint. Inputs and
+outputs carry 750 ps of external delay (50 ps minimum). Before placement only data pins are
+timed, because the reset and clock nets are still unbuffered, so recovery, removal and clock
+skew are left to the layout run. The reports are written to ``build/syn``, and the target fails
+when a unit run is stopped, a check cannot run or any slack is negative. ``make synth
+SYN_TOP=<unit>`` runs one unit alone, grouped by its submodule instances.
 
-The full design has not yet been timed. Its first run was stopped by the memory limit of the
-shared build machine during technology mapping (5.4 GB). The two control units were synthesized
-alone with ``make synth SYN_TOP=bv_issue`` and ``make synth SYN_TOP=bv_commit``, with the same
-port delays.
+The per-unit results of the whole design are in the README. The table below is from the two
+control units synthesized alone, before the whole design could be timed.
 
 .. list-table:: Worst setup slack at the slow corner, 2,500 ps, before placement
    :header-rows: 1

@@ -66,7 +66,7 @@ synthesizes every unit from that checkpoint in its own Yosys run (`SYN_JOBS`, 4 
 the top's glue with the units as black boxes, and then links all netlists in OpenSTA and times
 them as one design, so paths between units are timed whole. Reports go to `build/syn`.
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3. The Spike flow uses
+Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, Verible, Python 3. The Spike flow uses
 the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
 packages `spike` and `softfloatpy`.
 
