@@ -90,7 +90,7 @@ Weaknesses found by reasoning
    * - Architecture changes without a design review
      - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The Kernel A forwarding change has (see ``design_review.rst``).
    * - Length of ``make ci``
-     - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: both runs tried shared the machine at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
+     - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: the runs tried shared the machine with other jobs at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
    * - Replay seeds 1136 and 1332
      - They fail only the testbench's store-order check, on ``vs8r.v`` spills of registers that no trace record wrote (seed 1136: v9 to v15 at 0x80008f20), while the final memory and registers match. The check does not skip bytes whose value the reference model cannot know, or the model marks them as known. The cause is not settled, so these two seeds are counted as failures in the 99.90%.
    * - Bounded proofs of commit and the memory interface

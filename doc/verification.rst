@@ -436,11 +436,12 @@ a time across the tree and its mutant copies, to keep the peak memory of the run
 23 GB of the CI machine. The peak was estimated from the sizes of single compiler processes
 (up to 1.4 GB for a top-level file) and not measured.
 
-No complete ``make ci`` has been timed with this schedule. One run in the old serial order and one
-with the stages side by side shared the 8 cores with other jobs at load averages up to 42, and
-both were stopped in ``make test``. The stage times they reached are given only to show where
-the time went, and the two columns are not comparable with each other. ``make formal`` joined
-the stages after these runs and is not in the table.
+No complete ``make ci`` has been timed with this schedule. One run in the old serial order and two
+with the stages side by side shared the 8 cores and the memory with other jobs at load averages
+up to 42, and all three were stopped in ``make test``. The third, with ``make formal`` among the
+stages, was stopped after 8 minutes because the memory still free on the machine had fallen
+below 1 GB. The stage times the first two reached are given only to show where the time went,
+and the two columns are not comparable with each other.
 
 .. list-table::
    :header-rows: 1
