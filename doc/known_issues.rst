@@ -97,7 +97,7 @@ Weaknesses found by reasoning
    * - Interrupted ``vmv.x.s`` under other seeds of ``top:qrev_units``
      - The testbench requires the ``vstart`` of an interrupted response to lie inside the instruction's element range, which is empty for ``vmv.x.s``, so an interrupted ``vmv.x.s`` with ``vstart`` 0 (its own ``vstart``, as ``interface.rst`` asks) is reported as a mismatch. Seeds 5, 11, 18 and 22 fail on that line alone. The CI seed draws no such abort.
    * - Length of ``make ci``
-     - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: both runs tried shared the machine at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
+     - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: the runs tried shared the machine with other jobs at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface
