@@ -11,9 +11,11 @@ VENV := $(BUILD)/venv
 
 all: ci
 
-# The five stages run side by side, each printed whole when it ends
+# Lint, elab and formal run beside the tests, each printed whole when it ends. Mutants follow
+# alone, because their builds beside the test builds would pass the machine's 23 GB.
 ci:
-	$(MAKE) --no-print-directory -j5 --output-sync=target lint test elab mutants formal
+	$(MAKE) --no-print-directory -j4 --output-sync=target lint test elab formal
+	$(MAKE) --no-print-directory mutants
 
 # Verilator -Wall and slang on each shipped build; waivers with reasons in rtl/bv_lint.vlt
 lint:
