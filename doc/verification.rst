@@ -366,7 +366,8 @@ is picked by a free input at any accepted request, so a proof holds for every on
      - ``abc bmc3``, depth 10
      - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
        requested, answered and delivered, but not for a full 16-beat burst. ``abc pdr`` timed
-       out after 15 minutes.
+       out after 15 minutes, and after five on the write path alone, where a bounded run reached
+       depth 15 in three minutes.
 
 The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
 machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded, of which the

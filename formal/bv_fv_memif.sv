@@ -255,10 +255,11 @@ module bv_fv_memif
   assign ar_id_free = !ar_fire || !open_q[ar_id];
 
   // R and B are always taken, and every B is passed on once
-  logic rsp_taken;
+  logic r_taken;
+  logic b_once;
 
-  assign rsp_taken = (!r_valid || axi_req.r_ready) && (!b_valid || axi_req.b_ready) &&
-      (mem2lsu.b_done == b_valid);
+  assign r_taken = !r_valid || axi_req.r_ready;
+  assign b_once  = (!b_valid || axi_req.b_ready) && (mem2lsu.b_done == b_valid);
 
   // The watched burst reaches the LSU once, beat by beat in order, with its tag, and no beat of
   // a later burst overtakes it
@@ -290,10 +291,12 @@ module bv_fv_memif
   assert property (@(posedge clk_i) !rst_ni || ar_exact);
   a_ar_id_free :
   assert property (@(posedge clk_i) !rst_ni || ar_id_free);
-  a_rsp_taken :
-  assert property (@(posedge clk_i) !rst_ni || rsp_taken);
+  a_r_taken :
+  assert property (@(posedge clk_i) !rst_ni || r_taken);
   a_read_exact :
   assert property (@(posedge clk_i) !rst_ni || read_exact);
+  a_b_once :
+  assert property (@(posedge clk_i) !rst_ni || b_once);
   a_write_exact :
   assert property (@(posedge clk_i) !rst_ni || write_exact);
 `else
@@ -301,10 +304,12 @@ module bv_fv_memif
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_exact);
   a_ar_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_id_free);
-  a_rsp_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_taken);
+  a_r_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_taken);
   a_read_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_exact);
+  a_b_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_once);
   a_write_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_exact);
 `endif
