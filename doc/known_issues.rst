@@ -98,9 +98,9 @@ Weaknesses found by reasoning
        commit job (no write after a faulting ``vstart``) holds only to depth 12 and the memory
        interface job (no AXI response lost or duplicated, stores in order) only to depth 10,
        because neither ``abc pdr`` (15 minutes) nor k-induction (five minutes, with the commit
-       window invariants asserted) decided them. The
-       memory interface job asserts no progress bound, so an LROB that held a beat forever would
-       pass it.
+       window invariants asserted) decided them. The memory interface job asserts no progress
+       bound, so an LROB that held a beat forever would pass it, and the commit job checks write
+       permission, not the element writes of the faulting instruction itself.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
