@@ -97,8 +97,9 @@ Weaknesses found by reasoning
      - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the
        commit job (no write after a faulting ``vstart``) holds only to depth 12 and the memory
        interface job (no AXI response lost or duplicated, stores in order) only to depth 10,
-       because neither ``abc pdr`` (15 minutes) nor k-induction (five minutes, with the commit
-       window invariants asserted) decided them. The memory interface job asserts no progress
+       because ``abc pdr`` decided neither in 15 minutes, k-induction on the commit job with its
+       window invariants asserted did not decide it in five, and k-induction on the memory
+       interface was not tried. The memory interface job asserts no progress
        bound, so an LROB that held a beat forever would pass it, and the commit job checks write
        permission, not the element writes of the faulting instruction itself.
    * - Aliased virtual pages
