@@ -274,7 +274,7 @@ CI seed.
    * - DR-39
      - Mask, permute, ALU, multiplier, FPU and memory instructions at random on ``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27``, ``v30`` (EG 0 of each in bank 0), ``v1`` to ``v3`` as masks and ``v0``, with random SEW and ``vl``, policies and interrupts.
      - data corruption
-     - None needed with the CI seed (10 aborts, worst 17 cycles). Seeds 1 to 26 were run. Seed 6 hangs (DR-40), and seeds 5, 11, 18 and 22 fail only a testbench check of an interrupted ``vmv.x.s`` that ``known_issues.rst`` lists. The worst abort over all seeds took 69 cycles.
+     - None needed with the CI seed (10 aborts, worst 17 cycles). Seeds 1 to 50 were run. Seed 6 hangs (DR-40), and ten others fail only a testbench check of an interrupted ``vmv.x.s`` that ``known_issues.rst`` lists. The worst abort over all seeds took 70 cycles.
      - ``top:qrev_units``
    * - DR-40
      - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs.

@@ -97,7 +97,7 @@ Weaknesses found by reasoning
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Interrupted ``vmv.x.s`` under other seeds of ``top:qrev_units``
-     - The testbench requires the ``vstart`` of an interrupted response to lie inside the instruction's element range, which is empty for ``vmv.x.s``, so an interrupted ``vmv.x.s`` with ``vstart`` 0 (its own ``vstart``, as ``interface.rst`` asks) is reported as a mismatch. Seeds 5, 11, 18 and 22 fail on that line alone. The CI seed draws no such abort.
+     - The testbench requires the ``vstart`` of an interrupted response to lie inside the instruction's element range, which is empty for ``vmv.x.s``, so an interrupted ``vmv.x.s`` with ``vstart`` 0 (its own ``vstart``, as ``interface.rst`` asks) is reported as a mismatch. Of seeds 1 to 50, seeds 5, 11, 18, 22, 27, 28, 30, 38, 44 and 48 fail on that line alone, and seed 6 trips it before it hangs. The CI seed draws no such abort.
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes. The last ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it.
    * - Replay seeds 1136 and 1332
