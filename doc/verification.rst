@@ -104,7 +104,17 @@ replaying them on the integrated design took 24 min (1,480 CPU seconds). A run f
 therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
 derived from the CPU times and was not measured on an idle machine. The traces of that run were
 replayed once more on the final design with the testbench binary of ``make test``, one trace per
-job on 3 jobs, in 11 min 43 s: 1,998 of 2,000 matched (99.90%).
+job on 3 jobs, in 11 min 43 s: 1,998 of 2,000 matched (99.90%). Seeds 1136 and 1332 failed only
+the store-order check, because the check summed its unknown-write flags as one-bit values and so
+took an address with two writes of unknown value (spills of registers never written since reset)
+as fully known. After that was corrected, the two traces were built again and replayed alone, and
+both match. The other 1,998 seeds have not been replayed with the corrected check, so the
+measured figure of the full run stays 99.90%.
+
+The store-order check compares, per address, the distinct values the unit wrote with the ones
+the model wrote in program order. When one of the model's writes has an unknown value, the unit's
+value for it can equal its neighbours and merge with them, so the address is checked only from
+its last unknown write on: the unit's writes must end with the known ones after it.
 
 ``make replay-plants`` checks that the replay reports a wrong trace. It plants each of the
 following deliberate test bugs in a copy of a CI trace, runs the copy, and fails unless the
@@ -280,5 +290,209 @@ Each counterexample found while the rules were settled is covered by a top-level
    * - C4
      - An abort that finds only committed tags and a non-empty queue: no response and no ``quiesced_o``
      - ``top:rev5``, ``unit:ctrl``
+
+Formal proofs
+-------------
+
+``make formal`` checks the three invariants of the requirements with SymbiYosys, each on the
+unit that owns it, at the reduced configuration (``BvReducedCfg``: VLEN 128, two lanes, a
+128-bit AXI port, 16 tags). A harness in ``formal/`` instantiates the unit, drives every input
+freely, and masks the inputs with the protocol of the neighbouring units as the interface
+specification and the architecture document give it, so the same harness also runs under random
+stimulus. Yosys reads
+the unit and the harness with ``read_slang``. Each invariant is a clocked assertion of one
+expression under ``FORMAL`` and a concurrent assertion otherwise, and the unit's own assertions
+are compiled out of the proofs.
+
+The harnesses watch one arbitrary object rather than all of them. The watched tag and EG are
+inputs that the prover may choose but must hold for the whole trace, and the watched read burst
+is picked by a free input at any accepted request, so a proof holds for every one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 40 36
+
+   * - Job
+     - Unit
+     - Property
+     - Protocol the harness keeps
+   * - ``sb``
+     - ``bv_scoreboard``
+     - A shadow bit tracks whether the watched EG of the watched tag is still to be written. It is
+       set at dispatch for EGs of the destination at or past the EG that holds element
+       ``vstart``, cleared by the owning unit's announce of that EG (ordered writers only), by fin
+       and by kill. No query of a younger tag that reads the EG (``vs1``, ``vs2``, old ``vd``, or
+       ``v0`` for EGs of ``v0``) is answered ok while the bit is set, counting this cycle's
+       announces as written.
+     - Register ranges inside the file with at most 16 EGs. Only the owning unit announces the
+       watched tag, one announce per unit and cycle, and an ordered writer never announces past
+       the watched EG while it is unwritten. Head tag, kills, fins, queries and write permission
+       are free.
+   * - ``commit``
+     - ``bv_commit``
+     - Once the watched tag has reported an exception or an interrupt stop, no tag dispatched
+       after it has write permission until it is killed. The exception or interrupted response
+       of the watched tag carries the ``vstart`` it reported, the status that matches, and for
+       an exception its cause.
+     - Dispatch on the next free tag, never during the abort sequence. Decode-only instructions
+       go to no unit, and a memory instruction is safe-gated, long or fault-only-first. One done
+       per live tag from its own unit. Only the LSU raises an exception (before it names the
+       tag safe) or trims ``vl`` (fault-only-first only), an interrupt stop names the tag being
+       aborted, and only the mask and permute units return scalars.
+   * - ``memif``
+     - ``bv_mem_if``
+     - The watched read request leaves on AR with its length and address, in request order. An
+       ID is never reused while its burst is open. R and B are always taken and every B is passed
+       on once. The watched burst reaches the LSU beat by beat in order, once, with its tag, and
+       no beat of a later burst overtakes it. W beats and AW bursts leave in the order they were
+       pushed, and a beat never leads its AW.
+     - R beats only for open bursts, with ``last`` on the last beat, in any ID order. B only for
+       a burst whose AW and last W have gone. W beats pushed only with ``w_ready``. The watched
+       burst's tag is not killed while it is pending. Every R beat carries its index and marks in
+       its low data bits, and every W beat and AW its sequence number.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Job
+     - Engine and depth
+     - Result
+   * - ``sb``
+     - ``smtbmc bitwuzla``, k-induction, depth 2
+     - Proved, unbounded. The harness adds one strengthening assertion, that the watched entry
+       of the scoreboard is valid and holds the watched EG at or past its write pointer while the
+       shadow bit is set.
+   * - ``commit``
+     - ``abc bmc3``, depth 12
+     - Bounded: no failure in the first 12 cycles after reset. The harness also asserts the
+       invariants that an induction would need (the window holds exactly the tags from head to
+       tail, committed tags end at the commit pointer, tags after the watched one sit after it,
+       a stopped tag stays uncommitted with its stop recorded, and a fresh stop response belongs
+       to the tag its kill took). They hold to the same depth and in the Verilator run, but
+       k-induction with them did not decide the proof in five minutes, and ``abc pdr`` without
+       them timed out after 15 minutes.
+   * - ``memif``
+     - ``abc bmc3``, depth 10
+     - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
+       requested, answered and delivered, but not for a full 16-beat burst. ``abc pdr`` timed
+       out after 15 minutes.
+
+The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
+machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded, of which the
+Verilator build of the harnesses took about 80 s, and 8 min 26 s under a load near 35 on its 8
+cores. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
+not fail it, because no progress bound is asserted. ``commit`` looks at write permission, not at
+the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
+own rule and are checked by ``top:mem_probe``.
+
+Without the strengthening assertion ``abc pdr`` did not converge on ``sb`` in nine minutes, and
+with it k-induction under ``smtbmc yices`` did not finish in five.
+
+Each job was also run once by hand on a copy of its unit with one of the deliberate test bugs
+below, to show that the properties depend on the logic they guard. These runs are not part of
+``make formal``.
+
+.. list-table:: Deliberate test bugs, each in a copy of the unit
+   :header-rows: 1
+   :widths: 12 52 36
+
+   * - Job
+     - Change to the copy
+     - Result
+   * - ``sb``
+     - ``rd_eg[s] >= seen_ptr`` becomes ``rd_eg[s] > seen_ptr`` in the read hazard check
+     - k-induction fails, and a bounded run fails ``a_no_early_read`` at step 3
+   * - ``commit``
+     - Write permission for every valid tag
+     - Fails ``a_no_write_after_stop``
+   * - ``commit``
+     - The stop response takes the dispatched ``vstart`` instead of the reported one
+     - Fails ``a_stop_vstart`` and the strengthening assertion on fresh stop responses
+   * - ``memif``
+     - The LROB treats every beat as the last of its burst
+     - Fails ``a_read_exact``
+   * - ``memif``
+     - The write buffer presents the entry at its write pointer
+     - Fails ``a_write_exact``
+
+``formal/bv_fv_tb.sv`` runs all three harnesses for 20,000 cycles under Verilator with random
+stimulus and a two-cycle reset every 2,500 cycles, with the same properties as concurrent
+assertions. It prints how often each property was reached (reads of a pending watched EG, stop
+responses of the watched tag, delivered beats of watched bursts) and fails if one of them was never
+reached. The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
+stimulus is wider than what the neighbouring units send (for example announces of tags that are
+not live). The chaining invariant also runs in every top-level test as ``a_no_early_read`` of
+``bv_sb_check``.
+
+CI run
+------
+
+``make ci`` starts lint, test, elab, mutants and formal side by side (``make -j5
+--output-sync=target``), and each stage prints its output whole when it ends. The longest single
+step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
+it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches
+beside it with two jobs each. The top-level tests start as soon as their binary exists and do
+not wait for the unit testbenches. The runner used to queue the
+top-level build behind the 13 unit builds on four workers, and in a run on a loaded machine it
+started about 38 minutes after ``make test`` did.
+
+The number of build jobs matters more than it seems, because Verilator concatenates the fast C++
+of a model into one file per build job (``--output-groups`` follows ``--build-jobs``). With two
+jobs the top-level model was two very large files, so its compile could never use more than two
+cores.
+
+Every Verilator build compiles through ccache, kept in ``build/ccache`` unless ``CCACHE_DIR``
+names another folder, and the mutant copies use the cache of the tree they were copied from. CI
+starts from a clean checkout, so the cache only helps within one run, and there it saves the
+Verilator runtime library of every build after the first. A mutated model misses the cache in
+full. Verilator numbers its DFG temporaries across the whole design, so a one-line change renames
+members in the headers of untouched modules and with them the precompiled header (for M12 on
+``bv_fdiv_unit``, 12 of the 26 generated files changed, the ``bv_fp_lzc`` headers among them).
+
+``make mutants`` runs the rows on unit testbenches first. The rows on the top-level testbench
+(M11 and M13) come last, and a lock file in the cache folder lets only one top-level build run at
+a time across the tree and its mutant copies, to keep the peak memory of the run within the
+23 GB of the CI machine. The peak was estimated from the sizes of single compiler processes
+(up to 1.4 GB for a top-level file) and not measured.
+
+No complete ``make ci`` has been timed with this schedule. One run in the old serial order and one
+with the stages side by side shared the 8 cores with other jobs at load averages up to 42, and
+both were stopped in ``make test``. The stage times they reached are given only to show where
+the time went, and the two columns are not comparable with each other. ``make formal`` joined
+the stages after these runs and is not in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stage
+     - Old order (serial), load 4 to 42
+     - Side by side, load 27 to 42
+   * - ``make lint``
+     - 2 min 33 s
+     - 35 min 31 s
+   * - ``fpu-vectors``, ``fred-vectors``
+     - 4 s
+     - 45 s
+   * - ``spike-ci`` (34 seeds)
+     - 29 s
+     - 3 min 27 s
+   * - Top-level build
+     - started about 38 min after ``make test``
+     - started with ``make test``, not finished after 49 min
+   * - Unit builds
+     - 2 to 17 min each, the FMA testbench not finished after 38 min
+     - 4.5 and 9.6 min for the two that finished
+   * - ``make elab``
+     - not reached
+     - ``bv_vpu`` not finished after 54 min
+   * - ``make mutants``
+     - not reached
+     - first row (M04, killed) after 40 min, its ``unit:mask`` build 39 min
+
+The C++ optimization level of the model (``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``) and more
+output groups than build jobs were not measured against the test run time, so both stay at
+their defaults.
 
 Known failures and targets not yet met are listed in ``known_issues.rst``.

@@ -235,6 +235,9 @@ module tb_lsu #(
   logic [3:0] abort_tag_q;
   int kill_pending;
   longint unsigned cycle;
+  longint unsigned abort_cycle;
+  int explained;
+  eg_t old_vrf[Egs];
   longint unsigned watch;
   time t_last_r;
   time t_last_vrf_write;
@@ -244,6 +247,8 @@ module tb_lsu #(
   time t_first_w;
   time t_last_w;
   int unsigned w_beats;
+  time t_burst_w;  // first W beat of the latest burst
+  time min_burst_gap;
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -770,13 +775,20 @@ module tb_lsu #(
         check(t.vpn >= (Region >> 12) && t.vpn < (Region >> 12) + RegionPages, $sformatf(
               "translation of page %h outside the region", t.vpn));
         tlb_q.push_back(t);
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: translation request id %0d vpn %h", cycle, t.id, t.vpn);
       end
       if (xlat_rsp_valid && xlat_rsp_ready) begin
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: translation response id %0d ppn %h%s", cycle, xlat_rsp.id, xlat_rsp.ppn,
+                   tlb_q[0].stale ? " (stale)" : "");
         void'(tlb_q.pop_front());
       end
       // The unit must drop every response to a request outstanding when an abort starts, so
       // those answers are poisoned with a wrong page and a random fault
       if (abort && !tlb_abort_q) begin
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: abort seen with %0d translations outstanding", cycle, tlb_q.size());
         foreach (tlb_q[i]) tlb_q[i].stale = 1'b1;
       end
       tlb_abort_q = abort;
@@ -849,6 +861,8 @@ module tb_lsu #(
               "read burst crosses 4 KiB");
         rd_q.push_back(r);
         rd_outstanding++;
+        if ($test$plusargs("trace_axi"))
+          $display("%0d: AR id %0d addr %h len %0d", cycle, r.id, r.addr, r.len);
         check(rd_outstanding <= int'(Cfg.MaxReads), "read limit");
       end
       if (axi_rsp.r_valid && axi_req.r_ready) begin
@@ -887,6 +901,8 @@ module tb_lsu #(
             injected_errors++;
           end
           n.r.last = (rd_q[k].sent == rd_q[k].len);
+          if ($test$plusargs("trace_axi"))
+            $display("%0d: R id %0d addr %h resp %0d last %0d", cycle, n.r.id, a, n.r.resp, n.r.last);
           for (int b = 0; b < BeatBytes; b++) n.r.data[b*8+:8] = dut_read(a + 64'(b));
           if (watch != 0 && (to_pa(watch) >> 5) == (a >> 5))
             $display("%0d: AXI read beat of %h = %h", cycle, watch, dut_read(to_pa(watch)));
@@ -906,6 +922,11 @@ module tb_lsu #(
         if (t_first_w == 0) t_first_w = $time;
         t_last_w = $time;
         w_beats++;
+        if (w_beat == 0) begin
+          if (t_burst_w != 0 && (min_burst_gap == 0 || $time - t_burst_w < min_burst_gap))
+            min_burst_gap = $time - t_burst_w;
+          t_burst_w = $time;
+        end
         a = aw_q[0].addr + 64'(w_beat * BeatBytes);
         for (int b = 0; b < BeatBytes; b++) begin
           if (axi_req.w.strb[b]) dut_mem[a+64'(b)] = axi_req.w.data[b*8+:8];
@@ -990,6 +1011,38 @@ module tb_lsu #(
       if (vrf[e] !== ref_vrf[e]) bad++;
     end
     check(bad == 0, $sformatf("%s: %0d register groups differ from the reference", what, bad));
+  endfunction
+
+  // Name every register byte of an instruction that differs from the reference, by element,
+  // field and byte, and count the differing bytes that belong to no element of it
+  function automatic void explain_diff(insn_t in, int idx, int vstart, int vend, string what);
+    bit mine[int];
+    int other;
+    $display("%0d: %s of load %0d: mop %0d umop %0d nf %0d eew %0d sew %0d lmul %0d vl %0d vm %0d vd %0d vs2 %0d stride %0h base %h, vstart %0d to %0d, abort raised at cycle %0d",
+             cycle, what, idx, in.mop, in.umop, in.nf, insn_eew(in), in.sew, in.lmul, in.vl, in.vm,
+             in.vd, in.vs2, in.stride, in.base, vstart, vend, abort_cycle);
+    for (int i = 0; i < insn_evl(in); i++) begin
+      for (int f = 0; f < insn_fields(in); f++) begin
+        for (int b = 0; b < insn_deb(in); b++) begin
+          int r;
+          r = elem_reg_byte(in, i, f, b);
+          mine[r] = 1'b1;
+          if (vrf[r/BeatBytes][(r%BeatBytes)*8+:8] !== ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8])
+            $display("  element %0d field %0d byte %0d (EG %0d byte %0d, va %h, %s vstart%s): dut %h ref %h old %h",
+                     i, f, b, r / BeatBytes, r % BeatBytes, elem_va(in, i, f) + 64'(b),
+                     i < vend ? "below" : "at or past",
+                     (insn_masked(in) && !ref_v0(i)) ? ", masked off" : "",
+                     vrf[r/BeatBytes][(r%BeatBytes)*8+:8], ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8],
+                     old_vrf[r/BeatBytes][(r%BeatBytes)*8+:8]);
+        end
+      end
+    end
+    other = 0;
+    for (int r = 0; r < Egs * BeatBytes; r++) begin
+      if (!mine.exists(r) && vrf[r/BeatBytes][(r%BeatBytes)*8+:8] !== ref_vrf[r/BeatBytes][(r%BeatBytes)*8+:8])
+        other++;
+    end
+    $display("  %0d differing bytes outside the instruction's elements", other);
   endfunction
 
   // A finished load's group must match the reference: younger writers wait for it
@@ -1111,7 +1164,12 @@ module tb_lsu #(
             intrs++;
             abort_active = 1'b0;
             abort <= 1'b0;
+            old_vrf = ref_vrf;
             ref_apply(in, win[p].vstart, done.vstart);
+            if (!in.store && vrf != ref_vrf && explained < 5) begin
+              explained++;
+              explain_diff(in, win[p].insn, win[p].vstart, done.vstart, "interrupt");
+            end
             check_vrf_now("interrupt");
             flush_after(p, win[p].insn, done.vstart);
             kill_now = 1'b1;
@@ -1152,6 +1210,8 @@ module tb_lsu #(
             if (abort_active && abort_tag_q == done.tag) begin
               abort_active = 1'b0;
               abort <= 1'b0;
+              flush_after(p, win[p].insn + 1, -1);
+              kill_now = 1'b1;
             end
           end else begin
             check(!done.exc && !done.intr && !done.vl_trim, $sformatf(
@@ -1161,9 +1221,13 @@ module tb_lsu #(
             if (in.store) stores_done++;
             else loads_done++;
             win[p].done = 1'b1;
+            // The abort's own instruction finished first and commits, and the younger ones are
+            // flushed as at an interrupted response
             if (abort_active && abort_tag_q == done.tag) begin
               abort_active = 1'b0;
               abort <= 1'b0;
+              flush_after(p, win[p].insn + 1, -1);
+              kill_now = 1'b1;
             end
           end
           if (win.size() > 0 && win[0].done) void'(win.pop_front());
@@ -1190,6 +1254,7 @@ module tb_lsu #(
             if (!aborted_once.exists(win[w].insn)) begin
               aborted_once[win[w].insn] = 1'b1;
               abort_active = 1'b1;
+              abort_cycle = cycle;
               abort_tag_q = win[w].tag;
               abort     <= 1'b1;
               abort_tag <= win[w].tag;
@@ -1222,20 +1287,20 @@ module tb_lsu #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && $test$plusargs("trace") && u_lsu.sf_ready) begin
+    if (rst_n && $test$plusargs("trace") && u_lsu.u_ptq.sf_ready) begin
       $display("%0d: ready tag %0d store %0d order_ok %0d lo %h hi %h sf %0d head %0d", cycle,
-               u_lsu.sf_e.tag, u_lsu.sf_e.store, u_lsu.sf_order_ok, u_lsu.sf_e.lo, u_lsu.sf_e.hi,
-               u_lsu.sf_q, u_lsu.head_q);
+               u_lsu.sf_e.tag, u_lsu.sf_e.store, u_lsu.u_ptq.sf_order_ok, u_lsu.sf_e.lo, u_lsu.sf_e.hi,
+               u_lsu.u_ptq.sf_q, u_lsu.u_ptq.head_q);
       for (int i = 0; i < 8; i++)
       $display(
           "    entry %0d vld %0d tag %0d store %0d fin %0d lo %h hi %h",
           i,
-          u_lsu.vld_q[i],
-          u_lsu.ptq_q[i].tag,
-          u_lsu.ptq_q[i].store,
-          u_lsu.ptq_q[i].finished,
-          u_lsu.ptq_q[i].lo,
-          u_lsu.ptq_q[i].hi
+          u_lsu.u_ptq.vld_q[i],
+          u_lsu.u_ptq.ptq_q[i].tag,
+          u_lsu.u_ptq.ptq_q[i].store,
+          u_lsu.u_ptq.ptq_q[i].finished,
+          u_lsu.u_ptq.ptq_q[i].lo,
+          u_lsu.u_ptq.ptq_q[i].hi
       );
     end
   end
@@ -1255,7 +1320,7 @@ module tb_lsu #(
   int unsigned cov_split_fault;
   always @(posedge clk) begin
     if (rst_n && u_lsu.u_store.pad_now && u_lsu.u_store.go) cov_pad++;
-    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.st_pos < u_lsu.ld_pos)) cov_pass++;
+    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
         && (done.tval[11:0] == 12'h000)) begin
       cov_split_fault++;
@@ -1267,6 +1332,7 @@ module tb_lsu #(
     if (rst_n && lsu2mem.ar_valid && mem2lsu.ar_ready) begin
       int p;
       p = win_pos(lsu2mem.ar_tag);
+      if ($test$plusargs("trace_axi")) $display("%0d: read request of tag %0d", cycle, lsu2mem.ar_tag);
       if (p >= 0) begin
         check(int'(16'(drained - prog[win[p].insn].st_cnt)) < 32768,
               "read before older scalar stores drained");
@@ -1317,15 +1383,15 @@ module tb_lsu #(
     end
     $display(
         "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
-        u_lsu.head_q, u_lsu.tail_q, u_lsu.xl_q, u_lsu.sf_q, u_lsu.ld_q, u_lsu.wb_q, u_lsu.ar_busy,
+        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.ar_busy,
         u_lsu.st_busy, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
           "  entry %0d vld %0d tag %0d prepped %0d act %0d%0d sent %b got %b ready %0d issued %0d any_req %0d last %0d fin %0d",
-          i, u_lsu.vld_q[i], u_lsu.ptq_q[i].tag, u_lsu.ptq_q[i].prepped, u_lsu.ptq_q[i].act_a,
-          u_lsu.ptq_q[i].act_b, u_lsu.ptq_q[i].sent, u_lsu.ptq_q[i].got, u_lsu.ptq_q[i].ready,
-          u_lsu.ptq_q[i].issued, u_lsu.ptq_q[i].any_req, u_lsu.ptq_q[i].last_req,
-          u_lsu.ptq_q[i].finished);
+          i, u_lsu.u_ptq.vld_q[i], u_lsu.u_ptq.ptq_q[i].tag, u_lsu.u_ptq.ptq_q[i].prepped, u_lsu.u_ptq.ptq_q[i].act_a,
+          u_lsu.u_ptq.ptq_q[i].act_b, u_lsu.u_ptq.ptq_q[i].sent, u_lsu.u_ptq.ptq_q[i].got, u_lsu.u_ptq.ptq_q[i].ready,
+          u_lsu.u_ptq.ptq_q[i].issued, u_lsu.u_ptq.ptq_q[i].any_req, u_lsu.u_ptq.ptq_q[i].last_req,
+          u_lsu.u_ptq.ptq_q[i].finished);
     end
     $display("st_drained %0d scalar %0d bq head %0d tail %0d abort %0d tag %0d active %0d", drained,
              scalar_stores, u_lsu.u_bq.head_q, u_lsu.u_bq.tail_q, abort, abort_tag, abort_active);
@@ -1585,8 +1651,9 @@ module tb_lsu #(
     end
 
     // Streaming stores of 1, 2 and 4 EGs with B responses after 2 cycles, so the write limit
-    // does not bound them. No target is stated for a stream of stores, so the rate is printed
-    // and not checked.
+    // does not bound them. No rate is required for a stream of stores, so the rate is printed.
+    // The spacing of store starts is the design's own figure (Brayton-VPU architecture, section
+    // Memory): a store of n beats starts n + 1 cycles after the store before it at the earliest.
     mem_lat_min = 2;
     foreach (store_egs[k]) begin
       prog.delete();
@@ -1605,11 +1672,18 @@ module tb_lsu #(
       next_vstart = -1;
       t_first_w   = 0;
       w_beats     = 0;
+      t_burst_w   = 0;
+      min_burst_gap = 0;
       wait_program();
       compare_state("streaming stores");
       t0 = (t_last_w - t_first_w) / 10 + 1;
       $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
                store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
+      $display("streaming stores of %0d EGs: closest store starts %0d cycles apart",
+               store_egs[k], min_burst_gap / 10);
+      check(min_burst_gap == 10 * (store_egs[k] + 1), $sformatf(
+            "stores of %0d EGs start %0d cycles apart at best, expected %0d", store_egs[k],
+            min_burst_gap / 10, store_egs[k] + 1));
     end
 
     $display("loads %0d, stores %0d, traps %0d, interrupts %0d, trims %0d, element-path %0d",
