@@ -1819,7 +1819,7 @@ class bv_tb_tests;
       end
       "qrev_raw", "qrev_war", "qrev_waw", "qrev_full", "qrev_intr", "qrev_empty", "qrev_vset",
           "qrev_units", "qrev_budget", "qrev_reset", "qrev_starve", "qrev_late", "qrev_intr_mix",
-          "qrev_abort_ctx": begin
+          "qrev_abort_ctx", "qrev_readpat": begin
         qrev = new(name, tif, vlen, dbytes);
         t = qrev;
       end

@@ -532,6 +532,37 @@ class bv_test_qrev extends bv_test_dr;
           if (k == 16) p.vv(F6Mseq, 0, 10, 10);
         end
       end
+      // Slides and mask logic whose window or old destination is written late by an older unit
+      "qrev_readpat": begin
+        for (int k = 0; k < 8; k++) begin
+          int vl = (k % 4 < 2) ? 8 + k % 2 : 16 + k % 2;
+          // slide down in place at LMUL 2 with one or two EGs of vl
+          p.vset(vl, 32, 1);
+          p.vi(F6Slidedown, 16, 16, 1 + k);
+          p.mvx(F6Slide1down, 18, 18, rand64());
+          save(16, 2);
+          save(18, 2);
+          // the upper EG of the window comes late from a divide and an add
+          p.vset(vlmax(32, 1), 32, 1);
+          p.mvv(F6Divu, 10, 20, 22);
+          p.vv(F6Add, 8, 10, 12);
+          p.vset(vl, 32, 1);
+          p.mvx(F6Slide1down, 14, 8, rand64());
+          p.vi(F6Slidedown, 24, 8, k % 3);
+          save(14, 2);
+          save(24, 2);
+          // mask logic that keeps bits of a late old destination
+          p.vset(vlmax(8, 0), 8, 0);
+          p.mvv(F6Divu, 5, 20, 22);
+          p.vset(37 + 2 * k, 8, 2);
+          if (k % 2 == 1) p.csrw(CsrVstart, 3 + k);
+          p.mvv(F6Mand + 6'(k % 4), 5, 6, 7);
+          p.vx(F6Mseq, 3, 8, 64'h5);
+          p.mvv(F6Mxor, 3, 3, 5);
+          save(5, 1);
+          save(3, 1);
+        end
+      end
       // Mask and permute instructions in flight when the unit is reset, then a new stream
       "qrev_reset": ;
       default: env.log.error({"qrev: unknown case ", name});
