@@ -274,10 +274,15 @@ CI seed.
    * - DR-39
      - Mask, permute, ALU, multiplier, FPU and memory instructions at random on ``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27``, ``v30`` (EG 0 of each in bank 0), ``v1`` to ``v3`` as masks and ``v0``, with random SEW and ``vl``, policies and interrupts.
      - data corruption
-     - None needed with the CI seed (10 aborts, worst 17 cycles). Seeds 1 to 50 were run. Seed 6 hangs (DR-40), and ten others fail only a testbench check of an interrupted ``vmv.x.s`` that ``known_issues.rst`` lists. The worst abort over all seeds took 70 cycles.
+     - None needed with the CI seed (10 aborts, worst 17 cycles). Seeds 1 to 50 were run. Seed 6 hung on the design before the LSU's pre-translation queue was split out (DR-40). On the current design seeds 1 to 110 pass, and the worst abort over them took 70 cycles.
      - ``top:qrev_units``
    * - DR-40
      - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs.
      - hang
-     - Not fixed. The case went to the designer of the mask and permute units with the stimulus, and the test is listed in ``known_issues.rst``. A directed repeat of that stretch with the abort swept over 0 to 15 cycles after the last issue (32 aborts, 8 interrupted responses) did not hang, so the condition is not isolated yet.
-     - ``top:qrev_units_seed6`` (fails); ``top:qrev_abort_ctx``
+     - Not fixed. The case went to the designer of the mask and permute units with the stimulus. A directed repeat of that stretch with the abort swept over 0 to 15 cycles after the last issue (32 aborts, 8 interrupted responses) did not hang, so the condition is not isolated. Since the LSU's pre-translation queue moved into its own module the timing differs and seed 6 passes, although no mask, permute or commit RTL changed, so the fault is taken to be still there and ``known_issues.rst`` lists it.
+     - ``top:qrev_units_seed6``; ``top:qrev_abort_ctx``
+   * - DR-41
+     - Slides and mask logic whose window or old destination comes late. ``vslidedown`` and ``vslide1down`` in place at LMUL 2 with ``vl`` 8, 9, 16 and 17 (one or two EGs), slides whose LMUL 2 source is written by an ALU add behind an LMUL 2 ``vdivu``, so its upper EG arrives last, and mask logic with ``vl`` 37 to 51 and ``vstart`` 4 to 10 (bytes cut at both ends) whose old destination a ``vdivu`` writes just before. A slide that skipped a read of its upper EG, or mask logic that did not wait for its old destination, would merge stale bits.
+     - data corruption
+     - None needed. All saved registers match. This runs on the current read pattern. The narrower reads of slides and mask logic that are planned for the permute unit are not on this design yet, so this test says nothing about them until they land.
+     - ``top:qrev_readpat``

@@ -18,9 +18,6 @@ Failing tests
    * - ``top:short_stream``
      - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
 
-   * - ``top:qrev_units_seed6``
-     - ``top:qrev_units`` with seed 6 hangs. After an abort that interrupts an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask wait in the mask unit behind it, the re-sent masked ``vcpop.m`` (program item 81) never gets a commit response (design review row DR-40). The run also trips the interrupted-vstart check on a ``vmv.x.s``, which is a testbench fault (see the weaknesses below).
-
 Targets not met
 ---------------
 
@@ -94,8 +91,8 @@ Weaknesses found by reasoning
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
-   * - Interrupted ``vmv.x.s`` under other seeds of ``top:qrev_units``
-     - The testbench requires the ``vstart`` of an interrupted response to lie inside the instruction's element range, which is empty for ``vmv.x.s``, so an interrupted ``vmv.x.s`` with ``vstart`` 0 (its own ``vstart``, as ``interface.rst`` asks) is reported as a mismatch. Of seeds 1 to 50, seeds 5, 11, 18, 22, 27, 28, 30, 38, 44 and 48 fail on that line alone, and seed 6 trips it before it hangs. The CI seed draws no such abort.
+   * - Hang of a re-sent ``vcpop.m`` after an abort (design review row DR-40)
+     - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. No mask, permute or commit RTL changed, so the fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` pass on the current design.
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: both runs tried shared the machine at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
    * - Replay reference takes Spike's values of undefined register bytes
