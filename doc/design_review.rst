@@ -259,7 +259,7 @@ CI seed.
    * - DR-36
      - A mask or permute write that must wait for its bank. A load of ``v3`` is read by ``vmand.mm``, a slide, ``viota`` or ``vslide1up`` into ``v17``, while 24 multiplier and ALU instructions write ``v5``, ``v10``, ``v15``, ``v20``, ``v27`` and ``v30`` (the banks of ``v17``), and the multiplier, the ALU, the mask unit, the permute unit and a store read ``v17`` at once, with random interrupts. A reader that counted the write as done before its grant would read stale data.
      - data corruption
-     - None needed. All results and stored data match. Only 2 random aborts landed in this run, both within 19 cycles.
+     - None needed. All results and stored data match, and ``quiesced_o`` came within 30 cycles over 8 random aborts (7 interrupted responses).
      - ``top:qrev_starve``
    * - DR-37
      - Commit budget. Mask and permute tags are charged 3 cycles plus their EGs, so sixteen dependent one-EG instructions (64 cycles) can all be committed at once. By the timing of the chaining section a dependent mask or permute hop takes about 4 to 5 cycles (grant one cycle after the producer's announce, operands two cycles after the grant, then the write queue), and a slide adds its priming step. Chains of sixteen mask instructions whose three operands share bank 0, and of alternating mask and slide instructions, are interrupted 0 to 15 cycles after the last issue.
@@ -274,7 +274,7 @@ CI seed.
    * - DR-39
      - Mask, permute, ALU, multiplier, FPU and memory instructions at random on ``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27``, ``v30`` (EG 0 of each in bank 0), ``v1`` to ``v3`` as masks and ``v0``, with random SEW and ``vl``, policies and interrupts.
      - data corruption
-     - None needed with the CI seed (10 aborts, worst 17 cycles). Seeds 1 to 50 were run. Seed 6 hung on the design before the LSU's pre-translation queue was split out (DR-40). On the current design seeds 1 to 110 pass, and the worst abort over them took 70 cycles.
+     - None needed with the CI seed (8 aborts, worst 22 cycles). Seed 6 hung on the design before the LSU's pre-translation queue was split out (DR-40). On the current design seeds 1 to 110 pass, and the worst abort over them took 70 cycles.
      - ``top:qrev_units``
    * - DR-40
      - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs.
