@@ -84,8 +84,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Killed element-path loads under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed and with Verilator seeds 1 to 4, 6 and 9 to 12. With seeds 5, 7 and 8 it stops on the LSU assertion ``a_ann_with_entry`` a few cycles after an abort whose own instruction finished normally: the younger instructions are flushed, one of them an element-path load still sending reads, and its tag is sent again two to three cycles later. The cause is not found. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 were a testbench fault (it let younger instructions run on in that case, which the specification does not allow). A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs.
+   * - LSU assertion after a flush under other seeds of ``unit:lsu``
+     - ``unit:lsu`` passes with its CI seed and with Verilator seeds 1 to 3, 5 to 10 and 12. With seeds 4 and 11 it stops on the LSU assertion ``a_ann_with_entry`` a few cycles after younger instructions were flushed, by a fault report (seed 4) or by an abort whose own instruction finished normally (seed 11), and a flushed tag was sent again two to four cycles later. The cause is not found. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 came from the testbench letting younger instructions run on after an abort whose own instruction finished normally, which the specification does not allow. The testbench now flushes them, and the LSU also handles the old case. A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
