@@ -205,10 +205,17 @@ current design they run for about 12,400 (``top:mem_seg_page``), 5,000 (``top:me
 The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
 element masked off, empty mask stores) between plain stores and loads, and a store that must send
 its W beats before the data of an older load of other bytes returns from a 200-cycle memory. It
-prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated. It also
+prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated,
+and checks that stores of n beats start n + 1 cycles apart at best, as the architecture document
+gives. It also
 draws strided, indexed and segment accesses and checks them against its element-path reference
 (addresses and register layout, faults per segment, precise read errors on beats that always
-fail), which is on through ``ElemPath`` in its file list. The memory interface
+fail), which is on through ``ElemPath`` in its file list. Its commit model aborts the oldest
+uncommitted instruction at random. When that instruction finishes before its boundary, the model
+commits it and flushes every younger one, as after an interrupted report, because the
+specification flushes them in both cases. A register mismatch at an interrupt prints the
+instruction, the abort cycle and every differing element with its reference and old bytes, and
+``+trace_axi`` prints the translation and AXI read traffic. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.
