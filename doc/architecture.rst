@@ -321,8 +321,18 @@ has issued its last step, and leaves it when its last write has happened and it 
 That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
 instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 
+A mask logic step reads the old destination EG only where ``vstart`` or ``vl`` cuts a byte of
+it, because the byte enables of the write keep every other old bit. A ``vmsbf``, ``vmsif`` or
+``vmsof`` step reads it also when the instruction is masked. A one-EG mask logic instruction with
+byte-aligned ``vstart`` and ``vl`` therefore reads two EGs, and its step waits for a bank only
+when both sources sit in one bank or an older read holds one of them.
+
 Slides keep the previous source EG in a register, so each source EG is read once and a slide
-moves one EG per cycle. ``vslidedown`` reads past VLMAX as zero.
+moves one EG per cycle. The first step reads both EGs of its window, the lower one through the
+old-vd slot, so a one-EG slide is a single step. A source EG that no written element takes from
+is not read. That is the EG below the group for ``vslideup``, and the upper EG of the last step of
+``vslidedown`` when every element below ``vl`` comes from the lower one (always so for
+``vslide1down``, whose last element is the scalar). ``vslidedown`` reads past VLMAX as zero.
 
 ``vrgather`` and ``vrgatherei16`` read the whole index group and publish their destination at
 completion. For each destination EG the unit reads the index EG, then for each source EG that

@@ -67,6 +67,7 @@ module bv_mask
   localparam int unsigned NumCtx = 8;
   localparam int unsigned VlW = $bits(uop_i.vl);
   localparam int unsigned CtxW = $clog2(NumCtx);
+  localparam int unsigned TagW = bv_pkg::tag_w(Cfg);
 
   typedef enum logic [2:0] {
     KindLogic,
@@ -91,10 +92,20 @@ module bv_mask
     uop_t             uop;
   } ctx_t;
 
+  // The step carries what the datapath needs, so no context select sits in front of it
   typedef struct packed {
     logic [CtxW-1:0]  ctx;
     logic             first;
     logic [StepW-1:0] step;
+    logic [TagW-1:0]  tag;
+    kind_e            kind;
+    bv_mask_op_e      op;
+    logic [1:0]       sew;
+    logic             vm;
+    logic [VlW-1:0]   vl;
+    logic [VlW-1:0]   vstart;
+    logic [LogW-1:0]  elem_log;
+    logic [6:0]       wr_eg;
   } step_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -111,6 +122,7 @@ module bv_mask
   logic                              presented_q;
   logic                              issuing;
   logic                              step_valid;
+  logic                              split_byte;
   logic                              step_ready;
   logic  [NumOperands-1:0]           step_rd_use;
   logic  [NumOperands-1:0][     6:0] step_rd_eg;
@@ -121,9 +133,6 @@ module bv_mask
   logic                              out_valid;
   step_t                             out_info;
   logic  [NumOperands-1:0][Dlen-1:0] out_opnd;
-  // verilator lint_off UNUSEDSIGNAL
-  ctx_t                              out_ctx;
-  // verilator lint_on UNUSEDSIGNAL
   logic                              res_valid;
   logic  [            6:0]           res_eg;
   logic  [       Dlen-1:0]           res_data;
@@ -282,7 +291,7 @@ module bv_mask
 
       // Scalar results
       if (out_valid) begin
-        ctx_q[out_info.ctx].scalar <= (out_ctx.kind == KindCpop) ? 64'(count_next)
+        ctx_q[out_info.ctx].scalar <= (out_info.kind == KindCpop) ? 64'(count_next)
             : (found_next ? 64'(first_next) : '1);
       end
 
@@ -319,6 +328,17 @@ module bv_mask
 
   assign step_valid = issuing && (!issue_ctx.aborting || presented_q);
 
+  // Old vd bits are needed only in a byte that vstart or vl cuts, since byte enables cover the
+  // rest. Skipping the read keeps a one-EG mask logic step to two banks.
+  always_comb begin
+    logic [VlW-1:0] vstart;
+    logic [VlW-1:0] vl;
+    vstart = issue_ctx.uop.vstart;
+    vl = issue_ctx.uop.vl;
+    split_byte = ((vstart[2:0] != '0) && (32'(step_q) == (32'(vstart) >> DlenLog2)))
+        || ((vl[2:0] != '0) && (32'(step_q) == (32'(vl) >> DlenLog2)));
+  end
+
   always_comb begin
     step_rd_use = '0;
     step_rd_eg = '0;
@@ -326,9 +346,9 @@ module bv_mask
     step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q);
     step_rd_eg[OpndVd] = reg_eg(issue_ctx.uop.vd, step_q);
     case (issue_ctx.kind)
-      KindLogic: step_rd_use = 3'b111;
+      KindLogic: step_rd_use = {split_byte, 2'b11};
       KindCpop, KindFirst: step_rd_use = 3'b010;
-      KindSet: step_rd_use = 3'b110;
+      KindSet: step_rd_use = {split_byte || !issue_ctx.uop.vm, 2'b10};
       KindIota: begin
         step_rd_use = 3'b010;
         step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q >> (32'(issue_ctx.uop.sew) + 32'd3));
@@ -337,9 +357,21 @@ module bv_mask
     endcase
   end
 
-  assign step_info.ctx   = issue_q;
-  assign step_info.first = first_q;
-  assign step_info.step  = step_q;
+  always_comb begin
+    step_info          = '0;
+    step_info.ctx      = issue_q;
+    step_info.first    = first_q;
+    step_info.step     = step_q;
+    step_info.tag      = issue_ctx.uop.tag;
+    step_info.kind     = issue_ctx.kind;
+    step_info.op       = issue_ctx.uop.op.mask;
+    step_info.sew      = issue_ctx.uop.sew;
+    step_info.vm       = issue_ctx.uop.vm;
+    step_info.vl       = issue_ctx.uop.vl;
+    step_info.vstart   = issue_ctx.uop.vstart;
+    step_info.elem_log = issue_ctx.elem_log;
+    step_info.wr_eg    = reg_eg(issue_ctx.uop.vd, step_q);
+  end
 
   bv_xlane_port #(
       .Cfg     (Cfg),
@@ -364,7 +396,7 @@ module bv_mask
       .out_info_o   (out_info),
       .out_opnd_o   (out_opnd),
       .res_valid_i  (res_valid),
-      .res_tag_i    (out_ctx.uop.tag),
+      .res_tag_i    (out_info.tag),
       .res_eg_i     (res_eg),
       .res_data_i   (res_data),
       .res_be_i     (res_be),
@@ -383,18 +415,16 @@ module bv_mask
       .vrf_wr_be_o  (vrf_wr_be_o)
   );
 
-  // Datapath, in the context of the returning step
-  assign out_ctx = ctx_q[out_info.ctx];
-
+  // Datapath
   bv_mask_dp #(
       .Cfg(Cfg)
   ) u_dp (
-      .op_i      (out_ctx.uop.op.mask),
-      .sew_i     (out_ctx.uop.sew),
-      .vm_i      (out_ctx.uop.vm),
-      .vl_i      (out_ctx.uop.vl),
-      .vstart_i  (out_ctx.uop.vstart),
-      .elem_log_i(out_ctx.elem_log),
+      .op_i      (out_info.op),
+      .sew_i     (out_info.sew),
+      .vm_i      (out_info.vm),
+      .vl_i      (out_info.vl),
+      .vstart_i  (out_info.vstart),
+      .elem_log_i(out_info.elem_log),
       .step_i    (out_info.step),
       .vs1_i     (out_opnd[OpndVs1]),
       .vs2_i     (out_opnd[OpndVs2]),
@@ -410,8 +440,8 @@ module bv_mask
       .first_o   (first_next)
   );
 
-  assign res_valid = out_valid && (out_ctx.kind != KindCpop) && (out_ctx.kind != KindFirst);
-  assign res_eg    = reg_eg(out_ctx.uop.vd, out_info.step);
+  assign res_valid = out_valid && (out_info.kind != KindCpop) && (out_info.kind != KindFirst);
+  assign res_eg    = out_info.wr_eg;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -470,7 +500,7 @@ module bv_mask
   a_unit_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitMask);
   a_step_context_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> out_ctx.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> ctx_q[out_info.ctx].valid);
   for (genvar a = 0; a < NumCtx; a++) begin : g_tags
     for (genvar b = a + 1; b < NumCtx; b++) begin : g_pair
       a_distinct_tags :

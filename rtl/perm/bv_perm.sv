@@ -1,7 +1,7 @@
 // Permute and reduction unit: scalar moves, slides, whole-register moves, gathers, compress and
 // reductions. The sequencer walks the destination EGs in order and reads each source EG once
 // where it can: a slide keeps the previous source EG, so one destination EG needs one new read,
-// and a priming step fetches the first. Eight contexts cover the seven cycles from issue to
+// and its first step reads both EGs of its window. Eight contexts cover the seven cycles from issue to
 // report, so one-EG instructions issue back to back. A reduction runs alone: it folds every
 // source EG into an accumulator EG, reduces that with a log-step butterfly and writes element 0.
 module bv_perm
@@ -99,16 +99,13 @@ module bv_perm
   logic          [      StepW-1:0]             setup_first;
   logic          [      StepW-1:0]             setup_last;
   logic                                        setup_empty;
-  logic                                        setup_prime;
   logic          [      StepW-1:0]             setup_sub_last;
   logic          [            1:0]             setup_index_steps;
 
   // Step sequencer
   logic          [      StepW-1:0]             step_q;
   logic          [      StepW-1:0]             sub_q;
-  logic                                        prime_q;
   logic                                        first_q;
-  logic                                        written_q;
   logic                                        presented_q;
   logic                                        issuing;
   logic                                        last_step;
@@ -125,7 +122,7 @@ module bv_perm
   // Port results
   logic                                        out_valid;
   step_t                                       out_info;
-  // The old-vd slot is never read by this unit
+  // The old-vd slot only carries the lower source EG of a slide's first step
   // verilator lint_off UNUSEDSIGNAL
   logic          [NumOperands-1:0][  Dlen-1:0] out_opnd;
   ctx_t                                        out_ctx;
@@ -139,6 +136,7 @@ module bv_perm
 
   logic          [       Dlen-1:0]             src_prev_q;
   logic          [       Dlen-1:0]             src_new;
+  logic          [       Dlen-1:0]             src_prev;
   logic          [       Dlen-1:0]             slide_data;
   logic          [  DlenBytes-1:0]             slide_be;
   logic          [           63:0]             elem0;
@@ -215,7 +213,6 @@ module bv_perm
       .last_o       (setup_last),
       .sub_last_o   (setup_sub_last),
       .index_steps_o(setup_index_steps),
-      .prime_o      (setup_prime),
       .empty_o      (setup_empty)
   );
 
@@ -235,7 +232,7 @@ module bv_perm
   // A new instruction takes a free context once the issuing one hands out its last step
   assign issue_ctx = ctx_q[issue_q];
   assign issuing = issue_ctx.valid && !issue_ctx.issued_all && !issue_ctx.stopped;
-  assign last_step = !prime_q && (sub_q == issue_ctx.sub_last) && (step_q == issue_ctx.step_last);
+  assign last_step = (sub_q == issue_ctx.sub_last) && (step_q == issue_ctx.step_last);
   assign take      = pend_valid_q && !kill_pend && take_free && !red_running
       && (!issuing || (step_valid && step_ready && last_step));
 
@@ -268,7 +265,7 @@ module bv_perm
   end
 
   // First unwritten element when an abort stops the issue. A vslideup starts at the EG of its
-  // offset, so until a step that writes has gone it still reports its own vstart.
+  // offset, so until its first step has gone it still reports its own vstart.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [VlW-1:0] stop_vstart(ctx_t c, logic [StepW-1:0] step, logic written);
     // verilator lint_on UNUSEDSIGNAL
@@ -290,9 +287,7 @@ module bv_perm
       issue_q     <= '0;
       step_q      <= '0;
       sub_q       <= '0;
-      prime_q     <= 1'b0;
       first_q     <= 1'b0;
-      written_q   <= 1'b0;
       presented_q <= 1'b0;
     end else begin
       presented_q <= step_valid && !step_ready && !kill_i[issue_ctx.uop.tag];
@@ -308,11 +303,8 @@ module bv_perm
 
       // Steps
       if (step_valid && step_ready) begin
-        first_q   <= 1'b0;
-        written_q <= written_q || !prime_q;
-        if (prime_q) begin
-          prime_q <= 1'b0;
-        end else if (sub_q != issue_ctx.sub_last) begin
+        first_q <= 1'b0;
+        if (sub_q != issue_ctx.sub_last) begin
           sub_q <= sub_q + 1'b1;
         end else if (step_q == issue_ctx.step_last) begin
           sub_q                     <= '0;
@@ -323,7 +315,7 @@ module bv_perm
         end
       end else if (issuing && issue_ctx.aborting && !presented_q) begin
         ctx_q[issue_q].stopped     <= 1'b1;
-        ctx_q[issue_q].stop_vstart <= stop_vstart(issue_ctx, step_q, written_q);
+        ctx_q[issue_q].stop_vstart <= stop_vstart(issue_ctx, step_q, !first_q);
       end
 
       // Scalar results
@@ -350,9 +342,7 @@ module bv_perm
         issue_q                     <= take_ctx;
         step_q                      <= setup_first;
         sub_q                       <= '0;
-        prime_q                     <= setup_prime;
         first_q                     <= 1'b1;
-        written_q                   <= 1'b0;
         presented_q                 <= 1'b0;
       end
     end
@@ -372,6 +362,7 @@ module bv_perm
       .vs2_i         (issue_ctx.uop.vs2),
       .vd_i          (issue_ctx.uop.vd),
       .scalar_i      (issue_ctx.uop.scalar),
+      .vl_i          (issue_ctx.uop.vl),
       .vlmax_i       (issue_ctx.vlmax),
       .offset_i      (issue_ctx.offset),
       .elem_log_i    (issue_ctx.elem_log),
@@ -382,7 +373,6 @@ module bv_perm
       .ctx_i         (issue_q),
       .first_i       (first_q),
       .last_i        (last_step),
-      .prime_i       (prime_q),
       .step_i        (step_q),
       .sub_i         (sub_q),
       .rd_use_o      (step_rd_use),
@@ -441,6 +431,13 @@ module bv_perm
   // Slides, scalar moves and copies
   assign src_new = out_info.src_valid ? out_opnd[OpndVs2] : '0;
 
+  always_comb begin
+    src_prev = src_prev_q;
+    if (out_info.first) begin
+      src_prev = out_info.prev_valid ? out_opnd[OpndVd] : '0;
+    end
+  end
+
   bv_perm_slide #(
       .Cfg(Cfg)
   ) u_slide (
@@ -455,7 +452,7 @@ module bv_perm
       .step_i    (out_info.step),
       .scalar_i  (out_ctx.uop.scalar),
       .src_new_i (src_new),
-      .src_prev_i(out_info.first ? '0 : src_prev_q),
+      .src_prev_i(src_prev),
       .v0_i      (v0_i),
       .data_o    (slide_data),
       .be_o      (slide_be)
@@ -620,8 +617,7 @@ module bv_perm
       res_be    = red_be;
     end else if (out_valid) begin
       case (out_ctx.kind)
-        KindSlide: res_valid = !out_info.prime;
-        KindFromScalar, KindCopy: res_valid = 1'b1;
+        KindSlide, KindFromScalar, KindCopy: res_valid = 1'b1;
         KindGather, KindGatherScalar, KindCompress: begin
           res_valid = gather_push;
           res_eg    = reg_eg(out_ctx.uop.vd, gather_dest, EprLog2);
@@ -680,6 +676,9 @@ module bv_perm
   a_slide_source_in_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid && step_rd_use[OpndVs2] && (issue_ctx.kind == KindSlide) |-> src_in_group);
+  a_slide_prev_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid && step_rd_use[OpndVd] |-> (issue_ctx.kind == KindSlide) && first_q);
   a_fold_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) red_fold_q |-> !out_valid);
   for (genvar a = 0; a < NumCtx; a++) begin : g_tags

@@ -26,15 +26,15 @@ package bv_perm_pkg;
   // One step handed to the register-file port, returned with its operands
   typedef struct packed {
     logic [CtxW-1:0]  ctx;
-    logic             first;      // first step of the instruction
-    logic             last;       // last step of the instruction
-    logic             prime;      // fetches the first source EG, writes nothing
-    logic             src_valid;  // the source EG lies inside the register group
+    logic             first;       // first step of the instruction
+    logic             last;        // last step of the instruction
+    logic             prev_valid;  // slide: the lower source EG came in the old-vd slot
+    logic             src_valid;   // the source EG lies inside the register group
     logic [StepW-1:0] step;
-    logic             index;      // gather: loads indices
-    logic             flush;      // compress: writes the partial EG
-    logic             dest_last;  // gather: last source EG of the destination
-    logic [StepW-1:0] sub;        // gather: source or index EG
+    logic             index;       // gather: loads indices
+    logic             flush;       // compress: writes the partial EG
+    logic             dest_last;   // gather: last source EG of the destination
+    logic [StepW-1:0] sub;         // gather: source or index EG
   } step_t;
 
   // Physical EG of EG index of register vreg, with 2^epr_log2 EGs per register

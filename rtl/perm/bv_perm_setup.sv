@@ -19,7 +19,6 @@ module bv_perm_setup
     output logic          [StepW-1:0] last_o,
     output logic          [StepW-1:0] sub_last_o,
     output logic          [      1:0] index_steps_o,
-    output logic                      prime_o,
     output logic                      empty_o
 );
 
@@ -77,7 +76,6 @@ module bv_perm_setup
     first_o = StepW'(start >> elem_log_o);
     last_o = StepW'((32'(uop_i.vl) - 1) >> elem_log_o);
     empty_o = (uop_i.vl == '0) || (uop_i.vstart >= uop_i.vl);
-    prime_o = 1'b0;
     // At SEW 8 one destination EG takes its 16-bit indices from two EGs, unless VLMAX ends early
     index_steps_o = ((uop_i.op.perm == PrmRgatherei16) && (uop_i.sew == 2'd0)
         && (32'(vlmax_o) > Dlen / 16)) ? 2'd2 : 2'd1;
@@ -98,7 +96,6 @@ module bv_perm_setup
         if ((uop_i.op.perm == PrmSlideup) && (raw_offset >= 64'(uop_i.vl))) begin
           empty_o = 1'b1;
         end
-        prime_o = 1'b1;
       end
       KindCopy: begin
         last_o  = StepW'((32'd1 << (EprLog2 + 32'(nreg_log))) - 1);

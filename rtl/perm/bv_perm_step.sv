@@ -6,26 +6,26 @@ module bv_perm_step
 #(
     parameter bv_cfg_t Cfg = BvDefaultCfg
 ) (
-    input bv_perm_kind_e             kind_i,
-    input bv_perm_op_e               op_i,
-    input logic          [      1:0] sew_i,
-    input logic          [      4:0] vs1_i,
-    input logic          [      4:0] vs2_i,
-    input logic          [      4:0] vd_i,
-    input logic          [     63:0] scalar_i,
-    input logic          [ElemW-1:0] vlmax_i,
-    input logic          [ElemW-1:0] offset_i,
-    input logic          [ LogW-1:0] elem_log_i,
-    input logic          [  StepW:0] group_egs_i,
-    input logic          [StepW-1:0] step_last_i,
-    input logic          [StepW-1:0] sub_last_i,
-    input logic          [      1:0] index_steps_i,
+    input bv_perm_kind_e              kind_i,
+    input bv_perm_op_e                op_i,
+    input logic          [       1:0] sew_i,
+    input logic          [       4:0] vs1_i,
+    input logic          [       4:0] vs2_i,
+    input logic          [       4:0] vd_i,
+    input logic          [      63:0] scalar_i,
+    input logic          [UopVlW-1:0] vl_i,
+    input logic          [ ElemW-1:0] vlmax_i,
+    input logic          [ ElemW-1:0] offset_i,
+    input logic          [  LogW-1:0] elem_log_i,
+    input logic          [   StepW:0] group_egs_i,
+    input logic          [ StepW-1:0] step_last_i,
+    input logic          [ StepW-1:0] sub_last_i,
+    input logic          [       1:0] index_steps_i,
 
     // Sequencer
     input logic [ CtxW-1:0] ctx_i,
     input logic             first_i,
     input logic             last_i,
-    input logic             prime_i,
     input logic [StepW-1:0] step_i,
     input logic [StepW-1:0] sub_i,
 
@@ -39,23 +39,42 @@ module bv_perm_step
   localparam int unsigned EprLog2 = $clog2(bv_pkg::egs_per_reg(Cfg));
 
   logic signed [StepW+1:0] src_index;
+  logic signed [StepW+1:0] prev_index;
   logic        [StepW-1:0] gather_index_eg;
   logic        [StepW-1:0] gather_src;
   logic                    src_in_group;
+  logic                    prev_in_group;
+  logic                    src_read;
+  logic                    prev_read;
 
-  // Source EG of the next step: the one the slide adds to its window
+  // Source EGs of a slide step: the upper one (src) is new to the window, the lower one (prev)
+  // is kept from the step before, or read with it in the first step.
   always_comb begin
     logic signed [StepW+1:0] shift_egs;
+    logic                    is_down;
+    logic                    split;
+    logic        [     31:0] src_base;
+    logic        [     31:0] needed_end;
     shift_egs = (StepW + 2)'(32'(offset_i) >> elem_log_i);
+    is_down = (op_i == PrmSlidedown) || (op_i == PrmSlide1down);
+    split = (32'(offset_i) & ((32'd1 << elem_log_i) - 1)) != '0;
     src_index = (StepW + 2)'(step_i);
     if (kind_i == KindSlide) begin
-      case (op_i)
-        PrmSlideup, PrmSlide1up:
-        src_index = prime_i ? src_index - shift_egs - 1 : src_index - shift_egs;
-        default: src_index = prime_i ? src_index + shift_egs : src_index + shift_egs + 1;
-      endcase
+      src_index = is_down ? src_index + shift_egs + 1 : src_index - shift_egs;
     end
+    prev_index = src_index - 1;
     src_in_group = (src_index >= 0) && (src_index < $signed({1'b0, group_egs_i}));
+    prev_in_group = (prev_index >= 0) && (prev_index < $signed({1'b0, group_egs_i}));
+
+    // A slide down reads its upper EG in the last step only if an element below vl takes from
+    // it. One-EG slides often need a single read that way.
+    src_base = 32'(src_index) << elem_log_i;
+    needed_end = 32'(vl_i) + 32'(offset_i) - 32'(op_i == PrmSlide1down);
+    src_read = src_in_group;
+    if (is_down && last_i) begin
+      src_read = src_in_group && split && (src_base < needed_end);
+    end
+    prev_read = (kind_i == KindSlide) && first_i && prev_in_group && (is_down || split);
   end
 
   assign src_in_group_o = src_in_group;
@@ -74,8 +93,10 @@ module bv_perm_step
     case (kind_i)
       KindToScalar, KindCopy: rd_use_o[OpndVs2] = 1'b1;
       KindSlide: begin
-        rd_use_o[OpndVs2] = src_in_group;
+        rd_use_o[OpndVs2] = src_read;
         rd_eg_o[OpndVs2]  = reg_eg(vs2_i, StepW'(src_index), EprLog2);
+        rd_use_o[OpndVd]  = prev_read;
+        rd_eg_o[OpndVd]   = reg_eg(vs2_i, StepW'(prev_index), EprLog2);
       end
       KindReduce, KindFred: begin
         rd_use_o[OpndVs2] = 1'b1;
@@ -104,16 +125,16 @@ module bv_perm_step
   end
 
   always_comb begin
-    info_o           = '0;
-    info_o.ctx       = ctx_i;
-    info_o.first     = first_i;
-    info_o.last      = last_i;
-    info_o.prime     = prime_i;
-    info_o.src_valid = src_in_group || (kind_i != KindSlide);
-    info_o.step      = step_i;
-    info_o.index     = (kind_i == KindGather) && (sub_i < StepW'(index_steps_i));
-    info_o.flush     = (kind_i == KindCompress) && (step_i == step_last_i);
-    info_o.dest_last = (sub_i == sub_last_i);
+    info_o            = '0;
+    info_o.ctx        = ctx_i;
+    info_o.first      = first_i;
+    info_o.last       = last_i;
+    info_o.prev_valid = prev_read;
+    info_o.src_valid  = src_read || (kind_i != KindSlide);
+    info_o.step       = step_i;
+    info_o.index      = (kind_i == KindGather) && (sub_i < StepW'(index_steps_i));
+    info_o.flush      = (kind_i == KindCompress) && (step_i == step_last_i);
+    info_o.dest_last  = (sub_i == sub_last_i);
     case (kind_i)
       KindGather: info_o.sub = info_o.index ? gather_index_eg : gather_src;
       KindGatherScalar: info_o.sub = StepW'(scalar_i >> elem_log_i);
