@@ -79,6 +79,7 @@ module bv_xlane_port
   logic      [NumOperands-1:0]           slot_req;
   logic      [NumOperands-1:0]           slot_gnt;
   logic      [NumOperands-1:0]           slot_gnt_q;
+  logic      [       TagW-1:0]           got_tag_q;
   logic      [NumOperands-1:0][Dlen-1:0] opnd_q;
 
   // Operand pipeline
@@ -168,12 +169,18 @@ module bv_xlane_port
 
   assign step_ready_o = step_go;
 
+  // The tag of a partly granted step is kept in its own register, so the busy flags do not
+  // wait on the unit's context select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_got_q <= '0;
       slot_gnt_q <= '0;
+      got_tag_q  <= '0;
     end else begin
       slot_gnt_q <= slot_gnt;
+      if (slot_gnt != '0) begin
+        got_tag_q <= step_tag_i;
+      end
       if (step_go || step_killed) begin
         slot_got_q <= '0;
       end else begin
@@ -344,7 +351,7 @@ module bv_xlane_port
   always_comb begin
     busy_o = '0;
     if (slot_got_q != '0) begin
-      busy_o[step_tag_i] = 1'b1;
+      busy_o[got_tag_q] = 1'b1;
     end
     if (arrive_valid_q) begin
       busy_o[arrive_tag_q] = 1'b1;
@@ -383,6 +390,9 @@ module bv_xlane_port
   ) && $stable(
       step_rd_eg_i
   ));
+  a_got_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (slot_got_q != '0) && step_valid_i |-> (got_tag_q == step_tag_i));
   a_write_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_data_valid_q |-> !$isunknown(
       vrf_wr_be_o
