@@ -316,8 +316,11 @@ Permutes and reductions
 The mask and permute units each reach the register file through their own copy of
 ``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
 and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
-up to eight instructions in contexts. An instruction takes a context when the one before it
-has issued its last step, and leaves it when its last write has happened and it has reported.
+up to eight instructions in contexts. Dispatch writes two pending slots in front of them, and
+the unit is ready for dispatch while the second slot is empty, so the ready signal is a register
+and does not wait on the step handshake. An instruction moves from the first pending slot into a
+context when the one before it has issued its last step, and leaves the context when its last
+write has happened and it has reported.
 That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
 instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 

@@ -85,7 +85,7 @@ Weaknesses found by reasoning
    * - ``bv_lsu.sv`` past the module size rule
      - The element path went into its own modules (address generation, element loads, element stores and their sequencer), but ``bv_lsu.sv`` still holds the pre-translation queue, its pointers and the unit-stride control in about 1,320 lines (about 950 of logic), past the house limit of about 600. The queue and its pointers are the boundary to split along.
    * - Architecture changes without a design review
-     - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The Kernel A forwarding change has (see ``design_review.rst``).
+     - The second scoreboard query per unit (a write-only query for the mask and permute units) and the eight instruction contexts of those units changed the architecture after the last design review and have not been through one. The later changes of those units have not been through one either. They are the two pending slots in front of the contexts, the slide step that reads both EGs of its window, and mask steps that skip the old-vd read. The Kernel A forwarding change has (see ``design_review.rst``).
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes. The last ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it.
    * - Replay seeds 1136 and 1332

@@ -86,8 +86,11 @@ module bv_perm
   ctx_t                                        ctx_q                                 [NumCtx];
   // verilator lint_on UNUSEDSIGNAL
   uop_t                                        pend_uop_q;
+  uop_t                                        next_uop_q;
   logic                                        pend_valid_q;
   logic                                        pend_abort_q;
+  logic                                        next_valid_q;
+  logic                                        next_abort_q;
   logic          [       CtxW-1:0]             issue_q;  // context that issues steps
 
   // Setup values
@@ -170,31 +173,54 @@ module bv_perm
 
   // Dispatch and kill
   assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
-  // Nothing is accepted while the unit is in reset
-  assign uop_ready_o = rst_ni && (!pend_valid_q || take);
+  // Two pending slots, so ready comes from a register and still takes one uop per cycle.
+  // Nothing is accepted while the unit is in reset.
+  assign uop_ready_o = rst_ni && !next_valid_q;
   assign pend_abort  = pend_abort_q || (abort_i && (abort_tag_i == pend_uop_q.tag));
+
+  logic accept;
+  logic head_stays;
+  logic next_live;
+  logic next_abort;
+
+  assign accept     = uop_valid_i && uop_ready_o && !kill_i[uop_i.tag];
+  assign head_stays = pend_valid_q && !kill_pend && !take;
+  assign next_live  = next_valid_q && !kill_i[next_uop_q.tag];
+  assign next_abort = next_abort_q || (abort_i && (abort_tag_i == next_uop_q.tag));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;
       pend_abort_q <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_abort_q <= 1'b0;
+    end else if (head_stays) begin
+      pend_abort_q <= pend_abort;
+      if (next_live) begin
+        next_abort_q <= next_abort;
+      end else begin
+        next_valid_q <= accept;
+        next_abort_q <= 1'b0;
+      end
+    end else if (next_live) begin
+      pend_valid_q <= 1'b1;
+      pend_abort_q <= next_abort;
+      next_valid_q <= accept;
+      next_abort_q <= 1'b0;
     end else begin
-      if (take || kill_pend) begin
-        pend_valid_q <= 1'b0;
-        pend_abort_q <= 1'b0;
-      end else if (pend_valid_q && abort_i && (abort_tag_i == pend_uop_q.tag)) begin
-        pend_abort_q <= 1'b1;
-      end
-      if (uop_valid_i && uop_ready_o && !kill_i[uop_i.tag]) begin
-        pend_valid_q <= 1'b1;
-        pend_abort_q <= 1'b0;
-      end
+      pend_valid_q <= accept;
+      pend_abort_q <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_abort_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (uop_valid_i && uop_ready_o) begin
-      pend_uop_q <= uop_i;
+    if (!head_stays) begin
+      pend_uop_q <= next_live ? next_uop_q : uop_i;
+    end
+    if (head_stays ? !next_live : next_live) begin
+      next_uop_q <= uop_i;
     end
   end
 
@@ -656,7 +682,7 @@ module bv_perm
   end
 
   always_comb begin
-    idle_o = !pend_valid_q;
+    idle_o = !pend_valid_q && !next_valid_q;
     for (int c = 0; c < NumCtx; c++) begin
       if (ctx_q[c].valid) begin
         idle_o = 1'b0;
@@ -669,6 +695,8 @@ module bv_perm
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |-> !port_busy[done_o.tag]);
   a_no_dispatch_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_ready_o);
+  a_pend_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> pend_valid_q);
   a_unit_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitPerm);
   a_step_context_live :
