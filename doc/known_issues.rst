@@ -9,14 +9,7 @@ failing CI.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top:short_stream``
-     - Streams of one-EG instructions reach 0.660 EG per cycle for mask logic, 0.500 for slides and 0.969 interleaved, against 1.0. The causes given here come from reading the RTL and are not confirmed in a waveform. A mask logic step reads three EGs, and when two of them sit in one bank the step waits a cycle, because the port hands out the next step only once every slot of the current one is granted. A one-EG slide takes two steps, the priming read and the step that writes.
+No test is listed as failing.
 
 Targets not met
 ---------------
@@ -93,6 +86,8 @@ Weaknesses found by reasoning
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Hang of a re-sent ``vcpop.m`` after an abort (design review row DR-40)
      - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. No mask, permute or commit RTL changed, so the fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` pass on the current design.
+   * - Later changes of the mask and permute units without a design review
+     - The two pending slots with a registered dispatch ready, the one-step read of a one-EG slide and the skipped old-destination read of byte-aligned mask steps came after the review of rows DR-28 to DR-41 and have not been through one.
    * - Length of ``make ci``
      - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: the runs tried shared the machine with other jobs at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
    * - Replay reference takes Spike's values of undefined register bytes
@@ -116,5 +111,7 @@ Weaknesses found by reasoning
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
      - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.47 EG per cycle for 1-EG stores, 0.62 for 2-EG and 0.80 for 4-EG stores (printed by ``unit:lsu``). The sequencer holds one store at a time, so each store still costs one cycle beyond its beats (n + 1 cycles for n beats at best, checked by ``unit:lsu``). The measured rates stay a little below n / (n + 1), and where those further cycles go has not been traced. No rate is required for store streams.
+   * - Bank conflicts inside a mask or permute step
+     - The cross-lane port offers the next step only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
