@@ -285,13 +285,6 @@ Unit-stride loads and stores, whole-register and mask accesses move one EG per c
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
 register byte order, so a misaligned base costs one extra beat.
 
-The store sequencer ends a unit-stride store with the step of its last beat, while that beat is
-still in its data stage, and the store issue pointer starts the next store in the cycle after.
-A store of n beats therefore starts n + 1 cycles after the store before it at the earliest. A
-stream of aligned 1-EG stores reaches at most 0.5 EG per cycle, and 2-EG and 4-EG stores at most
-0.67 and 0.8. ``unit:lsu`` checks this spacing on streams of 1, 2 and 4-EG stores and prints
-their rates (0.47, 0.62 and 0.80 EG per cycle, with B responses after 2 cycles).
-
 Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``), one
 instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
 ``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,

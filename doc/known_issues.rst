@@ -102,6 +102,6 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.47 EG per cycle for 1-EG stores, 0.62 for 2-EG and 0.80 for 4-EG stores (printed by ``unit:lsu``). The sequencer holds one store at a time, so each store still costs one cycle beyond its beats (n + 1 cycles for n beats at best, checked by ``unit:lsu``). The measured rates stay a little below n / (n + 1), and where those further cycles go has not been traced. No rate is required for store streams.
+     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.50 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu``), so each store costs about two cycles beyond its beats. No rate is required for store streams.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.

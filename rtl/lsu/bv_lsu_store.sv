@@ -106,7 +106,6 @@ module bv_lsu_store #(
   logic                                      bstart;
   logic                                      stop;
   logic                                      finish;
-  logic                                      last_go;
   logic                                      go;
   logic                                      read_ok;
   logic                                      room_ok;
@@ -154,10 +153,6 @@ module bv_lsu_store #(
   assign room_ok = (!emit || w_room_i) && (!bstart || aw_ready_i);
   assign read_ok = q_gnt_i && sb_ok_i && rd_gnt_i;
   assign go = busy_q && !finish && (read || emit) && room_ok && (!read || read_ok);
-
-  // A store that was not aborted ends with the step of its last beat, so the next store can
-  // start while that beat is still in the data stage
-  assign last_go = go && emit && !pad && (beat_q == j1_q);
 
   assign q_req_o = read && !stop && room_ok;
   assign q_eg_o = eg0_q + 7'(k);
@@ -234,7 +229,7 @@ module bv_lsu_store #(
         pad_q      <= 1'b0;
         prev_be_q  <= '0;
       end else if (busy_q) begin
-        if (finish || last_go || kill_i) begin
+        if (finish || kill_i) begin
           busy_q <= 1'b0;
         end
         if (go) begin
@@ -252,7 +247,7 @@ module bv_lsu_store #(
           end
         end
       end
-      if (!start_i && d_valid_q && d_read_q) begin
+      if (d_valid_q && d_read_q) begin
         prev_be_q <= cur_be_rot;
       end
     end
@@ -288,7 +283,7 @@ module bv_lsu_store #(
 
   assign busy_o    = busy_q;
   assign idx_o     = idx_q;
-  assign fin_o     = (finish || last_go) && !kill_i;
+  assign fin_o     = finish && !kill_i;
   assign stopped_o = stop;
   // First byte not written: the first padded beat, or the first beat not started
   always_comb begin
