@@ -1,7 +1,7 @@
-// Pre-translation queue. Memory uops enter in order and stay until they complete from the head.
-// Five pointers walk the entries in program order (translation, ready, load issue, store issue
-// and writeback), and every pointer is pulled back into the surviving entries when commit kills
-// the youngest ones. The engines report their progress here and the entries keep it.
+// Pre-translation queue. Memory uops enter in order and complete from the head. Five pointers
+// walk the entries in program order (translation, ready, load issue, store issue, writeback) and
+// are pulled back into the survivors when commit kills the youngest entries. The ready pointer
+// applies the ordering rules here, and the engines report their progress to the entries.
 module bv_lsu_ptq #(
     parameter bv_pkg::bv_cfg_t Cfg    = bv_pkg::BvDefaultCfg,
     parameter type             uop_t  = bv_pkg::bv_uop_t,
