@@ -54,8 +54,10 @@ make ci
 which runs `make lint` (Verilator `-Wall` and slang on both builds), `make test` (unit
 testbenches, top-level tests and a CI subset of Spike replays under Verilator with assertions
 on), `make elab` (Yosys elaboration of both builds with no latch, loop, undriven or multiply
-driven net) and `make mutants` (the one-line faults of `dv/mutants/mutants.tsv`, each run
-against its test). Tests listed in `doc/known_issues.rst` are run and reported as known
+driven net), `make formal` (SymbiYosys proofs of the three invariants at the reduced size, with
+the same properties run under Verilator) and `make mutants` (the one-line faults of
+`dv/mutants/mutants.tsv`, each run against its test). Lint, test, elab and formal run side by
+side, and the mutants follow. Tests listed in `doc/known_issues.rst` are run and reported as known
 failures without failing the command. `.ci/run`
 installs the packages these use and then runs the same command. `make model` runs the Murphi
 models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
@@ -66,7 +68,7 @@ synthesizes every unit from that checkpoint in its own Yosys run (`SYN_JOBS`, 4 
 the top's glue with the units as black boxes, and then links all netlists in OpenSTA and times
 them as one design, so paths between units are timed whole. Reports go to `build/syn`.
 
-Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, Verible, Python 3. The Spike flow uses
+Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Verible, Python 3. The Spike flow uses
 the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
 packages `spike` and `softfloatpy`.
 
@@ -111,6 +113,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Traces of `make regress` replayed on the final design with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated and stores in order: holds to depth 10 on the memory interface. The last two are bounded (see known issues) | `make formal` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,009 ps (`bv_mask`), before placement, with `bv_perm` and `bv_lsu` not yet timed (see below and the known issues) | `make synth`; `make pnr` is not written |
 
