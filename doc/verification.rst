@@ -436,8 +436,9 @@ not live). The chaining invariant also runs in every top-level test as ``a_no_ea
 CI run
 ------
 
-``make ci`` starts lint, test, elab, mutants and formal side by side (``make -j5
---output-sync=target``), and each stage prints its output whole when it ends. The longest single
+``make ci`` starts lint, test, elab and formal side by side (``make -j4
+--output-sync=target``), and each stage prints its output whole when it ends. The mutants follow
+alone, because their builds beside those of the tests would pass the 23 GB of the build machine. The longest single
 step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
 it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches
 beside it with two jobs each. The top-level tests start as soon as their binary exists and do
