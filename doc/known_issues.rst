@@ -28,7 +28,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. ``make synth`` now runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run ``bv_perm`` was stopped twice by the memory limit of the shared machine and ``bv_lsu`` was still in technology mapping, so those two units and every path through them are untimed. Of the rest, before placement at the slow corner, ``bv_mask`` misses by 2,009 ps, ``bv_commit`` by 1,787 ps, ``bv_scoreboard`` by 1,485 ps, ``bv_issue`` by 1,475 ps, ``bv_fpu`` by 1,442 ps, ``bv_alu`` by 1,372 ps, ``bv_mdu`` by 1,370 ps, each lane by 228 ps and ``bv_vrf`` by 188 ps, and ``bv_mem_if`` meets with 651 ps. Most of these endpoints sit behind one path through six units in a cycle: the mask unit's ``uop_ready_o`` waits on its step handshake, which waits on read arbitration in ``bv_vrf`` and the scoreboard's chaining check, and dispatch in ``bv_issue`` then writes commit, the scoreboard and every unit's queue. The mask datapath adds a ripple chain of about 170 cells that fits its 256-step ``vfirst`` and ``vcpop`` loops. Before the whole design could be timed, ``bv_commit`` alone missed by 596 ps, and its budget sum and report select were restructured, but no path has been fixed since the whole-design figures came in. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
+     - Not met. ``make synth`` runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run the Yosys run of ``bv_perm`` was stopped twice by the memory limit of the shared machine, so ``bv_perm`` and every path through it are untimed. Before placement at the slow corner, ``bv_lsu`` misses by 6,726 ps, ``bv_mask`` by 3,386 ps, ``bv_issue`` by 3,345 ps (one endpoint, the registered ready of the mask unit), ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 2,971 to 2,998 ps, ``bv_mem_if`` by 2,903 ps, each lane by 2,452 ps, ``bv_vrf`` by 2,412 ps and ``bv_scoreboard`` by 2,165 ps, and ``bv_commit`` meets with 342 ps. Fixed: dispatch used to wait on every unit's ready in the same cycle, and the mask unit's ready runs through the register-file arbiter and the scoreboard, so one path crossed six units. ``bv_issue`` now dispatches on each unit's ready of the previous cycle, which took ``bv_commit`` from -4,203 ps with 2,720 failing endpoints to +342 ps. Its cost is that a unit takes at most one micro-op every second cycle (``top:short_stream``). Left: the v0 copy in ``bv_vrf`` forwards a unit's write (1,229 ps) into the 512-step first-active-element loops of the LSU mask check and the 256-step ``vfirst`` and ``vcpop`` loops of the mask datapath, and the mask unit's ready still waits on its step handshake. Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
 
 Features not built
 ------------------

@@ -112,7 +112,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 fail the store-order check, see known issues). Traces of `make regress` replayed on the final design with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,009 ps (`bv_mask`), before placement, with `bv_perm` and `bv_lsu` not yet timed (see below and the known issues) | `make synth`; `make pnr` is not written |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -6,726 ps (`bv_lsu`), before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` is not written |
 
 ### Timing at 400 MHz
 
@@ -120,31 +120,36 @@ Worst setup slack per unit from `make synth` on the default build: ASAP7 RVT cel
 corner against the 2,500 ps clock, before placement, data pins only (the reset and clock nets
 are unbuffered until layout). Ports carry 750 ps of external delay. The netlists of all units
 are linked, so a path is charged to the unit of its endpoint wherever it starts. In the last run
-`bv_perm` was stopped twice by the memory limit of the shared build machine and `bv_lsu` was
-still in technology mapping, so both are black boxes here and no path through them is timed.
+the Yosys run of `bv_perm` was stopped twice by the memory limit of the shared build machine,
+so the timing step was run with `bv_perm` as a black box and no path through it is timed. The
+`bv_issue` netlist is the one after the dispatch change below (`make synth SYN_TOP=bv_issue`).
 
 | Unit | Endpoints | Failing | Worst slack |
 |---|---|---|---|
-| `bv_issue` | 1,880 | 445 | -1,475 ps |
-| `bv_commit` | 2,993 | 2,720 | -1,787 ps |
-| `bv_scoreboard` | 944 | 944 | -1,485 ps |
-| `bv_vrf` | 1,912 | 16 | -188 ps |
-| `bv_mask` | 3,532 | 1,968 | -2,009 ps |
-| `bv_mem_if` | 9,075 | 0 | +651 ps |
-| `bv_alu` | 4,492 | 1,105 | -1,372 ps |
-| `bv_mdu` | 5,860 | 1,105 | -1,370 ps |
-| `bv_fpu` | 7,400 | 1,923 | -1,442 ps |
-| `bv_lane` (each of 4) | 8,873 | 42 | -228 ps |
-| output ports | 726 | 0 | +734 ps |
-| `bv_perm`, `bv_lsu` | not timed | | |
+| `bv_issue` | 1,892 | 1 | -3,345 ps |
+| `bv_commit` | 2,993 | 0 | +342 ps |
+| `bv_scoreboard` | 944 | 112 | -2,165 ps |
+| `bv_vrf` | 1,912 | 188 | -2,412 ps |
+| `bv_mask` | 3,532 | 2,314 | -3,386 ps |
+| `bv_lsu` | 14,323 | 3,950 | -6,726 ps |
+| `bv_mem_if` | 9,075 | 931 | -2,903 ps |
+| `bv_alu` | 4,492 | 835 | -2,987 ps |
+| `bv_mdu` | 5,860 | 836 | -2,998 ps |
+| `bv_fpu` | 7,400 | 844 | -2,971 ps |
+| `bv_lane` (each of 4) | 8,873 | 42 | -2,452 ps |
+| output ports | 726 | 0 | +573 ps |
+| `bv_perm` | not timed | | |
 
-Most failing endpoints sit behind one path that crosses six units in a cycle. The mask unit
-raises `uop_ready_o` from its own step handshake, which waits on the read arbiter in `bv_vrf`
-and the chaining check in `bv_scoreboard`, and those in turn see the reads of the ALU,
-multiplier and FP sequencers and the commit unit's abort. Dispatch in `bv_issue` then writes
-the commit window, the scoreboard and every unit's queue in the same cycle. The permute unit's
-ready has the same form in the RTL but was not timed. The mask datapath also holds a ripple
-chain of about 170 cells, which fits its 256-step `vfirst` and `vcpop` loops. The figures
-include the buffer chains that ABC builds on high-fanout nets. The stock layout flow removes
-those buffers before it buffers the placed design, so paths with long buffer chains read worse
-here than they will after placement.
+Dispatch used to wait on each unit's `uop_ready_o` in the same cycle. The mask unit raises its
+ready from its own step handshake, which waits on the read arbiter in `bv_vrf` and the chaining
+check in `bv_scoreboard`, so one path crossed six units and then wrote the commit window, the
+scoreboard and every unit's queue. `bv_issue` now dispatches on each unit's ready of the
+previous cycle, and a unit that has just received a micro-op waits one cycle before the next.
+That took `bv_commit` from -4,203 ps (2,720 failing endpoints) to +342 ps and left one failing
+endpoint in `bv_issue`, the registered ready of the mask unit. The worst paths left start where
+a unit's write is forwarded into the v0 copy of `bv_vrf` (1,229 ps) and run into the 512-step
+first-active-element loops of the LSU mask check (a ripple of 204 cells) and the 256-step
+`vfirst` and `vcpop` loops of the mask datapath. The figures include the buffer chains that ABC
+builds on high-fanout nets. The stock layout flow removes those buffers before it buffers the
+placed design, so paths with long buffer chains read worse here than they will after
+placement.
