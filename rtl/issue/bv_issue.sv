@@ -105,39 +105,17 @@ module bv_issue
   );
 
   // Dispatch register
-  logic                   disp_valid_q;
-  uop_t                   disp_uop_q;
-  iss2cm_t                disp_iss_q;
-  logic                   unit_ok;
-  logic    [         7:0] ready_by_unit;
-  logic    [NumUnits-1:0] unit_ready_q;
-  logic    [NumUnits-1:0] unit_sent_q;
-  logic    [NumUnits-1:0] unit_sent;
-  logic                   disp_fire;
-  logic                   older_clear;
-  logic                   dec_go;
-
-  // Dispatch looks at each unit's ready of the previous cycle. A unit's ready falls only when it
-  // takes an instruction, so the old value holds, except right after a dispatch to that unit,
-  // which waits one cycle. This keeps the units' ready logic out of the dispatch fan-out.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unit_ready_q <= '0;
-      unit_sent_q  <= '0;
-    end else begin
-      unit_ready_q <= unit_ready_i;
-      unit_sent_q  <= unit_sent;
-    end
-  end
-
-  always_comb begin
-    for (int u = 0; u < NumUnits; u++) begin
-      unit_sent[u] = disp_fire && (disp_uop_q.unit == bv_unit_e'(u));
-    end
-  end
+  logic    disp_valid_q;
+  uop_t    disp_uop_q;
+  iss2cm_t disp_iss_q;
+  logic    unit_ok;
+  logic [7:0] ready_by_unit;
+  logic    disp_fire;
+  logic    older_clear;
+  logic    dec_go;
 
   // UnitNone (index 7) and the unused index 6 need no unit
-  assign ready_by_unit = {2'b11, unit_ready_q & ~unit_sent_q};
+  assign ready_by_unit = {2'b11, unit_ready_i};
   assign unit_ok = ready_by_unit[disp_uop_q.unit];
   assign disp_fire = disp_valid_q && cm2iss_i.tag_free && unit_ok && !cm2iss_i.flush && !hold;
 
@@ -210,13 +188,9 @@ module bv_issue
   assert property (@(posedge clk_i) !rst_ni |-> !issue_ready_o);
   a_disp_has_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> cm2iss_i.tag_free);
-  // The unit is ready in the cycle itself, whatever the registered copy said
-  logic [7:0] ready_live;
-  assign ready_live = {2'b11, unit_ready_i};
-
   a_disp_unit_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    disp_valid_o |-> ready_live[disp_uop_o.unit]);
+    disp_valid_o |-> ready_by_unit[disp_uop_o.unit]);
   a_disp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     disp_valid_q && !disp_fire && !cm2iss_i.flush |=> disp_valid_q && $stable(
