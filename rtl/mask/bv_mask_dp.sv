@@ -32,18 +32,34 @@ module bv_mask_dp
   localparam int unsigned Vlen = Cfg.Vlen;
   localparam int unsigned CountW = 11;
   localparam int unsigned IndexW = $clog2(Dlen) + 1;
+  localparam int unsigned PrefixW = $clog2(MaxElems) + 1;
+  localparam int unsigned ElemLogMax = $clog2(MaxElems);
 
+  // Population count by a balanced adder tree
   function automatic logic [IndexW-1:0] popcount(logic [Dlen-1:0] bits);
-    logic [IndexW-1:0] sum;
-    sum = '0;
-    for (int i = 0; i < Dlen; i++) begin
-      sum = sum + IndexW'(bits[i]);
+    logic [Dlen-1:0][IndexW-1:0] sum;
+    for (int k = 0; k < Dlen; k++) begin
+      sum[k] = IndexW'(bits[k]);
     end
-    return sum;
+    for (int width = Dlen / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        sum[k] = sum[2*k] + sum[2*k+1];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  // Bit positions whose index has bit b set, for the one-hot encoder
+  function automatic logic [Dlen-1:0] index_mask(int unsigned b);
+    logic [Dlen-1:0] mask;
+    for (int unsigned k = 0; k < Dlen; k++) begin
+      mask[k] = ((k >> b) & 1) != 0;
+    end
+    return mask;
   endfunction
 
   // Shared step positions
-  int unsigned bit_base;
+  logic [CountW-1:0] bit_base;
   int unsigned elem_base;
   int unsigned elem_count;
   int unsigned vstart;
@@ -56,11 +72,10 @@ module bv_mask_dp
   logic [MaxElems-1:0] elem_active;
   logic [MaxElems-1:0] elem_src;
   logic [MaxElems-1:0] src_window;
-  logic [Vlen-1:0] v0_window;
 
   assign vstart     = 32'(vstart_i);
   assign vl         = 32'(vl_i);
-  assign bit_base   = 32'(step_i) << DlenLog2;
+  assign bit_base   = CountW'(32'(step_i) << DlenLog2);
   assign elem_base  = 32'(step_i) << elem_log_i;
   assign elem_count = 32'd1 << elem_log_i;
 
@@ -74,22 +89,67 @@ module bv_mask_dp
   end
 
   // Body and active bits of a mask EG
+  // Bit k of the EG is bit_base + k with k below Dlen, so each bound splits into a compare of the
+  // step with the bound's upper bits and a thermometer of its lower bits. This avoids an adder and
+  // a comparator per bit.
+  logic past_start;
+  logic at_start;
+  logic before_end;
+  logic at_end;
+  logic [DlenLog2-1:0] start_bit;
+  logic [DlenLog2-1:0] end_bit;
+
+  assign past_start = 32'(step_i) > (vstart >> DlenLog2);
+  assign at_start   = 32'(step_i) == (vstart >> DlenLog2);
+  assign before_end = 32'(step_i) < (vl >> DlenLog2);
+  assign at_end     = 32'(step_i) == (vl >> DlenLog2);
+  assign start_bit  = DlenLog2'(vstart);
+  assign end_bit    = DlenLog2'(vl);
+
   always_comb begin
     for (int unsigned k = 0; k < Dlen; k++) begin
-      body[k] = ((bit_base + k) >= vstart) && ((bit_base + k) < vl);
+      body[k] = (past_start || (at_start && (k >= 32'(start_bit))))
+          && (before_end || (at_end && (k < 32'(end_bit))));
     end
     active = body & (vm_i ? '1 : v0_bits);
   end
 
-  // Body and active elements of an SEW EG
+  // Body and active elements of an SEW EG, split the same way at elem_log
+  logic elem_past_start;
+  logic elem_at_start;
+  logic elem_before_end;
+  logic elem_at_end;
+  int unsigned elem_start;
+  int unsigned elem_end;
+
+  assign elem_past_start = 32'(step_i) > (vstart >> elem_log_i);
+  assign elem_at_start   = 32'(step_i) == (vstart >> elem_log_i);
+  assign elem_before_end = 32'(step_i) < (vl >> elem_log_i);
+  assign elem_at_end     = 32'(step_i) == (vl >> elem_log_i);
+  assign elem_start      = vstart & (elem_count - 1);
+  assign elem_end        = vl & (elem_count - 1);
+
+  // The element windows of v0 and vs2 are cut once per element size, from the step alone, and
+  // elem_log only selects among them. A shift by elem_base would put a second barrel shifter
+  // behind the first.
   always_comb begin
-    v0_window = v0_i >> elem_base;
+    elem_v0    = '0;
+    src_window = '0;
+    for (int unsigned l = 0; l <= ElemLogMax; l++) begin
+      if (32'(elem_log_i) == l) begin
+        elem_v0    = MaxElems'(v0_i >> (32'(step_i) << l));
+        src_window = MaxElems'(vs2_i >> ((32'(step_i) << l) & (Dlen - 1)));
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned k = 0; k < MaxElems; k++) begin
-      elem_body[k] = (k < elem_count) && ((elem_base + k) >= vstart) && ((elem_base + k) < vl);
-      elem_v0[k]   = v0_window[k];
+      elem_body[k] = (k < elem_count)
+          && (elem_past_start || (elem_at_start && (k >= elem_start)))
+          && (elem_before_end || (elem_at_end && (k < elem_end)));
     end
     elem_active = elem_body & (vm_i ? '1 : elem_v0);
-    src_window  = MaxElems'(vs2_i >> (elem_base & (Dlen - 1)));
     elem_src    = src_window & elem_active;
   end
 
@@ -130,39 +190,41 @@ module bv_mask_dp
   end
 
   // First set bit of the EG
+  // The prefix OR above marks the lowest set bit as one-hot, and OR trees encode it, because a
+  // priority loop over Dlen bits synthesizes to a chain that is far too long for the clock.
+  logic [Dlen-1:0] first_hot;
   logic [IndexW-2:0] lowest;
-  logic              any_set;
+  logic any_set;
+
+  assign first_hot = set_src & ~(seen_incl << 1);
+  assign any_set   = |set_src;
 
   always_comb begin
-    lowest  = '0;
-    any_set = |set_src;
-    for (int k = Dlen - 1; k >= 0; k--) begin
-      if (set_src[k]) begin
-        lowest = (IndexW - 1)'(k);
-      end
+    for (int b = 0; b < IndexW - 1; b++) begin
+      lowest[b] = |(first_hot & index_mask(b));
     end
   end
 
   // Element values: running count for viota, index for vid, by a log-step prefix sum
-  logic [MaxElems-1:0][CountW-1:0] prefix;
+  logic [MaxElems-1:0][PrefixW-1:0] prefix;
   logic [MaxElems-1:0][CountW-1:0] elem_value;
   logic [CountW-1:0] elem_total;
 
   always_comb begin
     for (int k = 0; k < MaxElems; k++) begin
-      prefix[k] = CountW'(elem_src[k]);
+      prefix[k] = PrefixW'(elem_src[k]);
     end
     for (int s = 1; s < MaxElems; s = s * 2) begin
       for (int k = MaxElems - 1; k >= s; k--) begin
         prefix[k] = prefix[k] + prefix[k-s];
       end
     end
-    elem_total = prefix[MaxElems-1];
+    elem_total = CountW'(prefix[MaxElems-1]);
     for (int k = 0; k < MaxElems; k++) begin
       if (op_i == MskId) begin
         elem_value[k] = CountW'(elem_base + 32'(k));
       end else begin
-        elem_value[k] = count_i + ((k == 0) ? '0 : prefix[k-1]);
+        elem_value[k] = count_i + ((k == 0) ? '0 : CountW'(prefix[k-1]));
       end
     end
   end
@@ -224,7 +286,7 @@ module bv_mask_dp
       MskFirst: begin
         found_o = found_i || any_set;
         if (!found_i && any_set) begin
-          first_o = CountW'(bit_base) + CountW'(lowest);
+          first_o = bit_base | CountW'(lowest);
         end
       end
       MskSbf, MskSif, MskSof: begin
@@ -243,5 +305,14 @@ module bv_mask_dp
       end
     endcase
   end
+
+`ifndef SYNTHESIS
+  // The element windows above cover element sizes down to one EG of MaxElems elements
+  always_comb begin
+    if ((op_i == MskIota) || (op_i == MskId)) begin
+      a_elem_log_in_range : assert final (32'(elem_log_i) <= ElemLogMax);
+    end
+  end
+`endif
 
 endmodule
