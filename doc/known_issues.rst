@@ -21,7 +21,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. ``make synth`` runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run the Yosys run of ``bv_perm`` was stopped twice by the memory limit of the shared machine, so ``bv_perm`` and every path through it are untimed. Before placement at the slow corner, ``bv_lsu`` misses by 6,726 ps, ``bv_mask`` by 3,386 ps, ``bv_issue`` by 3,345 ps (one endpoint, the registered ready of the mask unit), ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 2,971 to 2,998 ps, ``bv_mem_if`` by 2,903 ps, each lane by 2,452 ps, ``bv_vrf`` by 2,412 ps and ``bv_scoreboard`` by 2,165 ps, and ``bv_commit`` meets with 342 ps. Fixed: dispatch used to wait on every unit's ready in the same cycle, and the mask unit's ready runs through the register-file arbiter and the scoreboard, so one path crossed six units. ``bv_issue`` now dispatches on each unit's ready of the previous cycle, which took ``bv_commit`` from -4,203 ps with 2,720 failing endpoints to +342 ps. Its cost is that a unit takes at most one micro-op every second cycle (``top:short_stream``). Left: the v0 copy in ``bv_vrf`` forwards a unit's write (1,229 ps) into the 512-step first-active-element loops of the LSU mask check and the 256-step ``vfirst`` and ``vcpop`` loops of the mask datapath, and the mask unit's ready still waits on its step handshake. Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
+     - Not met. ``make synth`` runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run the Yosys run of ``bv_perm`` was stopped twice by the memory limit of the shared machine, so ``bv_perm`` and every path through it are untimed. Before placement at the slow corner, ``bv_lsu`` misses by 6,726 ps, ``bv_mask`` by 3,386 ps, ``bv_issue`` by 3,345 ps (one endpoint, the registered ready of the mask unit), ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 2,971 to 2,998 ps, ``bv_mem_if`` by 2,903 ps, each lane by 2,452 ps, ``bv_vrf`` by 2,412 ps and ``bv_scoreboard`` by 2,165 ps, and ``bv_commit`` meets with 342 ps. These figures time the RTL before three later changes and have not been measured again. In that run ``bv_issue`` dispatched on each unit's ready of the previous cycle, which took ``bv_commit`` from -4,203 ps with 2,720 failing endpoints to +342 ps, because the mask unit's ready came from its step handshake through the register-file arbiter and the scoreboard, so one path crossed six units. That change is not in this release, because a unit could take a micro-op only every second cycle. The mask and permute units raise a registered ready from a second pending slot instead, which removes the same path with no lost cycle, but its effect on ``bv_commit`` and ``bv_issue`` is not measured. The mask datapath's ``vfirst`` and ``vcpop`` loops became trees since, which took ``bv_mask`` alone from -1,586 ps to -235 ps (``make synth SYN_TOP=bv_mask``, every port at 750 ps). Left: the v0 copy in ``bv_vrf`` forwards a unit's write (1,229 ps) into the 512-step first-active-element loop of the LSU mask check, an LSU request passes a scoreboard check and a register-file grant into the write-address queue of ``bv_mem_if`` in one cycle, and ``bv_perm`` has never been timed. Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
 
 Features not built
 ------------------

@@ -125,7 +125,8 @@ are unbuffered until layout). Ports carry 750 ps of external delay. The netlists
 are linked, so a path is charged to the unit of its endpoint wherever it starts. In the last run
 the Yosys run of `bv_perm` was stopped twice by the memory limit of the shared build machine,
 so the timing step was run with `bv_perm` as a black box and no path through it is timed. The
-`bv_issue` netlist is the one after the dispatch change below (`make synth SYN_TOP=bv_issue`).
+`bv_issue` netlist was synthesized alone (`make synth SYN_TOP=bv_issue`) with the dispatch change
+described below.
 
 | Unit | Endpoints | Failing | Worst slack |
 |---|---|---|---|
@@ -143,16 +144,19 @@ so the timing step was run with `bv_perm` as a black box and no path through it 
 | output ports | 726 | 0 | +573 ps |
 | `bv_perm` | not timed | | |
 
-Dispatch used to wait on each unit's `uop_ready_o` in the same cycle. The mask unit raises its
-ready from its own step handshake, which waits on the read arbiter in `bv_vrf` and the chaining
-check in `bv_scoreboard`, so one path crossed six units and then wrote the commit window, the
-scoreboard and every unit's queue. `bv_issue` now dispatches on each unit's ready of the
-previous cycle, and a unit that has just received a micro-op waits one cycle before the next.
-That took `bv_commit` from -4,203 ps (2,720 failing endpoints) to +342 ps and left one failing
-endpoint in `bv_issue`, the registered ready of the mask unit. The worst paths left start where
-a unit's write is forwarded into the v0 copy of `bv_vrf` (1,229 ps) and run into the 512-step
-first-active-element loops of the LSU mask check (a ripple of 204 cells) and the 256-step
-`vfirst` and `vcpop` loops of the mask datapath. The figures include the buffer chains that ABC
-builds on high-fanout nets. The stock layout flow removes those buffers before it buffers the
-placed design, so paths with long buffer chains read worse here than they will after
-placement.
+These figures time the RTL as it stood before three later changes, and the whole design has not
+been timed again since. In that run dispatch also took each unit's ready of the previous cycle,
+which took `bv_commit` from -4,203 ps (2,720 failing endpoints) to +342 ps, because the mask
+unit's ready used to come from its step handshake through the read arbiter in `bv_vrf` and the
+chaining check in `bv_scoreboard`, so one path crossed six units into the commit window, the
+scoreboard and every unit's queue. That dispatch change is not in this release, because it let a
+unit take a micro-op only every second cycle. Instead the mask and permute units now raise a
+registered ready from a second pending slot, which removes the same path without the lost
+cycle, but the commit and issue slack with it has not been measured. The mask datapath's
+256-step `vfirst` and `vcpop` loops were rewritten as trees since, which took `bv_mask` alone
+(`make synth SYN_TOP=bv_mask`, every port at 750 ps) from -1,586 ps to -235 ps. The worst paths
+left in the run above start where a unit's write is forwarded into the v0 copy of `bv_vrf`
+(1,229 ps) and run into the 512-step first-active-element loops of the LSU mask check (a ripple
+of 204 cells). The figures include the buffer chains that ABC builds on high-fanout nets. The
+stock layout flow removes those buffers before it buffers the placed design, so paths with long
+buffer chains read worse here than they will after placement.
