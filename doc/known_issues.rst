@@ -81,6 +81,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - ``unit:lsu`` under Verilator seed 23
+     - ``unit:lsu`` passes with its CI seed and with Verilator seeds 2 to 22 and 24 to 30. With seed 23 it stops at time 537835 on the assertion ``a_ann_with_entry`` of ``bv_lsu`` (a register write announced for an engine whose queue entry is no longer valid). The same stop shows on the design before the queue split and the translation fix, so it is older than both. The cause is not found.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
