@@ -88,8 +88,6 @@ Weaknesses found by reasoning
      - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. No mask, permute or commit RTL changed, so the fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` pass on the current design.
    * - Later changes of the mask and permute units without a design review
      - The two pending slots with a registered dispatch ready, the one-step read of a one-EG slide and the skipped old-destination read of byte-aligned mask steps came after the review of rows DR-28 to DR-41 and have not been through one.
-   * - Length of ``make ci``
-     - ``make ci`` aims at ten minutes, and at half an hour once coverage, formal and mutants are in. The last complete ``.ci/run`` took 43 minutes on 8 cores, shared with other jobs for about half of it. The top-level testbench build (8 to 11 minutes), the unit testbench builds and the mutants that rebuild the top-level testbench (M11, M13) take most of it. ``make ci`` now runs its stages side by side, builds the top-level testbench first on more cores and compiles through ccache, but no complete run of it has been timed: the runs tried shared the machine with other jobs at load averages up to 42 and were stopped in ``make test`` (stage times in the verification plan, section CI run).
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface

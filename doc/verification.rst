@@ -465,41 +465,12 @@ a time across the tree and its mutant copies, to keep the peak memory of the run
 23 GB of the CI machine. The peak was estimated from the sizes of single compiler processes
 (up to 1.4 GB for a top-level file) and not measured.
 
-No complete ``make ci`` has been timed with this schedule. One run in the old serial order and two
-with the stages side by side shared the 8 cores and the memory with other jobs at load averages
-up to 42, and all three were stopped in ``make test``. The third, with ``make formal`` among the
-stages, was stopped after 8 minutes because the memory still free on the machine had fallen
-below 1 GB. The stage times the first two reached are given only to show where the time went,
-and the two columns are not comparable with each other.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 36
-
-   * - Stage
-     - Old order (serial), load 4 to 42
-     - Side by side, load 27 to 42
-   * - ``make lint``
-     - 2 min 33 s
-     - 35 min 31 s
-   * - ``fpu-vectors``, ``fred-vectors``
-     - 4 s
-     - 45 s
-   * - ``spike-ci`` (34 seeds)
-     - 29 s
-     - 3 min 27 s
-   * - Top-level build
-     - started about 38 min after ``make test``
-     - started with ``make test``, not finished after 49 min
-   * - Unit builds
-     - 2 to 17 min each, the FMA testbench not finished after 38 min
-     - 4.5 and 9.6 min for the two that finished
-   * - ``make elab``
-     - not reached
-     - ``bv_vpu`` not finished after 54 min
-   * - ``make mutants``
-     - not reached
-     - first row (M04, killed) after 40 min, its ``unit:mask`` build 39 min
+``.ci/run`` in a fresh clone with an empty HOME took 21 min 43 s on the 8-core machine with
+nothing else running, the apt and venv installs included. Lint, test, elab and formal had all
+ended 8 min 48 s after the start, when the mutants were already running, and the mutants took
+the remaining 13 minutes. The peak memory of the run was not recorded. Runs tried earlier on a
+machine shared with other jobs (load averages up to 42) were stopped in ``make test`` and gave
+no usable stage times.
 
 The C++ optimization level of the model (``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``) and more
 output groups than build jobs were not measured against the test run time, so both stay at
