@@ -21,7 +21,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. ``make synth`` runs on the whole design, one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. In its last run the Yosys run of ``bv_perm`` was stopped twice by the memory limit of the shared machine, so ``bv_perm`` and every path through it are untimed. Before placement at the slow corner, ``bv_lsu`` misses by 6,726 ps, ``bv_mask`` by 3,386 ps, ``bv_issue`` by 3,345 ps (one endpoint, the registered ready of the mask unit), ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 2,971 to 2,998 ps, ``bv_mem_if`` by 2,903 ps, each lane by 2,452 ps, ``bv_vrf`` by 2,412 ps and ``bv_scoreboard`` by 2,165 ps, and ``bv_commit`` meets with 342 ps. These figures time the RTL before three later changes and have not been measured again. In that run ``bv_issue`` dispatched on each unit's ready of the previous cycle, which took ``bv_commit`` from -4,203 ps with 2,720 failing endpoints to +342 ps, because the mask unit's ready came from its step handshake through the register-file arbiter and the scoreboard, so one path crossed six units. That change is not in this release, because a unit could take a micro-op only every second cycle. The mask and permute units raise a registered ready from a second pending slot instead, which removes the same path with no lost cycle, but its effect on ``bv_commit`` and ``bv_issue`` is not measured. The mask datapath's ``vfirst`` and ``vcpop`` loops became trees since, which took ``bv_mask`` alone from -1,586 ps to -235 ps (``make synth SYN_TOP=bv_mask``, every port at 750 ps). Left: the v0 copy in ``bv_vrf`` forwards a unit's write (1,229 ps) into the 512-step first-active-element loop of the LSU mask check, an LSU request passes a scoreboard check and a register-file grant into the write-address queue of ``bv_mem_if`` in one cycle, and ``bv_perm`` has never been timed. Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
+     - Not met. ``make synth`` runs one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. On this release's RTL the timing step was run by hand on the unit netlists while ``bv_lsu`` and ``bv_perm`` were still in synthesis, so both are untimed: ``bv_mask`` misses by 938 ps, ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 739 to 765 ps, each lane by 220 ps, ``bv_vrf`` by 180 ps and ``bv_scoreboard`` by 169 ps, while ``bv_issue`` (+709 ps), ``bv_commit`` (+462 ps) and ``bv_mem_if`` (+716 ps) meet. The failing paths share one chain: the commit unit's abort tag, a sequencer's read request, the register-file arbiter, the scoreboard's chaining check, the mask unit's read request and the arbiter again. ``bv_perm`` has never been timed, because its Yosys run was stopped three times by the memory limit of the shared machine or for time. An earlier whole-design run on older RTL had ``bv_lsu`` at -6,726 ps, through the v0 copy of ``bv_vrf`` that forwards a unit's write in its write cycle into the 512-step first-active-element loop of the LSU mask check, and an LSU request through a scoreboard check and a register-file grant into the write-address queue of ``bv_mem_if``. Fixed since the first whole-design run: the mask and permute units raise a registered dispatch ready from a second pending slot (``bv_commit`` was at -4,203 ps with 2,720 failing endpoints on the path that crossed six units into dispatch), and the mask datapath's ``vfirst`` and ``vcpop`` loops are trees (``bv_mask`` alone, ``make synth SYN_TOP=bv_mask``, from -1,586 ps to -235 ps). Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
 
 Features not built
 ------------------
