@@ -117,7 +117,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated and stores in order: holds to depth 10 on the memory interface. The last two are bounded (see known issues) | `make formal` |
 | Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included | `.ci/run`, `doc/verification.rst` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -938 ps (`bv_mask`) before placement, with `bv_lsu` and `bv_perm` not timed on this RTL (see below and the known issues) | `make synth`; `make pnr` is not written |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -6,742 ps (`bv_lsu`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` is not written |
 
 ### Timing at 400 MHz
 
@@ -125,37 +125,38 @@ Worst setup slack per unit from the netlists of `make synth` on the default buil
 cells at the slow corner against the 2,500 ps clock, before placement, data pins only (the reset
 and clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists
 of all units are linked, so a path is charged to the unit of its endpoint wherever it starts. The
-table is the timing step of `make synth` (`syn/bv_sta.tcl`, run by hand with units whose netlist
-did not exist yet left out) on this release's RTL, taken while the Yosys runs of `bv_lsu` and
-`bv_perm` were still going, so both are black boxes and no path into or through them is timed.
+table is the timing step of `make synth` (`syn/bv_sta.tcl`, run by hand with the one missing
+netlist left out) on this release's RTL, taken while the Yosys run of `bv_perm` was still going,
+so `bv_perm` is a black box and no path into or through it is timed.
 
 | Unit | Endpoints | Failing | Worst slack |
 |---|---|---|---|
 | `bv_issue` | 1,880 | 0 | +709 ps |
 | `bv_commit` | 2,993 | 0 | +462 ps |
-| `bv_mem_if` | 9,075 | 0 | +716 ps |
-| `bv_scoreboard` | 944 | 112 | -169 ps |
-| `bv_vrf` | 1,912 | 16 | -180 ps |
-| `bv_lane` (each of 4) | 8,873 | 69 | -220 ps |
-| `bv_fpu` | 7,400 | 842 | -739 ps |
-| `bv_alu` | 4,492 | 834 | -755 ps |
-| `bv_mdu` | 5,860 | 834 | -765 ps |
-| `bv_mask` | 3,682 | 1,940 | -938 ps |
-| output ports | 726 | 0 | +734 ps |
-| `bv_lsu`, `bv_perm` | not timed | | |
+| `bv_scoreboard` | 944 | 112 | -2,268 ps |
+| `bv_vrf` | 1,912 | 188 | -2,509 ps |
+| `bv_lane` (each of 4) | 8,873 | 69 | -2,549 ps |
+| `bv_mem_if` | 9,075 | 931 | -2,996 ps |
+| `bv_fpu` | 7,400 | 844 | -3,068 ps |
+| `bv_alu` | 4,492 | 835 | -3,084 ps |
+| `bv_mdu` | 5,860 | 836 | -3,094 ps |
+| `bv_mask` | 3,682 | 2,282 | -3,266 ps |
+| `bv_lsu` | 14,539 | 4,031 | -6,742 ps |
+| output ports | 726 | 0 | +557 ps |
+| `bv_perm` | not timed | | |
 
-Most failing endpoints lie on one chain in one cycle: the commit unit's abort tag reaches a
-sequencer's read request, the register-file arbiter and the scoreboard's chaining check, whose
-answer moves the mask unit's read request, which passes the arbiter a second time before the
-grants return to the sequencers, the lane bank addresses and the mask unit's context. Taking the
-scoreboard's view of other units' reads from the previous cycle would cut it. An earlier whole-design run on older RTL, with `bv_lsu` timed, had `bv_lsu` at
--6,726 ps, on the v0 copy in `bv_vrf` that forwards a unit's write in its write cycle into the
-512-step first-active-element loop of the LSU mask check, and on an LSU request that passes a
-scoreboard check and a register-file grant into the write-address queue of `bv_mem_if` in one
-cycle. Since that run the mask and permute units raise a registered dispatch ready from a second
-pending slot, which took the path that crossed six units into the commit window and every queue
-out of dispatch (`bv_commit` was at -4,203 ps with 2,720 failing endpoints), and the mask
-datapath's 256-step `vfirst` and `vcpop` loops became trees. The figures include the buffer
-chains that ABC builds on high-fanout nets. The stock layout flow removes those buffers before
-it buffers the placed design, so paths with long buffer chains read worse here than they will
-after placement.
+Two things cause almost all of it. The v0 copy in `bv_vrf` forwards a unit's write in its write
+cycle, and the LSU's mask check runs that v0 through a 512-step first-active-element loop (268
+cells of the worst path). And the units' read requests, the register-file arbiter and the
+scoreboard's chaining check form one chain in one cycle: a sequencer's request moves the
+scoreboard's answer for the LSU and the mask unit, whose requests pass the arbiter a second time
+before the grants return to the sequencers and the lane bank addresses, so the LSU's late mask
+result reaches every unit. Dropping the v0 forward (a masked reader then starts a cycle later),
+turning the LSU loop into a tree and giving the scoreboard the other units' reads of the previous
+cycle are the cuts to make. Since the first whole-design run the mask and permute units raise a
+registered dispatch ready from a second pending slot, which took a path that crossed six units
+into the commit window and every queue out of dispatch (`bv_commit` went from -4,203 ps to
++462 ps), and the mask datapath's 256-step `vfirst` and `vcpop` loops became trees. The figures
+include the buffer chains that ABC builds on high-fanout nets. The stock layout flow removes
+those buffers before it buffers the placed design, so paths with long buffer chains read worse
+here than they will after placement.
