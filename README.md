@@ -109,7 +109,7 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 11 cycles | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 137 aborts), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5`, `top:karev_abort` |
+| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 142 aborts), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5`, `top:karev_abort` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
