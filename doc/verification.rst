@@ -60,7 +60,7 @@ must be interrupted at least once. The resumed run must end equal to the unbroke
 ``fflags`` included, and the interrupted response must carry ``vstart`` 0 and no flags.
 
 With the FP reductions built, ``top:fred`` runs about 7,200 cycles, ``top:dr9`` about 2,000,
-``top:intr_fred`` about 2,600 and ``top:short_stream`` about 400, each in a few seconds.
+``top:intr_fred`` about 2,600 and ``top:short_stream`` 348, each in a few seconds.
 
 Spike replay
 ------------
@@ -97,8 +97,7 @@ gives the instruction and the first mismatch with its expected and seen values. 
 digest of the generator, the converter and the compiler and Spike options, and it is rebuilt only
 when that digest changes, so a second run replays only.
 
-The requirement asks for the regression in well under an hour on one machine of this kind. The
-measured runs shared their 8 cores with other jobs that kept the load near 20. With 4 jobs,
+The measured runs shared their 8 cores with other jobs that kept the load near 20. With 4 jobs,
 building the 2,000 traces took 46 min of wall time (about 1.15 CPU seconds per seed), and
 replaying them on the integrated design took 24 min (1,480 CPU seconds). A run from scratch
 therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
