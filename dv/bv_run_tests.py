@@ -16,8 +16,9 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique", "-O2"]
-# The top-level build is the longest step of CI, so it gets most of the cores
-TOP_BUILD_JOBS = max(2, (os.cpu_count() or 4) - 2)
+# The top-level build is the longest step of CI, so it gets most of the cores unless
+# BV_TOP_BUILD_JOBS says otherwise (on a machine shared by several builds)
+TOP_BUILD_JOBS = int(os.environ.get("BV_TOP_BUILD_JOBS", max(2, (os.cpu_count() or 4) - 2)))
 UNIT_BUILD_JOBS = 2
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
 
