@@ -354,9 +354,26 @@ is not read. That is the EG below the group for ``vslideup``, and the upper EG o
 
 ``vrgather`` and ``vrgatherei16`` read the whole index group and publish their destination at
 completion. For each destination EG the unit reads the index EG, then for each source EG that
-any index of it selects it reads that source EG and merges the selected bytes. Out-of-range
-indices give zero. ``vcompress`` packs active elements through a running output pointer and a
-one-EG output buffer.
+any index of it selects it reads that source EG and merges the selected bytes through a byte
+crossbar. Each index is split as it is loaded into the source EG it falls in and the element
+inside that EG, so a source step compares only the EG number, and every destination byte picks
+one of the bytes of the source EG. Out-of-range indices give zero.
+
+``vcompress`` turns the mask bits of a source EG into a keep flag per byte and moves every kept
+byte down by the number of dropped bytes below it. The move is made in five steps of 1, 2, 4, 8
+and 16 bytes, each byte taking the step whose bit is set in its own distance. The distance never
+decreases from one kept byte to the next and grows by less than the bytes between them, so two
+kept bytes never land on one place in any step. The packed bytes are appended at the running
+fill of a one-EG window, and every EG that fills up is written.
+
+All datapaths of the permute unit take the active elements of a step from one ``v0`` slice of that
+step's EG, and turn ``vstart``, ``vl`` and the slide offset into element masks by one compare of
+the EG index and a thermometer decode, never by a compare per element. Integer reductions combine
+elements on a partitioned adder. Each 64-bit word is added as 72 bits with a spare bit above every
+byte, which passes the carry on inside an element and stops it at an element boundary. The minimum
+and maximum reductions subtract on the same adder and read the borrow of each element from the
+spare bit above its top byte. The butterfly fold and the final combine with ``vs1[0]`` share a
+second such adder.
 
 Integer reductions and ``vfredusum`` and ``vfwredusum`` use a fixed order, which the checker
 reproduces exactly. Inactive elements (masked off or past ``vl``) are replaced by the identity of

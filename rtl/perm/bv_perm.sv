@@ -59,6 +59,7 @@ module bv_perm
 
   localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
   localparam int unsigned DlenBytes = Dlen / 8;
+  localparam int unsigned MaxElems = Dlen / 8;
   localparam int unsigned EprLog2 = $clog2(bv_pkg::egs_per_reg(Cfg));
   localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned VlW = UopVlW;
@@ -454,6 +455,26 @@ module bv_perm
   // Datapaths, in the context of the returning step
   assign out_ctx = ctx_q[out_info.ctx];
 
+  // v0 bits of the returning step's EG, one per element, taken as an aligned slice of v0
+  logic [MaxElems-1:0] v0_elems;
+
+  always_comb begin
+    logic [  Cfg.Vlen/MaxElems-1:0][  MaxElems-1:0] slice8;
+    logic [2*Cfg.Vlen/MaxElems-1:0][MaxElems/2-1:0] slice16;
+    logic [4*Cfg.Vlen/MaxElems-1:0][MaxElems/4-1:0] slice32;
+    logic [8*Cfg.Vlen/MaxElems-1:0][MaxElems/8-1:0] slice64;
+    slice8  = v0_i;
+    slice16 = v0_i;
+    slice32 = v0_i;
+    slice64 = v0_i;
+    case (out_ctx.uop.sew)
+      2'd0: v0_elems = slice8[$clog2(Cfg.Vlen/MaxElems)'(out_info.step)];
+      2'd1: v0_elems = MaxElems'(slice16[$clog2(2*Cfg.Vlen/MaxElems)'(out_info.step)]);
+      2'd2: v0_elems = MaxElems'(slice32[$clog2(4*Cfg.Vlen/MaxElems)'(out_info.step)]);
+      default: v0_elems = MaxElems'(slice64[$clog2(8*Cfg.Vlen/MaxElems)'(out_info.step)]);
+    endcase
+  end
+
   // Slides, scalar moves and copies
   assign src_new = out_info.src_valid ? out_opnd[OpndVs2] : '0;
 
@@ -479,7 +500,7 @@ module bv_perm
       .scalar_i  (out_ctx.uop.scalar),
       .src_new_i (src_new),
       .src_prev_i(src_prev),
-      .v0_i      (v0_i),
+      .v0_elems_i(v0_elems),
       .data_o    (slide_data),
       .be_o      (slide_be)
   );
@@ -520,7 +541,7 @@ module bv_perm
       .step_i      (out_info.step),
       .vs1_i       (out_opnd[OpndVs1][63:0]),
       .vs2_i       (out_opnd[OpndVs2]),
-      .v0_i        (v0_i),
+      .v0_elems_i  (v0_elems),
       .fold_i      (red_fold_q && !red_fp),
       .done_o      (int_done),
       .data_o      (int_data),
@@ -562,7 +583,7 @@ module bv_perm
       .frm_i       (out_ctx.uop.frm),
       .vs1_i       (out_opnd[OpndVs1][63:0]),
       .vs2_i       (out_opnd[OpndVs2]),
-      .v0_i        (v0_i),
+      .v0_elems_i  (v0_elems),
       .done_o      (fred_done),
       .data_o      (fred_data),
       .be_o        (fred_be),
@@ -612,7 +633,7 @@ module bv_perm
       .vlmax_i     (out_ctx.vlmax),
       .elem_log_i  (out_ctx.elem_log),
       .scalar_i    (out_ctx.uop.scalar),
-      .v0_i        (v0_i),
+      .v0_elems_i  (v0_elems),
       .step_valid_i(gather_step),
       .step_first_i(out_info.first),
       .step_index_i(out_info.index),

@@ -19,18 +19,18 @@ module bv_perm_fred
     input  logic step_go_i,
 
     // Returning source EG
-    input logic                                step_valid_i,
-    input logic                                step_first_i,
-    input logic                                step_last_i,
-    input logic        [            StepW-1:0] step_i,
-    input bv_perm_op_e                         op_i,
-    input logic        [                  1:0] sew_i,
-    input logic                                vm_i,
-    input logic        [           UopVlW-1:0] vl_i,
-    input logic        [                  2:0] frm_i,
-    input logic        [                 63:0] vs1_i,
-    input logic        [bv_pkg::dlen(Cfg)-1:0] vs2_i,
-    input logic        [         Cfg.Vlen-1:0] v0_i,
+    input logic                                  step_valid_i,
+    input logic                                  step_first_i,
+    input logic                                  step_last_i,
+    input logic        [              StepW-1:0] step_i,
+    input bv_perm_op_e                           op_i,
+    input logic        [                    1:0] sew_i,
+    input logic                                  vm_i,
+    input logic        [             UopVlW-1:0] vl_i,
+    input logic        [                    2:0] frm_i,
+    input logic        [                   63:0] vs1_i,
+    input logic        [  bv_pkg::dlen(Cfg)-1:0] vs2_i,
+    input logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,    // v0 bits of this EG
 
     // Element 0 of vd
     output logic                           done_o,
@@ -136,12 +136,12 @@ module bv_perm_fred
   assign arrive_ident = identity(arrive_op, arrive_dbl, frm_i);
 
   always_comb begin
-    int unsigned base;
-    int unsigned count;
-    count = (sew_i == 2'd3) ? Words : Singles;
-    base  = (sew_i == 2'd3) ? (32'(step_i) << WordsLog2) : (32'(step_i) << SinglesLog2);
-    for (int unsigned k = 0; k < Singles; k++) begin
-      arrive_active[k] = (k < count) && ((base + k) < 32'(vl_i)) && (vm_i || v0_i[base+k]);
+    logic [LogW-1:0] elem_log;
+    elem_log = (sew_i == 2'd3) ? LogW'(WordsLog2) : LogW'(SinglesLog2);
+    arrive_active = Singles'(elems_below(ElemW'(vl_i), step_i, elem_log)) &
+        Singles'(v0_elems_i | {(Dlen / 8) {vm_i}});
+    if (sew_i == 2'd3) begin
+      arrive_active[Singles-1:Words] = '0;
     end
   end
 
@@ -238,7 +238,7 @@ module bv_perm_fred
   logic fold_shift;
   logic [Dlen-1:0] fold_src;
 
-  assign fold_src = acc_cur >> ((32'(fold_half_q) << 5) << cfg_dbl_q);
+  assign fold_src = cfg_dbl_q ? (acc_cur >> {fold_half_q, 6'b0}) : (acc_cur >> {fold_half_q, 5'b0});
 
   always_comb begin
     add_valid  = 1'b0;

@@ -1,25 +1,26 @@
 // Gather and compress datapath of the permute unit.
 // vrgather loads the indices of one destination EG, then sweeps every source EG of vs2 and
-// fills each destination element whose index falls in that EG through a byte crossbar; the EG
-// is written after the last source EG. vcompress packs the selected elements of each source EG
-// with a prefix count and appends them to a two-EG window, writing every EG that fills up.
+// fills each destination element whose index falls in that EG through a byte crossbar, and the
+// EG is written after the last source EG. vcompress packs the selected bytes of each source EG
+// with a log-step compress network and appends them to a two-EG window, writing every EG that
+// fills up.
 module bv_perm_gather
   import bv_pkg::*;
   import bv_perm_pkg::*;
 #(
     parameter bv_cfg_t Cfg = BvDefaultCfg
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input bv_perm_op_e                op_i,
-    input logic        [         1:0] sew_i,
-    input logic                       vm_i,
-    input logic        [  UopVlW-1:0] vl_i,
-    input logic        [  UopVlW-1:0] vstart_i,
-    input logic        [   ElemW-1:0] vlmax_i,
-    input logic        [    LogW-1:0] elem_log_i,
-    input logic        [        63:0] scalar_i,
-    input logic        [Cfg.Vlen-1:0] v0_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input bv_perm_op_e                           op_i,
+    input logic        [                    1:0] sew_i,
+    input logic                                  vm_i,
+    input logic        [             UopVlW-1:0] vl_i,
+    input logic        [             UopVlW-1:0] vstart_i,
+    input logic        [              ElemW-1:0] vlmax_i,
+    input logic        [               LogW-1:0] elem_log_i,
+    input logic        [                   63:0] scalar_i,
+    input logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,  // v0 bits of the destination EG
 
     // Step with its operands
     input logic                         step_valid_i,
@@ -41,11 +42,11 @@ module bv_perm_gather
 
   localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
   localparam int unsigned DlenBytes = Dlen / 8;
-  localparam int unsigned DlenLog2 = $clog2(Dlen);
   localparam int unsigned MaxElems = Dlen / 8;
   localparam int unsigned HalfEntries = Dlen / 16;
   localparam int unsigned IndexW = 11;
-  localparam int unsigned FillW = $clog2(MaxElems) + 1;
+  localparam int unsigned ByteW = $clog2(DlenBytes);
+  localparam int unsigned FillW = ByteW + 1;
 
   logic is_compress;
   logic is_scalar_index;
@@ -55,11 +56,13 @@ module bv_perm_gather
   assign is_scalar_index = (op_i == PrmRgatherVx);
   assign is_ei16         = (op_i == PrmRgatherei16);
 
-  int unsigned elem_count;
-  int unsigned dest_base;
+  logic [MaxElems-1:0] in_count;
 
-  assign elem_count = 32'd1 << elem_log_i;
-  assign dest_base  = 32'(step_dest_i) << elem_log_i;
+  always_comb begin
+    for (int unsigned k = 0; k < MaxElems; k++) begin
+      in_count[k] = (k >> elem_log_i) == 0;
+    end
+  end
 
   // Index of one element at SEW from an EG
   function automatic logic [63:0] elem_at(logic [Dlen-1:0] eg, int unsigned k, logic [1:0] sew);
@@ -71,28 +74,50 @@ module bv_perm_gather
     endcase
   endfunction
 
-  // Index registers of the destination EG in progress
-  logic [MaxElems-1:0][IndexW-1:0] index_q;
+  // Split index: the source EG it falls in and the element inside that EG
+  function automatic logic [StepW-1:0] index_eg(logic [IndexW-1:0] index, logic [LogW-1:0] log);
+    return StepW'(index >> log);
+  endfunction
+
+  function automatic logic [ByteW-1:0] index_elem(logic [IndexW-1:0] index, logic [LogW-1:0] log);
+    return ByteW'(index & ((IndexW'(1) << log) - 1'b1));
+  endfunction
+
+  // Index registers of the destination EG in progress, kept split
+  logic [MaxElems-1:0][ StepW-1:0] index_eg_q;
+  logic [MaxElems-1:0][ ByteW-1:0] index_elem_q;
   logic [MaxElems-1:0]             index_ok_q;
 
   logic [MaxElems-1:0][IndexW-1:0] index_next;
   logic [MaxElems-1:0]             index_ok_next;
   logic [MaxElems-1:0]             index_load;
 
+  // Position of the destination EG inside its 16-bit index EG, in quarters of the index EG
+  logic [         1:0]             index_quarter;
+
+  assign index_quarter = 2'((32'(step_dest_i) << elem_log_i) >> $clog2(HalfEntries / 4));
+
   always_comb begin
+    logic [HalfEntries-1:0][15:0] halves;
+    halves = vs1_i;
     for (int unsigned k = 0; k < MaxElems; k++) begin
       logic [63:0] value;
-      int unsigned position;
-      position = dest_base + k;
       if (is_ei16) begin
-        value         = 64'(vs1_i[(position&(HalfEntries-1))*16+:16]);
-        index_load[k] = (position >> (DlenLog2 - 4)) == 32'(step_src_i);
+        case (index_quarter)
+          2'd0: value = 64'(halves[k%HalfEntries]);
+          2'd1: value = 64'(halves[(k+HalfEntries/4)%HalfEntries]);
+          2'd2: value = 64'(halves[(k+HalfEntries/2)%HalfEntries]);
+          default: value = 64'(halves[(k+3*HalfEntries/4)%HalfEntries]);
+        endcase
+        // At SEW 8 half of the destination elements take their indices from each index EG
+        index_load[k] = !in_count[HalfEntries] ||
+            ((k >> $clog2(HalfEntries)) == (32'(step_src_i) & 1));
       end else begin
         value         = elem_at(vs1_i, k, sew_i);
         index_load[k] = 1'b1;
       end
       index_next[k]    = IndexW'(value);
-      index_ok_next[k] = (value < 64'(vlmax_i));
+      index_ok_next[k] = (value[63:IndexW] == '0) && (ElemW'(value[IndexW-1:0]) < vlmax_i);
     end
   end
 
@@ -112,33 +137,55 @@ module bv_perm_gather
     if (step_valid_i && step_index_i) begin
       for (int k = 0; k < MaxElems; k++) begin
         if (index_load[k]) begin
-          index_q[k] <= index_next[k];
+          index_eg_q[k]   <= index_eg(index_next[k], elem_log_i);
+          index_elem_q[k] <= index_elem(index_next[k], elem_log_i);
         end
       end
     end
   end
 
-  // Byte crossbar from the source EG
-  logic [MaxElems-1:0][IndexW-1:0] index;
-  logic [MaxElems-1:0]             hit;
-  logic [    Dlen-1:0]             picked;
+  // Hit per destination element and source byte per destination byte
+  logic [ MaxElems-1:0]            hit;
+  logic [ MaxElems-1:0][ByteW-1:0] pick_elem;
+  logic [DlenBytes-1:0]            byte_hit;
+  logic [DlenBytes-1:0][ByteW-1:0] byte_sel;
+  logic [DlenBytes-1:0][      7:0] source_bytes;
+  logic [     Dlen-1:0]            picked;
+  logic                            scalar_ok;
+
+  assign scalar_ok    = (scalar_i[63:IndexW] == '0) && (ElemW'(scalar_i[IndexW-1:0]) < vlmax_i);
+  assign source_bytes = vs2_i;
 
   always_comb begin
     for (int unsigned k = 0; k < MaxElems; k++) begin
       if (is_scalar_index) begin
-        index[k] = IndexW'(scalar_i);
-        hit[k]   = (scalar_i < 64'(vlmax_i)) && ((scalar_i >> elem_log_i) == 64'(step_src_i));
+        hit[k] = scalar_ok && (index_eg(IndexW'(scalar_i), elem_log_i) == step_src_i);
+        pick_elem[k] = index_elem(IndexW'(scalar_i), elem_log_i);
       end else begin
-        index[k] = index_q[k];
-        hit[k]   = index_ok_q[k] && ((32'(index_q[k]) >> elem_log_i) == 32'(step_src_i));
+        hit[k] = index_ok_q[k] && (index_eg_q[k] == step_src_i);
+        pick_elem[k] = index_elem_q[k];
       end
     end
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      int unsigned k;
-      int unsigned source_byte;
-      k = b >> sew_i;
-      source_byte = ((32'(index[k]) & (elem_count - 1)) << sew_i) + (b & ((32'd1 << sew_i) - 1));
-      picked[b*8+:8] = vs2_i[(source_byte&(DlenBytes-1))*8+:8];
+      case (sew_i)
+        2'd0: begin
+          byte_hit[b] = hit[b];
+          byte_sel[b] = pick_elem[b];
+        end
+        2'd1: begin
+          byte_hit[b] = hit[b/2];
+          byte_sel[b] = ByteW'({pick_elem[b/2], 1'(b)});
+        end
+        2'd2: begin
+          byte_hit[b] = hit[b/4];
+          byte_sel[b] = ByteW'({pick_elem[b/4], 2'(b)});
+        end
+        default: begin
+          byte_hit[b] = hit[b/8];
+          byte_sel[b] = ByteW'({pick_elem[b/8], 3'(b)});
+        end
+      endcase
+      picked[b*8+:8] = source_bytes[byte_sel[b]];
     end
   end
 
@@ -151,7 +198,7 @@ module bv_perm_gather
 
   always_comb begin
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      if (hit[b>>sew_i]) begin
+      if (byte_hit[b]) begin
         gather_next[b*8+:8] = picked[b*8+:8];
       end else begin
         gather_next[b*8+:8] = first_src ? 8'h00 : gather_q[b*8+:8];
@@ -166,79 +213,118 @@ module bv_perm_gather
   end
 
   // Body and mask of the destination EG
+  logic [ MaxElems-1:0] dest_active;
   logic [DlenBytes-1:0] gather_be;
-  logic [ Cfg.Vlen-1:0] v0_window;
+
+  assign dest_active = in_count & MaxElems'(elems_below(
+      ElemW'(vl_i), step_dest_i, elem_log_i
+  )) & ~MaxElems'(elems_below(
+      ElemW'(vstart_i), step_dest_i, elem_log_i
+  )) & (v0_elems_i | {MaxElems{vm_i}});
 
   always_comb begin
-    v0_window = v0_i >> dest_base;
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      int unsigned k;
-      k = b >> sew_i;
-      gather_be[b] = ((dest_base + k) >= 32'(vstart_i)) && ((dest_base + k) < 32'(vl_i))
-          && (vm_i || v0_window[k]);
+      gather_be[b] = dest_active[b>>sew_i];
     end
   end
 
-  // Compress: selected elements and their packed positions
-  int unsigned                           src_base;
-  logic        [    Dlen-1:0]            select_window;
-  logic        [MaxElems-1:0]            select;
-  logic        [MaxElems-1:0][FillW-1:0] position;
-  logic        [   FillW-1:0]            selected;
-  logic        [    Dlen-1:0]            packed_data;
+  // Compress: mask bits of the source EG, from the aligned window of the mask EG in vs1
+  logic [MaxElems-1:0] select_window;
+  logic [MaxElems-1:0] select;
 
   always_comb begin
-    src_base      = 32'(step_src_i) << elem_log_i;
-    select_window = vs1_i >> (src_base & (Dlen - 1));
-    for (int unsigned k = 0; k < MaxElems; k++) begin
-      select[k] = select_window[k] && (k < elem_count) && ((src_base + k) < 32'(vl_i));
+    logic [  Dlen/MaxElems-1:0][  MaxElems-1:0] chunk8;
+    logic [2*Dlen/MaxElems-1:0][MaxElems/2-1:0] chunk16;
+    logic [4*Dlen/MaxElems-1:0][MaxElems/4-1:0] chunk32;
+    logic [8*Dlen/MaxElems-1:0][MaxElems/8-1:0] chunk64;
+    chunk8  = vs1_i;
+    chunk16 = vs1_i;
+    chunk32 = vs1_i;
+    chunk64 = vs1_i;
+    case (sew_i)
+      2'd0: select_window = MaxElems'(chunk8[$clog2(Dlen/MaxElems)'(step_src_i)]);
+      2'd1: select_window = MaxElems'(chunk16[$clog2(2*Dlen/MaxElems)'(step_src_i)]);
+      2'd2: select_window = MaxElems'(chunk32[$clog2(4*Dlen/MaxElems)'(step_src_i)]);
+      default: select_window = MaxElems'(chunk64[$clog2(8*Dlen/MaxElems)'(step_src_i)]);
+    endcase
+  end
+
+  assign select = select_window & in_count & MaxElems'(elems_below(
+      ElemW'(vl_i), step_src_i, elem_log_i
+  ));
+
+  // Each selected byte moves down by the number of dropped bytes below it. The moves are made
+  // by 1, 2, 4, 8 and 16 bytes in turn, which never lets two kept bytes meet.
+  logic [DlenBytes-1:0]            keep;
+  logic [DlenBytes-1:0][FillW-1:0] dropped;
+  logic [    FillW-1:0]            kept_bytes;
+  logic [     Dlen-1:0]            packed_data;
+
+  always_comb begin
+    for (int unsigned b = 0; b < DlenBytes; b++) begin
+      keep[b]    = select[b>>sew_i];
+      dropped[b] = FillW'(!keep[b]);
     end
 
-    // Log-step prefix count of the selected elements
-    for (int unsigned k = 0; k < MaxElems; k++) begin
-      position[k] = FillW'(select[k]);
-    end
-    for (int unsigned s = 1; s < MaxElems; s = s * 2) begin
-      for (int unsigned k = MaxElems - 1; k >= s; k--) begin
-        position[k] = position[k] + position[k-s];
+    // Log-step prefix count of the dropped bytes
+    for (int unsigned s = 1; s < DlenBytes; s = s * 2) begin
+      for (int unsigned b = DlenBytes - 1; b >= s; b--) begin
+        dropped[b] = dropped[b] + dropped[b-s];
       end
     end
-    selected = position[MaxElems-1];
+    kept_bytes = FillW'(DlenBytes) - dropped[DlenBytes-1];
+  end
 
-    packed_data = '0;
+  always_comb begin
+    logic [DlenBytes-1:0]            valid;
+    logic [DlenBytes-1:0][ByteW-1:0] shift;
+    logic [DlenBytes-1:0][      7:0] data;
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      int unsigned slot;
-      slot = b >> sew_i;
-      for (int unsigned k = 0; k < MaxElems; k++) begin
-        if (select[k] && (32'(position[k]) == slot + 1) && (k < elem_count)) begin
-          packed_data[b*8+:8] = vs2_i[(((k<<sew_i)+(b&((32'd1<<sew_i)-1)))&(DlenBytes-1))*8+:8];
+      valid[b] = keep[b];
+      shift[b] = ByteW'(dropped[b]);
+      data[b]  = vs2_i[b*8+:8];
+    end
+    for (int unsigned s = 0; s < ByteW; s++) begin
+      for (int unsigned b = 0; b < DlenBytes; b++) begin
+        if (((b + (1 << s)) < DlenBytes) && valid[b+(1<<s)] && shift[b+(1<<s)][s]) begin
+          valid[b] = 1'b1;
+          shift[b] = shift[b+(1<<s)];
+          data[b]  = data[b+(1<<s)];
+        end else if (!(valid[b] && !shift[b][s])) begin
+          valid[b] = 1'b0;
         end
       end
     end
-  end
-
-  // Compress window: fill_q elements wait in window_q for the next destination EG
-  logic        [  Dlen-1:0] window_q;
-  logic        [ FillW-1:0] fill_q;
-  logic        [ FillW-1:0] fill;
-  logic        [       4:0] write_q;
-  logic        [       4:0] write;
-  logic        [2*Dlen-1:0] merged;
-  int unsigned              fill_total;
-
-  logic        [  Dlen-1:0] window_kept;
-
-  always_comb begin
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      window_kept[b*8+:8] = ((b >> sew_i) < 32'(fill)) ? window_q[b*8+:8] : 8'h00;
+      packed_data[b*8+:8] = valid[b] ? data[b] : 8'h00;
     end
   end
 
-  assign fill = step_first_i ? '0 : fill_q;
+  // Compress window: fill_q bytes wait in window_q for the next destination EG
+  logic [     Dlen-1:0] window_q;
+  logic [    FillW-1:0] fill_q;
+  logic [    FillW-1:0] fill;
+  logic [          4:0] write_q;
+  logic [          4:0] write;
+  logic [   2*Dlen-1:0] merged;
+  logic [      FillW:0] fill_total;
+  logic                 fill_full;
+  logic [     Dlen-1:0] window_kept;
+  logic [DlenBytes-1:0] window_be;
+
+  assign fill  = step_first_i ? '0 : fill_q;
   assign write = step_first_i ? '0 : write_q;
-  assign merged     = {{Dlen{1'b0}}, window_kept}
-      | ({{Dlen{1'b0}}, packed_data} << ((32'(fill) << sew_i) * 8));
-  assign fill_total = 32'(fill) + 32'(selected);
+
+  always_comb begin
+    for (int unsigned b = 0; b < DlenBytes; b++) begin
+      window_be[b] = FillW'(b) < fill;
+      window_kept[b*8+:8] = window_be[b] ? window_q[b*8+:8] : 8'h00;
+    end
+  end
+
+  assign merged     = {{Dlen{1'b0}}, window_kept} | ({{Dlen{1'b0}}, packed_data} << {fill, 3'b000});
+  assign fill_total = (FillW + 1)'(fill) + (FillW + 1)'(kept_bytes);
+  assign fill_full  = fill_total >= (FillW + 1)'(DlenBytes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,8 +334,8 @@ module bv_perm_gather
       if (step_flush_i) begin
         fill_q  <= '0;
         write_q <= write;
-      end else if (fill_total >= elem_count) begin
-        fill_q  <= FillW'(fill_total - elem_count);
+      end else if (fill_full) begin
+        fill_q  <= FillW'(fill_total - (FillW + 1)'(DlenBytes));
         write_q <= write + 1'b1;
       end else begin
         fill_q  <= FillW'(fill_total);
@@ -260,7 +346,7 @@ module bv_perm_gather
 
   always_ff @(posedge clk_i) begin
     if (step_valid_i && is_compress && !step_flush_i) begin
-      window_q <= (fill_total >= elem_count) ? merged[2*Dlen-1:Dlen] : merged[Dlen-1:0];
+      window_q <= fill_full ? merged[2*Dlen-1:Dlen] : merged[Dlen-1:0];
     end
   end
 
@@ -275,11 +361,9 @@ module bv_perm_gather
       if (step_flush_i) begin
         push_o      = step_valid_i && (fill != '0);
         push_data_o = window_kept;
-        for (int unsigned b = 0; b < DlenBytes; b++) begin
-          push_be_o[b] = (b >> sew_i) < 32'(fill);
-        end
+        push_be_o   = window_be;
       end else begin
-        push_o      = step_valid_i && (fill_total >= elem_count);
+        push_o      = step_valid_i && fill_full;
         push_data_o = merged[Dlen-1:0];
         push_be_o   = '1;
       end
@@ -287,5 +371,10 @@ module bv_perm_gather
       push_o = step_valid_i && !step_index_i && step_last_i;
     end
   end
+
+`ifndef SYNTHESIS
+  a_fill_below_eg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q < FillW'(DlenBytes));
+`endif
 
 endmodule

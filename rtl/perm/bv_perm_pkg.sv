@@ -37,6 +37,23 @@ package bv_perm_pkg;
     logic [StepW-1:0] sub;         // gather: source or index EG
   } step_t;
 
+  // Elements k of EG step, at 2^elem_log elements per EG, whose index (step << elem_log) + k is
+  // below limit. One compare of the EG index and a thermometer decode, never a compare per element.
+  localparam int unsigned MaxEgElems = 64;  // elements per EG at SEW 8 and DLEN up to 512
+
+  function automatic logic [MaxEgElems-1:0] elems_below(
+      logic [ElemW-1:0] limit, logic [StepW-1:0] step, logic [LogW-1:0] elem_log);
+    logic [ElemW-1:0] limit_eg;
+    logic [ElemW-1:0] limit_elem;
+    logic [MaxEgElems-1:0] below;
+    limit_eg   = limit >> elem_log;
+    limit_elem = limit & ((ElemW'(1) << elem_log) - 1);
+    for (int unsigned k = 0; k < MaxEgElems; k++) begin
+      below[k] = (limit_eg > ElemW'(step)) || ((limit_eg == ElemW'(step)) && (ElemW'(k) < limit_elem));
+    end
+    return below;
+  endfunction
+
   // Physical EG of EG index of register vreg, with 2^epr_log2 EGs per register
   function automatic logic [RegEgW-1:0] reg_eg(logic [4:0] vreg, logic [StepW-1:0] index,
                                                int unsigned epr_log2);

@@ -20,7 +20,7 @@ module bv_perm_red
     input  logic        [              StepW-1:0] step_i,
     input  logic        [                   63:0] vs1_i,
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] vs2_i,
-    input  logic        [           Cfg.Vlen-1:0] v0_i,
+    input  logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,    // v0 bits of this EG
     input  logic                                  fold_i,
     output logic                                  done_o,
     output logic        [  bv_pkg::dlen(Cfg)-1:0] data_o,
@@ -31,7 +31,6 @@ module bv_perm_red
   localparam int unsigned DlenBytes = Dlen / 8;
   localparam int unsigned DlenLog2 = $clog2(Dlen);
   localparam int unsigned MaxElems = Dlen / 8;
-  localparam int unsigned Vlen = Cfg.Vlen;
   localparam int unsigned LevelW = 3;
 
   logic       widen;
@@ -42,70 +41,58 @@ module bv_perm_red
   assign widen_signed = (op_i == PrmWredsum);
   assign work_sew     = widen ? sew_i + 2'd1 : sew_i;
 
-  // One element of the operation on sign- or zero-extended 64-bit values
-  function automatic logic [63:0] elem_op(bv_perm_op_e op, logic [63:0] a, logic [63:0] b);
-    case (op)
-      PrmRedand:  return a & b;
-      PrmRedor:   return a | b;
-      PrmRedxor:  return a ^ b;
-      PrmRedminu: return (a < b) ? a : b;
-      PrmRedmin:  return ($signed(a) < $signed(b)) ? a : b;
-      PrmRedmaxu: return (a > b) ? a : b;
-      PrmRedmax:  return ($signed(a) > $signed(b)) ? a : b;
-      default:    return a + b;
-    endcase
-  endfunction
-
-  // Element-wise operation over a whole EG at element width 8 << ew
+  // Element-wise operation over a whole EG at element width 8 << ew. Every 64-bit word is added
+  // as 72 bits with a spare bit above each byte: the spare bit passes the carry on inside an
+  // element and stops it at an element boundary, where it also takes the element's carry out.
+  // Min and max subtract on the same adder and read the borrow from there.
   function automatic logic [Dlen-1:0] simd_op(bv_perm_op_e op, logic [1:0] ew, logic [Dlen-1:0] a,
                                               logic [Dlen-1:0] b);
     logic [Dlen-1:0] r;
-    logic signed_ext;
-    signed_ext = (op == PrmRedmin) || (op == PrmRedmax);
-    r = '0;
-    case (ew)
-      2'd0: begin
-        for (int k = 0; k < Dlen / 8; k++) begin
-          r[k*8+:8] = 8'(elem_op(
-              op,
-              signed_ext ? 64'($signed(
-                  a[k*8+:8]
-              )) : 64'(a[k*8+:8]),
-              signed_ext ? 64'($signed(
-                  b[k*8+:8])) : 64'(b[k*8+:8])
-          ));
-        end
+    logic subtract;
+    logic signed_cmp;
+    subtract   = op inside {PrmRedminu, PrmRedmin, PrmRedmaxu, PrmRedmax};
+    signed_cmp = op inside {PrmRedmin, PrmRedmax};
+    for (int unsigned w = 0; w < Dlen / 64; w++) begin
+      logic [71:0] wide_a;
+      logic [71:0] wide_b;
+      logic [71:0] sum;
+      logic [ 7:0] less;
+      for (int unsigned j = 0; j < 8; j++) begin
+        logic top;
+        top = ((j + 1) & ((1 << ew) - 1)) == 0;
+        wide_a[9*j+:8] = a[64*w+8*j+:8];
+        wide_b[9*j+:8] = subtract ? ~b[64*w+8*j+:8] : b[64*w+8*j+:8];
+        wide_a[9*j+8] = subtract || !top;
+        wide_b[9*j+8] = subtract && top;
       end
-      2'd1: begin
-        for (int k = 0; k < Dlen / 16; k++) begin
-          r[k*16+:16] = 16'(elem_op(
-              op,
-              signed_ext ? 64'($signed(
-                  a[k*16+:16]
-              )) : 64'(a[k*16+:16]),
-              signed_ext ? 64'($signed(
-                  b[k*16+:16])) : 64'(b[k*16+:16])
-          ));
-        end
+      sum = wide_a + wide_b + 72'(subtract);
+
+      // Borrow of each element, seen from every byte of it
+      for (int unsigned j = 0; j < 8; j++) begin
+        logic [2:0] top_byte;
+        logic a_sign;
+        logic b_sign;
+        top_byte = 3'(j) | 3'((1 << ew) - 1);
+        a_sign   = a[64*w+8*top_byte+7];
+        b_sign   = b[64*w+8*top_byte+7];
+        less[j]  = (signed_cmp && (a_sign != b_sign)) ? a_sign : !sum[9*top_byte+8];
       end
-      2'd2: begin
-        for (int k = 0; k < Dlen / 32; k++) begin
-          r[k*32+:32] = 32'(elem_op(
-              op,
-              signed_ext ? 64'($signed(
-                  a[k*32+:32]
-              )) : 64'(a[k*32+:32]),
-              signed_ext ? 64'($signed(
-                  b[k*32+:32])) : 64'(b[k*32+:32])
-          ));
-        end
+
+      for (int unsigned j = 0; j < 8; j++) begin
+        logic [7:0] a_byte;
+        logic [7:0] b_byte;
+        a_byte = a[64*w+8*j+:8];
+        b_byte = b[64*w+8*j+:8];
+        case (op)
+          PrmRedand: r[64*w+8*j+:8] = a_byte & b_byte;
+          PrmRedor: r[64*w+8*j+:8] = a_byte | b_byte;
+          PrmRedxor: r[64*w+8*j+:8] = a_byte ^ b_byte;
+          PrmRedminu, PrmRedmin: r[64*w+8*j+:8] = less[j] ? a_byte : b_byte;
+          PrmRedmaxu, PrmRedmax: r[64*w+8*j+:8] = less[j] ? b_byte : a_byte;
+          default: r[64*w+8*j+:8] = sum[9*j+:8];
+        endcase
       end
-      default: begin
-        for (int k = 0; k < Dlen / 64; k++) begin
-          r[k*64+:64] = elem_op(op, a[k*64+:64], b[k*64+:64]);
-        end
-      end
-    endcase
+    end
     return r;
   endfunction
 
@@ -141,20 +128,16 @@ module bv_perm_red
   endfunction
 
   // Active elements of this source EG
-  int unsigned elem_base;
-  int unsigned elem_count;
+  logic [MaxElems-1:0] in_count;
   logic [MaxElems-1:0] active;
-  logic [Vlen-1:0] v0_window;
-  logic [Dlen-1:0] active_bits;
+  logic [    Dlen-1:0] active_bits;
 
   always_comb begin
-    elem_base  = 32'(step_i) << elem_log_i;
-    elem_count = 32'd1 << elem_log_i;
-    v0_window  = v0_i >> elem_base;
     for (int unsigned k = 0; k < MaxElems; k++) begin
-      active[k] = (k < elem_count) && ((elem_base + k) < 32'(vl_i)) && (vm_i || v0_window[k]);
+      in_count[k] = (k >> elem_log_i) == 0;
     end
-    active_bits = '0;
+    active = in_count & MaxElems'(elems_below(ElemW'(vl_i), step_i, elem_log_i)) &
+        (v0_elems_i | {MaxElems{vm_i}});
     for (int b = 0; b < Dlen; b++) begin
       active_bits[b] = active[(b>>3)>>sew_i];
     end
@@ -203,19 +186,35 @@ module bv_perm_red
   logic        [      63:0] scalar_q;
   logic        [LevelW-1:0] level_q;
   logic        [LevelW-1:0] levels;
-  int unsigned              half_bits;
+  logic        [  Dlen-1:0] acc_half;
+  logic        [  Dlen-1:0] step_a;
+  logic        [  Dlen-1:0] step_b;
+  logic        [  Dlen-1:0] fold_b;
+  bv_perm_op_e              red_op;
 
   assign levels = LevelW'(DlenLog2 - 3) - LevelW'(work_sew);
-  assign half_bits = Dlen >> (32'(level_q) + 1);
-  assign acc_start = step_first_i ? identity(widen ? PrmRedsum : op_i, work_sew) : acc_q;
+
+  // Upper half of the live part of the accumulator, one case per fold level
+  always_comb begin
+    acc_half = '0;
+    for (int unsigned l = 0; l < DlenLog2 - 3; l++) begin
+      if (level_q == LevelW'(l)) begin
+        acc_half = acc_q >> (Dlen >> (l + 1));
+      end
+    end
+  end
+
+  assign red_op    = widen ? PrmRedsum : op_i;
+  assign acc_start = step_first_i ? identity(red_op, work_sew) : acc_q;
   // The widening sum adds both halves in one carry-save row, to keep one adder in the stage
   assign carry_row = ((acc_start & wide_lo) | (acc_start & wide_hi) | (wide_lo & wide_hi)) << 1;
-  assign acc_step = widen ? simd_op(
-      PrmRedsum, work_sew, acc_start ^ wide_lo ^ wide_hi, carry_row & ~element_lsb(work_sew)
-  ) : simd_op(
-      op_i, work_sew, acc_start, source
-  );
-  assign acc_fold = simd_op(op_i, work_sew, acc_q, acc_q >> half_bits);
+  assign step_a    = widen ? acc_start ^ wide_lo ^ wide_hi : acc_start;
+  assign step_b    = widen ? carry_row & ~element_lsb(work_sew) : source;
+  assign acc_step  = simd_op(red_op, work_sew, step_a, step_b);
+
+  // The fold and the final combine with vs1[0] share one adder
+  assign fold_b   = (level_q == levels) ? Dlen'(scalar_q) : acc_half;
+  assign acc_fold = simd_op(red_op, work_sew, acc_q, fold_b);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,13 +238,10 @@ module bv_perm_red
   end
 
   // Element 0 of the result
-  logic [Dlen-1:0] final_value;
-
-  assign final_value = simd_op(widen ? PrmRedsum : op_i, work_sew, acc_q, Dlen'(scalar_q));
-  assign done_o      = fold_i && (level_q == levels);
+  assign done_o = fold_i && (level_q == levels);
 
   always_comb begin
-    data_o = final_value;
+    data_o = acc_fold;
     be_o   = DlenBytes'((1 << (1 << work_sew)) - 1);
   end
 

@@ -17,7 +17,7 @@ module bv_perm_slide
     input  logic        [                   63:0] scalar_i,
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] src_new_i,
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] src_prev_i,
-    input  logic        [           Cfg.Vlen-1:0] v0_i,
+    input  logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,  // v0 bits of this EG
     output logic        [  bv_pkg::dlen(Cfg)-1:0] data_o,
     output logic        [bv_pkg::dlen(Cfg)/8-1:0] be_o
 );
@@ -25,7 +25,7 @@ module bv_perm_slide
   localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
   localparam int unsigned DlenBytes = Dlen / 8;
   localparam int unsigned MaxElems = Dlen / 8;
-  localparam int unsigned Vlen = Cfg.Vlen;
+  localparam int unsigned ByteW = $clog2(DlenBytes);
 
   logic is_up;
   logic is_down;
@@ -40,60 +40,55 @@ module bv_perm_slide
   assign is_scalar_move = (op_i == PrmMvSX) || (op_i == PrmFmvSF);
 
   // Byte shift of the two source EGs
-  int unsigned shift_bytes;
+  logic [ ByteW-1:0] shift_bytes;
+  logic [   ByteW:0] pair_shift;
   logic [2*Dlen-1:0] pair;
-  logic [Dlen-1:0] up_window;
-  logic [Dlen-1:0] down_window;
-  logic [Dlen-1:0] shifted;
+  logic [  Dlen-1:0] shifted;
 
-  assign shift_bytes = (32'(offset_i) & ((32'd1 << elem_log_i) - 1)) << sew_i;
-  assign pair        = {src_new_i, src_prev_i};
-  assign up_window   = Dlen'(pair >> (Dlen - shift_bytes * 8));
-  assign down_window = Dlen'(pair >> (shift_bytes * 8));
+  assign shift_bytes = ByteW'((32'(offset_i) & ((32'd1 << elem_log_i) - 1)) << sew_i);
+  assign pair = {src_new_i, src_prev_i};
+  assign pair_shift  = is_up ? (ByteW + 1)'(DlenBytes) - (ByteW + 1)'(shift_bytes)
+      : (ByteW + 1)'(shift_bytes);
 
   always_comb begin
-    if (is_up) begin
-      shifted = up_window;
-    end else if (is_down) begin
-      shifted = down_window;
+    if (is_up || is_down) begin
+      shifted = Dlen'(pair >> {pair_shift, 3'b000});
     end else begin
       shifted = src_new_i;
     end
   end
 
   // Per-element conditions
-  int unsigned                elem_base;
-  int unsigned                elem_count;
-  logic        [MaxElems-1:0] write_elem;
-  logic        [MaxElems-1:0] zero_elem;
-  logic        [MaxElems-1:0] scalar_elem;
-  logic        [    Vlen-1:0] v0_window;
+  logic [MaxElems-1:0] in_count;
+  logic [MaxElems-1:0] below_vl;
+  logic [MaxElems-1:0] write_elem;
+  logic [MaxElems-1:0] zero_elem;
+  logic [MaxElems-1:0] scalar_elem;
 
   always_comb begin
-    elem_base  = 32'(step_i) << elem_log_i;
-    elem_count = 32'd1 << elem_log_i;
-    v0_window  = v0_i >> elem_base;
     for (int unsigned k = 0; k < MaxElems; k++) begin
-      write_elem[k]  = (k < elem_count) && ((elem_base + k) >= 32'(vstart_i));
-      zero_elem[k]   = 1'b0;
-      scalar_elem[k] = 1'b0;
-      if (!is_copy) begin
-        write_elem[k] = write_elem[k] && ((elem_base + k) < 32'(vl_i)) && (vm_i || v0_window[k]);
-      end
-      if (is_up && !is_one) begin
-        write_elem[k] = write_elem[k] && ((elem_base + k) >= 32'(offset_i));
-      end
-      if (is_down) begin
-        zero_elem[k] = (elem_base + k + 32'(offset_i)) >= 32'(vlmax_i);
-      end
-      if (op_i == PrmSlide1up) begin
-        scalar_elem[k] = (elem_base + k) == 0;
-      end else if (op_i == PrmSlide1down) begin
-        scalar_elem[k] = (elem_base + k + 1) == 32'(vl_i);
-      end else if (is_scalar_move) begin
-        scalar_elem[k] = (elem_base + k) == 0;
-        write_elem[k]  = write_elem[k] && scalar_elem[k];
-      end
+      in_count[k] = (k >> elem_log_i) == 0;
+    end
+    below_vl   = MaxElems'(elems_below(ElemW'(vl_i), step_i, elem_log_i));
+    write_elem = in_count & ~MaxElems'(elems_below(ElemW'(vstart_i), step_i, elem_log_i));
+    if (!is_copy) begin
+      write_elem = write_elem & below_vl & (v0_elems_i | {MaxElems{vm_i}});
+    end
+    if (is_up && !is_one) begin
+      write_elem = write_elem & ~MaxElems'(elems_below(offset_i, step_i, elem_log_i));
+    end
+    zero_elem = '0;
+    if (is_down) begin
+      zero_elem = ~MaxElems'(elems_below(vlmax_i - offset_i, step_i, elem_log_i));
+    end
+    scalar_elem = '0;
+    if ((op_i == PrmSlide1up) || is_scalar_move) begin
+      scalar_elem[0] = (step_i == '0);
+    end else if (op_i == PrmSlide1down) begin
+      scalar_elem = below_vl & ~MaxElems'(elems_below(ElemW'(vl_i) - 1'b1, step_i, elem_log_i));
+    end
+    if (is_scalar_move) begin
+      write_elem = write_elem & scalar_elem;
     end
   end
 
@@ -113,14 +108,12 @@ module bv_perm_slide
     data_o = shifted;
     be_o   = '0;
     for (int b = 0; b < DlenBytes; b++) begin
-      logic [$clog2(MaxElems)-1:0] elem;
-      elem = $clog2(MaxElems)'(b >> sew_i);
-      if (scalar_elem[elem]) begin
+      if (scalar_elem[b>>sew_i]) begin
         data_o[b*8+:8] = scalar_rep[b*8+:8];
-      end else if (zero_elem[elem]) begin
+      end else if (zero_elem[b>>sew_i]) begin
         data_o[b*8+:8] = 8'h00;
       end
-      be_o[b] = write_elem[elem];
+      be_o[b] = write_elem[b>>sew_i];
     end
   end
 
