@@ -61,6 +61,7 @@ rtl/lsu/bv_lsu_xlat.sv
 rtl/mask/bv_mask.sv
 rtl/mask/bv_mask_dp.sv
 rtl/mask/bv_xlane_port.sv
+rtl/mask/bv_xlane_intake.sv
 rtl/mdu/bv_csa_tree.sv
 rtl/mdu/bv_div_lane.sv
 rtl/mdu/bv_mdu.sv
