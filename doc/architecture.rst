@@ -331,8 +331,8 @@ Permutes and reductions
 The mask and permute units each reach the register file through their own copy of
 ``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
 and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
-up to eight instructions in contexts. Dispatch writes two pending slots in front of them, and
-the unit is ready for dispatch while the second slot is empty, so the ready signal is a register
+up to eight instructions in contexts. Dispatch writes two pending slots in front of them
+(``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the second slot is empty, so the ready signal is a register
 and does not wait on the step handshake. An instruction moves from the first pending slot into a
 context when the one before it has issued its last step, and leaves the context when its last
 write has happened and it has reported.

@@ -111,12 +111,9 @@ module bv_mask
   // verilator lint_off UNUSEDSIGNAL
   ctx_t                              ctx_q                                 [NumCtx];
   // verilator lint_on UNUSEDSIGNAL
-  uop_t                              pend_uop_q;
-  uop_t                              next_uop_q;
-  logic                              pend_valid_q;
-  logic                              pend_abort_q;
-  logic                              next_valid_q;
-  logic                              next_abort_q;
+  uop_t                              pend_uop;
+  logic                              pend_valid;
+  logic                              intake_empty;
   logic  [       CtxW-1:0]           issue_q;  // context that issues steps
 
   // Step sequencer
@@ -151,7 +148,6 @@ module bv_mask
   logic  [     CountW-1:0]           first_next;
 
   // Take and report
-  logic                              kill_pend;
   logic                              pend_abort;
   logic                              take;
   logic  [       CtxW-1:0]           take_ctx;
@@ -172,64 +168,31 @@ module bv_mask
     return 7'((32'(vreg) << EprLog2) + 32'(index));
   endfunction
 
-  // Dispatch and kill
-  assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
-  // Two pending slots, so ready comes from a register and still takes one uop per cycle.
-  // Nothing is accepted while the unit is in reset.
-  assign uop_ready_o = rst_ni && !next_valid_q;
-  assign pend_abort  = pend_abort_q || (abort_i && (abort_tag_i == pend_uop_q.tag));
-
-  logic accept;
-  logic head_stays;
-  logic next_live;
-  logic next_abort;
-
-  assign accept     = uop_valid_i && uop_ready_o && !kill_i[uop_i.tag];
-  assign head_stays = pend_valid_q && !kill_pend && !take;
-  assign next_live  = next_valid_q && !kill_i[next_uop_q.tag];
-  assign next_abort = next_abort_q || (abort_i && (abort_tag_i == next_uop_q.tag));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q <= 1'b0;
-      pend_abort_q <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_abort_q <= 1'b0;
-    end else if (head_stays) begin
-      pend_abort_q <= pend_abort;
-      if (next_live) begin
-        next_abort_q <= next_abort;
-      end else begin
-        next_valid_q <= accept;
-        next_abort_q <= 1'b0;
-      end
-    end else if (next_live) begin
-      pend_valid_q <= 1'b1;
-      pend_abort_q <= next_abort;
-      next_valid_q <= accept;
-      next_abort_q <= 1'b0;
-    end else begin
-      pend_valid_q <= accept;
-      pend_abort_q <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_abort_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!head_stays) begin
-      pend_uop_q <= next_live ? next_uop_q : uop_i;
-    end
-    if (head_stays ? !next_live : next_live) begin
-      next_uop_q <= uop_i;
-    end
-  end
+  // Dispatch intake
+  bv_xlane_intake #(
+      .Cfg  (Cfg),
+      .uop_t(uop_t)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .uop_valid_i (uop_valid_i),
+      .uop_ready_o (uop_ready_o),
+      .uop_i       (uop_i),
+      .kill_i      (kill_i),
+      .abort_i     (abort_i),
+      .abort_tag_i (abort_tag_i),
+      .head_valid_o(pend_valid),
+      .head_uop_o  (pend_uop),
+      .head_abort_o(pend_abort),
+      .take_i      (take),
+      .empty_o     (intake_empty)
+  );
 
   always_comb begin
     setup_kind     = KindLogic;
     setup_elem_log = LogW'(DlenLog2);
     setup_first    = '0;
-    case (pend_uop_q.op.mask)
+    case (pend_uop.op.mask)
       MskCpop:  setup_kind = KindCpop;
       MskFirst: setup_kind = KindFirst;
       MskSbf, MskSif, MskSof: setup_kind = KindSet;
@@ -238,19 +201,19 @@ module bv_mask
       default:  setup_kind = KindLogic;
     endcase
     if ((setup_kind == KindIota) || (setup_kind == KindId)) begin
-      setup_elem_log = LogW'(DlenLog2 - 3) - LogW'(pend_uop_q.sew);
+      setup_elem_log = LogW'(DlenLog2 - 3) - LogW'(pend_uop.sew);
     end
     if ((setup_kind == KindLogic) || (setup_kind == KindId)) begin
-      setup_first = StepW'(32'(pend_uop_q.vstart) >> setup_elem_log);
+      setup_first = StepW'(32'(pend_uop.vstart) >> setup_elem_log);
     end
-    setup_last  = StepW'((32'(pend_uop_q.vl) - 1) >> setup_elem_log);
-    setup_empty = (pend_uop_q.vl == '0) || (pend_uop_q.vstart >= pend_uop_q.vl);
+    setup_last  = StepW'((32'(pend_uop.vl) - 1) >> setup_elem_log);
+    setup_empty = (pend_uop.vl == '0) || (pend_uop.vstart >= pend_uop.vl);
   end
 
   // A new instruction takes a free context once the issuing one has handed out its last step
   assign issue_ctx = ctx_q[issue_q];
   assign issuing = issue_ctx.valid && !issue_ctx.issued_all && !issue_ctx.stopped;
-  assign take      = pend_valid_q && !kill_pend && take_free
+  assign take      = pend_valid && take_free
       && (!issuing || (step_valid && step_ready && (step_q == issue_ctx.step_last)));
 
   always_comb begin
@@ -331,7 +294,7 @@ module bv_mask
         ctx_q[take_ctx].elem_log    <= setup_elem_log;
         ctx_q[take_ctx].step_last   <= setup_last;
         ctx_q[take_ctx].scalar      <= (setup_kind == KindFirst) ? '1 : '0;
-        ctx_q[take_ctx].uop         <= pend_uop_q;
+        ctx_q[take_ctx].uop         <= pend_uop;
         issue_q                     <= take_ctx;
         step_q                      <= setup_first;
         first_q                     <= 1'b1;
@@ -507,7 +470,7 @@ module bv_mask
   end
 
   always_comb begin
-    idle_o = !pend_valid_q && !next_valid_q;
+    idle_o = intake_empty;
     for (int c = 0; c < NumCtx; c++) begin
       if (ctx_q[c].valid) begin
         idle_o = 1'b0;
@@ -521,10 +484,6 @@ module bv_mask
   a_step_in_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid |-> step_q <= issue_ctx.step_last);
-  a_no_dispatch_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_ready_o);
-  a_pend_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> pend_valid_q);
   a_unit_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitMask);
   a_step_context_live :

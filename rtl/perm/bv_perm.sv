@@ -86,12 +86,9 @@ module bv_perm
   // verilator lint_off UNUSEDSIGNAL
   ctx_t                                        ctx_q                                 [NumCtx];
   // verilator lint_on UNUSEDSIGNAL
-  uop_t                                        pend_uop_q;
-  uop_t                                        next_uop_q;
-  logic                                        pend_valid_q;
-  logic                                        pend_abort_q;
-  logic                                        next_valid_q;
-  logic                                        next_abort_q;
+  uop_t                                        pend_uop;
+  logic                                        pend_valid;
+  logic                                        intake_empty;
   logic          [       CtxW-1:0]             issue_q;  // context that issues steps
 
   // Setup values
@@ -159,7 +156,6 @@ module bv_perm
   logic                                        fred_step_ok;
 
   // Take and report
-  logic                                        kill_pend;
   logic                                        pend_abort;
   logic                                        take;
   logic          [       CtxW-1:0]             take_ctx;
@@ -172,65 +168,32 @@ module bv_perm
   ctx_t                                        report_entry;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Dispatch and kill
-  assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
-  // Two pending slots, so ready comes from a register and still takes one uop per cycle.
-  // Nothing is accepted while the unit is in reset.
-  assign uop_ready_o = rst_ni && !next_valid_q;
-  assign pend_abort  = pend_abort_q || (abort_i && (abort_tag_i == pend_uop_q.tag));
-
-  logic accept;
-  logic head_stays;
-  logic next_live;
-  logic next_abort;
-
-  assign accept     = uop_valid_i && uop_ready_o && !kill_i[uop_i.tag];
-  assign head_stays = pend_valid_q && !kill_pend && !take;
-  assign next_live  = next_valid_q && !kill_i[next_uop_q.tag];
-  assign next_abort = next_abort_q || (abort_i && (abort_tag_i == next_uop_q.tag));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q <= 1'b0;
-      pend_abort_q <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_abort_q <= 1'b0;
-    end else if (head_stays) begin
-      pend_abort_q <= pend_abort;
-      if (next_live) begin
-        next_abort_q <= next_abort;
-      end else begin
-        next_valid_q <= accept;
-        next_abort_q <= 1'b0;
-      end
-    end else if (next_live) begin
-      pend_valid_q <= 1'b1;
-      pend_abort_q <= next_abort;
-      next_valid_q <= accept;
-      next_abort_q <= 1'b0;
-    end else begin
-      pend_valid_q <= accept;
-      pend_abort_q <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_abort_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!head_stays) begin
-      pend_uop_q <= next_live ? next_uop_q : uop_i;
-    end
-    if (head_stays ? !next_live : next_live) begin
-      next_uop_q <= uop_i;
-    end
-  end
+  // Dispatch intake
+  bv_xlane_intake #(
+      .Cfg  (Cfg),
+      .uop_t(uop_t)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .uop_valid_i (uop_valid_i),
+      .uop_ready_o (uop_ready_o),
+      .uop_i       (uop_i),
+      .kill_i      (kill_i),
+      .abort_i     (abort_i),
+      .abort_tag_i (abort_tag_i),
+      .head_valid_o(pend_valid),
+      .head_uop_o  (pend_uop),
+      .head_abort_o(pend_abort),
+      .take_i      (take),
+      .empty_o     (intake_empty)
+  );
 
   // Setup values of the pending uop
   bv_perm_setup #(
       .Cfg  (Cfg),
       .uop_t(uop_t)
   ) u_setup (
-      .uop_i        (pend_uop_q),
+      .uop_i        (pend_uop),
       .kind_o       (setup_kind),
       .elem_log_o   (setup_elem_log),
       .vlmax_o      (setup_vlmax),
@@ -260,7 +223,7 @@ module bv_perm
   assign issue_ctx = ctx_q[issue_q];
   assign issuing = issue_ctx.valid && !issue_ctx.issued_all && !issue_ctx.stopped;
   assign last_step = (sub_q == issue_ctx.sub_last) && (step_q == issue_ctx.step_last);
-  assign take      = pend_valid_q && !kill_pend && take_free && !red_running
+  assign take      = pend_valid && take_free && !red_running
       && (!issuing || (step_valid && step_ready && last_step));
 
   always_comb begin
@@ -365,7 +328,7 @@ module bv_perm
         ctx_q[take_ctx].sub_last    <= setup_sub_last;
         ctx_q[take_ctx].index_steps <= setup_index_steps;
         ctx_q[take_ctx].scalar      <= '0;
-        ctx_q[take_ctx].uop         <= pend_uop_q;
+        ctx_q[take_ctx].uop         <= pend_uop;
         issue_q                     <= take_ctx;
         step_q                      <= setup_first;
         sub_q                       <= '0;
@@ -703,7 +666,7 @@ module bv_perm
   end
 
   always_comb begin
-    idle_o = !pend_valid_q && !next_valid_q;
+    idle_o = intake_empty;
     for (int c = 0; c < NumCtx; c++) begin
       if (ctx_q[c].valid) begin
         idle_o = 1'b0;
@@ -714,10 +677,6 @@ module bv_perm
 `ifndef SYNTHESIS
   a_report_after_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |-> !port_busy[done_o.tag]);
-  a_no_dispatch_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_ready_o);
-  a_pend_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> pend_valid_q);
   a_unit_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitPerm);
   a_step_context_live :

@@ -3,6 +3,7 @@
 +incdir+rtl/pkg
 rtl/pkg/bv_pkg.sv
 rtl/mask/bv_xlane_port.sv
+rtl/mask/bv_xlane_intake.sv
 rtl/perm/bv_perm_pkg.sv
 rtl/fpu/bv_fred_pkg.sv
 rtl/perm/bv_perm_setup.sv
