@@ -1667,6 +1667,7 @@ endclass
 `include "bv_tb_tests_red.svh"
 `include "bv_tb_tests_karev.svh"
 `include "bv_tb_tests_qrev.svh"
+`include "bv_tb_tests_trev.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1702,6 +1703,7 @@ class bv_tb_tests;
     bv_test_short_stream short_stream;
     bv_test_karev karev;
     bv_test_qrev qrev;
+    bv_test_trev trev;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1822,6 +1824,11 @@ class bv_tb_tests;
           "qrev_abort_ctx", "qrev_readpat": begin
         qrev = new(name, tif, vlen, dbytes);
         t = qrev;
+      end
+      "trev_v0", "trev_v0_abort", "trev_war", "trev_window", "trev_mlogic", "trev_pend",
+          "trev_abort": begin
+        trev = new(name, tif, vlen, dbytes);
+        t = trev;
       end
       default: begin
         $display("unknown test %s", name);
