@@ -162,10 +162,10 @@ class bv_test_trev extends bv_test_qrev;
     p.vset(vlmax(32, 0), 32, 0);
     if (late == 0) begin
       p.ld(32, 8, DataBase + 256 * (r % 48));
-      p.vv(F6Add, 9, 1, 2);
+      p.vx(F6Add, 9, 1, rand64());
     end else begin
       p.ld(32, 9, DataBase + 256 * (r % 48));
-      p.vv(F6Add, 8, 1, 2);
+      p.vx(F6Add, 8, 1, rand64());
     end
   endfunction
 
@@ -200,11 +200,16 @@ class bv_test_trev extends bv_test_qrev;
       // A masked reader in every unit right after a v0 producer of every unit
       "trev_v0": begin
         int r = 0;
-        for (int prod = 0; prod < 10; prod++) begin
-          for (int cons = 0; cons < 15; cons++) begin
+        for (int cons = 0; cons < 15; cons++) begin
+          for (int prod = 0; prod < 10; prod++) begin
             int sew = 8 << ((prod + cons) % 4);
             int l2 = (prod + cons) % 3 == 0 ? 1 : 0;
             int vl = $urandom_range(1, vlmax(sew, l2));
+            // new producer inputs, so that v0 before the producer differs from its result
+            p.vset(vlmax(8, 0), 8, 0);
+            p.vx(F6Add, 1, 1, rand64());
+            p.vx(F6Xor, 2, 2, rand64());
+            p.vx(F6Xor, 24, 24, rand64());
             if ((prod + cons) % 3 == 1) bank_traffic(2);
             v0_producer(prod, r);
             p.vset(vl, sew, l2, $urandom_range(1), $urandom_range(1));
@@ -403,6 +408,15 @@ class bv_test_trev extends bv_test_qrev;
           save(20, 4);
           save(24, 4);
         end
+        // masked compares chained through v0 as their mask, each hop starting a cycle late
+        for (int r = 0; r < 16; r++) begin
+          int l2 = r % 4 == 3 ? 3 : 0;
+          p.vset(vlmax(8, l2), 8, l2);
+          for (int i = 0; i < (l2 == 3 ? 4 : 16); i++)
+            p.vx(F6Msltu + 6'(i % 2), 0, l2 == 3 ? 8 : 8 + i % 8, 64'h80 + 8 * i, 0);
+          p.abort_after(r);
+          save(0, 1);
+        end
       end
       default: env.log.error({"trev: unknown case ", name});
     endcase
@@ -431,8 +445,8 @@ class bv_test_trev extends bv_test_qrev;
         env.log.check(env.interrupted > 0, "trev_pend: no abort found an uncommitted instruction");
       end
       "trev_abort": begin
-        env.log.check(env.aborts == 64, $sformatf(
-                      "trev_abort: expected 64 aborts, seen %0d", env.aborts));
+        env.log.check(env.aborts == 80, $sformatf(
+                      "trev_abort: expected 80 aborts, seen %0d", env.aborts));
         env.log.check(env.exceptions > 0, "trev_abort: no page fault was taken");
         env.log.check(env.interrupted > 0, "trev_abort: no abort found an uncommitted instruction");
       end
