@@ -60,7 +60,7 @@ class bv_test_trev extends bv_test_qrev;
     endcase
   endfunction
 
-  // Masked readers of v0 in every unit; kinds from 10 on must start at vstart 0
+  // Masked readers of v0 in every unit; kinds 10 to 14 must start at vstart 0
   function void v0_consumer(int kind, int sew, int r);
     case (kind)
       0: p.vv(F6Add, 20, 22, 24, 0);
@@ -80,7 +80,9 @@ class bv_test_trev extends bv_test_qrev;
       11: cpop(3, 0);
       12: munary(UnIota, 20, 3, 0);
       13: munary(UnMsbf, 20, 3, 0);
-      default: vid(20, 0);
+      14: vid(20, 0);
+      15: void'(p.v(bv_asm::vlse(sew, 5'd20, 0), DataBase + 8192 + 64 * (r % 32), sew / 8 + 8));
+      default: void'(p.v(bv_asm::vsse(sew, 5'd22, 0), StoreBase + 4096 * 8 + 256 * r, 2 * sew / 8));
     endcase
   endfunction
 
@@ -200,7 +202,7 @@ class bv_test_trev extends bv_test_qrev;
       // A masked reader in every unit right after a v0 producer of every unit
       "trev_v0": begin
         int r = 0;
-        for (int cons = 0; cons < 15; cons++) begin
+        for (int cons = 0; cons < 17; cons++) begin
           for (int prod = 0; prod < 10; prod++) begin
             int sew = 8 << ((prod + cons) % 4);
             int l2 = (prod + cons) % 3 == 0 ? 1 : 0;
@@ -213,12 +215,44 @@ class bv_test_trev extends bv_test_qrev;
             if ((prod + cons) % 3 == 1) bank_traffic(2);
             v0_producer(prod, r);
             p.vset(vl, sew, l2, $urandom_range(1), $urandom_range(1));
-            if (r % 2 == 1 && cons < 10 && vl > 1) p.csrw(CsrVstart, $urandom_range(1, vl - 1));
+            if (r % 2 == 1 && !(cons inside {[10 : 14]}) && vl > 1)
+              p.csrw(CsrVstart, $urandom_range(1, vl - 1));
             v0_consumer(cons, sew, r);
             if (cons == 9) save(0, 1);
-            else if (cons != 6 && cons != 11) save(20, 2);
+            else if (!(cons inside {6, 11, 16})) save(20, 2);
             r++;
           end
+        end
+        // A variable-latency write of v0 that meets multiplier and FPU writes on its banks,
+        // read at once by a masked instruction
+        for (int k = 0; k < 16; k++) begin
+          p.vset(vlmax(32, 0), 32, 0);
+          p.vx(F6Add, 1, 1, rand64());
+          case (k % 4)
+            0: p.ld(32, 0, DataBase + 64 * (k + 20));
+            1: begin
+              p.ld(32, 3, DataBase + 64 * (k + 20));
+              p.mvv(F6Mxor, 0, 3, 1);
+            end
+            2: begin
+              p.ld(32, 3, DataBase + 64 * (k + 20));
+              p.vi(F6Slidedown, 0, 3, 1);
+            end
+            default: p.mvv(F6Divu, 0, 1, 2);
+          endcase
+          p.vset($urandom_range(1, 16), 32, 0);
+          case ((k / 4) % 4)
+            0: p.vv(F6Add, 20, 22, 24, 0);
+            1: p.ld(32, 20, DataBase + 8192 + 64 * k, 0);
+            2: munary(UnIota, 20, 3, 0);
+            default: p.vi(F6Slideup, 20, 22, 1, 0);
+          endcase
+          p.vset(vlmax(32, 0), 32, 0);
+          for (int i = 0; i < 20; i++) begin
+            p.mvv(F6Mul, (i % 2) ? 15 : 10, 5, 6);
+            p.fvv(F6Fsgnj, (i % 2) ? 27 : 17, 5, 6);
+          end
+          save(20, 1);
         end
       end
       // Aborts swept over masked chained readers of a fresh v0, each resumed from its vstart
