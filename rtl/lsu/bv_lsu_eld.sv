@@ -302,9 +302,12 @@ module bv_lsu_eld #(
       dr_vld_q   <= 1'b0;
       done_q     <= 1'b0;
     end else if (kill_i) begin
-      issuing_q <= 1'b0;
-      dr_vld_q  <= 1'b0;
-      done_q    <= 1'b1;
+      issuing_q  <= 1'b0;
+      col_ok_q   <= '0;
+      col_tent_q <= '0;
+      drop_q     <= 1'b0;
+      dr_vld_q   <= 1'b0;
+      done_q     <= 1'b1;
     end else begin
       // Issue
       if (send) begin
