@@ -1,6 +1,7 @@
 // Page activity of a unit-stride access. It finds which of the two pages hold an active
 // element and the first active element of each, so a page of masked-off elements is never
-// translated.
+// translated. The first set bit is found as a one-hot vector from a log-step prefix OR, and its
+// index bits are OR trees over that vector, so the depth grows with log2 of VLEN.
 module bv_lsu_mask #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -21,18 +22,43 @@ module bv_lsu_mask #(
   localparam int unsigned Elems = Cfg.Vlen;
   localparam int unsigned ElemW = bv_lsu_pkg::ElemW;
   localparam int unsigned ByteW = bv_lsu_pkg::ByteW;
+  localparam int unsigned IndexW = $clog2(Elems);
 
   logic [ElemW-1:0] ceil_a;
   logic [ElemW-1:0] floor_b;
   logic [ElemW-1:0] start_b;
-  logic [Elems-1:0] below_end;
+  logic [ByteW-1:0] round_up;
+  logic [Elems-1:0] in_body;
+  logic [Elems-1:0] below_ceil_a;
+  logic [Elems-1:0] from_floor_b;
   logic [Elems-1:0] cand_a;
   logic [Elems-1:0] cand_b;
+  logic [Elems-1:0] lowest_a;
+  logic [Elems-1:0] lowest_b;
   logic             found_a;
   logic             found_b;
+  logic             found_a_first_page;
   logic [ElemW-1:0] ffs_a;
   logic [ElemW-1:0] ffs_b;
-  logic [ByteW-1:0] round_up;
+
+  // Lowest set bit as a one-hot vector
+  function automatic logic [Elems-1:0] lowest_one(logic [Elems-1:0] bits);
+    logic [Elems-1:0] prefix;
+    prefix = bits;
+    for (int step = 1; step < Elems; step = step * 2) begin
+      prefix = prefix | (prefix << step);
+    end
+    return bits & ~(prefix << 1);
+  endfunction
+
+  // Elements whose index has bit b set
+  function automatic logic [Elems-1:0] index_bit_mask(int b);
+    logic [Elems-1:0] mask;
+    for (int i = 0; i < Elems; i++) begin
+      mask[i] = ((i >> b) & 1) != 0;
+    end
+    return mask;
+  endfunction
 
   // Element bounds of the two pages
   assign round_up = split_i + ((ByteW'(1) << eew_i) - 1'b1);
@@ -43,29 +69,34 @@ module bv_lsu_mask #(
   // Active elements from each start up to evl
   always_comb begin
     for (int i = 0; i < Elems; i++) begin
-      below_end[i] = (ElemW'(i) < evl_i);
-      cand_a[i]    = v0_i[i] && below_end[i] && (ElemW'(i) >= vstart_i);
-      cand_b[i]    = v0_i[i] && below_end[i] && (ElemW'(i) >= start_b);
+      in_body[i]      = (ElemW'(i) >= vstart_i) && (ElemW'(i) < evl_i);
+      below_ceil_a[i] = (ElemW'(i) < ceil_a);
+      from_floor_b[i] = (ElemW'(i) >= floor_b);
     end
   end
 
+  assign cand_a   = v0_i & in_body;
+  assign cand_b   = cand_a & from_floor_b;
+
   // First set bit of each
-  always_comb begin
-    found_a = 1'b0;
-    found_b = 1'b0;
-    ffs_a   = '0;
-    ffs_b   = '0;
-    for (int i = Elems - 1; i >= 0; i--) begin
-      if (cand_a[i]) begin
-        found_a = 1'b1;
-        ffs_a   = ElemW'(i);
-      end
-      if (cand_b[i]) begin
-        found_b = 1'b1;
-        ffs_b   = ElemW'(i);
-      end
+  assign lowest_a = lowest_one(cand_a);
+  assign lowest_b = lowest_one(cand_b);
+  for (genvar b = 0; b < ElemW; b++) begin : g_index
+    if (b < IndexW) begin : g_or
+      localparam logic [Elems-1:0] WithBit = index_bit_mask(b);
+      assign ffs_a[b] = |(lowest_a & WithBit);
+      assign ffs_b[b] = |(lowest_b & WithBit);
+    end else begin : g_zero
+      assign ffs_a[b] = 1'b0;
+      assign ffs_b[b] = 1'b0;
     end
   end
+  assign found_a = |cand_a;
+  assign found_b = |cand_b;
+
+  // The first active element sits in the first page exactly when an active element is below
+  // the first element that reaches the second page
+  assign found_a_first_page = |(cand_a & below_ceil_a);
 
   always_comb begin
     if (empty_i) begin
@@ -79,7 +110,7 @@ module bv_lsu_mask #(
       first_a_o = vstart_i;
       first_b_o = start_b;
     end else begin
-      act_a_o   = found_a && (!cross_i || (ffs_a < ceil_a));
+      act_a_o   = cross_i ? found_a_first_page : found_a;
       act_b_o   = cross_i && found_b;
       first_a_o = ffs_a;
       first_b_o = ffs_b;
@@ -92,6 +123,8 @@ module bv_lsu_mask #(
     if (!empty_i && (vstart_i < evl_i)) begin
       a_b_needs_cross : assert final (!act_b_o || cross_i);
       a_first_in_body : assert final (!act_a_o || (first_a_o >= vstart_i && first_a_o < evl_i));
+      a_one_lowest_a : assert final ($onehot0(lowest_a) && ((lowest_a != '0) == found_a));
+      a_one_lowest_b : assert final ($onehot0(lowest_b) && ((lowest_b != '0) == found_b));
     end
   end
 `endif
