@@ -9,7 +9,16 @@ failing CI.
 Failing tests
 -------------
 
-No test is listed as failing.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top:mem_rate_index``
+     - The requirements ask for one element per cycle on indexed accesses. An unordered indexed load (``vluxei16.v`` at SEW 16 and LMUL 4, ``vl`` 128, offsets inside one page, 4-cycle memory) sends its 128 single-beat reads over 138 cycles, 0.93 per cycle, while strided and segment loads of the same kind reach 1.00. The lost cycles fit the weakness on index reads below.
+   * - ``top:mem_elem_overlap``
+     - The requirements ask for pipelined element-path accesses. Of two strided loads in a row (``vlse32.v`` at SEW 32 and LMUL 4, ``vl`` 64, 30-cycle memory) the second sends its first AR 13 cycles after the last R beat of the first, so their reads do not overlap. The specification lets the second translate once the first has sent its last read, which was about 30 cycles before that beat. The cause is the weakness on element-path accesses below.
 
 Targets not met
 ---------------

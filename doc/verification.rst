@@ -184,6 +184,11 @@ SLVERR or DECERR, as a load access fault at the first active element touching th
 current design they run for about 12,400 (``top:mem_seg_page``), 5,000 (``top:mem_fof``), 2,300
 (``top:mem_idx_resume``), 1,400 (``top:mem_axi_err``) and 1,100 (``top:mem_probe``) cycles.
 
+The rate tests measure the element path at the AXI and translation ports. Each places its loads
+on pages that nothing else in the test touches and counts the handshakes on those pages, so the
+register setup and the result stores do not enter the figures. Every field in them lies inside
+one beat, so each takes exactly one read. They run for 320 to 570 cycles each.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -198,6 +203,18 @@ current design they run for about 12,400 (``top:mem_seg_page``), 5,000 (``top:me
      - Strided, indexed and segment stores with one page per element whose last element faults (also a negative stride, a masked store and a last element that straddles into the faulting page). At the ports no W beat may leave before the faulting translation has answered, no element-path burst may be longer than one beat, and the faulting element must still hold its old bytes when the exception response is taken. The resumed run must equal the unbroken run
    * - ``top:mem_idx_resume``
      - Indexed loads, ordered and unordered, with index EEW 16 to 64, one page per element in shuffled order, some elements straddling two pages, segments of two fields, page and access faults on three random element pages and aborts at a 30-cycle memory latency; the resumed run must equal the unbroken run
+   * - ``top:mem_rate_stride``
+     - A strided load at SEW 16 and LMUL 8 (``vl`` 256, stride 12 bytes, one page) against a 4-cycle memory must send its 256 reads on 256 consecutive cycles, one element per cycle
+   * - ``top:mem_rate_index``
+     - The same for an unordered indexed load at SEW 16 and LMUL 4 (``vl`` 128, 16-bit offsets inside one page)
+   * - ``top:mem_rate_seg``
+     - The same for a unit-stride segment load of three fields at SEW 16 and LMUL 2 (``vl`` 64, 192 field reads)
+   * - ``top:mem_reads_out``
+     - A strided load at SEW 64 and LMUL 8 against a 30-cycle memory must have 16 reads outstanding at its peak
+   * - ``top:mem_xlat_out``
+     - An indexed load of 16 elements on 16 pages in shuffled order against a 10-cycle TLB must have four translation requests outstanding at its peak
+   * - ``top:mem_elem_overlap``
+     - Two strided loads in a row against a 30-cycle memory: the second must send its first AR before the last R beat of the first
    * - ``top:mem_axi_err``
      - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element with ``tval`` at the element's first byte in the failing beat, a segment fault-only-first load trims ``vl`` on such an error past segment 0 and traps on one in segment 0, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
 

@@ -1792,7 +1792,9 @@ class bv_tb_tests;
         vt = new(name, tif, vlen, dbytes);
         t  = vt;
       end
-      "mem_seg_page", "mem_fof", "mem_probe", "mem_idx_resume", "mem_axi_err": begin
+      "mem_seg_page", "mem_fof", "mem_probe", "mem_idx_resume", "mem_axi_err",
+          "mem_rate_stride", "mem_rate_index", "mem_rate_seg", "mem_reads_out", "mem_xlat_out",
+          "mem_elem_overlap": begin
         memt = new(name, tif, vlen, dbytes);
         t = memt;
       end

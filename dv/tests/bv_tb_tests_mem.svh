@@ -1,5 +1,5 @@
 // Memory corner cases: page splits, fault-only-first, the store probe pass, faults on indexed
-// elements and AXI read errors
+// elements and AXI read errors, and the element-path rates seen at the ports
 
 localparam longint unsigned MemSrcBase = 64'h4000_0000;
 localparam longint unsigned MemDstBase = 64'h4800_0000;
@@ -19,11 +19,34 @@ typedef struct {
   longint unsigned page_hi;
 } bv_mem_case_t;
 
+// Reads of one element-path load after the mark, told apart by physical page
+typedef struct {
+  string           label;
+  int              reads;         // single-beat reads the load must send
+  longint unsigned page_lo;
+  longint unsigned page_hi;
+  int              ar_n;
+  longint          ar_first;
+  longint          ar_last;
+  longint          r_last;
+  int              out;
+  int              out_peak;
+} bv_mem_stream_t;
+
 class bv_test_mem extends bv_tb_test;
-  bv_mem_case_t cases[$];
-  int           cur = -1;
-  longint       seen_mark = -1;
-  int unsigned  irq_cycles;
+  bv_mem_case_t   cases[$];
+  int             cur = -1;
+  longint         seen_mark = -1;
+  int unsigned    irq_cycles;
+
+  // rate tests
+  bv_mem_stream_t streams[$];
+  int             read_stream[int];
+  longint unsigned xlat_vpn_lo;
+  longint unsigned xlat_vpn_hi;
+  bit             xlat_on_case[$];
+  int             xlat_out;
+  int             xlat_peak;
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
@@ -55,6 +78,59 @@ class bv_test_mem extends bv_tb_test;
     return pa >> 12;
   endfunction
 
+  function void add_stream(string label, int reads, longint unsigned va_lo,
+                          longint unsigned va_hi);
+    bv_mem_stream_t s;
+    s.label    = label;
+    s.reads    = reads;
+    s.page_lo  = env.pages.pa(va_lo) >> 12;
+    s.page_hi  = env.pages.pa(va_hi) >> 12;
+    s.ar_n     = 0;
+    s.ar_first = -1;
+    s.ar_last  = -1;
+    s.r_last   = -1;
+    s.out      = 0;
+    s.out_peak = 0;
+    streams.push_back(s);
+  endfunction
+
+  function int stream_of(longint unsigned pa);
+    foreach (streams[i])
+    if (page_of(pa) >= streams[i].page_lo && page_of(pa) <= streams[i].page_hi) return i;
+    return -1;
+  endfunction
+
+  // Reads of the stream pages and translations of the case pages. Only the measured loads touch
+  // these pages, so counting starts at reset.
+  function void watch_streams();
+    if (vif.axi_rsp.r_valid && vif.axi_req.r_ready && vif.axi_rsp.r.last &&
+        read_stream.exists(int'(vif.axi_rsp.r.id))) begin
+      int s = read_stream[int'(vif.axi_rsp.r.id)];
+      streams[s].out--;
+      streams[s].r_last = env.cycle;
+      read_stream.delete(int'(vif.axi_rsp.r.id));
+    end
+    if (vif.axi_req.ar_valid && vif.axi_rsp.ar_ready) begin
+      int s = stream_of(vif.axi_req.ar.addr);
+      if (s >= 0) begin
+        if (streams[s].ar_first < 0) streams[s].ar_first = env.cycle;
+        streams[s].ar_last = env.cycle;
+        streams[s].ar_n++;
+        streams[s].out++;
+        if (streams[s].out > streams[s].out_peak) streams[s].out_peak = streams[s].out;
+        read_stream[int'(vif.axi_req.ar.id)] = s;
+      end
+    end
+    if (vif.xlat_rsp_valid && vif.xlat_rsp_ready && xlat_on_case.size() != 0)
+      if (xlat_on_case.pop_front()) xlat_out--;
+    if (vif.xlat_req_valid && vif.xlat_req_ready) begin
+      bit on_case = vif.xlat_req.vpn >= xlat_vpn_lo && vif.xlat_req.vpn <= xlat_vpn_hi;
+      xlat_on_case.push_back(on_case);
+      if (on_case) xlat_out++;
+      if (xlat_out > xlat_peak) xlat_peak = xlat_out;
+    end
+  endfunction
+
   virtual task body();
     env.load(p);
     fork
@@ -71,6 +147,7 @@ class bv_test_mem extends bv_tb_test;
       #2;
       if (vif.bus_err_irq) irq_cycles++;
       if (!vif.rst_n) continue;
+      watch_streams();
       if (env.mark_cycle != seen_mark && env.mark_cycle != 0) begin
         seen_mark = env.mark_cycle;
         cur++;
@@ -400,6 +477,131 @@ class bv_test_mem extends bv_tb_test;
     env.add_final(p);
   endfunction
 
+  // Element-path rates: one element field per cycle, 16 reads and 4 translations outstanding.
+  // Every field below sits inside one beat, so each takes exactly one read.
+  function void rate();
+    longint unsigned base = MemSrcBase + 4096 * 200;
+    longint unsigned offs[];
+    env.add_reg_init(p);
+    env.axi.r_lat_min = 4;
+    env.axi.r_lat_max = 4;
+    case (name)
+      "mem_rate_stride": begin
+        p.vset(256, 16, 3);
+        p.mark("strided load rate");
+        add_stream("vlse16.v v8, stride 12, e16 m8 vl 256", 256, base, base + 4095);
+        void'(p.v(bv_asm::vlse(16, 5'd8), base + 6, 12));
+        save(8, 8);
+      end
+      "mem_rate_index": begin
+        offs = new[128];
+        foreach (offs[i]) offs[i] = 2 * $urandom_range(2000);
+        env.init_words(IdxBase, 2, offs);
+        void'(p.v(bv_asm::vlr(8, 5'd24, 16), IdxBase));
+        p.vset(128, 16, 2);
+        p.mark("indexed load rate");
+        add_stream("vluxei16.v v8, (a0), v24, e16 m4 vl 128, offsets in one page", 128, base,
+                   base + 4095);
+        void'(p.v(bv_asm::vlx(16, 5'd8, 5'd24), base));
+        save(8, 4);
+      end
+      "mem_rate_seg": begin
+        p.vset(64, 16, 1);
+        p.mark("segment load rate");
+        add_stream("vlseg3e16.v v8, e16 m2 vl 64", 192, base, base + 4095);
+        p.ld(16, 8, base + 64, 1, 2);
+        save(8, 8);
+      end
+      "mem_reads_out": begin
+        env.axi.r_lat_min = 30;
+        env.axi.r_lat_max = 30;
+        p.vset(64, 64, 3);
+        p.mark("reads outstanding");
+        add_stream("vlse64.v v8, stride 40, e64 m8 vl 64, 30-cycle memory", 64, base,
+                   base + 4095);
+        void'(p.v(bv_asm::vlse(64, 5'd8), base + 8, 40));
+        save(8, 8);
+      end
+      "mem_xlat_out": begin
+        int order[$];
+        for (int i = 0; i < 16; i++) order.push_back(i);
+        order.shuffle();
+        offs = new[16];
+        foreach (offs[i]) offs[i] = order[i] * 4096 + 8 * $urandom_range(511);
+        env.init_words(IdxBase, 8, offs);
+        void'(p.v(bv_asm::vlr(8, 5'd24, 64), IdxBase));
+        env.tlb.lat_min = 10;
+        env.tlb.lat_max = 10;
+        xlat_vpn_lo = base >> 12;
+        xlat_vpn_hi = (base >> 12) + 15;
+        p.vset(16, 64, 1);
+        p.mark("translations outstanding");
+        add_stream("vluxei64.v v8, (a0), v24, e64 m2 vl 16, one page per element, 10-cycle TLB",
+                   16, base, base + 16 * 4096 - 1);
+        void'(p.v(bv_asm::vlx(64, 5'd8, 5'd24), base));
+        save(8, 2);
+      end
+      "mem_elem_overlap": begin
+        env.axi.r_lat_min = 30;
+        env.axi.r_lat_max = 30;
+        p.vset(64, 32, 2);
+        p.mark("two strided loads in a row");
+        add_stream("vlse32.v v8, stride 36", 64, base, base + 4095);
+        add_stream("vlse32.v v16, stride 36", 64, base + 2 * 4096, base + 3 * 4096 - 1);
+        void'(p.v(bv_asm::vlse(32, 5'd8), base + 4, 36));
+        void'(p.v(bv_asm::vlse(32, 5'd16), base + 2 * 4096 + 4, 36));
+        save(8, 4);
+        save(16, 4);
+      end
+      default: env.log.error({"unknown memory test ", name});
+    endcase
+    env.add_final(p);
+  endfunction
+
+  function void check_rate();
+    foreach (streams[i]) begin
+      bv_mem_stream_t s = streams[i];
+      longint span = s.ar_last - s.ar_first + 1;
+      if (s.ar_n == 0) begin
+        env.log.error($sformatf("%s: no read seen on its pages", s.label));
+        return;
+      end
+      measured.push_back($sformatf(
+                         "%s: %0d reads, first to last AR %0d cycles (%0.2f per cycle), at most %0d outstanding",
+                         s.label, s.ar_n, span, real'(s.ar_n) / real'(span), s.out_peak));
+      env.log.check(s.ar_n == s.reads, $sformatf(
+                    "%s: expected %0d single-beat reads, seen %0d", s.label, s.reads, s.ar_n));
+    end
+    case (name)
+      "mem_rate_stride", "mem_rate_index", "mem_rate_seg": begin
+        bv_mem_stream_t s = streams[0];
+        env.log.check(s.ar_last - s.ar_first + 1 == s.ar_n, $sformatf(
+                      "%s: expected one read per cycle (%0d reads over %0d cycles), seen %0d cycles from first to last AR",
+                      s.label, s.ar_n, s.ar_n, s.ar_last - s.ar_first + 1));
+      end
+      "mem_reads_out":
+      env.log.check(streams[0].out_peak == 16, $sformatf(
+                    "%s: expected 16 reads outstanding at the peak, seen %0d",
+                    streams[0].label, streams[0].out_peak));
+      "mem_xlat_out": begin
+        measured.push_back($sformatf("%s: at most %0d translations outstanding",
+                                     streams[0].label, xlat_peak));
+        env.log.check(xlat_peak == 4, $sformatf(
+                      "%s: expected 4 translations outstanding at the peak, seen %0d",
+                      streams[0].label, xlat_peak));
+      end
+      "mem_elem_overlap": begin
+        measured.push_back($sformatf(
+                           "two strided loads: first AR of the second at cycle %0d, last R of the first at cycle %0d",
+                           streams[1].ar_first, streams[0].r_last));
+        env.log.check(streams[1].ar_first < streams[0].r_last, $sformatf(
+                      "vlse32.v v8 then vlse32.v v16 at e32 m4 vl 64, 30-cycle memory: expected the second load's first AR before the first load's last R beat (cycle %0d), seen cycle %0d",
+                      streams[0].r_last, streams[1].ar_first));
+      end
+      default: ;
+    endcase
+  endfunction
+
   virtual function void build();
     case (name)
       "mem_seg_page": seg_page();
@@ -407,11 +609,12 @@ class bv_test_mem extends bv_tb_test;
       "mem_probe": probe();
       "mem_idx_resume": idx_resume();
       "mem_axi_err": axi_err();
-      default: env.log.error({"unknown memory test ", name});
+      default: rate();
     endcase
   endfunction
 
   virtual function void check_end();
+    if (streams.size() != 0) check_rate();
     foreach (cases[i]) begin
       bv_mem_case_t c = cases[i];
       env.log.check(c.start >= 0, $sformatf("%s: the case never started", c.label));
