@@ -84,7 +84,7 @@ Weaknesses found by reasoning
    * - Weakness
      - Reason
    * - LSU assertion after a flush under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed and with Verilator seeds 1 to 3, 5 to 10 and 12. With seeds 4 and 11 it stops on the LSU assertion ``a_ann_with_entry`` a few cycles after younger instructions were flushed, by a fault report (seed 4) or by an abort whose own instruction finished normally (seed 11), and a flushed tag was sent again two to four cycles later. The cause is not found. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 came from the testbench letting younger instructions run on after an abort whose own instruction finished normally, which the specification does not allow. The testbench now flushes them, and the LSU also handles the old case. A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs. Before that testbench change, seed 23 stopped on the same assertion, and it also did on the design from before the queue split and the translation fix, so the fault is older than both.
+     - ``unit:lsu`` passes with its CI seed. Of Verilator seeds 1 to 30 (``+verilator+seed+N``), seeds 5, 7, 8, 14 and 27 stop on the LSU assertion ``a_ann_with_entry`` a few cycles after younger instructions were flushed by an abort whose own instruction finished normally, and in each the first flushed tag was sent again two cycles after the kill. In a run of the testbench changed to hold every re-dispatch 6 or 12 cycles after a kill (a change not kept), 7 and 5 of the 30 seeds still stop, so the fast reuse of a tag is not needed for the fault. Earlier builds also stopped after a fault report. The likely cause, not confirmed in this tree, is that the element load path keeps the bytes it has collected for a killed load and writes them after the kill. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 came from the testbench letting younger instructions run on after an abort whose own instruction finished normally, which the specification does not allow. The testbench now flushes them, and the LSU also handles the old case. A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs. Before that testbench change, seed 23 stopped on the same assertion, and it also did on the design from before the queue split and the translation fix, so the fault is older than both.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
