@@ -17,6 +17,10 @@ Failing tests
      - Reason
    * - ``top:mem_rate_index``
      - The requirements ask for one element per cycle on indexed accesses. An unordered indexed load (``vluxei16.v`` at SEW 16 and LMUL 4, ``vl`` 128, offsets inside one page, 4-cycle memory) sends its 128 single-beat reads over 138 cycles, 0.93 per cycle, while strided and segment loads of the same kind reach 1.00. The lost cycles fit the weakness on index reads below.
+   * - ``top:mem_idx_resume_seed19``
+     - Seed 19 of ``top:mem_idx_resume``, with the same hang as the row below.
+   * - ``top:mem_idx_resume_seed14``
+     - ``top:mem_idx_resume`` with seeds 14, 17, 19 and 20 hangs, out of seeds 1 to 30. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
    * - ``top:mem_elem_overlap``
      - The requirements ask for pipelined element-path accesses. Of two strided loads in a row (``vlse32.v`` at SEW 32 and LMUL 4, ``vl`` 64, 30-cycle memory) the second sends its first AR 13 cycles after the last R beat of the first, so their reads do not overlap. The specification lets the second translate once the first has sent its last read, which was about 30 cycles before that beat. The cause is the weakness on element-path accesses below.
 
@@ -83,8 +87,6 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - LSU assertion after a flush under other seeds of ``unit:lsu``
-     - ``unit:lsu`` passes with its CI seed. Of Verilator seeds 1 to 30 (``+verilator+seed+N``), seeds 5, 7, 8, 14 and 27 stop on the LSU assertion ``a_ann_with_entry`` a few cycles after younger instructions were flushed by an abort whose own instruction finished normally, and in each the first flushed tag was sent again two cycles after the kill. In a run of the testbench changed to hold every re-dispatch 6 or 12 cycles after a kill (a change not kept), 7 and 5 of the 30 seeds still stop, so the fast reuse of a tag is not needed for the fault. Earlier builds also stopped after a fault report. The likely cause, not confirmed in this tree, is that the element load path keeps the bytes it has collected for a killed load and writes them after the kill. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 came from the testbench letting younger instructions run on after an abort whose own instruction finished normally, which the specification does not allow. The testbench now flushes them, and the LSU also handles the old case. A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs. Before that testbench change, seed 23 stopped on the same assertion, and it also did on the design from before the queue split and the translation fix, so the fault is older than both.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
    * - Index reads of indexed accesses
