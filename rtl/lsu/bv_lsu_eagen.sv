@@ -53,6 +53,7 @@ module bv_lsu_eagen #(
   localparam int unsigned CreditW = $clog2(Credits + 1);
   localparam int unsigned PieceDepth = 8;
   localparam int unsigned IdxByteW = ElemW + 3;
+  localparam int unsigned IdxRelW = IdxByteW - BeatShift;
   localparam int unsigned SlotW = (Credits > 1) ? $clog2(Credits) : 1;
 
   // Field record between the walk and the split
@@ -92,14 +93,16 @@ module bv_lsu_eagen #(
   logic          [         IdxByteW-1:0] idx_byte;
   logic          [         IdxByteW-1:0] data_byte;
 
-  // Index buffer, one EG of the index register group
-  logic                                  idx_vld_q;
+  // Index buffer, two EGs of the index register group in the slots of their parity
+  logic          [                  1:0] idx_vld_q;
   logic                                  idx_pend_q;
-  logic          [              EgW-1:0] idx_eg_q;
-  logic          [            DataW-1:0] idx_data_q;
-  logic          [              EgW-1:0] idx_eg_need;
+  logic                                  idx_pend_slot_q;
+  logic          [            DataW-1:0] idx_data_q      [      2];
+  logic          [          IdxRelW-1:0] idx_rel_need;
+  logic          [          IdxRelW-1:0] idx_rel_last;
+  logic          [          IdxRelW-1:0] fetch_rel_q;
   logic                                  idx_have;
-  logic                                  idx_need_read;
+  logic                                  fetch_want;
   logic          [                 63:0] idx_value;
 
   // Split and translation
@@ -119,7 +122,7 @@ module bv_lsu_eagen #(
   logic                                  new_fire;
 
   // Pages sent and not yet answered, of which the last resend_q go again after an abort
-  logic          [             VpnW-1:0] sent_vpn_q    [Credits];
+  logic          [             VpnW-1:0] sent_vpn_q      [Credits];
   logic          [            SlotW-1:0] sent_head_q;
   logic          [          CreditW-1:0] unans_q;
   logic          [          CreditW-1:0] resend_q;
@@ -148,14 +151,16 @@ module bv_lsu_eagen #(
   assign seg_active = !inst_q.masked || v0_i[seg_q[$clog2(Cfg.Vlen)-1:0]];
   assign idx_byte = IdxByteW'(seg_q) << inst_q.ieew;
   assign data_byte = IdxByteW'(seg_q) << inst_q.deew;
-  assign idx_eg_need = inst_q.vs2_eg0 + EgW'(idx_byte >> BeatShift);
-  assign idx_have = !inst_q.indexed || (field_q != '0) || (idx_vld_q && (idx_eg_q == idx_eg_need));
+  assign idx_rel_need = IdxRelW'(idx_byte >> BeatShift);
+  assign idx_rel_last = IdxRelW'((IdxByteW'(inst_q.evl - 1'b1) << inst_q.ieew) >> BeatShift);
+  assign idx_have = !inst_q.indexed || (field_q != '0)
+                    || ((idx_rel_need < fetch_rel_q) && idx_vld_q[idx_rel_need[0]]);
 
   // Only the low 64 bits of the shifted buffer are read
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     logic [DataW-1:0] shifted;
-    shifted = idx_data_q >> {idx_byte[BeatShift-1:0], 3'b000};
+    shifted = idx_data_q[idx_rel_need[0]] >> {idx_byte[BeatShift-1:0], 3'b000};
     unique case (inst_q.ieew)
       2'd0:    idx_value = 64'(shifted[7:0]);
       2'd1:    idx_value = 64'(shifted[15:0]);
@@ -170,11 +175,13 @@ module bv_lsu_eagen #(
   assign walk_va   = (field_q != '0) ? field_va_q
                    : (inst_q.indexed ? inst_q.base + idx_value : elem_va_q);
 
-  // v0 check first, then index reads
-  assign idx_need_read = walk_left && seg_active && !idx_have && !idx_pend_q;
-  assign q_req_o = busy_q && !flush && ((inst_q.masked && !v0_ok_q) || idx_need_read);
+  // v0 check first, then index reads in order, one EG ahead of the walk. The slot taken by a
+  // fetch holds the EG two behind it, which the walk has left.
+  assign fetch_want = inst_q.indexed && (!inst_q.masked || v0_ok_q) && (fetch_rel_q <= idx_rel_last)
+                      && (fetch_rel_q <= idx_rel_need + 1'b1);
+  assign q_req_o = busy_q && !flush && ((inst_q.masked && !v0_ok_q) || fetch_want);
   assign q_v0_only_o = inst_q.masked && !v0_ok_q;
-  assign q_eg_o = idx_eg_need;
+  assign q_eg_o = inst_q.vs2_eg0 + EgW'(fetch_rel_q);
   assign rd_valid_o = q_req_o && !q_v0_only_o && q_gnt_i && sb_ok_i;
 
   // Split at the beat boundary
@@ -274,30 +281,31 @@ module bv_lsu_eagen #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q      <= 1'b0;
-      inst_q      <= '0;
-      setup_q     <= 1'b0;
-      mul_cnt_q   <= '0;
-      mul_step_q  <= '0;
-      v0_ok_q     <= 1'b0;
-      seg_q       <= '0;
-      field_q     <= '0;
-      elem_va_q   <= '0;
-      field_va_q  <= '0;
-      idx_vld_q   <= 1'b0;
-      idx_pend_q  <= 1'b0;
-      idx_eg_q    <= '0;
-      fld_vld_q   <= 1'b0;
-      fld_q       <= '0;
-      part_q      <= 1'b0;
-      vpn_vld_q   <= 1'b0;
-      vpn_q       <= '0;
-      credit_q    <= '0;
-      inflight_q  <= '0;
-      page_q      <= '0;
-      sent_head_q <= '0;
-      unans_q     <= '0;
-      resend_q    <= '0;
+      busy_q          <= 1'b0;
+      inst_q          <= '0;
+      setup_q         <= 1'b0;
+      mul_cnt_q       <= '0;
+      mul_step_q      <= '0;
+      v0_ok_q         <= 1'b0;
+      seg_q           <= '0;
+      field_q         <= '0;
+      elem_va_q       <= '0;
+      field_va_q      <= '0;
+      idx_vld_q       <= '0;
+      idx_pend_q      <= 1'b0;
+      idx_pend_slot_q <= 1'b0;
+      fetch_rel_q     <= '0;
+      fld_vld_q       <= 1'b0;
+      fld_q           <= '0;
+      part_q          <= 1'b0;
+      vpn_vld_q       <= 1'b0;
+      vpn_q           <= '0;
+      credit_q        <= '0;
+      inflight_q      <= '0;
+      page_q          <= '0;
+      sent_head_q     <= '0;
+      unans_q         <= '0;
+      resend_q        <= '0;
     end else begin
       // Translations in flight, dead ones forgotten at an abort or kill
       if (abort_i || kill_i) begin
@@ -332,24 +340,26 @@ module bv_lsu_eagen #(
       end
 
       if (start_i) begin
-        busy_q     <= 1'b1;
-        inst_q     <= inst_i;
-        setup_q    <= !inst_i.indexed && (inst_i.vstart != '0);
-        mul_cnt_q  <= inst_i.vstart;
-        mul_step_q <= inst_i.stride;
-        v0_ok_q    <= 1'b0;
-        seg_q      <= inst_i.vstart;
-        field_q    <= '0;
-        elem_va_q  <= inst_i.base;
-        idx_vld_q  <= 1'b0;
-        idx_pend_q <= 1'b0;
+        busy_q      <= 1'b1;
+        inst_q      <= inst_i;
+        setup_q     <= !inst_i.indexed && (inst_i.vstart != '0);
+        mul_cnt_q   <= inst_i.vstart;
+        mul_step_q  <= inst_i.stride;
+        v0_ok_q     <= 1'b0;
+        seg_q       <= inst_i.vstart;
+        field_q     <= '0;
+        elem_va_q   <= inst_i.base;
+        idx_vld_q   <= '0;
+        idx_pend_q  <= 1'b0;
+        fetch_rel_q <= IdxRelW'((IdxByteW'(inst_i.vstart) << inst_i.ieew) >> BeatShift);
+        fld_vld_q   <= 1'b0;
+        part_q      <= 1'b0;
+        vpn_vld_q   <= 1'b0;
+      end else if (flush) begin
+        busy_q     <= 1'b0;
         fld_vld_q  <= 1'b0;
         part_q     <= 1'b0;
-        vpn_vld_q  <= 1'b0;
-      end else if (flush) begin
-        busy_q    <= 1'b0;
-        fld_vld_q <= 1'b0;
-        part_q    <= 1'b0;
+        idx_pend_q <= 1'b0;
       end else if (busy_q) begin
         // Start-up multiply, one bit of vstart per cycle
         if (setup_q) begin
@@ -366,14 +376,14 @@ module bv_lsu_eagen #(
         end
 
         // Index reads land the cycle after their grant
-        if (rd_valid_o && rd_gnt_i) begin
-          idx_pend_q <= 1'b1;
-          idx_vld_q  <= 1'b0;
-          idx_eg_q   <= idx_eg_need;
-        end
+        idx_pend_q <= rd_valid_o && rd_gnt_i;
         if (idx_pend_q) begin
-          idx_pend_q <= 1'b0;
-          idx_vld_q  <= 1'b1;
+          idx_vld_q[idx_pend_slot_q] <= 1'b1;
+        end
+        if (rd_valid_o && rd_gnt_i) begin
+          idx_pend_slot_q <= fetch_rel_q[0];
+          idx_vld_q[fetch_rel_q[0]] <= 1'b0;
+          fetch_rel_q <= fetch_rel_q + 1'b1;
         end
 
         // Masked-off elements advance the address without a piece
@@ -415,7 +425,7 @@ module bv_lsu_eagen #(
 
   always_ff @(posedge clk_i) begin
     if (idx_pend_q) begin
-      idx_data_q <= rd_data_i;
+      idx_data_q[idx_pend_slot_q] <= rd_data_i;
     end
     if (new_fire) begin
       sent_vpn_q[sent_tail] <= xreq_vpn_o;
@@ -446,6 +456,9 @@ module bv_lsu_eagen #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) unans_q <= CreditW'(Credits));
   a_no_request_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !xreq_fire);
+  a_index_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_go && inst_q.indexed && (field_q == '0) |-> fetch_rel_q <= idx_rel_need + IdxRelW'(2));
   a_split_second_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push && part_q |-> piece_new.va[BeatShift-1:0] == '0);
