@@ -247,6 +247,9 @@ module tb_lsu #(
   time t_first_w;
   time t_last_w;
   int unsigned w_beats;
+  int unsigned ar_beats;
+  time t_first_ar;
+  time t_last_ar;
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -859,6 +862,9 @@ module tb_lsu #(
               "read burst crosses 4 KiB");
         rd_q.push_back(r);
         rd_outstanding++;
+        ar_beats++;
+        if (t_first_ar == 0) t_first_ar = $time;
+        t_last_ar = $time;
         if ($test$plusargs("trace_axi"))
           $display("%0d: AR id %0d addr %h len %0d", cycle, r.id, r.addr, r.len);
         check(rd_outstanding <= int'(Cfg.MaxReads), "read limit");
@@ -1669,6 +1675,52 @@ module tb_lsu #(
       t0 = (t_last_w - t_first_w) / 10 + 1;
       $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
                store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
+    end
+
+    // Element-path load streams: eight strided loads with a 40-byte stride, then eight indexed
+    // loads with 64-bit offsets 40 bytes apart, all on one page, SEW 32 and LMUL 4. The rate is
+    // single-beat reads per cycle from the first AR to the last, at a read latency of 8 cycles
+    // and then of 30, where 16 reads outstanding allow about half a read per cycle.
+    if (ElemPath) begin
+      p_axi_ready = 100;
+      fault_map.delete();
+      err_beats.delete();
+      for (int k = 0; k < 4; k++) begin
+        mem_lat_min = (k < 2) ? 8 : 30;
+        prog.delete();
+        aborted_once.delete();
+        for (int e = 24 * EgsPerReg; e < 32 * EgsPerReg; e++) begin
+          for (int w = 0; w < DataW / 64; w++) begin
+            vrf[e][w*64+:64] = 64'(40 * ((e - 24 * EgsPerReg) * (DataW / 64) + w));
+          end
+          ref_vrf[e] = vrf[e];
+        end
+        for (int i = 0; i < 8; i++) begin
+          insn_t in;
+          in        = plain_insn(1'b0, i);
+          in.mop    = (k % 2 == 0) ? MopStrided : MopIdxUnord;
+          in.sew    = 2;
+          in.lmul   = 2;
+          in.eew    = (k % 2 == 0) ? 2 : 3;
+          in.vl     = 4 * VlenBytes / 4;
+          in.vd     = 8 + 8 * (i % 2);
+          in.vs2    = 24;
+          in.stride = 40;
+          in.base   = Region + 64'h1000;
+          in.st_cnt = scalar_stores;
+          prog.push_back(in);
+        end
+        next_disp   = 0;
+        next_vstart = -1;
+        ar_beats    = 0;
+        t_first_ar  = 0;
+        wait_program();
+        compare_state("element-path streams");
+        t0 = (t_last_ar - t_first_ar) / 10 + 1;
+        $display("streaming %s loads at a %0d-cycle latency: %0d reads in %0d cycles, %0.2f reads per cycle",
+                 (k % 2 == 0) ? "strided" : "indexed", mem_lat_min, ar_beats, t0,
+                 real'(ar_beats) / real'(t0));
+      end
     end
 
     $display("loads %0d, stores %0d, traps %0d, interrupts %0d, trims %0d, element-path %0d",
