@@ -289,10 +289,19 @@ Strided, indexed and segment accesses go through the element engine (``bv_lsu_el
 instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
 ``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
 and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
-``vstart`` per cycle. An indexed access keeps one EG of its index group in a buffer, read through
-the scoreboard like any other source, and adds the selected index to the base. A field that
-crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
-with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
+``vstart`` per cycle. An indexed access reads its index group in order through the scoreboard
+like any other source, into two EG buffers that take the EGs of even and odd position. The read
+of the next index EG is sent as soon as the walk enters the current one, so at index EEW 64 (four
+indices per EG) the walk never waits for an index after the first EG. The selected index is added
+to the base. A field that crosses a beat is cut into two pieces, and every piece on a new page
+sends a translation request, with up to four outstanding. Pieces wait in an 8-entry queue until
+their translation returns.
+
+``unit:lsu`` prints the rate of eight loads in a row (SEW 32, LMUL 4, 64 elements on one page,
+64-bit offsets for the indexed ones) as reads per cycle from the first AR to the last. At a read
+latency of 8 cycles, strided loads run at 0.78 and indexed loads at 0.76, against 0.58 for the
+indexed loads before the index reads were sent ahead. At the 30-cycle latency of the kernel
+targets both run at 0.41, because 16 reads in flight cover only about half of the round trip.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next

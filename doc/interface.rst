@@ -426,6 +426,9 @@ before it, with at most four requests outstanding, so an indexed access can tran
 per element. Masked-off elements are neither translated nor accessed, and a masked-off element
 can never fault.
 
+An indexed access reads its index EGs in element order, the next one while the current one is
+in use, so only its first index EG delays its reads.
+
 A load reads ahead of its register writes with up to 16 reads outstanding. Its elements are
 written to the registers in element order, and each element, or each whole segment, is written
 only after all of its beats have returned without error.

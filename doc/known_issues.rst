@@ -78,8 +78,6 @@ Weaknesses found by reasoning
      - ``unit:lsu`` passes with its CI seed and with Verilator seeds 1 to 3, 5 to 10 and 12. With seeds 4 and 11 it stops on the LSU assertion ``a_ann_with_entry`` a few cycles after younger instructions were flushed, by a fault report (seed 4) or by an abort whose own instruction finished normally (seed 11), and a flushed tag was sent again two to four cycles later. The cause is not found. The earlier register mismatches after an interrupt under seeds 3, 6, 7 and 8 came from the testbench letting younger instructions run on after an abort whose own instruction finished normally, which the specification does not allow. The testbench now flushes them, and the LSU also handles the old case. A seed is not kept as a named case, because the runner starts each unit testbench once without arguments, and because a seed does not pin its stimulus: after diagnostic prints that draw no random numbers were added to the testbench, the CI seed ran a different sequence and hit the testbench fault above, so an edit of the testbench or the RTL can change what a seed runs. Before that testbench change, seed 23 stopped on the same assertion, and it also did on the design from before the queue split and the translation fix, so the fault is older than both.
    * - Element-path accesses run one at a time
      - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
-   * - Index reads of indexed accesses
-     - The address generator holds one EG of indices and reads the next one only when it needs it, so each new index EG costs two cycles of address generation (one EG per four elements at index EEW 64).
    * - Element-path stores translate every page twice
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Review of the mask and permute contexts seen at the ports only
