@@ -329,15 +329,24 @@ Permutes and reductions
 -----------------------
 
 The mask and permute units each reach the register file through their own copy of
-``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
-and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
-up to eight instructions in contexts. Dispatch writes two pending slots in front of them
-(``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the second slot is empty, so the ready signal is a register
-and does not wait on the step handshake. An instruction moves from the first pending slot into a
-context when the one before it has issued its last step, and leaves the context when its last
-write has happened and it has reported.
-That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
-instructions run at one EG per cycle when the scoreboard and the banks never refuse.
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads.
+The port takes the step into a request register while it asks the scoreboard about it, and the
+bank requests leave in a later cycle from that register and the registered answer. A request
+therefore never waits on the scoreboard's check, or on another unit's grant, in the cycle it is
+raised. The answer can be held because a read that the scoreboard allows stays allowed: older
+writers only move forward. The port returns the step with its operands two cycles after its
+last bank grant. Results go through a four-entry write queue whose head is written one cycle
+after its grant. The write query is also asked a cycle ahead, for the head until it is allowed
+and then for the entry behind it, or for the result arriving in that cycle when nothing is
+queued behind the head, so back-to-back writes lose no cycle.
+
+Each unit holds up to eight instructions in contexts. Dispatch writes two pending slots in front
+of them (``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the
+second slot is empty, so the ready signal is a register and does not wait on the step handshake.
+An instruction moves from the first pending slot into a context when the one before it has
+issued its last step, and leaves the context when its last write has happened and it has
+reported. That takes eight cycles for a one-EG instruction, so eight contexts let a stream of
+one-EG instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 
 A mask logic step reads the old destination EG only where ``vstart`` or ``vl`` cuts a byte of
 it, because the byte enables of the write keep every other old bit. A ``vmsbf``, ``vmsif`` or

@@ -1,11 +1,13 @@
 // Register-file and scoreboard port of a cross-lane unit (mask, permute).
 // The unit offers one step at a time: the EGs it reads through the three read slots and whether
-// it uses v0. We ask the scoreboard, hold every slot until its bank grants it, and hand the step
-// back with all its operands two cycles after its last grant. Results enter a short write queue
-// whose head asks its own write query and is written one cycle after the grant, so the reads of
-// one instruction and the writes of an earlier one go ahead in the same cycle.
-// Steps and results carry their tag, so several instructions can be in flight, and a killed tag is
-// dropped from every stage at once.
+// it uses v0. We take the step into a request register while we ask the scoreboard about it, and
+// the bank requests go out from that register and the registered answer, so they never wait on
+// the scoreboard's check or on another unit's grant in the same cycle. Every slot is held until
+// its bank grants it, and the step comes back with all its operands two cycles after its last
+// grant. Results enter a short write queue whose head and next entry ask their own write query
+// ahead of time, and the head is written one cycle after its grant. Steps and results carry
+// their tag, so several instructions can be in flight, and a killed tag is dropped from every
+// stage at once.
 module bv_xlane_port
   import bv_pkg::*;
 #(
@@ -73,14 +75,25 @@ module bv_xlane_port
     logic [DlenBytes-1:0] be;
   } wr_entry_t;
 
-  // Read slots
+  // Request register
+  logic                                  req_valid_q;
+  logic      [       TagW-1:0]           req_tag_q;
+  logic      [NumOperands-1:0]           req_use_q;
+  logic      [NumOperands-1:0][     6:0] req_eg_q;
+  logic                                  req_v0_q;
+  logic      [NumOperands-1:0]           req_prog_q;
+  step_t                                 req_info_q;
+  logic                                  req_ok_q;  // scoreboard answered ok
   logic      [NumOperands-1:0]           slot_got_q;
   logic      [NumOperands-1:0]           slot_need;
   logic      [NumOperands-1:0]           slot_req;
   logic      [NumOperands-1:0]           slot_gnt;
   logic      [NumOperands-1:0]           slot_gnt_q;
-  logic      [       TagW-1:0]           got_tag_q;
   logic      [NumOperands-1:0][Dlen-1:0] opnd_q;
+  logic                                  req_killed;
+  logic                                  req_go;
+  logic                                  step_take;
+  logic                                  query_req;
 
   // Operand pipeline
   logic                                  arrive_valid_q;
@@ -90,12 +103,11 @@ module bv_xlane_port
   logic      [       TagW-1:0]           ready_tag_q;
   step_t                                 ready_info_q;
   logic      [            1:0]           in_flight;
-  logic                                  step_killed;
 
   // Write queue
   logic      [    WqDepth-1:0]           wq_live_q;  // cleared when the tag is killed
-  logic      [       TagW-1:0]           wq_tag_q                                     [WqDepth];
-  wr_entry_t                             wq_q                                         [WqDepth];
+  logic      [       TagW-1:0]           wq_tag_q                                        [WqDepth];
+  wr_entry_t                             wq_q                                            [WqDepth];
   logic      [       TagW-1:0]           wq_head_tag;
   logic                                  wq_head_live;
   logic      [       PtrW-1:0]           wq_head_q;
@@ -112,80 +124,92 @@ module bv_xlane_port
   logic      [  DlenBytes-1:0]           wr_be_q;
 
   // Scoreboard queries
-  logic                                  read_sel;
-  logic                                  write_want;
   logic                                  credit_ok;
-  logic                                  step_go;
+  logic                                  wr_ok_q;  // head may write
+  logic                                  wr_next_ok_q;  // entry after the head may write
+  logic      [       PtrW-1:0]           wr_query_ptr;
+  logic                                  wr_query_queued;
+  logic                                  wr_query_valid;
+  logic                                  wr_query_hit;
 
-  assign in_flight = 2'(arrive_valid_q) + 2'(ready_valid_q);
-  assign credit_ok = (32'(wq_count) + 32'(in_flight)) < WqDepth;
-  assign slot_need = step_rd_use_i & ~slot_got_q;
-  assign step_killed = kill_i[step_tag_i];
+  assign in_flight  = 2'(arrive_valid_q) + 2'(ready_valid_q);
+  assign credit_ok  = (32'(wq_count) + 32'(in_flight)) < WqDepth;
+  assign slot_need  = req_use_q & ~slot_got_q;
+  assign req_killed = kill_i[req_tag_q];
 
-  assign read_sel = step_valid_i && !step_killed && credit_ok && ((slot_need != '0) || step_v0_i);
-  assign write_want = wq_pop_valid;
-
-  always_comb begin
-    sb_query_o          = '0;
-    sb_query_o.valid    = read_sel;
-    sb_query_o.tag      = step_tag_i;
-    sb_query_o.rd_use   = {step_v0_i, slot_need};
-    sb_query_o.eg_vs1   = step_rd_eg_i[OpndVs1];
-    sb_query_o.eg_vs2   = step_rd_eg_i[OpndVs2];
-    sb_query_o.eg_vd_rd = step_rd_eg_i[OpndVd];
-  end
+  // The scoreboard answers for the held step until it is ok, then for the step behind it. A
+  // read that is ok stays ok, because older writers only move forward.
+  assign query_req  = req_valid_q && !req_ok_q;
 
   always_comb begin
-    sb_wr_query_o        = '0;
-    sb_wr_query_o.valid  = write_want;
-    sb_wr_query_o.tag    = wq_head_tag;
-    sb_wr_query_o.wr_use = 1'b1;
-    sb_wr_query_o.eg_wr  = wq_head.eg;
+    sb_query_o       = '0;
+    sb_query_o.valid = query_req || step_valid_i;
+    if (query_req) begin
+      sb_query_o.tag      = req_tag_q;
+      sb_query_o.rd_use   = {req_v0_q, req_use_q};
+      sb_query_o.eg_vs1   = req_eg_q[OpndVs1];
+      sb_query_o.eg_vs2   = req_eg_q[OpndVs2];
+      sb_query_o.eg_vd_rd = req_eg_q[OpndVd];
+    end else begin
+      sb_query_o.tag      = step_tag_i;
+      sb_query_o.rd_use   = {step_v0_i, step_rd_use_i};
+      sb_query_o.eg_vs1   = step_rd_eg_i[OpndVs1];
+      sb_query_o.eg_vs2   = step_rd_eg_i[OpndVs2];
+      sb_query_o.eg_vd_rd = step_rd_eg_i[OpndVd];
+    end
   end
 
-  // Bank requests, held per slot until granted
+  // Bank requests, from the request register and held per slot until granted
   always_comb begin
     for (int s = 0; s < NumOperands; s++) begin
-      slot_req[s]           = read_sel && sb_ok_i && slot_need[s];
+      slot_req[s]           = req_valid_q && req_ok_q && credit_ok && slot_need[s];
       vrf_rd_req_o[s]       = '0;
       vrf_rd_req_o[s].valid = slot_req[s];
-      vrf_rd_req_o[s].tag   = step_tag_i;
-      vrf_rd_req_o[s].eg    = step_rd_eg_i[s];
+      vrf_rd_req_o[s].tag   = req_tag_q;
+      vrf_rd_req_o[s].eg    = req_eg_q[s];
     end
   end
 
   assign slot_gnt = slot_req & vrf_rd_gnt_i;
 
-  // A step goes when its last slot is granted; a step with nothing to read goes at once
-  always_comb begin
-    if (!step_valid_i || step_killed || !credit_ok) begin
-      step_go = 1'b0;
-    end else if ((slot_need == '0) && !step_v0_i) begin
-      step_go = 1'b1;
+  // The held step goes when its last slot is granted, and the next step is taken in its place
+  assign req_go = req_valid_q && req_ok_q && credit_ok && !req_killed
+      && ((slot_need & ~vrf_rd_gnt_i) == '0);
+  assign step_take = step_valid_i && !kill_i[step_tag_i] && (!req_valid_q || req_go || req_killed);
+  assign step_ready_o = step_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_ok_q    <= 1'b0;
+      req_tag_q   <= '0;
+      slot_got_q  <= '0;
+      slot_gnt_q  <= '0;
     end else begin
-      step_go = read_sel && sb_ok_i && ((slot_need & ~vrf_rd_gnt_i) == '0);
+      slot_gnt_q <= slot_gnt;
+      if (step_take) begin
+        req_valid_q <= 1'b1;
+        req_ok_q    <= (!query_req && sb_ok_i) || ((step_rd_use_i == '0) && !step_v0_i);
+        req_tag_q   <= step_tag_i;
+        slot_got_q  <= '0;
+      end else if (req_go || req_killed) begin
+        req_valid_q <= 1'b0;
+        req_ok_q    <= 1'b0;
+        slot_got_q  <= '0;
+      end else begin
+        req_ok_q   <= req_ok_q || (req_valid_q && sb_ok_i);
+        slot_got_q <= slot_got_q | slot_gnt;
+      end
     end
   end
 
-  assign step_ready_o = step_go;
-
-  // The tag of a partly granted step is kept in its own register, so the busy flags do not
-  // wait on the unit's context select
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_got_q <= '0;
-      slot_gnt_q <= '0;
-      got_tag_q  <= '0;
-    end else begin
-      slot_gnt_q <= slot_gnt;
-      if (slot_gnt != '0) begin
-        got_tag_q <= step_tag_i;
-      end
-      if (step_go || step_killed) begin
-        slot_got_q <= '0;
-      end else begin
-        slot_got_q <= slot_got_q | slot_gnt;
-      end
+  always_ff @(posedge clk_i) begin
+    if (step_take) begin
+      req_use_q  <= step_rd_use_i;
+      req_eg_q   <= step_rd_eg_i;
+      req_v0_q   <= step_v0_i;
+      req_prog_q <= step_prog_i;
+      req_info_q <= step_info_i;
     end
   end
 
@@ -205,10 +229,10 @@ module bv_xlane_port
       arrive_tag_q   <= '0;
       ready_tag_q    <= '0;
     end else begin
-      arrive_valid_q <= step_go;
+      arrive_valid_q <= req_go;
       ready_valid_q  <= arrive_valid_q && !kill_i[arrive_tag_q];
-      if (step_go) begin
-        arrive_tag_q <= step_tag_i;
+      if (req_go) begin
+        arrive_tag_q <= req_tag_q;
       end
       if (arrive_valid_q) begin
         ready_tag_q <= arrive_tag_q;
@@ -217,8 +241,8 @@ module bv_xlane_port
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_go) begin
-      arrive_info_q <= step_info_i;
+    if (req_go) begin
+      arrive_info_q <= req_info_q;
     end
     if (arrive_valid_q) begin
       ready_info_q <= arrive_info_q;
@@ -263,10 +287,10 @@ module bv_xlane_port
         if (kill_i[prog_tag_q[s]]) begin
           prog_pend_q[s] <= 1'b0;
         end
-        if (step_go && step_rd_use_i[s] && step_prog_i[s]) begin
+        if (req_go && req_use_q[s] && req_prog_q[s]) begin
           prog_pend_q[s] <= 1'b1;
-          prog_tag_q[s]  <= step_tag_i;
-          prog_eg_q[s]   <= step_rd_eg_i[s];
+          prog_tag_q[s]  <= req_tag_q;
+          prog_eg_q[s]   <= req_eg_q[s];
         end
       end
     end
@@ -314,10 +338,43 @@ module bv_xlane_port
     end
   end
 
+  // Write queries ahead of the announce: the head until it is ok, then the entry after it, so
+  // back-to-back writes need no query cycle. When that entry is not queued yet and a step
+  // returns, we ask for the result of that step and keep the answer only if it is pushed, so a
+  // result that enters an empty queue announces in the next cycle. A write that is ok stays ok,
+  // because older readers and writers only move forward.
+  assign wr_query_ptr = PtrW'(32'(wq_head_q) + 32'(wr_ok_q));
+  assign wr_query_queued = 32'(wq_count) > 32'(wr_ok_q);
+  assign wr_query_valid = wr_query_queued
+      ? (wq_live_q[wr_query_ptr] && !kill_i[wq_tag_q[wr_query_ptr]]) : out_valid_o;
+  assign wr_query_hit = sb_wr_ok_i && (wr_query_queued || wq_push);
+
+  always_comb begin
+    sb_wr_query_o        = '0;
+    sb_wr_query_o.valid  = wr_query_valid;
+    sb_wr_query_o.tag    = wr_query_queued ? wq_tag_q[wr_query_ptr] : res_tag_i;
+    sb_wr_query_o.wr_use = 1'b1;
+    sb_wr_query_o.eg_wr  = wr_query_queued ? wq_q[wr_query_ptr].eg : res_eg_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ok_q      <= 1'b0;
+      wr_next_ok_q <= 1'b0;
+    end else if (wq_pop || wq_drop) begin
+      wr_ok_q      <= wr_next_ok_q || (wr_ok_q && wr_query_hit);
+      wr_next_ok_q <= 1'b0;
+    end else if (!wr_ok_q) begin
+      wr_ok_q <= wr_query_hit;
+    end else begin
+      wr_next_ok_q <= wr_next_ok_q || wr_query_hit;
+    end
+  end
+
   // Announce the head; the data follows one cycle after the grant
   always_comb begin
     vrf_wr_ann_o       = '0;
-    vrf_wr_ann_o.valid = write_want && sb_wr_ok_i;
+    vrf_wr_ann_o.valid = wq_pop_valid && wr_ok_q;
     vrf_wr_ann_o.tag   = wq_head_tag;
     vrf_wr_ann_o.eg    = wq_head.eg;
   end
@@ -350,8 +407,8 @@ module bv_xlane_port
   // Tags with work in any stage
   always_comb begin
     busy_o = '0;
-    if (slot_got_q != '0) begin
-      busy_o[got_tag_q] = 1'b1;
+    if (req_valid_q) begin
+      busy_o[req_tag_q] = 1'b1;
     end
     if (arrive_valid_q) begin
       busy_o[arrive_tag_q] = 1'b1;
@@ -376,23 +433,24 @@ module bv_xlane_port
   a_grant_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_wr_gnt_i |-> vrf_wr_ann_o.valid);
   a_ann_needs_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> sb_wr_query_o.valid && sb_wr_ok_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_wr_ann_o.valid |-> wr_ok_q);
   a_read_needs_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_req != '0) |-> req_ok_q);
+  a_ok_queried :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (slot_req != '0) |-> sb_query_o.valid && sb_ok_i);
+    req_valid_q && !req_ok_q |-> sb_query_o.valid && (sb_query_o.tag == req_tag_q));
   a_step_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_valid_i && !step_ready_o && !step_killed |=> step_valid_i && $stable(
+    step_valid_i && !step_ready_o && !kill_i[step_tag_i] |=> step_valid_i && $stable(
       step_tag_i
   ) && $stable(
       step_rd_use_i
   ) && $stable(
       step_rd_eg_i
   ));
-  a_got_tag_held :
+  a_grant_from_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (slot_got_q != '0) && step_valid_i |-> (got_tag_q == step_tag_i));
+    (slot_gnt != '0) |-> req_valid_q && req_ok_q);
   a_write_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_data_valid_q |-> !$isunknown(
       vrf_wr_be_o
