@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants formal model regress synth clean
+.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants formal model regress synth pnr clean
 
 all: ci
 
@@ -135,6 +135,58 @@ synth:
 	$(SYN_ENV) xargs -a $(SYN_OUT)/elab/modules.txt -P $(SYN_JOBS) -I{} \
 	  env BV_SYN_MODULE={} yosys -q -l $(SYN_OUT)/log/{}.log -c syn/bv_synth.tcl
 	set -o pipefail; $(SYN_ENV) sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/log/sta.log
+
+# Layout through the stock OpenROAD flow on ASAP7, outside CI. The design is past 40,000 cells,
+# so every unit of PNR_UNITS is taken whole and alone from pnr/config.mk and pnr/bv_pnr.sdc, one
+# after the other on PNR_CORES cores. Each must route every net with no router DRC violation and
+# no negative setup or hold slack at either corner, as read from the flow's own reports, and its
+# routed netlist must leave reset from X in Icarus with every control output known. Then the
+# routed netlist of PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
+PNR_OUT := $(BUILD)/pnr
+PNR_UNITS ?= bv_issue
+PNR_CORES ?= 2
+PNR_TEST_UNIT ?= bv_issue
+PNR_TEST ?= smoke
+PNR_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+PNR_NET = $(PNR_OUT)/results/asap7/$(1)/base/6_final.v
+# The gate-level testbench is compiled without C++ optimization, which builds in a fraction of
+# the time and runs one short test fast enough
+PNR_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME has no OpenROAD flow"; exit 1; }
+	@mkdir -p $(PNR_OUT)/gl
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  if ! $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	      WORK_HOME=$(CURDIR)/$(PNR_OUT) BV_ROOT=$(CURDIR) BV_PNR_UNIT=$$unit \
+	      NUM_CORES=$(PNR_CORES) finish > $(PNR_OUT)/$$unit.log 2>&1; then \
+	    tail -n 20 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit stopped in the flow"; fail=1; continue; \
+	  fi; \
+	  $(PYTHON) pnr/bv_pnr_check.py $(PNR_OUT) $$unit || fail=1; \
+	  gl=$(PNR_OUT)/gl/$$unit; \
+	  iverilog -g2012 -o $$gl.vvp pnr/$${unit/bv_/bv_gl_}_tb.v $(call PNR_NET,$$unit) $(PNR_CELLS) \
+	    > $$gl.log 2>&1 && vvp -n $$gl.vvp >> $$gl.log 2>&1; \
+	  grep "^gl:" $$gl.log; \
+	  grep -q "^gl: $$unit control outputs known" $$gl.log || { echo "pnr: $$unit netlist from X failed"; fail=1; }; \
+	done; \
+	echo "pnr: top:$(PNR_TEST) with the routed $(PNR_TEST_UNIT)"; \
+	sed '/\/$(PNR_TEST_UNIT)\.sv$$/d' $(RTL_F) > $(PNR_OUT)/gl/rtl.f; \
+	sed 's#^-f $(RTL_F)$$#-f $(PNR_OUT)/gl/rtl.f#' dv/tb/files.f > $(PNR_OUT)/gl/tb.f; \
+	if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+	    --x-assign unique --x-initial unique --build-jobs $(PNR_CORES) -MAKEFLAGS "$(PNR_TB_OPT)" \
+	    -f $(PNR_OUT)/gl/tb.f \
+	    $(call PNR_NET,$(PNR_TEST_UNIT)) $(PNR_CELLS) --top-module tb_top -Mdir $(PNR_OUT)/gl/tb \
+	    -o tb_top > $(PNR_OUT)/gl/tb_build.log 2>&1; then \
+	  args=$$(sed -n 's/^$(PNR_TEST) \+//p' dv/tests/ci.list); \
+	  $(PNR_OUT)/gl/tb/tb_top +TEST=$(PNR_TEST) $$args > $(PNR_OUT)/gl/top_$(PNR_TEST).log 2>&1; \
+	  rc=$$?; tail -n 1 $(PNR_OUT)/gl/top_$(PNR_TEST).log; \
+	  if [ $$rc != 0 ] || ! grep -Eq "^[1-9][0-9]* passed, 0 failed" $(PNR_OUT)/gl/top_$(PNR_TEST).log; then \
+	    echo "pnr: top:$(PNR_TEST) failed"; fail=1; \
+	  fi; \
+	else \
+	  tail -n 20 $(PNR_OUT)/gl/tb_build.log; echo "pnr: top-level build failed"; fail=1; \
+	fi; exit $$fail
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,26 @@
+# One unit of the default build through the stock OpenROAD flow on ASAP7 (BV_PNR_UNIT names it)
+export PLATFORM = asap7
+export DESIGN_NAME = $(BV_PNR_UNIT)
+
+export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(filter-out +incdir+%,$(file < $(BV_ROOT)/rtl/bv_vpu.f)))
+export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/pkg
+export VERILOG_DEFINES = -D BV_ASAP7_MACROS
+export SDC_FILE = $(BV_ROOT)/pnr/bv_pnr.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The LROB of bv_mem_if is the one RAM that maps to a macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+export ADDER_MAP_FILE =
+
+# Setup at the slow corner and hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60

@@ -39,6 +39,7 @@ core's TLB, an ordering sideband and one AXI4 manager with 256-bit data.
 | `dv/` | Top-level testbench, unit testbenches, Spike trace flow, mutation table |
 | `model/` | Murphi models of the commit, abort and translation protocol |
 | `syn/` | Elaboration checks run by `make elab`, Yosys and OpenSTA scripts and the SDC of `make synth` |
+| `pnr/` | Config and SDC of `make pnr` for the stock OpenROAD flow, and the Icarus benches of routed unit netlists |
 
 The shipped builds are `bv_vpu` (default configuration) and `bv_vpu_reduced` (VLEN 128, two
 lanes, 128-bit AXI), which is the size used for proofs and the reduced smoke test.
@@ -67,8 +68,10 @@ times one unit alone); none of them is part of CI. `make synth` elaborates the d
 synthesizes every unit from that checkpoint in its own Yosys run (`SYN_JOBS`, 4 by default) and
 the top's glue with the units as black boxes, and then links all netlists in OpenSTA and times
 them as one design, so paths between units are timed whole. Reports go to `build/syn`.
+`make pnr` lays out single units with the stock OpenROAD flow and checks their netlists (see the
+layout section below), with reports in `build/pnr`.
 
-Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Verible, Python 3. The Spike flow uses
+Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Verible, Python 3, and for `make synth` and `make pnr` OpenROAD-flow-scripts with its ASAP7 platform (`FLOW_HOME`) and Icarus Verilog. The Spike flow uses
 the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
 packages `spike` and `softfloatpy`.
 
