@@ -289,10 +289,19 @@ Strided, indexed and segment accesses go through the element engine (``bv_lsu_el
 instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
 ``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
 and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
-``vstart`` per cycle. An indexed access keeps one EG of its index group in a buffer, read through
-the scoreboard like any other source, and adds the selected index to the base. A field that
-crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
-with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
+``vstart`` per cycle. An indexed access reads its index group in order through the scoreboard
+like any other source, into two EG buffers that take the EGs of even and odd position. The read
+of the next index EG is sent as soon as the walk enters the current one, so at index EEW 64 (four
+indices per EG) the walk never waits for an index after the first EG. The selected index is added
+to the base. A field that crosses a beat is cut into two pieces, and every piece on a new page
+sends a translation request, with up to four outstanding. Pieces wait in an 8-entry queue until
+their translation returns.
+
+``unit:lsu`` prints the rate of eight loads in a row (SEW 32, LMUL 4, 64 elements on one page,
+64-bit offsets for the indexed ones) as reads per cycle from the first AR to the last. At a read
+latency of 8 cycles, strided loads run at 0.78 and indexed loads at 0.76, against 0.58 for the
+indexed loads before the index reads were sent ahead. At the 30-cycle latency of the kernel
+targets both run at 0.41, because 16 reads in flight cover only about half of the round trip.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next
@@ -329,15 +338,24 @@ Permutes and reductions
 -----------------------
 
 The mask and permute units each reach the register file through their own copy of
-``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
-and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
-up to eight instructions in contexts. Dispatch writes two pending slots in front of them
-(``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the second slot is empty, so the ready signal is a register
-and does not wait on the step handshake. An instruction moves from the first pending slot into a
-context when the one before it has issued its last step, and leaves the context when its last
-write has happened and it has reported.
-That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
-instructions run at one EG per cycle when the scoreboard and the banks never refuse.
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads.
+The port takes the step into a request register while it asks the scoreboard about it, and the
+bank requests leave in a later cycle from that register and the registered answer. A request
+therefore never waits on the scoreboard's check, or on another unit's grant, in the cycle it is
+raised. The answer can be held because a read that the scoreboard allows stays allowed: older
+writers only move forward. The port returns the step with its operands two cycles after its
+last bank grant. Results go through a four-entry write queue whose head is written one cycle
+after its grant. The write query is also asked a cycle ahead, for the head until it is allowed
+and then for the entry behind it, or for the result arriving in that cycle when nothing is
+queued behind the head, so back-to-back writes lose no cycle.
+
+Each unit holds up to eight instructions in contexts. Dispatch writes two pending slots in front
+of them (``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the
+second slot is empty, so the ready signal is a register and does not wait on the step handshake.
+An instruction moves from the first pending slot into a context when the one before it has
+issued its last step, and leaves the context when its last write has happened and it has
+reported. That takes eight cycles for a one-EG instruction, so eight contexts let a stream of
+one-EG instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 
 A mask logic step reads the old destination EG only where ``vstart`` or ``vl`` cuts a byte of
 it, because the byte enables of the write keep every other old bit. A ``vmsbf``, ``vmsif`` or
