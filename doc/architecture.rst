@@ -135,7 +135,8 @@ complete, merged with the old destination bits read as an extra operand, and wri
 
 The ``v0`` mask is also kept in a VLEN-bit shadow register that every sequencer reads, so masked
 instructions need no bank read for the mask. The shadow takes each write of ``v0`` in the cycle
-the banks take it.
+the banks take it and shows it from the next cycle. It does not forward the write cycle, because
+that would put the write-data assembly of every writer in front of every mask path.
 
 Chaining and the scoreboard
 ---------------------------
@@ -165,6 +166,15 @@ finishes. Segment loads and stores, whole-register moves, slides, gathers and re
 their destination only when they finish. A masked tag keeps ``v0`` as a source until it has
 issued the last EG that uses those mask bits, so a younger writer of ``v0`` waits for it (WAR)
 and its own issue waits for older writers of ``v0`` (RAW).
+
+The ``v0`` check of a masked read looks at the registered write pointers only, so an announce of
+``v0`` does not count as written until the cycle after it. A sequencer, the mask unit and the
+permute unit sample the shadow at least one cycle after their answer, which is then the cycle
+after the write. The LSU samples ``v0`` in the cycle of its answer (the page check of a masked
+unit-stride access), so for its questions the check is registered once more and the answer comes
+a cycle later still. For example, when the ALU announces the last EG of ``v0`` in cycle A, a
+masked ``vadd`` is answered in A + 1 and samples the mask in A + 2, and a masked ``vle32`` is
+answered in A + 2.
 
 A writer announces each write one cycle ahead, and a bank returns the new data to a read of the
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the

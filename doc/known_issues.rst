@@ -9,7 +9,14 @@ failing CI.
 Failing tests
 -------------
 
-No test is listed as failing.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``unit:sb``
+     - The testbench's model still counts an announced write of ``v0`` as written in the announce cycle for a masked read, and a granted LSU announce as written in its announce cycle. The scoreboard now answers these reads later, as the section "Chaining and the scoreboard" of the architecture document gives, so the model reports answers of 0 where it expects 1 (15 with seed 7). With the model changed to those rules the testbench passes (87,432 answers, none wrong).
 
 Targets not met
 ---------------

@@ -228,6 +228,25 @@ module bv_scoreboard
     end
   end
 
+  // Writers still owing v0 EGs. A masked read waits for the registered write pointer, so its
+  // v0 sample (one cycle after the answer) finds the write in the shadow register. The LSU
+  // samples v0 in its answer cycle, so it sees this flag a cycle later still.
+  logic [Window-1:0] v0_wait;
+  logic [Window-1:0] v0_wait_q;
+
+  for (genvar t = 0; t < Window; t++) begin : g_v0_wait
+    assign v0_wait[t] = (wr_ptr_q[t] < dst_q[t].hi) && (wr_ptr_q[t] < ptr_t'(V0Egs));
+
+    // A newly dispatched tag counts as a writer of v0 until its pointers are loaded
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        v0_wait_q[t] <= 1'b0;
+      end else begin
+        v0_wait_q[t] <= v0_wait[t] || g_entry[t].disp_hit;
+      end
+    end
+  end
+
   // Hazard check of every query against every older entry
   for (genvar u = 0; u < NumUnits; u++) begin : g_query
     logic [     Window-1:0] older;
@@ -247,10 +266,12 @@ module bv_scoreboard
     for (genvar t = 0; t < Window; t++) begin : g_vs_entry
       logic [TagW-1:0] t_age;
       ptr_t            seen_ptr;
+      logic            v0_seen;
 
       assign t_age = TagW'(t) - TagW'(head_tag_i);
       assign older[t] = valid_q[t] && (TagW'(t) != TagW'(query_i[u].tag)) && (t_age < q_age);
       assign seen_ptr = (u == int'(UnitLsu)) ? wr_ptr_fix[t] : wr_ptr_all[t];
+      assign v0_seen = (u == int'(UnitLsu)) ? v0_wait_q[t] : v0_wait[t];
 
       always_comb begin
         raw[t] = 1'b0;
@@ -259,7 +280,7 @@ module bv_scoreboard
             raw[t] = 1'b1;
           end
         end
-        if (query_i[u].rd_use[3] && (seen_ptr < dst_q[t].hi) && (seen_ptr < ptr_t'(V0Egs))) begin
+        if (query_i[u].rd_use[3] && v0_seen) begin
           raw[t] = 1'b1;
         end
 

@@ -7,7 +7,7 @@
 // free slot next, then the other variable writers oldest first. A variable writer or the
 // one-stage ALU that meets a reserved write on its bank is still granted when the bank's
 // one-entry write buffer will be free, and the buffer drains in the next cycle the port is idle.
-// The v0 shadow follows every write of v0 and forwards the write cycle.
+// The v0 shadow takes every write of v0 in the write cycle and shows it from the next one.
 module bv_vrf
   import bv_pkg::*;
   import bv_seq_pkg::*;
@@ -457,7 +457,8 @@ module bv_vrf
     end
   end
 
-  // v0 shadow with the write cycle forwarded
+  // v0 shadow. The write cycle is not forwarded, to keep the write-data assembly of the units
+  // off the mask paths of every reader. The scoreboard holds masked reads back to match.
   logic [Cfg.Vlen-1:0] v0_q;
   logic [Cfg.Vlen-1:0] v0_d;
 
@@ -491,7 +492,7 @@ module bv_vrf
     end
   end
 
-  assign v0_o = v0_d;
+  assign v0_o = v0_q;
 
 `ifndef SYNTHESIS
   for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
