@@ -23,8 +23,6 @@ Failing tests
      - ``top:mem_idx_resume`` with seeds 14, 17, 19 and 20 hangs, out of seeds 1 to 30. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
    * - ``top:mem_elem_overlap``
      - The requirements ask for pipelined element-path accesses. Of two strided loads in a row (``vlse32.v`` at SEW 32 and LMUL 4, ``vl`` 64, 30-cycle memory) the second sends its first AR 13 cycles after the last R beat of the first, so their reads do not overlap. The specification lets the second translate once the first has sent its last read, which was about 30 cycles before that beat. The cause is the weakness on element-path accesses below.
-   * - ``unit:sb``
-     - The testbench's model still counts an announced write of ``v0`` as written in the announce cycle for a masked read, and a granted LSU announce as written in its announce cycle. The scoreboard now answers these reads later, as the section "Chaining and the scoreboard" of the architecture document gives, so the model reports answers of 0 where it expects 1 (15 with seed 7). With the model changed to those rules the testbench passes (87,432 answers, none wrong).
 
 Targets not met
 ---------------

@@ -135,7 +135,10 @@ module tb_sb;
     model[u.tag] = e;
   endtask
 
-  // Expected answer, with this cycle's announces counted as written
+  // v0 still owed by each tag as seen in the previous cycle, for the LSU's masked reads
+  bit v0_prev[16];
+
+  // Expected answer, with this cycle's announces counted as written except for v0
   function automatic bit expect_ok(int u, bv_sb_query_t q, bit [63:0] byp[16],
                                    bit [63:0] byp_lsu[16]);
     int qa = age(q.tag);
@@ -153,7 +156,11 @@ module tb_sb;
         if (q.rd_use[s] && pend[egs[s]]) res = 1'b0;
       end
       if (q.rd_use[3]) begin
-        for (int p = 0; p < V0Egs; p++) if (pend[p]) res = 1'b0;
+        if (u == int'(UnitLsu)) begin
+          if (v0_prev[t]) res = 1'b0;
+        end else begin
+          for (int p = 0; p < V0Egs; p++) if (model[t].wr_pend[p]) res = 1'b0;
+        end
       end
       if (q.wr_use) begin
         for (int s = 0; s < NumOperands; s++) if (model[t].rd_pend[s][q.eg_wr]) res = 1'b0;
@@ -371,6 +378,12 @@ module tb_sb;
           n_pass++;
           if (exp) n_ok_true++;
         end
+      end
+
+      // A tag dispatched this cycle counts as owing v0 in the next one
+      for (int t = 0; t < 16; t++) begin
+        v0_prev[t] = (t == just_disp);
+        for (int p = 0; p < V0Egs; p++) if (model[t].wr_pend[p]) v0_prev[t] = 1'b1;
       end
 
       // Apply the cycle's events to the model
