@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test fpu-vectors fred-vectors spike-ci elab mutants formal model regress synth clean
+.PHONY: all ci lint test coverage fpu-vectors fred-vectors spike-ci elab mutants formal model regress synth clean
 
 all: ci
 
@@ -30,9 +30,16 @@ lint:
 # Classes drawn by CI seeds whose line names none
 SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,smem,imem,seg,ff,fp,fred,csr
 
-# Unit testbenches, top-level tests and the CI subset of Spike replays
+# Unit testbenches, top-level tests and the CI subset of Spike replays, built with coverage
+COV_OUT := $(BUILD)/coverage
+
 test: fpu-vectors fred-vectors spike-ci
-	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci
+	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci --coverage $(COV_OUT)/tests
+
+# Line and branch coverage of rtl/ and the cover points of the test plan, from the runs of make
+# test; exclusions with their reasons in dv/coverage/bv_cov_exclusions.tsv
+coverage: test
+	$(PYTHON) dv/coverage/bv_coverage.py --data $(COV_OUT)/tests --out $(COV_OUT)
 
 spike-ci:
 	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_ci.txt --classes $(SPIKE_CI_CLASSES) --out $(BUILD)/spike/ci -j 4

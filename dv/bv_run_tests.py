@@ -20,6 +20,8 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fat
 # BV_TOP_BUILD_JOBS says otherwise (on a machine shared by several builds)
 TOP_BUILD_JOBS = int(os.environ.get("BV_TOP_BUILD_JOBS", max(2, (os.cpu_count() or 4) - 2)))
 UNIT_BUILD_JOBS = 2
+# Line and branch points of the RTL, and the cover properties of the testbench
+COVERAGE = ["--coverage-line", "--coverage-user"]
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
 
 
@@ -72,9 +74,11 @@ def build(name, filelist, top, extra, cache):
     return rc, mdir / top, log
 
 
-def run(test_id, binary, args, timeout):
+def run(test_id, binary, args, timeout, coverage=None):
     log = BUILD / "logs" / (test_id.replace(":", "_") + ".log")
     log.parent.mkdir(parents=True, exist_ok=True)
+    if coverage is not None:
+        args = args + [f"+verilator+coverage+file+{coverage / test_id.replace(':', '_')}.dat"]
     try:
         proc = subprocess.run([str(binary)] + args, cwd=ROOT, capture_output=True,
                               text=True, timeout=timeout)
@@ -147,26 +151,35 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--vtrace-dir", help="also replay every .vtrace file in this folder")
     parser.add_argument("--target", type=float, help="required match rate of the replays, percent")
+    parser.add_argument("--coverage", help="build with line, branch and cover-point coverage and "
+                        "write one data file per test into this folder, emptied first")
     args = parser.parse_args()
 
     expected_fail = known_failing()
     cache = use_ccache()
     results = []
+    coverage = None
+    extra = []
+    if args.coverage:
+        coverage = (ROOT / args.coverage).resolve()
+        shutil.rmtree(coverage, ignore_errors=True)
+        coverage.mkdir(parents=True)
+        extra = COVERAGE
 
     def unit_task(job):
         name, filelist = job
-        rc, binary, log = build(name, filelist, "tb_" + name, [], cache)
+        rc, binary, log = build(name, filelist, "tb_" + name, extra, cache)
         if rc != 0:
             return "unit:" + name, False, log
-        ok, log = run("unit:" + name, binary, [], args.timeout)
+        ok, log = run("unit:" + name, binary, [], args.timeout, coverage)
         return "unit:" + name, ok, log
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # top-level build first, unit testbenches beside it
         top_future = None
         if not args.no_top:
-            top_future = pool.submit(build, "tb", ROOT / "dv" / "tb" / "files.f", "tb_top", [],
-                                     cache)
+            top_future = pool.submit(build, "tb", ROOT / "dv" / "tb" / "files.f", "tb_top",
+                                     extra, cache)
         futures = []
         if not args.no_unit:
             futures += [pool.submit(unit_task, job) for job in unit_jobs(args.unit)]
@@ -193,7 +206,7 @@ def main():
                                     ([] if t[0].startswith("vtrace_")
                                      or any(a.startswith("+TEST=") for a in t[1:])
                                      else ["+TEST=" + t[0]])
-                                    + t[1:], args.timeout) for t in tests]
+                                    + t[1:], args.timeout, coverage) for t in tests]
         for future in futures:
             results.append(future.result())
         if top_future is not None:

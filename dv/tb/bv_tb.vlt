@@ -14,3 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/bv_tb_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*.svh"
 lint_off -rule UNUSEDPARAM -file "*dv/tb/*.svh"
 lint_off -rule UNDRIVEN -file "*dv/tb/*.svh"
+// Cover points decode only the instruction and vtype fields that their bins name
+lint_off -rule UNUSEDSIGNAL -file "*dv/coverage/*"

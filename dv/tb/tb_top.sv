@@ -129,6 +129,13 @@ module tb_top;
   );
 `endif
 
+  // Cover points of the test plan
+  bv_cov_points #(
+      .Cfg(Cfg)
+  ) u_cov_points (
+      .tif(tif)
+  );
+
   // Test selection and run
   initial begin
     bv_tb_test test;
