@@ -222,27 +222,70 @@ draining so that every live beat must come out.
 Cover points
 ------------
 
+The cover points are SVA ``cover property`` statements in ``dv/coverage/bv_cov_points.sv``,
+which ``tb_top`` instantiates. The module watches the unit's ports and keeps its own small
+state: the instructions sent and not yet answered, the committed ones not yet reported, the
+``vtype`` and ``vxrm`` left by committed instructions, and the translation requests and AXI
+bursts in flight. It never looks inside the RTL. Each bin is one named statement, because
+Verilator folds the statements of a generate loop into one count.
+
 .. list-table::
    :header-rows: 1
+   :widths: 18 52 30
 
    * - Cover point
      - Bins
+     - Cover properties
    * - Instruction class issued
-     - ALU, multiply, divide, FP, mask, permute, unit-stride, whole-register, strided, indexed, segment, CSR, ``vsetvl``
+     - ALU, multiply, divide, FP, mask, permute, unit-stride, whole-register, strided, indexed, segment, CSR, ``vsetvl``, each at an issue transfer
+     - ``c_class_*``
    * - SEW x LMUL
-     - 8, 16, 32, 64 crossed with 1/8 to 8 where legal
+     - 8, 16, 32, 64 crossed with 1/8 to 8 where legal (22 bins), at the committed response of a vector instruction under that ``vtype``
+     - ``c_sew*``
    * - Policy
-     - ``vta`` x ``vma`` x masked
+     - ``vta`` x ``vma`` x masked, at the committed response of a vector instruction
+     - ``c_tu_*``, ``c_ta_*``
    * - Commit response status
-     - committed, exception by each cause, interrupted
+     - committed, exception with cause 2, 5, 7, 13 and 15, interrupted
+     - ``c_rsp_*``
    * - Chained read
      - a read granted in its producer's announce cycle, for each producing unit
+     - none (not visible at the ports)
    * - Abort timing
-     - no uncommitted tag, oldest uncommitted in each unit, translation outstanding
+     - ``abort_req_i`` rising with no instruction unanswered, the interrupted instruction in each of the six units, ``abort_req_i`` rising with a translation request outstanding
+     - ``c_abort_*``
    * - AXI
-     - read beats out of ID order, each channel stalled, SLVERR, DECERR, 8 writes outstanding, 16 reads outstanding
+     - read beats out of ID order, each of the five channels stalled, SLVERR, DECERR, 8 writes outstanding, 16 reads outstanding
+     - ``c_axi_*``
    * - ``vxrm``
-     - each mode with and without saturation
+     - each mode with and without saturation, at the completion report of a fixed-point instruction
+     - ``c_vxrm_*``
+
+The chained read has no cover property. Whether a read was granted in its producer's announce
+cycle shows only inside the register-file arbiter, and a cover point there would sit in the RTL.
+
+Code coverage
+-------------
+
+``make test`` builds every testbench with Verilator's ``--coverage-line`` and
+``--coverage-user`` and gives each run its own data file in ``build/coverage/tests``, so the
+coverage comes from the CI runs themselves and needs no second build. ``make coverage`` runs
+``make test`` and then ``dv/coverage/bv_coverage.py``, which merges the files with
+``verilator_coverage --write``, keeps the points in ``rtl/``, adds up the instances of a module
+into one count per source point, drops the excluded points and takes the figures from the
+summary of ``verilator_coverage --annotate``. A line point is a statement block or a case item,
+and a branch point is one arm of an ``if`` or of a ``?:``. The annotated sources and a per-file
+list, lowest first, are written to ``build/coverage``.
+
+The target fails below 90% of line points, below 90% of branch points, when a cover property
+was never hit, and when a row of the cover-point table has no cover property, unless the
+shortfall is named in the coverage table of ``known_issues.rst``. It also fails when an
+exclusion matches no point, so the list cannot go stale.
+
+Exclusions live in ``dv/coverage/bv_cov_exclusions.tsv``, one per line with the file, a pattern
+of the source line and the reason. Only code that no correct run can reach is excluded:
+assertion actions and assertion-only state, the defaults of full cases, and the like. Code is
+never excluded because no test reaches it.
 
 Protocol models
 ---------------
