@@ -58,7 +58,11 @@ driven net), `make formal` (SymbiYosys proofs of the three invariants at the red
 the same properties run under Verilator) and `make mutants` (the one-line faults of
 `dv/mutants/mutants.tsv`, each run against its test). Lint, test, elab and formal run side by
 side, and the mutants follow. Tests listed in `doc/known_issues.rst` are run and reported as known
-failures without failing the command. `.ci/run`
+failures without failing the command. `make coverage` runs `make test`, whose builds carry
+Verilator's line, branch and cover-point counters, and checks line and branch coverage of `rtl/`
+against 90% and every cover point of the test plan (`doc/verification.rst`, Code coverage). Its
+figures on the full test set have not been measured yet, so it is not part of `make ci` yet.
+`.ci/run`
 installs the packages these use and then runs the same command. `make model` runs the Murphi
 models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
 the replay reports deliberately wrong traces, and `make synth` synthesizes the default build to
