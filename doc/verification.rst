@@ -288,7 +288,7 @@ assertion actions and assertion-only state, the defaults of full cases, and the 
 never excluded because no test reaches it.
 
 No full run of ``make coverage`` has finished yet, so there are no figures, and the target is not
-part of ``make ci`` until there are. A run of nine of the unit testbenches alone, without the
+part of ``make ci`` until there are. A merge of six unit testbenches alone (``alu``, ``ctrl``, ``div``, ``fdiv``, ``fma`` and ``fred``), without the
 top-level tests, gave 95.5% of 1,045 line points and 99.1% of 676 branch points in the files they
 reach, with the ``SYNTHESIS`` exclusion in place. It says nothing about the whole design.
 
