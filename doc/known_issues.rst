@@ -21,7 +21,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. ``make synth`` runs one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. On this release's RTL the timing step was run by hand on the unit netlists while ``bv_perm`` was still in synthesis, so ``bv_perm`` is untimed. Before placement at the slow corner ``bv_lsu`` misses by 6,742 ps, ``bv_mask`` by 3,266 ps, ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 3,068 to 3,094 ps, ``bv_mem_if`` by 2,996 ps, each lane by 2,549 ps, ``bv_vrf`` by 2,509 ps and ``bv_scoreboard`` by 2,268 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+462 ps) meet. Two causes carry nearly all of it: the v0 copy of ``bv_vrf`` forwards a unit's write in its write cycle into the 512-step first-active-element loop of the LSU mask check, and the read requests, the register-file arbiter and the scoreboard's chaining check form one chain per cycle in which the LSU's and the mask unit's requests pass the arbiter a second time. ``bv_perm`` has never been timed, because its Yosys run was stopped three times by the memory limit of the shared machine or for time. Fixed since the first whole-design run: the mask and permute units raise a registered dispatch ready from a second pending slot (``bv_commit`` was at -4,203 ps with 2,720 failing endpoints on a path that crossed six units into dispatch), and the mask datapath's ``vfirst`` and ``vcpop`` loops are trees (``bv_mask`` alone, ``make synth SYN_TOP=bv_mask``, from -1,586 ps to -235 ps). Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
+     - Not met. ``make synth`` runs one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. On this release's RTL the timing step was run by hand on the unit netlists while ``bv_perm`` was still in synthesis, so ``bv_perm`` is untimed. Before placement at the slow corner ``bv_lsu`` misses by 6,742 ps, ``bv_mask`` by 3,266 ps, ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 3,068 to 3,094 ps, ``bv_mem_if`` by 2,996 ps, each lane by 2,549 ps, ``bv_vrf`` by 2,509 ps and ``bv_scoreboard`` by 2,268 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+462 ps) meet. Two causes carry nearly all of it: the v0 copy of ``bv_vrf`` forwards a unit's write in its write cycle into the 512-step first-active-element loop of the LSU mask check, and the read requests, the register-file arbiter and the scoreboard's chaining check form one chain per cycle in which the LSU's and the mask unit's requests pass the arbiter a second time. ``bv_perm`` has never been timed, because its Yosys run was stopped three times by the memory limit of the shared machine or for time. Fixed since the first whole-design run: the mask and permute units raise a registered dispatch ready from a second pending slot (``bv_commit`` was at -4,203 ps with 2,720 failing endpoints on a path that crossed six units into dispatch), and the mask datapath's ``vfirst`` and ``vcpop`` loops are trees (``bv_mask`` alone, ``make synth SYN_TOP=bv_mask``, from -1,586 ps to -235 ps). Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
 
 Features not built
 ------------------
@@ -35,7 +35,7 @@ Features not built
    * - Coverage target
      - ``make coverage`` is not written yet, so the 90% line and branch target has not been run.
    * - ``make pnr``
-     - Not written yet.
+     - Partly built. ``make pnr`` takes ``bv_issue`` alone through the stock OpenROAD flow. Its first run on this release's RTL met timing after clock-tree synthesis (setup +464 ps over both corners, hold +0.07 ps) but had not finished detailed routing when this row was written, so routing, router DRC and the final slack are not known yet. No other unit is taken. Every unit but ``bv_issue`` and ``bv_commit`` misses 400 MHz in ``make synth``, so its layout cannot pass, and ``bv_commit`` (22,700 cells) would not have routed in the time left on the shared machine. The Icarus check from X was run on the flow's synthesized ``bv_issue`` netlist, not yet on the routed one, and keeps ``issue_ready_o`` and ``disp_valid_o`` known through reset and after it (a copy of the bench that never asserts reset fails it). The top-level test with that netlist in place of the RTL (``top:smoke`` under Verilator with the PDK's cell models) was started twice and stopped both times during its C++ compile to give memory back to the shared machine, so it has not run.
 
 Mutation results
 ----------------

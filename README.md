@@ -120,7 +120,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated and stores in order: holds to depth 10 on the memory interface. The last two are bounded (see known issues) | `make formal` |
 | Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included | `.ci/run`, `doc/verification.rst` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -6,742 ps (`bv_lsu`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` is not written |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -6,742 ps (`bv_lsu`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` takes only `bv_issue` (see the known issues) |
 
 ### Timing at 400 MHz
 
@@ -163,3 +163,21 @@ into the commit window and every queue out of dispatch (`bv_commit` went from -4
 include the buffer chains that ABC builds on high-fanout nets. The stock layout flow removes
 those buffers before it buffers the placed design, so paths with long buffer chains read worse
 here than they will after placement.
+
+### Layout of single units
+
+`make pnr` runs the stock OpenROAD flow (`FLOW_HOME`, its own Makefile and `config.mk`
+variables) on ASAP7. The default build is far past 40,000 cells, so the flow takes one unit at a
+time, whole, from one config (`pnr/config.mk`) and one SDC (`pnr/bv_pnr.sdc`). `PNR_UNITS`
+names the units and is `bv_issue` by default, and the flow uses two cores (`PNR_CORES`). The
+SDC sets the 2,500 ps clock and separate minimum and maximum delays on every port (750 ps and
+50 ps on inputs, 750 ps and -50 ps on outputs, each with its reason in the file), with no timing
+exception. Setup is timed at the slow corner (WC) and hold at the fast one (BC).
+
+A unit passes when the flow routes every net, the detailed router leaves no DRC violation, and
+the worst setup and hold slack over both corners after extraction are not negative, all read
+from the flow's own reports by `pnr/bv_pnr_check.py`. Its routed netlist is then started from X
+in Icarus with the PDK's cell models (`pnr/bv_gl_<unit>_tb.v`), with idle control inputs and
+unknown data, and every control output must be known through reset and after it. Last, the
+routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the top-level
+testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
