@@ -35,7 +35,7 @@ Features not built
    * - Coverage target
      - ``make coverage`` is not written yet, so the 90% line and branch target has not been run.
    * - ``make pnr``
-     - Partly built. ``make pnr`` takes ``bv_issue`` alone through the stock OpenROAD flow. Its first run on this release's RTL met timing after clock-tree synthesis (setup +464 ps over both corners, hold +0.07 ps) but had not finished detailed routing when this row was written, so routing, router DRC and the final slack are not known yet. No other unit is taken. Every unit but ``bv_issue`` and ``bv_commit`` misses 400 MHz in ``make synth``, so its layout cannot pass, and ``bv_commit`` (22,700 cells) would not have routed in the time left on the shared machine. The Icarus check from X was run on the flow's synthesized ``bv_issue`` netlist, not yet on the routed one, and keeps ``issue_ready_o`` and ``disp_valid_o`` known through reset and after it (a copy of the bench that never asserts reset fails it). The top-level test with that netlist in place of the RTL (``top:smoke`` under Verilator with the PDK's cell models) was started twice and stopped both times during its C++ compile to give memory back to the shared machine, so it has not run.
+     - Partly built. ``make pnr`` takes ``bv_issue`` alone through the stock OpenROAD flow. Its first run on this release's RTL (13,660 instances with the clock tree, hold buffers and tap cells) met timing after global routing, with a worst setup slack of +367 ps and a worst hold slack of +10 ps over both corners on estimated parasitics and no slew or capacitance violation, but had not finished detailed routing when this row was written, so routing, router DRC and the slack after extraction are not known yet. No other unit is taken. Every unit but ``bv_issue`` and ``bv_commit`` misses 400 MHz in ``make synth``, so its layout cannot pass, and ``bv_commit`` (22,700 cells) would not have routed in the time left on the shared machine. The Icarus check from X was run on the flow's synthesized ``bv_issue`` netlist, not yet on the routed one, and keeps ``issue_ready_o`` and ``disp_valid_o`` known through reset and after it (a copy of the bench that never asserts reset fails it). The top-level test with that netlist in place of the RTL (``top:smoke`` under Verilator with the PDK's cell models) was started twice and stopped both times during its C++ compile to give memory back to the shared machine, so it has not run.
 
 Mutation results
 ----------------
