@@ -135,7 +135,8 @@ complete, merged with the old destination bits read as an extra operand, and wri
 
 The ``v0`` mask is also kept in a VLEN-bit shadow register that every sequencer reads, so masked
 instructions need no bank read for the mask. The shadow takes each write of ``v0`` in the cycle
-the banks take it.
+the banks take it and shows it from the next cycle. It does not forward the write cycle, because
+that would put the write-data assembly of every writer in front of every mask path.
 
 Chaining and the scoreboard
 ---------------------------
@@ -165,6 +166,15 @@ finishes. Segment loads and stores, whole-register moves, slides, gathers and re
 their destination only when they finish. A masked tag keeps ``v0`` as a source until it has
 issued the last EG that uses those mask bits, so a younger writer of ``v0`` waits for it (WAR)
 and its own issue waits for older writers of ``v0`` (RAW).
+
+The ``v0`` check of a masked read looks at the registered write pointers only, so an announce of
+``v0`` does not count as written until the cycle after it. A sequencer, the mask unit and the
+permute unit sample the shadow at least one cycle after their answer, which is then the cycle
+after the write. The LSU samples ``v0`` in the cycle of its answer (the page check of a masked
+unit-stride access), so for its questions the check is registered once more and the answer comes
+a cycle later still. For example, when the ALU announces the last EG of ``v0`` in cycle A, a
+masked ``vadd`` is answered in A + 1 and samples the mask in A + 2, and a masked ``vle32`` is
+answered in A + 2.
 
 A writer announces each write one cycle ahead, and a bank returns the new data to a read of the
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the
@@ -289,10 +299,19 @@ Strided, indexed and segment accesses go through the element engine (``bv_lsu_el
 instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
 ``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
 and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
-``vstart`` per cycle. An indexed access keeps one EG of its index group in a buffer, read through
-the scoreboard like any other source, and adds the selected index to the base. A field that
-crosses a beat is cut into two pieces, and every piece on a new page sends a translation request,
-with up to four outstanding. Pieces wait in an 8-entry queue until their translation returns.
+``vstart`` per cycle. An indexed access reads its index group in order through the scoreboard
+like any other source, into two EG buffers that take the EGs of even and odd position. The read
+of the next index EG is sent as soon as the walk enters the current one, so at index EEW 64 (four
+indices per EG) the walk never waits for an index after the first EG. The selected index is added
+to the base. A field that crosses a beat is cut into two pieces, and every piece on a new page
+sends a translation request, with up to four outstanding. Pieces wait in an 8-entry queue until
+their translation returns.
+
+``unit:lsu`` prints the rate of eight loads in a row (SEW 32, LMUL 4, 64 elements on one page,
+64-bit offsets for the indexed ones) as reads per cycle from the first AR to the last. At a read
+latency of 8 cycles, strided loads run at 0.78 and indexed loads at 0.76, against 0.58 for the
+indexed loads before the index reads were sent ahead. At the 30-cycle latency of the kernel
+targets both run at 0.41, because 16 reads in flight cover only about half of the round trip.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next
@@ -329,15 +348,24 @@ Permutes and reductions
 -----------------------
 
 The mask and permute units each reach the register file through their own copy of
-``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads,
-and the port returns the step with its operands two cycles after its last bank grant. Results go through a four-entry write queue. Each unit holds
-up to eight instructions in contexts. Dispatch writes two pending slots in front of them, and
-the unit is ready for dispatch while the second slot is empty, so the ready signal is a register
-and does not wait on the step handshake. An instruction moves from the first pending slot into a
-context when the one before it has issued its last step, and leaves the context when its last
-write has happened and it has reported.
-That takes seven cycles for a one-EG instruction, so eight contexts let a stream of one-EG
-instructions run at one EG per cycle when the scoreboard and the banks never refuse.
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads.
+The port takes the step into a request register while it asks the scoreboard about it, and the
+bank requests leave in a later cycle from that register and the registered answer. A request
+therefore never waits on the scoreboard's check, or on another unit's grant, in the cycle it is
+raised. The answer can be held because a read that the scoreboard allows stays allowed: older
+writers only move forward. The port returns the step with its operands two cycles after its
+last bank grant. Results go through a four-entry write queue whose head is written one cycle
+after its grant. The write query is also asked a cycle ahead, for the head until it is allowed
+and then for the entry behind it, or for the result arriving in that cycle when nothing is
+queued behind the head, so back-to-back writes lose no cycle.
+
+Each unit holds up to eight instructions in contexts. Dispatch writes two pending slots in front
+of them (``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the
+second slot is empty, so the ready signal is a register and does not wait on the step handshake.
+An instruction moves from the first pending slot into a context when the one before it has
+issued its last step, and leaves the context when its last write has happened and it has
+reported. That takes eight cycles for a one-EG instruction, so eight contexts let a stream of
+one-EG instructions run at one EG per cycle when the scoreboard and the banks never refuse.
 
 A mask logic step reads the old destination EG only where ``vstart`` or ``vl`` cuts a byte of
 it, because the byte enables of the write keep every other old bit. A ``vmsbf``, ``vmsif`` or
@@ -354,9 +382,26 @@ is not read. That is the EG below the group for ``vslideup``, and the upper EG o
 
 ``vrgather`` and ``vrgatherei16`` read the whole index group and publish their destination at
 completion. For each destination EG the unit reads the index EG, then for each source EG that
-any index of it selects it reads that source EG and merges the selected bytes. Out-of-range
-indices give zero. ``vcompress`` packs active elements through a running output pointer and a
-one-EG output buffer.
+any index of it selects it reads that source EG and merges the selected bytes through a byte
+crossbar. Each index is split as it is loaded into the source EG it falls in and the element
+inside that EG, so a source step compares only the EG number, and every destination byte picks
+one of the bytes of the source EG. Out-of-range indices give zero.
+
+``vcompress`` turns the mask bits of a source EG into a keep flag per byte and moves every kept
+byte down by the number of dropped bytes below it. The move is made in five steps of 1, 2, 4, 8
+and 16 bytes, each byte taking the step whose bit is set in its own distance. The distance never
+decreases from one kept byte to the next and grows by less than the bytes between them, so two
+kept bytes never land on one place in any step. The packed bytes are appended at the running
+fill of a one-EG window, and every EG that fills up is written.
+
+All datapaths of the permute unit take the active elements of a step from one ``v0`` slice of that
+step's EG, and turn ``vstart``, ``vl`` and the slide offset into element masks by one compare of
+the EG index and a thermometer decode, never by a compare per element. Integer reductions combine
+elements on a partitioned adder. Each 64-bit word is added as 72 bits with a spare bit above every
+byte, which passes the carry on inside an element and stops it at an element boundary. The minimum
+and maximum reductions subtract on the same adder and read the borrow of each element from the
+spare bit above its top byte. The butterfly fold and the final combine with ``vs1[0]`` share a
+second such adder.
 
 Integer reductions and ``vfredusum`` and ``vfwredusum`` use a fixed order, which the checker
 reproduces exactly. Inactive elements (masked off or past ``vl``) are replaced by the identity of

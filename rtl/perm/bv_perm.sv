@@ -59,6 +59,7 @@ module bv_perm
 
   localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
   localparam int unsigned DlenBytes = Dlen / 8;
+  localparam int unsigned MaxElems = Dlen / 8;
   localparam int unsigned EprLog2 = $clog2(bv_pkg::egs_per_reg(Cfg));
   localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned VlW = UopVlW;
@@ -85,12 +86,9 @@ module bv_perm
   // verilator lint_off UNUSEDSIGNAL
   ctx_t                                        ctx_q                                 [NumCtx];
   // verilator lint_on UNUSEDSIGNAL
-  uop_t                                        pend_uop_q;
-  uop_t                                        next_uop_q;
-  logic                                        pend_valid_q;
-  logic                                        pend_abort_q;
-  logic                                        next_valid_q;
-  logic                                        next_abort_q;
+  uop_t                                        pend_uop;
+  logic                                        pend_valid;
+  logic                                        intake_empty;
   logic          [       CtxW-1:0]             issue_q;  // context that issues steps
 
   // Setup values
@@ -158,7 +156,6 @@ module bv_perm
   logic                                        fred_step_ok;
 
   // Take and report
-  logic                                        kill_pend;
   logic                                        pend_abort;
   logic                                        take;
   logic          [       CtxW-1:0]             take_ctx;
@@ -171,65 +168,32 @@ module bv_perm
   ctx_t                                        report_entry;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Dispatch and kill
-  assign kill_pend   = pend_valid_q && kill_i[pend_uop_q.tag];
-  // Two pending slots, so ready comes from a register and still takes one uop per cycle.
-  // Nothing is accepted while the unit is in reset.
-  assign uop_ready_o = rst_ni && !next_valid_q;
-  assign pend_abort  = pend_abort_q || (abort_i && (abort_tag_i == pend_uop_q.tag));
-
-  logic accept;
-  logic head_stays;
-  logic next_live;
-  logic next_abort;
-
-  assign accept     = uop_valid_i && uop_ready_o && !kill_i[uop_i.tag];
-  assign head_stays = pend_valid_q && !kill_pend && !take;
-  assign next_live  = next_valid_q && !kill_i[next_uop_q.tag];
-  assign next_abort = next_abort_q || (abort_i && (abort_tag_i == next_uop_q.tag));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q <= 1'b0;
-      pend_abort_q <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_abort_q <= 1'b0;
-    end else if (head_stays) begin
-      pend_abort_q <= pend_abort;
-      if (next_live) begin
-        next_abort_q <= next_abort;
-      end else begin
-        next_valid_q <= accept;
-        next_abort_q <= 1'b0;
-      end
-    end else if (next_live) begin
-      pend_valid_q <= 1'b1;
-      pend_abort_q <= next_abort;
-      next_valid_q <= accept;
-      next_abort_q <= 1'b0;
-    end else begin
-      pend_valid_q <= accept;
-      pend_abort_q <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_abort_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!head_stays) begin
-      pend_uop_q <= next_live ? next_uop_q : uop_i;
-    end
-    if (head_stays ? !next_live : next_live) begin
-      next_uop_q <= uop_i;
-    end
-  end
+  // Dispatch intake
+  bv_xlane_intake #(
+      .Cfg  (Cfg),
+      .uop_t(uop_t)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .uop_valid_i (uop_valid_i),
+      .uop_ready_o (uop_ready_o),
+      .uop_i       (uop_i),
+      .kill_i      (kill_i),
+      .abort_i     (abort_i),
+      .abort_tag_i (abort_tag_i),
+      .head_valid_o(pend_valid),
+      .head_uop_o  (pend_uop),
+      .head_abort_o(pend_abort),
+      .take_i      (take),
+      .empty_o     (intake_empty)
+  );
 
   // Setup values of the pending uop
   bv_perm_setup #(
       .Cfg  (Cfg),
       .uop_t(uop_t)
   ) u_setup (
-      .uop_i        (pend_uop_q),
+      .uop_i        (pend_uop),
       .kind_o       (setup_kind),
       .elem_log_o   (setup_elem_log),
       .vlmax_o      (setup_vlmax),
@@ -259,7 +223,7 @@ module bv_perm
   assign issue_ctx = ctx_q[issue_q];
   assign issuing = issue_ctx.valid && !issue_ctx.issued_all && !issue_ctx.stopped;
   assign last_step = (sub_q == issue_ctx.sub_last) && (step_q == issue_ctx.step_last);
-  assign take      = pend_valid_q && !kill_pend && take_free && !red_running
+  assign take      = pend_valid && take_free && !red_running
       && (!issuing || (step_valid && step_ready && last_step));
 
   always_comb begin
@@ -364,7 +328,7 @@ module bv_perm
         ctx_q[take_ctx].sub_last    <= setup_sub_last;
         ctx_q[take_ctx].index_steps <= setup_index_steps;
         ctx_q[take_ctx].scalar      <= '0;
-        ctx_q[take_ctx].uop         <= pend_uop_q;
+        ctx_q[take_ctx].uop         <= pend_uop;
         issue_q                     <= take_ctx;
         step_q                      <= setup_first;
         sub_q                       <= '0;
@@ -454,6 +418,26 @@ module bv_perm
   // Datapaths, in the context of the returning step
   assign out_ctx = ctx_q[out_info.ctx];
 
+  // v0 bits of the returning step's EG, one per element, taken as an aligned slice of v0
+  logic [MaxElems-1:0] v0_elems;
+
+  always_comb begin
+    logic [  Cfg.Vlen/MaxElems-1:0][  MaxElems-1:0] slice8;
+    logic [2*Cfg.Vlen/MaxElems-1:0][MaxElems/2-1:0] slice16;
+    logic [4*Cfg.Vlen/MaxElems-1:0][MaxElems/4-1:0] slice32;
+    logic [8*Cfg.Vlen/MaxElems-1:0][MaxElems/8-1:0] slice64;
+    slice8  = v0_i;
+    slice16 = v0_i;
+    slice32 = v0_i;
+    slice64 = v0_i;
+    case (out_ctx.uop.sew)
+      2'd0: v0_elems = slice8[$clog2(Cfg.Vlen/MaxElems)'(out_info.step)];
+      2'd1: v0_elems = MaxElems'(slice16[$clog2(2*Cfg.Vlen/MaxElems)'(out_info.step)]);
+      2'd2: v0_elems = MaxElems'(slice32[$clog2(4*Cfg.Vlen/MaxElems)'(out_info.step)]);
+      default: v0_elems = MaxElems'(slice64[$clog2(8*Cfg.Vlen/MaxElems)'(out_info.step)]);
+    endcase
+  end
+
   // Slides, scalar moves and copies
   assign src_new = out_info.src_valid ? out_opnd[OpndVs2] : '0;
 
@@ -479,7 +463,7 @@ module bv_perm
       .scalar_i  (out_ctx.uop.scalar),
       .src_new_i (src_new),
       .src_prev_i(src_prev),
-      .v0_i      (v0_i),
+      .v0_elems_i(v0_elems),
       .data_o    (slide_data),
       .be_o      (slide_be)
   );
@@ -520,7 +504,7 @@ module bv_perm
       .step_i      (out_info.step),
       .vs1_i       (out_opnd[OpndVs1][63:0]),
       .vs2_i       (out_opnd[OpndVs2]),
-      .v0_i        (v0_i),
+      .v0_elems_i  (v0_elems),
       .fold_i      (red_fold_q && !red_fp),
       .done_o      (int_done),
       .data_o      (int_data),
@@ -562,7 +546,7 @@ module bv_perm
       .frm_i       (out_ctx.uop.frm),
       .vs1_i       (out_opnd[OpndVs1][63:0]),
       .vs2_i       (out_opnd[OpndVs2]),
-      .v0_i        (v0_i),
+      .v0_elems_i  (v0_elems),
       .done_o      (fred_done),
       .data_o      (fred_data),
       .be_o        (fred_be),
@@ -612,7 +596,7 @@ module bv_perm
       .vlmax_i     (out_ctx.vlmax),
       .elem_log_i  (out_ctx.elem_log),
       .scalar_i    (out_ctx.uop.scalar),
-      .v0_i        (v0_i),
+      .v0_elems_i  (v0_elems),
       .step_valid_i(gather_step),
       .step_first_i(out_info.first),
       .step_index_i(out_info.index),
@@ -682,7 +666,7 @@ module bv_perm
   end
 
   always_comb begin
-    idle_o = !pend_valid_q && !next_valid_q;
+    idle_o = intake_empty;
     for (int c = 0; c < NumCtx; c++) begin
       if (ctx_q[c].valid) begin
         idle_o = 1'b0;
@@ -693,10 +677,6 @@ module bv_perm
 `ifndef SYNTHESIS
   a_report_after_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |-> !port_busy[done_o.tag]);
-  a_no_dispatch_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_ready_o);
-  a_pend_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> pend_valid_q);
   a_unit_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitPerm);
   a_step_context_live :
