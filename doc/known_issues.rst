@@ -21,7 +21,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. ``make synth`` runs one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. On this release's RTL the timing step was run by hand on the unit netlists while ``bv_perm`` was still in synthesis, so ``bv_perm`` is untimed. Before placement at the slow corner ``bv_lsu`` misses by 6,742 ps, ``bv_mask`` by 3,266 ps, ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 3,068 to 3,094 ps, ``bv_mem_if`` by 2,996 ps, each lane by 2,549 ps, ``bv_vrf`` by 2,509 ps and ``bv_scoreboard`` by 2,268 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+462 ps) meet. Two causes carry nearly all of it: the v0 copy of ``bv_vrf`` forwards a unit's write in its write cycle into the 512-step first-active-element loop of the LSU mask check, and the read requests, the register-file arbiter and the scoreboard's chaining check form one chain per cycle in which the LSU's and the mask unit's requests pass the arbiter a second time. ``bv_perm`` has never been timed, because its Yosys run was stopped three times by the memory limit of the shared machine or for time. Fixed since the first whole-design run: the mask and permute units raise a registered dispatch ready from a second pending slot (``bv_commit`` was at -4,203 ps with 2,720 failing endpoints on a path that crossed six units into dispatch), and the mask datapath's ``vfirst`` and ``vcpop`` loops are trees (``bv_mask`` alone, ``make synth SYN_TOP=bv_mask``, from -1,586 ps to -235 ps). Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
+     - Not met. ``make synth`` runs one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. On this release's RTL the timing step was run by hand on the unit netlists while ``bv_perm`` was still in synthesis, so ``bv_perm`` is untimed. Before placement at the slow corner ``bv_lsu`` misses by 6,742 ps, ``bv_mask`` by 3,266 ps, ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 3,068 to 3,094 ps, ``bv_mem_if`` by 2,996 ps, each lane by 2,549 ps, ``bv_vrf`` by 2,509 ps and ``bv_scoreboard`` by 2,268 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+462 ps) meet. Two causes carry nearly all of it: the v0 copy of ``bv_vrf`` forwards a unit's write in its write cycle into the 512-step first-active-element loop of the LSU mask check, and the read requests, the register-file arbiter and the scoreboard's chaining check form one chain per cycle in which the LSU's and the mask unit's requests pass the arbiter a second time. ``bv_perm`` has never been timed, because its Yosys run was stopped three times by the memory limit of the shared machine or for time. Its datapaths were then restructured (gather crossbar, compress network, partitioned reduction adder, element masks from one compare), and ``make synth SYN_TOP=bv_perm`` on that RTL hands ABC 134,122 generic gates, against 251,347 for the earlier RTL in the same flow. That run was still in ABC after 80 minutes on the loaded machine when this was written, so ``bv_perm`` still has no timing figure. Fixed since the first whole-design run: the mask and permute units raise a registered dispatch ready from a second pending slot (``bv_commit`` was at -4,203 ps with 2,720 failing endpoints on a path that crossed six units into dispatch), and the mask datapath's ``vfirst`` and ``vcpop`` loops are trees (``bv_mask`` alone, ``make synth SYN_TOP=bv_mask``, from -1,586 ps to -235 ps). Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` is not written.
 
 Features not built
 ------------------
