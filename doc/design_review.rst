@@ -8,7 +8,9 @@ and each row names the test or run that covers it. The forwarding of chained rea
 to meet the Kernel A target, had its own review from the requirements and the changed
 specification only, and its cases are in the third table. The write-only scoreboard question and
 the eight instruction contexts of the mask and permute units were reviewed in the same way, and
-their cases are in the last table. Test names are those of
+their cases are in the fourth table. The last table holds the review of the later changes to the
+mask and permute units and of the timing changes to the ``v0`` read, the scoreboard and the
+abort. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -286,3 +288,77 @@ CI seed.
      - data corruption
      - None needed. All saved registers match. This runs on the current read pattern. The narrower reads of slides and mask logic that are planned for the permute unit are not on this design yet, so this test says nothing about them until they land.
      - ``top:qrev_readpat``
+
+Review of the later mask, permute and timing changes
+----------------------------------------------------
+
+Two sets of changes were reviewed here against ``architecture.rst`` and ``interface.rst``, without
+the RTL. The first set is the two pending slots with a registered dispatch ready in front of the
+mask and permute contexts, the one-step read of a slide window (the lower EG through the old-vd
+slot) and the skipped old-destination read of byte-aligned mask logic steps. The second set
+removes same-cycle paths for timing: a masked read of ``v0`` no longer sees a write in its
+announce cycle, the scoreboard answers with other units' read progress of the previous cycle,
+and commit's abort comes from a register. Each case became a top-level test with expected values
+from the reference model, and the tests with interrupts also compare the resumed run with an
+unbroken one. As before, the testbench sees only the top's ports, so it cannot tell which pending
+slot held an instruction, which slot read a window EG or in which cycle a check was answered. A
+figure in a row is the worst over the aborts of that test with its CI seed.
+
+The runs behind the rows below were made on the design as it stood before the shared dispatch
+intake, the restructured permute datapaths and the timing changes reached it, with the first
+version of each test. The second set was therefore not yet in the RTL that ran, and for it the
+rows give the cases and what the earlier design did with them. Since then ``top:trev_v0`` has
+gained producer inputs that change every round (so a stale ``v0`` always differs), masked strided
+loads and stores and ``v0`` writes that meet multiplier and FPU writes on their banks,
+``top:trev_window`` an early window register that changes every round, and ``top:trev_abort``
+chains of masked compares through ``v0``. Those additions have not been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-42
+     - Abort while the oldest uncommitted mask or permute instruction sits in a context before its first step, in the first or second pending slot, or still in the instruction queue. An LMUL 8 ``vle32.v v8`` and a dependent LMUL 8 or LMUL 4 ``vadd`` or ``vfsgnjx`` leave room in the 72-cycle budget for 0 to 3 one-EG instructions. Then 1 to 3 mask logic instructions or slides read the load, followed by an in-place ``vmxor.mm v5,v5,v9`` (with ``vstart`` 8 to 24 in half of the rounds), a masked ``vcpop.m``, a ``vslidedown`` or a ``vmv.x.s``, and the abort comes 0 to 12 cycles after the last issue. A pending instruction that missed the abort and still wrote, an in-place result applied twice, or a re-sent ``vcpop.m`` without a response (DR-40) would show.
+     - data corruption, hang
+     - None needed. All saved registers and scalar results match, and the resumed runs equal the unbroken run. 36 aborts gave 25 interrupted responses, and ``quiesced_o`` came within 70 cycles.
+     - ``top:trev_pend``
+   * - DR-43
+     - A one-step slide window whose two EGs come from different producers. At SEW 32 and LMUL 2 the source group is ``v8`` and ``v9``, one of them loaded (late) and the other written by the ALU, so a window such as ``v8`` EG 1 and ``v9`` EG 0 has its lower or its upper EG late. The slides are ``vslidedown`` with offsets 1 to 15 (also masked and in place), ``vslide1down``, ``vslide1up`` and ``vslideup`` and ``vslidedown`` with ``vstart`` in either EG, at ``vl`` 1 to 16. In three rounds of four a younger ALU, multiplier, FPU, mask or permute instruction then writes the register that was ready. A window EG read through the old-vd slot without its RAW check, or released for a younger writer before it was read, would merge stale or new data.
+     - data corruption
+     - None needed. All saved registers match over 56 rounds.
+     - ``top:trev_window``
+   * - DR-44
+     - Byte-aligned mask logic that skips the old destination read, against older writers and readers of that destination that are late. At SEW 8 and LMUL 8 with ``vl`` 40, 64, 256, 296, 512 and 37 and ``vstart`` 0, 8 to 32 or 3 to 6, each of the eight mask logic instructions writes ``v5`` after a load of ``v5``, an ALU add, a slide or a ``vmsbf`` into ``v5`` that waits for a load (WAW), or after an ALU add and a store that read ``v5`` and wait for a load (WAR). A masked ``vmsif`` or ``vmsof`` then keeps the inactive bits of an old destination that an ALU add writes late. A write ordered only by the skipped read would leave the older data in the written bytes, or give the older reader the new bits.
+     - data corruption
+     - None needed. All saved registers and stored bytes match over 36 rounds.
+     - ``top:trev_mlogic``
+   * - DR-45
+     - A masked instruction right after a producer of ``v0`` in each unit. The producers are an ALU compare and ``vxor``, a ``vmul``, a ``vfsgnjx``, a ``vle8`` and a ``vlm``, a ``vmxor.mm``, a ``vslidedown``, a ``vmsbf`` and a ``vdivu``, each writing all of ``v0``. The readers are a masked ``vadd``, ``vmerge``, ``vadc``, ``vmacc``, FP sign injection, unit-stride load and store, ``vslidedown``, ``vslideup``, a compare into ``v0`` under ``v0``, ``vredsum``, ``vcpop.m``, ``viota``, ``vmsbf`` and ``vid``, at every SEW, LMUL 1 and 2, random ``vl`` and policies and a nonzero ``vstart`` in every other round. In a third of the rounds multiplier and ALU writes hold the banks of ``v0``. A reader that took the mask before the write reached the shadow would use the old mask.
+     - data corruption
+     - None needed with the first version of the test, which kept most producers' inputs fixed, so only part of its rounds changed ``v0``. All results match.
+     - ``top:trev_v0``
+   * - DR-46
+     - Aborts over masked chained readers of a fresh ``v0``. An LMUL 4 load is read by an in-place masked ``vadd``, ``vmacc`` and ``vfsgnjx``, a masked ``vslideup`` and a masked store at SEW 32 and 64, right behind each of the ten ``v0`` producers of DR-45, with ``vstart`` 1 to 5 in a third of the rounds. The chain passes the commit budget, and the abort comes 0 to 19 cycles after the last issue, so the resumed readers start again at their ``vstart`` with ``v0`` already written. An in-place EG written past the reported ``vstart`` would be applied twice.
+     - data corruption, requirement missed (96-cycle bound)
+     - None needed. 40 aborts gave 36 interrupted responses, all resumed runs equal the unbroken run, and ``quiesced_o`` came within 68 cycles.
+     - ``top:trev_v0_abort``
+   * - DR-47
+     - WAR against read progress seen a cycle late. An older reader in the ALU, the multiplier, the FPU, the mask unit, the permute unit or a store has not read ``v8`` yet, because an older instruction of its own unit waits for a load (or the store waits for an overlapping load), or because it reads the late register in the same EG. A younger writer of ``v8`` in each other unit is issued right after it. Zero to four ``vsetvli`` in front move the reader's tag round the window, every seventh load takes a page fault so the pair is flushed and sent again on fresh tags, and every third reader has ``vstart`` 8 to 15. Six LMUL 8 readers are also chased EG by EG by a younger writer of their source group. A writer that passed a reader whose pointer it saw from the tag's previous owner would change what the reader read.
+     - data corruption
+     - None needed on the design before the change. All saved registers and stored bytes match, and 7 faults were taken.
+     - ``top:trev_war``
+   * - DR-48
+     - Aborts in every cycle of a chain that outgrows the commit budget. An LMUL 4 ``vle32.v``, ``vfmul.vf`` and in-place ``vfmacc.vf``, ``vadd``, ``vmacc``, ``vfsgnjx``, ``vmxor.mm`` and a ``vslideup`` and a store behind them, with the abort 0 to 47 cycles after the last issue, so it meets chained read grants, commits that the released charge of the load allows, and write announces. Then a ``vlse32.v`` that page-faults at element 2 to 7 with in-place readers behind it, with the abort 0 to 30 cycles after issue, so it also meets the fault report. With a registered abort a unit learns of it a cycle later, so an EG issued in that cycle must count in ``vstart``, and an instruction that commits in that cycle must not be stopped.
+     - data corruption, duplicated response, requirement missed (96-cycle bound)
+     - None needed on the design before the change. 64 aborts gave 53 interrupted responses and every one of the 16 faults was taken, the resumed runs equal the unbroken run, and ``quiesced_o`` came within 66 cycles.
+     - ``top:trev_abort``
+   * - DR-49
+     - Budgets under the second set. The registered abort adds one cycle between ``abort_req_i`` and the stop of the oldest uncommitted instruction, which leaves 23 of the 24 cycles that the 72-cycle budget keeps for it. The late ``v0`` read adds one cycle to every hop whose consumer is masked by a ``v0`` written just before, and two for a masked LSU access, which the charges of ALU 2, multiplier 4 and mask or permute 3 do not include. By the hop timing of the architecture document a chain of sixteen masked compares through ``v0`` at one EG each would drain in about 64 cycles, within the 96-cycle bound, but that is reasoning and not a run. Kernel A and Kernel B use no mask and no abort, and their only WAR (a later ``vle32`` of ``v8`` against the ``vfmacc`` that reads it) is resolved about 30 cycles early by the memory latency, so the read progress of the previous cycle costs them nothing.
+     - requirement missed (96-cycle bound, Kernel A and B targets)
+     - None needed. On the design before the second set ``top:kernel_a`` measured 11 cycles (limit 12) and ``top:kernel_b`` 0.906 FMA EGs per cycle (target 0.9). The compare chain is in ``top:trev_abort`` but has not run yet, and neither kernel has run on the changed design.
+     - ``top:kernel_a``; ``top:kernel_b``; ``top:trev_abort``

@@ -97,8 +97,8 @@ Weaknesses found by reasoning
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Hang of a re-sent ``vcpop.m`` after an abort (design review row DR-40)
      - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. No mask, permute or commit RTL changed, so the fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` pass on the current design.
-   * - Later changes of the mask and permute units without a design review
-     - The two pending slots with a registered dispatch ready, the one-step read of a one-EG slide and the skipped old-destination read of byte-aligned mask steps came after the review of rows DR-28 to DR-41 and have not been through one.
+   * - Timing changes of the ``v0`` read, the scoreboard and the abort not yet run
+     - The cases of design review rows DR-45 to DR-49 ran only on the design from before these changes. ``top:trev_v0``, ``top:trev_v0_abort``, ``top:trev_war``, ``top:trev_abort``, ``top:kernel_a`` and ``top:kernel_b`` cover them in CI, but no run on the changed RTL has been recorded, and the later additions to ``top:trev_v0``, ``top:trev_window`` and ``top:trev_abort`` have not run at all.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface
