@@ -285,6 +285,17 @@ Unit-stride loads and stores, whole-register and mask accesses move one EG per c
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
 register byte order, so a misaligned base costs one extra beat.
 
+Before an entry of a masked access is translated, the translation pointer checks ``v0`` for the
+first active element of each page, so that a page with no active element is never asked for. The
+check is a prefix OR over the mask bits, which gives the lowest active element as a one-hot
+vector, and one OR tree per index bit, so its depth grows with the logarithm of VLEN.
+
+The store sequencer sends the AW of a burst as soon as it reaches the burst's first beat, without
+waiting for the scoreboard answer or the read grant of that beat's data. Neither answer then
+reaches the AW queue of the memory interface in the cycle it is given. An abort that arrives after
+the AW and before the first beat sends the whole burst with no strobes, as for an abort inside a
+burst.
+
 Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``), one
 instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
 ``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,

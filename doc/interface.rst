@@ -404,8 +404,8 @@ accepts instructions again.
      - No interrupted response is sent. Decode and the queue are flushed, committed work drains and ``quiesced_o`` rises.
    * - A translation response arrives after an abort
      - It is accepted and discarded. The unit counts the requests outstanding at the abort and discards exactly that many responses, which is exact because responses come in order. A response that arrives in the cycle ``abort_req_i`` rises is still used.
-   * - A unit-stride store is interrupted in the middle of a burst
-     - The rest of the burst already announced on AW goes out with all strobes low. ``vstart`` is the element holding the first byte not sent, so that element may be partly written and is written again on resume.
+   * - A unit-stride store is interrupted after the AW of a burst
+     - The AW of a burst can leave before the burst's first beat is ready. The rest of the burst already announced on AW goes out with all strobes low, which is the whole burst when the abort comes before its first beat. ``vstart`` is the element holding the first byte not sent, so that element may be partly written and is written again on resume.
    * - A unit-stride load is interrupted
      - It sends no more reads, writes the EGs whose reads were already sent, and reports ``vstart`` at the first element of the first unwritten EG.
    * - A strided, indexed or segment load is interrupted

@@ -1,8 +1,9 @@
 // Store sequencer. It reads the data element groups of one store in order through the
 // scoreboard and an operand read slot, rotates them into memory order with one group held back
 // when the base is misaligned, and hands AW requests and W beats to the memory interface. The
-// first beat of each burst carries its AW. After an abort the open burst is finished with beats
-// that have no strobes, and the store stops.
+// AW of each burst leaves once the sequencer reaches its first beat, without waiting for that
+// beat's data read. After an abort a burst whose AW is out is finished with beats that have no
+// strobes, and the store stops.
 module bv_lsu_store #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -85,7 +86,8 @@ module bv_lsu_store #(
   logic [               BeatW-1:0]           beat_q;  // next beat to send
   logic                                      in_burst_q;
   logic [               BeatW-1:0]           bend_q;
-  logic                                      sent_q;  // a burst has started
+  logic                                      sent_q;  // a beat with data has been sent
+  logic                                      aw_sent_q;  // AW of the next burst is out
 
   // Data stage
   logic                                      d_valid_q;
@@ -104,6 +106,7 @@ module bv_lsu_store #(
   logic                                      d_pad_q;
   logic                                      read;
   logic                                      bstart;
+  logic                                      unannounced;  // burst start with its AW not out
   logic                                      stop;
   logic                                      finish;
   logic                                      go;
@@ -127,14 +130,15 @@ module bv_lsu_store #(
   assign start_j0    = BeatW'(start_first >> BeatShift);
   assign start_k0    = BeatW'(r0_i >> BeatShift);
 
-  // Step of this cycle. An abort inside a burst sends its remaining beats with no strobes,
-  // because the AW is already out, and the store stops at the burst end.
+  // Step of this cycle. An abort after the AW of a burst sends its remaining beats with no
+  // strobes, and the store stops at the burst end.
   assign emit        = busy_q && !pre_q && (beat_q <= j1_q);
-  assign pad_now     = emit && in_burst_q && !pad_q && abort_i;
+  assign pad_now     = emit && (in_burst_q || aw_sent_q) && !pad_q && abort_i;
   assign pad         = pad_q || pad_now;
   assign read        = busy_q && !pad && (pre_q || (emit && (beat_q <= k1_q)));
   assign bstart      = emit && !in_burst_q;
-  assign stop        = busy_q && ((abort_i && (pre_q || bstart)) || (pad_q && !in_burst_q));
+  assign unannounced = bstart && !aw_sent_q;
+  assign stop        = busy_q && ((abort_i && (pre_q || unannounced)) || (pad_q && !in_burst_q));
   assign finish      = busy_q && (stop || (!pre_q && (beat_q > j1_q)));
   assign k           = pre_q ? k0_q : beat_q;
 
@@ -150,7 +154,7 @@ module bv_lsu_store #(
   end
 
   assign cur_end = bstart ? burst_end : bend_q;
-  assign room_ok = (!emit || w_room_i) && (!bstart || aw_ready_i);
+  assign room_ok = (!emit || w_room_i) && (!bstart || aw_sent_q || aw_ready_i);
   assign read_ok = q_gnt_i && sb_ok_i && rd_gnt_i;
   assign go = busy_q && !finish && (read || emit) && room_ok && (!read || read_ok);
 
@@ -161,7 +165,9 @@ module bv_lsu_store #(
   assign rd_eg_o = q_eg_o;
 
   assign beat_va = beat0_q + (12'(beat_q) << BeatShift);
-  assign aw_valid_o = bstart && !stop && (emit ? w_room_i : 1'b1) && (!read || read_ok);
+  // The AW does not wait for the scoreboard or the read grant, which keeps both off the path
+  // into the memory interface's AW queue
+  assign aw_valid_o = unannounced && !stop;
   assign aw_addr_o = {8'(0), ppn_q[cross_q&&(beat_q>=page_q)], beat_va};
   assign aw_len_o = bv_mem_pkg::MemBurstW'(burst_end - beat_q);
 
@@ -189,6 +195,7 @@ module bv_lsu_store #(
       in_burst_q  <= 1'b0;
       bend_q      <= '0;
       sent_q      <= 1'b0;
+      aw_sent_q   <= 1'b0;
       d_valid_q   <= 1'b0;
       d_read_q    <= 1'b0;
       d_emit_q    <= 1'b0;
@@ -226,18 +233,23 @@ module bv_lsu_store #(
         beat_q     <= start_j0;
         in_burst_q <= 1'b0;
         sent_q     <= 1'b0;
+        aw_sent_q  <= 1'b0;
         pad_q      <= 1'b0;
         prev_be_q  <= '0;
       end else if (busy_q) begin
         if (finish || kill_i) begin
           busy_q <= 1'b0;
         end
+        if (aw_valid_o && aw_ready_i) begin
+          aw_sent_q <= 1'b1;
+        end
         if (go) begin
           if (pre_q) begin
             pre_q <= 1'b0;
           end else begin
-            beat_q <= beat_q + 1'b1;
-            sent_q <= 1'b1;
+            beat_q    <= beat_q + 1'b1;
+            sent_q    <= sent_q || !pad;
+            aw_sent_q <= 1'b0;
             if (pad_now) begin
               pad_q       <= 1'b1;
               stop_beat_q <= beat_q;
@@ -303,7 +315,9 @@ module bv_lsu_store #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
   a_aw_first_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_valid_o && aw_ready_i |-> go && bstart);
+    aw_valid_o && aw_ready_i |-> bstart && !aw_sent_q);
+  a_aw_burst_finished :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_sent_q |-> busy_q && !finish);
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && emit |-> w_room_i);
   a_burst_page :
