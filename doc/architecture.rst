@@ -295,23 +295,60 @@ Unit-stride loads and stores, whole-register and mask accesses move one EG per c
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
 register byte order, so a misaligned base costs one extra beat.
 
-Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``), one
-instruction at a time. Its address generator (``bv_lsu_eagen``) walks the active elements from
-``vstart``, one field per cycle. The address of a strided element is a running sum of the stride,
-and a resumed access first forms ``base + vstart * stride`` by shift and add, one bit of
-``vstart`` per cycle. An indexed access reads its index group in order through the scoreboard
-like any other source, into two EG buffers that take the EGs of even and odd position. The read
-of the next index EG is sent as soon as the walk enters the current one, so at index EEW 64 (four
-indices per EG) the walk never waits for an index after the first EG. The selected index is added
-to the base. A field that crosses a beat is cut into two pieces, and every piece on a new page
-sends a translation request, with up to four outstanding. Pieces wait in an 8-entry queue until
-their translation returns.
+Strided, indexed and segment accesses go through the element engine (``bv_lsu_elem``). Its
+address generator (``bv_lsu_eagen``) walks the active elements of one access from ``vstart``, one
+field per cycle. The address of a strided element is a running sum of the stride, and a resumed
+access first forms ``base + vstart * stride`` by shift and add, one bit of ``vstart`` per cycle.
+An indexed access reads its index group in order through the scoreboard like any other source,
+into two EG buffers that take the EGs of even and odd position. The read of the next index EG is
+sent as soon as the walk enters the current one, so at index EEW 64 (four indices per EG) the
+walk never waits for an index after the first EG. The selected index is added to the base. A
+field that crosses a beat is cut into two pieces, and every piece on a new page sends a
+translation request, with up to four outstanding. Pieces wait in an 8-entry queue until their
+translation returns.
 
-``unit:lsu`` prints the rate of eight loads in a row (SEW 32, LMUL 4, 64 elements on one page,
-64-bit offsets for the indexed ones) as reads per cycle from the first AR to the last. At a read
-latency of 8 cycles, strided loads run at 0.78 and indexed loads at 0.76, against 0.58 for the
-indexed loads before the index reads were sent ahead. At the 30-cycle latency of the kernel
-targets both run at 0.41, because 16 reads in flight cover only about half of the round trip.
+The engine holds up to two loads. Once a load has sent its last read and its translations have
+all returned, the address generator is free for the next strided, indexed or segment access,
+while the load path still collects and writes the older load's beats. The younger load's reads
+queue behind the older load's in the same 16-entry read list, so the 16 reads outstanding are
+shared by both. Its beats are taken only after the older load has finished, and it writes its
+registers only then, because it has no write permission while the older load is uncommitted. A
+store starts only when no load is left in the engine, which the ordering rules already demand
+(a store waits for the last beat of every older strided or indexed load). A flush takes the
+youngest tags, so a flushed older load takes the younger one with it, and a younger load flushed
+alone is dropped from the read list once the older one has finished.
+
+Between two strided loads in a row the AR port is idle for 10 cycles, with the TLB answering in
+2 cycles. The gap holds the issued report, the queue's pointers moving on, the first walk step
+and the first translation. Indexed loads add the first index read and idle for 13 cycles.
+``unit:lsu`` prints the rate of eight such loads in a row (SEW 32, LMUL 4, 64 elements on one
+page, 64-bit offsets for the indexed ones) as reads per cycle from the first AR to the last. At
+the 30-cycle latency of the kernel targets, 16 reads in flight cover only about half of the
+round trip.
+
+.. list-table:: Element-path load streams in ``unit:lsu`` (reads per cycle)
+   :header-rows: 1
+
+   * - Stream
+     - One load at a time
+     - Index prefetch
+     - Two loads in the engine
+   * - Strided, 8-cycle latency
+     - 0.78
+     - 0.78
+     - 0.88
+   * - Indexed, 8-cycle latency
+     - 0.58
+     - 0.76
+     - 0.85
+   * - Strided, 30-cycle latency
+     - 0.41
+     - 0.41
+     - 0.48
+   * - Indexed, 30-cycle latency
+     - 0.40
+     - 0.41
+     - 0.48
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next

@@ -433,14 +433,23 @@ A load reads ahead of its register writes with up to 16 reads outstanding. Its e
 written to the registers in element order, and each element, or each whole segment, is written
 only after all of its beats have returned without error.
 
+Once a load has sent its last read and all of its translations have returned, the next strided,
+indexed or segment load may translate and send its reads while the first one's reads are still
+outstanding. The 16 reads outstanding count both loads. At most two element-path loads are in
+flight this way. The younger one's R beats are taken, and its registers written, only after the
+older one has finished. Element-path stores run alone, because the ordering rules below make a
+store wait for the last R beat of every older strided or indexed load.
+
 A store first runs a probe pass that translates every beat it will write, in element order,
 without sending anything on AXI. Its access pass then translates again as it goes and writes
 the segments below the first fault found by the probe. A store that faults in its probe pass
 therefore writes every active segment below the fault and then reports the fault.
 
 Younger vector memory instructions do not translate until an element-path access has sent its
-last read (for a load) or finished (for a store). Element-path accesses commit only when they
-finish, so younger instructions never commit before them.
+last read and had all of its translations answered (for a load) or finished (for a store).
+Element-path accesses commit only when they finish, so younger instructions never commit before
+them. When the older of two element-path loads in flight traps or is interrupted, the younger one
+is flushed with the other younger tags and its outstanding reads are dropped.
 
 Memory ordering
 ---------------

@@ -89,8 +89,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Element-path accesses run one at a time
-     - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
+   * - Gap between element-path accesses
+     - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency (printed by ``unit:lsu``) instead of one element per cycle. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
    * - Element-path stores translate every page twice
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Review of the mask and permute contexts seen at the ports only

@@ -226,7 +226,7 @@ module bv_lsu #(
   logic                                                 el_ld_start;
   logic                                                 el_st_start;
   logic                                                 el_abort;
-  logic                                                 el_kill;
+  logic                                                 el_ready;
   logic                                                 el_wb_go;
   logic                                                 el_q_req;
   bv_sb_query_t                                         el_query;
@@ -254,6 +254,10 @@ module bv_lsu #(
   logic           [            BeatBytes-1:0]           el_w_strb;
   logic                                                 el_busy;
   idx_t                                                 el_idx;
+  logic                                                 el_wb_busy;
+  idx_t                                                 el_wb_idx;
+  logic           [                 TagW-1:0]           el_wb_tag;
+  idx_t                                                 el_fin_idx;
   logic           [                 TagW-1:0]           el_tag;
   logic                                                 el_store;
   logic                                                 el_issued;
@@ -362,7 +366,7 @@ module bv_lsu #(
       .st_stop_byte_i     (st_stop_byte),
       .el_issued_i        (el_issued),
       .el_fin_i           (el_fin),
-      .el_idx_i           (el_idx),
+      .el_idx_i           (el_fin ? el_fin_idx : el_idx),
       .el_result_i        (el_result),
       .el_vstart_i        (el_vstart),
       .el_cause_i         (el_cause),
@@ -485,7 +489,7 @@ module bv_lsu #(
         ld_adv        = 1'b1;
       end else if (ld_e.ready) begin
         if (ld_e.elem && !ld_e.empty) begin
-          el_ld_start = !el_busy && ld_at_xl;
+          el_ld_start = el_ready && ld_at_xl;
         end else if (ld_lim.none) begin
           ld_none = 1'b1;
           ld_adv  = 1'b1;
@@ -524,7 +528,7 @@ module bv_lsu #(
         st_adv        = 1'b1;
       end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
         if (st_e.elem && !st_e.empty) begin
-          el_st_start = !el_busy && st_at_xl;
+          el_st_start = el_ready && st_at_xl;
         end else if (st_lim.none) begin
           st_none = 1'b1;
           st_adv  = 1'b1;
@@ -635,7 +639,7 @@ module bv_lsu #(
 
   // Element loads take their beats once the writeback pointer reaches them, after every older
   // load has taken its own
-  assign el_wb_go = el_busy && wb_live && (wb_idx == el_idx) && !wb_busy;
+  assign el_wb_go = el_wb_busy && wb_live && (wb_idx == el_wb_idx) && !wb_busy;
 
   bv_lsu_elem #(
       .Cfg(Cfg)
@@ -647,7 +651,7 @@ module bv_lsu #(
       .inst_i         (el_ld_start ? make_einst(ld_e) : make_einst(st_e)),
       .abort_i        (el_abort),
       .abort_all_i    (abort_i),
-      .kill_i         (el_kill),
+      .kill_i         (kill_i),
       .wb_go_i        (el_wb_go),
       .v0_i           (v0_i),
       .q_req_o        (el_q_req),
@@ -686,12 +690,17 @@ module bv_lsu #(
       .w_room_i       (mem2lsu_i.w_ready),
       .w_data_o       (el_w_data),
       .w_strb_o       (el_w_strb),
+      .ready_o        (el_ready),
       .busy_o         (el_busy),
       .idx_o          (el_idx),
       .tag_o          (el_tag),
       .store_o        (el_store),
+      .wb_busy_o      (el_wb_busy),
+      .wb_idx_o       (el_wb_idx),
+      .wb_tag_o       (el_wb_tag),
       .issued_o       (el_issued),
       .fin_o          (el_fin),
+      .fin_idx_o      (el_fin_idx),
       .result_o       (el_result),
       .vstart_o       (el_vstart),
       .cause_o        (el_cause),
@@ -699,7 +708,6 @@ module bv_lsu #(
   );
 
   assign el_abort = entries[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
-  assign el_kill = el_busy && kill_i[el_tag];
   assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
   assign el_xrsp = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
 
@@ -707,7 +715,7 @@ module bv_lsu #(
   always_comb begin
     vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
     if (el_ann_valid) begin
-      vrf_wr_ann_o = '{valid: 1'b1, tag: el_tag, eg: el_ann_eg};
+      vrf_wr_ann_o = '{valid: 1'b1, tag: el_wb_tag, eg: el_ann_eg};
     end
   end
 
@@ -813,7 +821,7 @@ module bv_lsu #(
   assign q_tag[QueryStore] = st_eng_e.tag;
   assign q_tag[QueryPrep]  = xl_e.tag;
   assign q_req[QueryElem]  = el_q_req;
-  assign q_tag[QueryElem]  = el_tag;
+  assign q_tag[QueryElem]  = el_query.tag;
 
   bv_age_arb #(
       .N   (Queriers),
@@ -897,7 +905,7 @@ module bv_lsu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_w_valid |-> wr_perm_i[st_eng_e.tag]);
   a_ann_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_busy && entry_valid[el_idx]) : (wb_busy && entry_valid[wb_eng_idx]));
+    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_wb_busy && entry_valid[el_wb_idx]) : (wb_busy && entry_valid[wb_eng_idx]));
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid && wb_ann_valid));
   a_one_reader :

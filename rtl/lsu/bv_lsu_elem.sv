@@ -1,8 +1,9 @@
-// Element-path engine. It runs one strided, indexed or segment access at a time: a load goes
-// through address generation into the element load path, and a store runs address generation
-// twice, first as a probe pass that only translates and then as the access pass that writes
-// the segments below the first fault. The engine shares one scoreboard query between its
-// register writes, its store data reads and its v0 and index reads.
+// Element-path engine. A load goes through address generation into the element load path, and
+// a store runs address generation twice, first as a probe pass that only translates and then as
+// the access pass that writes the segments below the first fault. Once a load has sent its last
+// read the engine takes the next access, while the load path still writes the older load's
+// beats. The engine shares one scoreboard query between its register writes, its store data
+// reads and its v0 and index reads.
 module bv_lsu_elem #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -14,8 +15,8 @@ module bv_lsu_elem #(
     input bv_lsu_pkg::bv_lsu_einst_t inst_i,
     input logic abort_i,  // the access in work is aborting
     input logic abort_all_i,  // translations are dropped
-    input logic kill_i,  // the access in work is flushed
-    input logic wb_go_i,  // older loads have their beats
+    input logic [Cfg.Window-1:0] kill_i,  // tags flushed this cycle
+    input logic wb_go_i,  // older loads have the beats of theirs
 
     input logic [Cfg.Vlen-1:0] v0_i,
 
@@ -65,13 +66,20 @@ module bv_lsu_elem #(
     output logic [  bv_pkg::dlen(Cfg)-1:0] w_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
 
-    // Progress and outcome
-    output logic                                               busy_o,
-    output logic                    [$clog2(Cfg.PtqDepth)-1:0] idx_o,
-    output logic                    [     bv_pkg::UopTagW-1:0] tag_o,
-    output logic                                               store_o,
+    // Access in work, and the load whose beats are taken
+    output logic                            ready_o,
+    output logic                            busy_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
+    output logic [     bv_pkg::UopTagW-1:0] tag_o,
+    output logic                            store_o,
+    output logic                            wb_busy_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] wb_idx_o,
+    output logic [     bv_pkg::UopTagW-1:0] wb_tag_o,
+
+    // Progress and outcome, issued for idx_o and finished for fin_idx_o
     output logic                                               issued_o,
     output logic                                               fin_o,
+    output logic                    [$clog2(Cfg.PtqDepth)-1:0] fin_idx_o,
     output bv_lsu_pkg::bv_lsu_end_e                            result_o,
     output logic                    [   bv_lsu_pkg::ElemW-1:0] vstart_o,
     output logic                    [                     5:0] cause_o,
@@ -91,67 +99,74 @@ module bv_lsu_elem #(
     StAccess
   } state_e;
 
-  state_e                    state_q;
-  bv_lsu_einst_t             inst_q;
-  logic          [ IdxW-1:0] idx_q;
+  state_e                      state_q;
+  bv_lsu_einst_t               inst_q;
+  logic          [   IdxW-1:0] idx_q;
 
   // Probe result of a store
-  logic                      pfault_q;
-  logic          [ElemW-1:0] pseg_q;
-  logic          [      5:0] pcause_q;
-  logic          [     63:0] ptval_q;
+  logic                        pfault_q;
+  logic          [  ElemW-1:0] pseg_q;
+  logic          [        5:0] pcause_q;
+  logic          [       63:0] ptval_q;
 
   // Address generation
-  logic                      ag_start;
-  bv_lsu_einst_t             ag_inst;
-  logic                      ag_stop;
-  logic                      ag_q_req;
-  logic                      ag_q_v0;
-  logic          [  EgW-1:0] ag_q_eg;
-  logic                      ag_rd_valid;
-  logic                      piece_valid;
-  bv_lsu_piece_t             piece;
-  bv_lsu_page_t              page;
-  logic                      piece_ready;
-  logic                      gen_done;
-  logic                      gen_quiet;
+  logic                        ag_start;
+  bv_lsu_einst_t               ag_inst;
+  logic                        ag_stop;
+  logic                        ag_q_req;
+  logic                        ag_q_v0;
+  logic          [    EgW-1:0] ag_q_eg;
+  logic                        ag_rd_valid;
+  logic                        piece_valid;
+  bv_lsu_piece_t               piece;
+  bv_lsu_page_t                page;
+  logic                        piece_ready;
+  logic                        gen_done;
+  logic                        gen_quiet;
 
   // Load path
-  logic                      ld_start;
-  logic                      ld_piece_ready;
-  logic                      ld_stop;
-  logic                      ld_q_req;
-  logic          [  EgW-1:0] ld_q_eg;
-  logic                      ld_issued;
-  logic                      ld_fin;
-  bv_lsu_end_e               ld_result;
-  logic          [ElemW-1:0] ld_vstart;
-  logic          [      5:0] ld_cause;
-  logic          [     63:0] ld_tval;
+  logic                        ld_start;
+  logic                        ld_ready;
+  logic                        ld_empty;
+  logic                        ld_wb_busy;
+  logic          [   IdxW-1:0] ld_wb_idx;
+  logic          [UopTagW-1:0] ld_wb_tag;
+  logic                        ld_wb_masked;
+  logic                        ld_fin_front;
+  logic                        ld_piece_ready;
+  logic                        ld_stop;
+  logic                        ld_q_req;
+  logic          [    EgW-1:0] ld_q_eg;
+  logic                        ld_issued;
+  logic                        ld_fin;
+  bv_lsu_end_e                 ld_result;
+  logic          [  ElemW-1:0] ld_vstart;
+  logic          [        5:0] ld_cause;
+  logic          [       63:0] ld_tval;
 
   // Store path
-  logic                      st_start;
-  logic                      st_probe;
-  logic                      st_piece_ready;
-  logic                      st_stop;
-  logic                      st_q_req;
-  logic          [  EgW-1:0] st_q_eg;
-  logic                      st_rd_valid;
-  logic                      st_rd_prog;
-  logic                      st_fin;
-  logic                      st_fault;
-  logic                      st_intr;
-  logic          [ElemW-1:0] st_seg;
-  logic          [      5:0] st_cause;
-  logic          [     63:0] st_tval;
+  logic                        st_start;
+  logic                        st_probe;
+  logic                        st_piece_ready;
+  logic                        st_stop;
+  logic                        st_q_req;
+  logic          [    EgW-1:0] st_q_eg;
+  logic                        st_rd_valid;
+  logic                        st_rd_prog;
+  logic                        st_fin;
+  logic                        st_fault;
+  logic                        st_intr;
+  logic          [  ElemW-1:0] st_seg;
+  logic          [        5:0] st_cause;
+  logic          [       63:0] st_tval;
 
   // Query selection: register writes, then store data, then v0 and index reads
-  logic                      gnt_ld;
-  logic                      gnt_st;
-  logic                      gnt_ag;
-  logic                      kill;
+  logic                        gnt_ld;
+  logic                        gnt_st;
+  logic                        gnt_ag;
+  logic                        kill;
 
-  assign kill = kill_i && (state_q != StIdle);
+  assign kill = (state_q != StIdle) && kill_i[inst_q.tag];
 
   // Access pass of a store ends before the first segment that faulted in the probe
   always_comb begin
@@ -206,9 +221,10 @@ module bv_lsu_elem #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (ld_start),
+      .start_idx_i   (start_idx_i),
       .inst_i        (inst_i),
       .abort_i       (abort_i && (state_q == StLoad)),
-      .kill_i        (kill),
+      .kill_i        (kill_i),
       .piece_valid_i (piece_valid && (state_q == StLoad)),
       .piece_i       (piece),
       .page_i        (page),
@@ -219,7 +235,7 @@ module bv_lsu_elem #(
       .ar_valid_o    (ar_valid_o),
       .ar_ready_i    (ar_ready_i),
       .ar_addr_o     (ar_addr_o),
-      .wb_go_i       (wb_go_i && (state_q == StLoad)),
+      .wb_go_i       (wb_go_i),
       .r_valid_i     (r_valid_i),
       .r_data_i      (r_data_i),
       .r_err_i       (r_err_i),
@@ -232,7 +248,13 @@ module bv_lsu_elem #(
       .wr_gnt_i      (wr_gnt_i),
       .wr_data_o     (wr_data_o),
       .wr_be_o       (wr_be_o),
+      .ready_o       (ld_ready),
+      .empty_o       (ld_empty),
       .issued_o      (ld_issued),
+      .wb_busy_o     (ld_wb_busy),
+      .wb_idx_o      (ld_wb_idx),
+      .wb_tag_o      (ld_wb_tag),
+      .wb_masked_o   (ld_wb_masked),
       .fin_o         (ld_fin),
       .result_o      (ld_result),
       .vstart_o      (ld_vstart),
@@ -291,7 +313,8 @@ module bv_lsu_elem #(
     query_o.valid = q_req_o;
     query_o.tag   = inst_q.tag;
     if (ld_q_req) begin
-      query_o.rd_use = {inst_q.masked, 3'b000};
+      query_o.tag    = ld_wb_tag;
+      query_o.rd_use = {ld_wb_masked, 3'b000};
       query_o.wr_use = 1'b1;
       query_o.eg_wr  = ld_q_eg;
     end else if (st_q_req) begin
@@ -349,7 +372,7 @@ module bv_lsu_elem #(
           end
         end
         StLoad: begin
-          if (ld_fin) begin
+          if (issued_o || ld_fin_front) begin
             state_q <= StIdle;
           end
         end
@@ -373,20 +396,24 @@ module bv_lsu_elem #(
     end
   end
 
-  // Outcome
+  // Outcome. A load finishes from the load path, whatever access is in work.
+  assign ld_fin_front = ld_fin && (ld_wb_idx == idx_q) && (state_q == StLoad);
+
   always_comb begin
-    fin_o    = 1'b0;
-    result_o = EndNormal;
-    vstart_o = inst_q.vstart;
-    cause_o  = pcause_q;
-    tval_o   = ptval_q;
+    fin_o     = 1'b0;
+    fin_idx_o = idx_q;
+    result_o  = EndNormal;
+    vstart_o  = inst_q.vstart;
+    cause_o   = pcause_q;
+    tval_o    = ptval_q;
     unique case (state_q)
-      StLoad: begin
-        fin_o    = ld_fin;
-        result_o = ld_result;
-        vstart_o = ld_vstart;
-        cause_o  = ld_cause;
-        tval_o   = ld_tval;
+      StIdle, StLoad: begin
+        fin_o     = ld_fin;
+        fin_idx_o = ld_wb_idx;
+        result_o  = ld_result;
+        vstart_o  = ld_vstart;
+        cause_o   = ld_cause;
+        tval_o    = ld_tval;
       end
       StProbe: begin
         fin_o    = st_fin && st_intr;
@@ -411,17 +438,27 @@ module bv_lsu_elem #(
     endcase
   end
 
-  assign busy_o   = (state_q != StIdle);
-  assign idx_o    = idx_q;
-  assign tag_o    = inst_q.tag;
-  assign store_o  = inst_q.store;
-  assign issued_o = (state_q == StLoad) && ld_issued;
+  // The issued report waits a cycle when an older load finishes, because both share the queue's
+  // index port
+  assign ready_o   = (state_q == StIdle) && ld_ready;
+  assign busy_o    = (state_q != StIdle);
+  assign idx_o     = idx_q;
+  assign tag_o     = inst_q.tag;
+  assign store_o   = inst_q.store && !ld_fin;
+  assign issued_o  = (state_q == StLoad) && ld_issued && !ld_fin && !kill;
+  assign wb_busy_o = ld_wb_busy;
+  assign wb_idx_o  = ld_wb_idx;
+  assign wb_tag_o  = ld_wb_tag;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
+  a_store_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && inst_i.store |-> ld_empty);
+  a_one_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(issued_o && fin_o));
   a_one_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_q_req && st_q_req));
   a_no_store_data_in_load :
