@@ -15,14 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_rate_index``
-     - The requirements ask for one element per cycle on indexed accesses. An unordered indexed load (``vluxei16.v`` at SEW 16 and LMUL 4, ``vl`` 128, offsets inside one page, 4-cycle memory) sends its 128 single-beat reads over 138 cycles, 0.93 per cycle, while strided and segment loads of the same kind reach 1.00. The lost cycles fit the weakness on index reads below.
    * - ``top:mem_idx_resume_seed19``
      - Seed 19 of ``top:mem_idx_resume``, with the same hang as the row below.
    * - ``top:mem_idx_resume_seed14``
      - ``top:mem_idx_resume`` with seeds 14, 17, 19 and 20 hangs, out of seeds 1 to 30. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
-   * - ``top:mem_elem_overlap``
-     - The requirements ask for pipelined element-path accesses. Of two strided loads in a row (``vlse32.v`` at SEW 32 and LMUL 4, ``vl`` 64, 30-cycle memory) the second sends its first AR 13 cycles after the last R beat of the first, so their reads do not overlap. The specification lets the second translate once the first has sent its last read, which was about 30 cycles before that beat. The cause is the weakness on element-path accesses below.
 
 Targets not met
 ---------------
@@ -102,8 +98,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Element-path accesses run one at a time
-     - The element engine takes the next strided, indexed or segment access only when the previous one has finished, so two element-path loads in a row do not overlap their reads, and younger memory instructions wait to translate until an element-path load has sent its last read.
+   * - Gap between element-path accesses
+     - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency (printed by ``unit:lsu``) instead of one element per cycle. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
    * - Element-path stores translate every page twice
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Review of the mask and permute contexts seen at the ports only
