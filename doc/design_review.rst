@@ -304,14 +304,15 @@ unbroken one. As before, the testbench sees only the top's ports, so it cannot t
 slot held an instruction, which slot read a window EG or in which cycle a check was answered. A
 figure in a row is the worst over the aborts of that test with its CI seed.
 
-The runs behind the rows below were made on the design as it stood before the shared dispatch
-intake, the restructured permute datapaths and the timing changes reached it, with the first
-version of each test. The second set was therefore not yet in the RTL that ran, and for it the
-rows give the cases and what the earlier design did with them. Since then ``top:trev_v0`` has
-gained producer inputs that change every round (so a stale ``v0`` always differs), masked strided
-loads and stores and ``v0`` writes that meet multiplier and FPU writes on their banks,
-``top:trev_window`` an early window register that changes every round, and ``top:trev_abort``
-chains of masked compares through ``v0``. Those additions have not been run yet.
+The rows were first run on the design from before the shared dispatch intake, the restructured
+permute datapaths and the second set, with a first version of each test. Of the second set only
+the late ``v0`` read was then built into the RTL. The scoreboard's read progress of the previous
+cycle and the registered abort were written, but with them ``top:intr_latency`` hung, so they were
+not taken in (see the known issues). Rows DR-47 and DR-48 therefore test the current design, and
+their cases stay ready for that change. The figures below come from ``make test`` on the merged
+design (late ``v0`` read, registered cross-lane bank requests, shared intake and restructured
+permute datapaths) with the final version of every test, in which all seven ``top:trev_*`` tests
+pass.
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +326,7 @@ chains of masked compares through ``v0``. Those additions have not been run yet.
    * - DR-42
      - Abort while the oldest uncommitted mask or permute instruction sits in a context before its first step, in the first or second pending slot, or still in the instruction queue. An LMUL 8 ``vle32.v v8`` and a dependent LMUL 8 or LMUL 4 ``vadd`` or ``vfsgnjx`` leave room in the 72-cycle budget for 0 to 3 one-EG instructions. Then 1 to 3 mask logic instructions or slides read the load, followed by an in-place ``vmxor.mm v5,v5,v9`` (with ``vstart`` 8 to 24 in half of the rounds), a masked ``vcpop.m``, a ``vslidedown`` or a ``vmv.x.s``, and the abort comes 0 to 12 cycles after the last issue. A pending instruction that missed the abort and still wrote, an in-place result applied twice, or a re-sent ``vcpop.m`` without a response (DR-40) would show.
      - data corruption, hang
-     - None needed. All saved registers and scalar results match, and the resumed runs equal the unbroken run. 36 aborts gave 25 interrupted responses, and ``quiesced_o`` came within 70 cycles.
+     - None needed. All saved registers and scalar results match, and the resumed runs equal the unbroken run. 36 aborts gave 21 interrupted responses, and ``quiesced_o`` came within 70 cycles.
      - ``top:trev_pend``
    * - DR-43
      - A one-step slide window whose two EGs come from different producers. At SEW 32 and LMUL 2 the source group is ``v8`` and ``v9``, one of them loaded (late) and the other written by the ALU, so a window such as ``v8`` EG 1 and ``v9`` EG 0 has its lower or its upper EG late. The slides are ``vslidedown`` with offsets 1 to 15 (also masked and in place), ``vslide1down``, ``vslide1up`` and ``vslideup`` and ``vslidedown`` with ``vstart`` in either EG, at ``vl`` 1 to 16. In three rounds of four a younger ALU, multiplier, FPU, mask or permute instruction then writes the register that was ready. A window EG read through the old-vd slot without its RAW check, or released for a younger writer before it was read, would merge stale or new data.
@@ -340,7 +341,7 @@ chains of masked compares through ``v0``. Those additions have not been run yet.
    * - DR-45
      - A masked instruction right after a producer of ``v0`` in each unit. The producers are an ALU compare and ``vxor``, a ``vmul``, a ``vfsgnjx``, a ``vle8`` and a ``vlm``, a ``vmxor.mm``, a ``vslidedown``, a ``vmsbf`` and a ``vdivu``, each writing all of ``v0``. The readers are a masked ``vadd``, ``vmerge``, ``vadc``, ``vmacc``, FP sign injection, unit-stride load and store, ``vslidedown``, ``vslideup``, a compare into ``v0`` under ``v0``, ``vredsum``, ``vcpop.m``, ``viota``, ``vmsbf`` and ``vid``, at every SEW, LMUL 1 and 2, random ``vl`` and policies and a nonzero ``vstart`` in every other round. In a third of the rounds multiplier and ALU writes hold the banks of ``v0``. A reader that took the mask before the write reached the shadow would use the old mask.
      - data corruption
-     - None needed with the first version of the test, which kept most producers' inputs fixed, so only part of its rounds changed ``v0``. All results match.
+     - None needed. With producer inputs that change every round, so that a stale ``v0`` always differs, all results match on the design with the late ``v0`` read.
      - ``top:trev_v0``
    * - DR-46
      - Aborts over masked chained readers of a fresh ``v0``. An LMUL 4 load is read by an in-place masked ``vadd``, ``vmacc`` and ``vfsgnjx``, a masked ``vslideup`` and a masked store at SEW 32 and 64, right behind each of the ten ``v0`` producers of DR-45, with ``vstart`` 1 to 5 in a third of the rounds. The chain passes the commit budget, and the abort comes 0 to 19 cycles after the last issue, so the resumed readers start again at their ``vstart`` with ``v0`` already written. An in-place EG written past the reported ``vstart`` would be applied twice.
@@ -350,15 +351,15 @@ chains of masked compares through ``v0``. Those additions have not been run yet.
    * - DR-47
      - WAR against read progress seen a cycle late. An older reader in the ALU, the multiplier, the FPU, the mask unit, the permute unit or a store has not read ``v8`` yet, because an older instruction of its own unit waits for a load (or the store waits for an overlapping load), or because it reads the late register in the same EG. A younger writer of ``v8`` in each other unit is issued right after it. Zero to four ``vsetvli`` in front move the reader's tag round the window, every seventh load takes a page fault so the pair is flushed and sent again on fresh tags, and every third reader has ``vstart`` 8 to 15. Six LMUL 8 readers are also chased EG by EG by a younger writer of their source group. A writer that passed a reader whose pointer it saw from the tag's previous owner would change what the reader read.
      - data corruption
-     - None needed on the design before the change. All saved registers and stored bytes match, and 7 faults were taken.
+     - None needed on the current design, whose scoreboard still answers with this cycle's read progress (the change did not land). All saved registers and stored bytes match, and 7 faults were taken.
      - ``top:trev_war``
    * - DR-48
      - Aborts in every cycle of a chain that outgrows the commit budget. An LMUL 4 ``vle32.v``, ``vfmul.vf`` and in-place ``vfmacc.vf``, ``vadd``, ``vmacc``, ``vfsgnjx``, ``vmxor.mm`` and a ``vslideup`` and a store behind them, with the abort 0 to 47 cycles after the last issue, so it meets chained read grants, commits that the released charge of the load allows, and write announces. Then a ``vlse32.v`` that page-faults at element 2 to 7 with in-place readers behind it, with the abort 0 to 30 cycles after issue, so it also meets the fault report. With a registered abort a unit learns of it a cycle later, so an EG issued in that cycle must count in ``vstart``, and an instruction that commits in that cycle must not be stopped.
      - data corruption, duplicated response, requirement missed (96-cycle bound)
-     - None needed on the design before the change. 64 aborts gave 53 interrupted responses and every one of the 16 faults was taken, the resumed runs equal the unbroken run, and ``quiesced_o`` came within 66 cycles.
+     - None needed on the current design, whose abort is still combinational (the change did not land). 80 aborts gave 58 interrupted responses and every one of the 16 faults was taken, the resumed runs equal the unbroken run, and ``quiesced_o`` came within 66 cycles.
      - ``top:trev_abort``
    * - DR-49
      - Budgets under the second set. The registered abort adds one cycle between ``abort_req_i`` and the stop of the oldest uncommitted instruction, which leaves 23 of the 24 cycles that the 72-cycle budget keeps for it. The late ``v0`` read adds one cycle to every hop whose consumer is masked by a ``v0`` written just before, and two for a masked LSU access, which the charges of ALU 2, multiplier 4 and mask or permute 3 do not include. By the hop timing of the architecture document a chain of sixteen masked compares through ``v0`` at one EG each would drain in about 64 cycles, within the 96-cycle bound, but that is reasoning and not a run. Kernel A and Kernel B use no mask and no abort, and their only WAR (a later ``vle32`` of ``v8`` against the ``vfmacc`` that reads it) is resolved about 30 cycles early by the memory latency, so the read progress of the previous cycle costs them nothing.
      - requirement missed (96-cycle bound, Kernel A and B targets)
-     - None needed. On the design before the second set ``top:kernel_a`` measured 11 cycles (limit 12) and ``top:kernel_b`` 0.906 FMA EGs per cycle (target 0.9). The compare chain is in ``top:trev_abort`` but has not run yet, and neither kernel has run on the changed design.
+     - None needed for the late ``v0`` read, the only part of the second set in the RTL. On it ``top:kernel_a`` measures 11 cycles (limit 12), ``top:kernel_b`` 0.906 FMA EGs per cycle (target 0.9), and the chain of masked compares in ``top:trev_abort`` drains within 66 cycles. The registered abort and its budget were not run, because that change did not land.
      - ``top:kernel_a``; ``top:kernel_b``; ``top:trev_abort``

@@ -108,8 +108,8 @@ Weaknesses found by reasoning
      - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. The fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` passed before the cross-lane port got its request register, and they have not been run since. The mask unit, its port and the dispatch intake were read for a mechanism and none was found. In that stretch the unit sees no abort, because the abort names the oldest uncommitted tag (the ``vmul.vv``) and every younger tag is killed. A kill clears every place that holds the tag: both pending slots, the contexts, the port's request register, its operand stages, its write-queue entries and its pending read-progress reports, so a re-sent instruction that reuses the tag finds nothing left behind. The scoreboard, the ALU's mask writes and the commit unit were not read for this case.
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
-   * - Timing changes of the ``v0`` read, the scoreboard and the abort not yet run
-     - The cases of design review rows DR-45 to DR-49 ran only on the design from before these changes. ``top:trev_v0``, ``top:trev_v0_abort``, ``top:trev_war``, ``top:trev_abort``, ``top:kernel_a`` and ``top:kernel_b`` cover them in CI, but no run on the changed RTL has been recorded, and the later additions to ``top:trev_v0``, ``top:trev_window`` and ``top:trev_abort`` have not run at all.
+   * - Cut of the request, scoreboard and arbiter chain not landed
+     - The scoreboard counting only the fixed-latency announces in their announce cycle (the LSU's write grant leaves the same-cycle chain), commit's ``abort_o`` from a register, the sequencer front's step EGs from a register and a read grant from EG compares formed beside the arbiter were written. With all but the last, ``top:intr_latency`` hung at cycle 50,984: during an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` reading a committed ``vle32.v v24``, never answered. The cause was not found, so none of it is in the RTL, and the chain through the read requests, the arbiter and the scoreboard remains. Of the timing changes only the late ``v0`` read of masked instructions, the LSU mask check as trees, the store AW sent ahead of its first beat's answers and the cross-lane units' registered bank requests landed. Design review rows DR-47 to DR-49 hold the cases for the rest.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface

@@ -284,10 +284,9 @@ cycle shows only inside the register-file arbiter, and a cover point there would
 Code coverage
 -------------
 
-``make test`` builds every testbench with Verilator's ``--coverage-line`` and
-``--coverage-user`` and gives each run its own data file in ``build/coverage/tests``, so the
-coverage comes from the CI runs themselves and needs no second build. ``make coverage`` runs
-``make test`` and then ``dv/coverage/bv_coverage.py``, which merges the files with
+``make coverage`` runs the tests of ``make test`` with every testbench built with Verilator's
+``--coverage-line`` and ``--coverage-user``, and gives each run its own data file in
+``build/coverage/tests``. ``dv/coverage/bv_coverage.py`` then merges the files with
 ``verilator_coverage --write``, keeps the points in ``rtl/``, adds up the instances of a module
 into one count per source point, drops the excluded points and takes the figures from the
 summary of ``verilator_coverage --annotate``. A line point is a statement block or a case item,

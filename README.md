@@ -59,10 +59,11 @@ driven net), `make formal` (SymbiYosys proofs of the three invariants at the red
 the same properties run under Verilator) and `make mutants` (the one-line faults of
 `dv/mutants/mutants.tsv`, each run against its test). Lint, test, elab and formal run side by
 side, and the mutants follow. Tests listed in `doc/known_issues.rst` are run and reported as known
-failures without failing the command. `make coverage` runs `make test`, whose builds carry
-Verilator's line, branch and cover-point counters, and checks line and branch coverage of `rtl/`
-against 90% and every cover point of the test plan (`doc/verification.rst`, Code coverage). Its
-figures on the full test set have not been measured yet, so it is not part of `make ci` yet.
+failures without failing the command. `make coverage` runs the tests of `make test` with
+Verilator's line, branch and cover-point counters built in, and checks line and branch coverage
+of `rtl/` against 90% and every cover point of the test plan (`doc/verification.rst`, Code
+coverage). It has not run to the end on the full test set, so it has no figures and is not part of
+`make ci` (see the known issues).
 `.ci/run`
 installs the packages these use and then runs the same command. `make model` runs the Murphi
 models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
@@ -116,13 +117,17 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 11 cycles | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 142 aborts), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5`, `top:karev_abort` |
+| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 132 aborts), `top:trev_pend` (70 over 36), `top:trev_v0_abort` (68 over 40), `top:trev_abort` (66 over 80), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5`, `top:karev_abort` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
+| Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
+| Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
+| Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
-| Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Traces of `make regress` replayed on the final design with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
+| Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated and stores in order: holds to depth 10 on the memory interface. The last two are bounded (see known issues) | `make formal` |
 | Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included | `.ci/run`, `doc/verification.rst` |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | not measured: no full run has finished (see the known issues) | `make coverage` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -6,742 ps (`bv_lsu`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` takes only `bv_issue` (see the known issues) |
 
