@@ -32,7 +32,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Not measured. ``make coverage`` is written (it builds every CI testbench with coverage counters and runs the CI tests), but no full run has finished, because the top-level testbench built with coverage was still compiling after 68 minutes on the loaded machine. No figure exists, and the target is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. ``make synth`` runs one Yosys run per unit from a single elaboration and one OpenSTA run over the linked netlists. On this release's RTL the timing step was run by hand on the unit netlists while ``bv_perm`` was still in synthesis, so ``bv_perm`` is untimed. Before placement at the slow corner ``bv_lsu`` misses by 6,742 ps, ``bv_mask`` by 3,266 ps, ``bv_mdu``, ``bv_alu`` and ``bv_fpu`` by 3,068 to 3,094 ps, ``bv_mem_if`` by 2,996 ps, each lane by 2,549 ps, ``bv_vrf`` by 2,509 ps and ``bv_scoreboard`` by 2,268 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+462 ps) meet. Two causes carry nearly all of it: the v0 copy of ``bv_vrf`` forwards a unit's write in its write cycle into the 512-step first-active-element loop of the LSU mask check, and the read requests, the register-file arbiter and the scoreboard's chaining check form one chain per cycle in which the LSU's and the mask unit's requests pass the arbiter a second time. ``bv_perm`` has never been timed, because its Yosys run was stopped three times by the memory limit of the shared machine or for time. Its datapaths were then restructured (gather crossbar, compress network, partitioned reduction adder, element masks from one compare), and ``make synth SYN_TOP=bv_perm`` on that RTL hands ABC 134,122 generic gates, against 251,347 for the earlier RTL in the same flow. That run was still in ABC after 80 minutes on the loaded machine when this was written, so ``bv_perm`` still has no timing figure. Fixed since the first whole-design run: the mask and permute units raise a registered dispatch ready from a second pending slot (``bv_commit`` was at -4,203 ps with 2,720 failing endpoints on a path that crossed six units into dispatch), and the mask datapath's ``vfirst`` and ``vcpop`` loops are trees (``bv_mask`` alone, ``make synth SYN_TOP=bv_mask``, from -1,586 ps to -235 ps). Earlier, ``bv_commit`` alone missed by 596 ps and its budget sum and report select were restructured. Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
+     - Not met after two attempts at the clock. Best figure, from ``make synth`` on this release's RTL before its last two LSU changes, with the timing step run by hand while ``bv_perm`` was still in ABC (so ``bv_perm`` is a black box): worst slack -2,526 ps before placement at the slow corner (``bv_mask``), with ``bv_lsu`` at -2,375 ps, ``bv_alu``, ``bv_mem_if``, ``bv_mdu`` and ``bv_fpu`` at -2,288 to -2,322 ps, the lanes at -1,743 ps, ``bv_vrf`` at -1,707 ps and ``bv_scoreboard`` at -1,439 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+427 ps) meet. The first whole-design run had ``bv_lsu`` at -6,742 ps and every other failing unit 700 to 830 ps worse. The removed ``v0`` forward, the LSU mask check as trees and the registered cross-lane bank requests made the difference. Every worst path now starts at commit's abort tag register and passes the LSU's scoreboard question, its write grant and the scoreboard a second time before the register-file arbiter, in one cycle (114 cells to ``bv_mask``). The cut of that chain did not land (see the weakness below). ``bv_perm`` has no timing figure: its restructured datapaths hand ABC 134,122 generic gates against 251,347 before, but no Yosys run of it has finished on the shared machine (the last was in ABC for over 80 minutes). Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
 
 Coverage shortfalls
 -------------------

@@ -129,49 +129,49 @@ Figures from `make test` on the default build unless stated otherwise.
 | Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included | `.ci/run`, `doc/verification.rst` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | not measured: no full run has finished (see the known issues) | `make coverage` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -6,742 ps (`bv_lsu`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` takes only `bv_issue` (see the known issues) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,526 ps (`bv_mask`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` takes only `bv_issue` (see the known issues) |
 
 ### Timing at 400 MHz
 
 Worst setup slack per unit from the netlists of `make synth` on the default build: ASAP7 RVT
 cells at the slow corner against the 2,500 ps clock, before placement, data pins only (the reset
 and clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists
-of all units are linked, so a path is charged to the unit of its endpoint wherever it starts. The
-table is the timing step of `make synth` (`syn/bv_sta.tcl`, run by hand with the one missing
-netlist left out) on this release's RTL, taken while the Yosys run of `bv_perm` was still going,
-so `bv_perm` is a black box and no path into or through it is timed.
+of all units are linked, so a path is charged to the unit of its endpoint wherever it starts.
+The run took this release's RTL before its last two LSU changes (the store AW sent ahead of its
+first beat's answers, and the overlap of element-path loads). `bv_perm` was still in ABC when the
+timing step (`syn/bv_sta.tcl`) was run by hand with its netlist left out, so it is a black box
+and no path into or through it is timed. The first column is the previous whole-design run.
 
-| Unit | Endpoints | Failing | Worst slack |
-|---|---|---|---|
-| `bv_issue` | 1,880 | 0 | +709 ps |
-| `bv_commit` | 2,993 | 0 | +462 ps |
-| `bv_scoreboard` | 944 | 112 | -2,268 ps |
-| `bv_vrf` | 1,912 | 188 | -2,509 ps |
-| `bv_lane` (each of 4) | 8,873 | 69 | -2,549 ps |
-| `bv_mem_if` | 9,075 | 931 | -2,996 ps |
-| `bv_fpu` | 7,400 | 844 | -3,068 ps |
-| `bv_alu` | 4,492 | 835 | -3,084 ps |
-| `bv_mdu` | 5,860 | 836 | -3,094 ps |
-| `bv_mask` | 3,682 | 2,282 | -3,266 ps |
-| `bv_lsu` | 14,539 | 4,031 | -6,742 ps |
-| output ports | 726 | 0 | +557 ps |
-| `bv_perm` | not timed | | |
+| Unit | Earlier run | Endpoints | Failing | Worst slack |
+|---|---|---|---|---|
+| `bv_issue` | +709 ps | 1,880 | 0 | +709 ps |
+| `bv_commit` | +462 ps | 2,993 | 0 | +427 ps |
+| `bv_scoreboard` | -2,268 ps | 960 | 112 | -1,439 ps |
+| `bv_vrf` | -2,509 ps | 1,912 | 161 | -1,707 ps |
+| `bv_lane` (each of 4) | -2,549 ps | 8,873 | 69 | -1,743 ps |
+| `bv_fpu` | -3,068 ps | 7,400 | 844 | -2,288 ps |
+| `bv_mdu` | -3,094 ps | 5,860 | 836 | -2,288 ps |
+| `bv_mem_if` | -2,996 ps | 9,075 | 931 | -2,297 ps |
+| `bv_alu` | -3,084 ps | 4,492 | 835 | -2,322 ps |
+| `bv_lsu` | -6,742 ps | 14,798 | 2,634 | -2,375 ps |
+| `bv_mask` | -3,266 ps | 3,759 | 1,708 | -2,526 ps |
+| output ports | +557 ps | 726 | 0 | +556 ps |
+| `bv_perm` | not timed | | | not timed |
 
-Two things cause almost all of it. The v0 copy in `bv_vrf` forwards a unit's write in its write
-cycle, and the LSU's mask check runs that v0 through a 512-step first-active-element loop (268
-cells of the worst path). And the units' read requests, the register-file arbiter and the
-scoreboard's chaining check form one chain in one cycle: a sequencer's request moves the
-scoreboard's answer for the LSU and the mask unit, whose requests pass the arbiter a second time
-before the grants return to the sequencers and the lane bank addresses, so the LSU's late mask
-result reaches every unit. Dropping the v0 forward (a masked reader then starts a cycle later),
-turning the LSU loop into a tree and giving the scoreboard the other units' reads of the previous
-cycle are the cuts to make. Since the first whole-design run the mask and permute units raise a
-registered dispatch ready from a second pending slot, which took a path that crossed six units
-into the commit window and every queue out of dispatch (`bv_commit` went from -4,203 ps to
-+462 ps), and the mask datapath's 256-step `vfirst` and `vcpop` loops became trees. The figures
-include the buffer chains that ABC builds on high-fanout nets. The stock layout flow removes
-those buffers before it buffers the placed design, so paths with long buffer chains read worse
-here than they will after placement.
+The changes between the two runs took 700 to 830 ps off every failing unit and 4.4 ns off the LSU.
+The v0 copy in `bv_vrf` no longer forwards a write in its write cycle (a masked reader starts a
+cycle later instead), the LSU's first-active-element check is a prefix OR and OR trees instead of a
+512-step loop, and the mask and permute units raise their bank requests from a register with a held
+scoreboard answer. What is left is one chain per cycle. Every worst path now starts at commit's
+abort tag register. The worst one (to `bv_mask`) passes the abort compare in commit, the LSU's
+scoreboard question, the LSU's write grant in the register-file arbiter, the scoreboard a second
+time (where the granted LSU announce counts as written for every other unit), the arbiter again and
+the mask unit's context update, 114 cells arriving at 4,992 ps. The cut for it (the scoreboard
+counting only fixed-latency announces in their announce cycle, a registered abort, step EGs and
+grant compares from registers) was written, but it made `top:intr_latency` hang and is not in the
+RTL (see the known issues). The figures include the buffer chains that ABC builds on high-fanout
+nets. The stock layout flow removes those buffers before it buffers the placed design, so paths with
+long buffer chains read worse here than they will after placement.
 
 ### Layout of single units
 
