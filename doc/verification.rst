@@ -531,7 +531,10 @@ a time across the tree and its mutant copies, to keep the peak memory of the run
 ``.ci/run`` in a fresh clone with an empty HOME took 21 min 43 s on the 8-core machine with
 nothing else running, the apt and venv installs included. Lint, test, elab and formal had all
 ended 8 min 48 s after the start, when the mutants were already running, and the mutants took
-the remaining 13 minutes. The peak memory of the run was not recorded. Runs tried earlier on a
+the remaining 13 minutes. The peak memory of the run was not recorded. On this release's RTL, with
+the six new element-path tests and seven design review tests added, a fresh-clone run took 32 min
+30 s while a layout run of ``make pnr`` and the last units of ``make synth`` shared the machine,
+so it gives no idle figure. Runs tried earlier on a
 machine shared with other jobs (load averages up to 42) were stopped in ``make test`` and gave
 no usable stage times.
 

@@ -126,7 +126,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated and stores in order: holds to depth 10 on the memory interface. The last two are bounded (see known issues) | `make formal` |
-| Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included | `.ci/run`, `doc/verification.rst` |
+| Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included, on the previous release; 32 min 30 s on this one while a layout and a synthesis run shared the machine | `.ci/run`, `doc/verification.rst` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | not measured: no full run has finished (see the known issues) | `make coverage` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,526 ps (`bv_mask`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` takes only `bv_issue` (see the known issues) |
