@@ -673,6 +673,44 @@ The accumulator chain on ``v16`` needs the FMA read-to-write loop (read, five st
 cycles) to fit inside the eight EGs of one instruction, which leaves two cycles of slack. The FPU input queue holds six micro-ops, so dispatch can run ahead to the loads of later
 iterations while earlier ``vfmacc`` instructions wait for their data.
 
+Timing at the unit boundaries
+-----------------------------
+
+The datapath units meet the 2,500 ps cycle when they are synthesized alone. The first
+whole-design runs missed it by up to 2.5 ns because of one cycle that crossed four units:
+commit's abort tag, a unit's scoreboard question, the LSU's bank write grant, the scoreboard a
+second time (where the granted LSU write counted as written for every other reader) and the
+register-file read arbiter. Every path between units therefore follows one rule.
+
+* Everything commit sends to the units (abort, flush, write permission and head tag) leaves a
+  register of commit.
+* A unit's scoreboard question (tag, EGs and uses) leaves a register of that unit, so a unit
+  forms the next cycle's question in the current one.
+* The scoreboard counts an EG as written in the current cycle only for announces that leave a
+  register of their writer. A fixed-latency pipeline registers its announce one stage early. A
+  variable-latency writer (the LSU, the dividers, the mask and permute units) wins its bank write
+  port one cycle before its announce, so the announce is a registered write that has already
+  been granted.
+* No grant or answer of one unit feeds the answer of another unit in the same cycle. The one
+  path between units that stays inside a cycle is the question register, the scoreboard answer,
+  the unit's read request, the bank read arbiter and the grant register. The read data comes from
+  the bank in the next cycle with the write-through, as before.
+
+Each stage is cut to about 2,250 ps before placement, which leaves a tenth of the cycle for
+wires. Where the rule costs a cycle in a chain, the producer announces a cycle earlier instead.
+For example, the LSU may ask for its write port from the R handshake of a beat that bypasses the
+LROB, which is a path from an input to a grant register, and a writer that loses its port parks
+its data in the bank's write buffer and keeps its announce.
+
+A flush is sent from a register as the oldest tag it kills. Every unit kills that tag and every
+younger one by age against the window head, including a micro-op that reaches the unit in the
+cycle the flush arrives, and dispatch drops what it sent in the cycle before. A kill set taken
+from commit's window would miss a micro-op dispatched in the cycle of the fault.
+
+Only commit decides whether an AXI read error on a load is precise. The LSU reports the element
+with its tag and holds that EG, and commit answers from its own state in the cycle the report
+arrives, because the LSU's registered view of which tags are committed is a cycle old.
+
 RAMs, reset and clocking
 ------------------------
 
