@@ -370,11 +370,13 @@ the unanswered ones again, in their first order and ahead of any new page, so ev
 gets its own translation.
 
 For a load, ``bv_lsu_eld`` sends each piece as a one-beat read and remembers where its bytes go,
-with up to 16 reads in flight. Returning beats are rotated into a collect buffer, which holds
-one EG for a plain access and one segment (up to 64 bytes) for a segment access. The bytes of an
+with up to 16 reads in flight. Returning beats are rotated into a collect buffer, which holds one
+EG for a plain access and one segment (up to 64 bytes) for a segment access. The bytes of an
 element count only once its last piece has arrived, so a fault, an abort or a bus error inside an
-element, or inside a segment, leaves that element or segment unwritten. A drain register then
-writes the EG, or the fields of the segment one per cycle, while the next one collects. Plain
+element, or inside a segment, leaves that element or segment unwritten. Once no read of the load
+is left, the bytes of an open element are dropped, also when no complete element waits in the
+buffer, as for an element that starts an EG and crosses into a page that faults. A drain register
+then writes the EG, or the fields of the segment one per cycle, while the next one collects. Plain
 accesses write their EGs in increasing order and chain like unit-stride loads. Segment accesses
 publish their destination at completion.
 

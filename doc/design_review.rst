@@ -1,16 +1,16 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the
-plan. They worked concrete cases through it and reported the faults they could show. A second
-review of the plan followed later with the same brief. Every fault below was fixed in the plan,
-and each row names the test or run that covers it. The forwarding of chained reads, added later
-to meet the Kernel A target, had its own review from the requirements and the changed
-specification only, and its cases are in the third table. The write-only scoreboard question and
-the eight instruction contexts of the mask and permute units were reviewed in the same way, and
-their cases are in the fourth table. The last table holds the review of the later changes to the
-mask and permute units and of the timing changes to the ``v0`` read, the scoreboard and the
-abort. Test names are those of
+The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+They worked concrete cases through it and reported the faults they could show. A second review of
+the plan followed later with the same brief. Every fault they found was fixed in the plan, and
+each row names the test or run that covers it. The forwarding of chained reads, added later to
+meet the Kernel A target, had its own review from the requirements and the changed specification
+only, and its cases are in the third table. The write-only scoreboard question and the eight
+instruction contexts of the mask and permute units were reviewed in the same way, and their cases
+are in the fourth table. The fifth table holds the review of the later changes to the mask and
+permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
+that tests found after the reviews close the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -363,3 +363,24 @@ pass.
      - requirement missed (96-cycle bound, Kernel A and B targets)
      - None needed for the late ``v0`` read, the only part of the second set in the RTL. On it ``top:kernel_a`` measures 11 cycles (limit 12), ``top:kernel_b`` 0.906 FMA EGs per cycle (target 0.9), and the chain of masked compares in ``top:trev_abort`` drains within 66 cycles. The registered abort and its budget were not run, because that change did not land.
      - ``top:kernel_a``; ``top:kernel_b``; ``top:trev_abort``
+
+Faults found by tests
+---------------------
+
+A fault that a test finds after the reviews gets a row here with the same columns, and the test
+that found it stays in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-50
+     - An indexed load with a page per element, whose first element in an EG crosses into the next page, and the translation of that second page faults. This is the element at ``vstart`` of a resumed load, the first active element of a masked load, or the first element of a later EG. The read of the first piece returns into the load path's collect buffer as an open element. The buffer dropped open bytes only together with complete elements, so with no complete element waiting the open bytes stayed, and the load never finished although no read was outstanding.
+     - hang
+     - The load path drops the open element once no read of the load is left, whether or not complete elements wait for the drain, and an assertion checks it.
+     - ``top:mem_idx_resume`` with seeds 14, 17, 19, 20, 47 and 56 (CI rows ``top:mem_idx_resume_seedN``); ``unit:lsu`` (indexed accesses with 16-bit offsets over every page of the region)

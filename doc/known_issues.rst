@@ -15,10 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_idx_resume_seed19``
-     - Seed 19 of ``top:mem_idx_resume``, with the same hang as the row below.
-   * - ``top:mem_idx_resume_seed14``
-     - ``top:mem_idx_resume`` with seeds 14, 17, 19 and 20 hangs, out of seeds 1 to 30. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
+   * - ``top:mem_idx_resume_seed67``
+     - Stops at time 0, before reset, on the immediate assertion ``a_elem_log_in_range`` of ``bv_mask_dp.sv``. With this seed's random initial values the mask datapath's operation and element size inputs hold a ``viota`` or ``vid`` with an element size out of range, and the assertion is not held off during reset. The test itself is never reached.
+   * - ``top:mem_idx_resume_seed96``
+     - The same assertion at time 0 as seed 67.
 
 Targets not met
 ---------------
@@ -101,7 +101,7 @@ Weaknesses found by reasoning
    * - Weakness
      - Reason
    * - Gap between element-path accesses
-     - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency (printed by ``unit:lsu``) instead of one element per cycle. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
+     - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency instead of one element per cycle. ``unit:lsu`` prints these rates and the largest AR gap between two loads of each stream, counting only cycles with a read ID free: 10 and 13 cycles at an 8-cycle read latency, 2 and 2 at a 30-cycle latency, against the aim of at most 2 at any latency. The gap is printed, not checked, because the aim is not met. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
    * - Element-path stores translate every page twice
      - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
    * - Review of the mask and permute contexts seen at the ports only

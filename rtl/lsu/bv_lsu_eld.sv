@@ -437,7 +437,9 @@ module bv_lsu_eld #(
       end else if (col_flush && dr_free) begin
         col_ok_q <= '0;
       end
-      if (col_final || (wb_end && seg_mode) || (drop_q && !ri_valid_h)) begin
+      // The open element is dropped even when no complete element waits, as when the second
+      // piece of the first element of an EG faults
+      if (wb_end || (drop_q && !ri_valid_h)) begin
         col_tent_q <= '0;
         if (seg_mode || col_final) begin
           col_ok_q <= '0;
@@ -528,6 +530,8 @@ module bv_lsu_eld #(
     go && (hd.fault || hd.intr) && dr_seg_mode_q |-> dr_seg_q < hd.stop_seg);
   a_drain_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dr_load |-> dr_free);
+  a_open_element_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_end |=> col_tent_q == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -210,6 +210,7 @@ module tb_lsu #(
   int unsigned p_abort;  // per mille per cycle
   int unsigned p_commit;
   bit fixed_latency;
+  bit page_walk;  // indexed accesses with 16-bit offsets over every page of the region
 
   // Program and reference state
   insn_t prog[$];
@@ -248,6 +249,11 @@ module tb_lsu #(
   time t_last_w;
   int unsigned w_beats;
   int unsigned ar_beats;
+  bit gap_on;  // measure the AR gaps between element-path loads
+  bit gap_seen;
+  logic [3:0] gap_tag;
+  int unsigned gap_run;
+  int unsigned gap_max;
   time t_first_ar;
   time t_last_ar;
 
@@ -473,6 +479,17 @@ module tb_lsu #(
       in.base = Region + 64'(4096 - $urandom_range(64));
     end
     in.vstart = ($urandom_range(99) < 10) ? $urandom_range(in.vl) : 0;
+    if (page_walk) begin
+      in.mop = $urandom_range(1) ? MopIdxUnord : MopIdxOrd;
+      in.umop = UmopNormal;
+      in.sew = 1 + $urandom_range(2);
+      in.lmul = 0;
+      in.eew = 1;
+      in.nf = $urandom_range(3);
+      in.vl = 1 + $urandom_range((VlenBytes >> in.sew) - 1);
+      in.base = Region;
+      in.vstart = ($urandom_range(99) < 30) ? $urandom_range(in.vl) : 0;
+    end
   endfunction
 
   // Random program
@@ -555,7 +572,8 @@ module tb_lsu #(
       end
     end
     // Element-path accesses: answered as illegal until the element path is built
-    if (!perf && !$test$plusargs("no_elem") && $urandom_range(99) < (ElemPath ? 30 : 4)) begin
+    if (!perf && !$test$plusargs("no_elem")
+        && $urandom_range(99) < (page_walk ? 70 : (ElemPath ? 30 : 4))) begin
       if (ElemPath) begin
         make_elem(in);
       end else if ($urandom_range(1) == 0) begin
@@ -1339,9 +1357,28 @@ module tb_lsu #(
     end
   end
 
+  // Idle cycles of the LSU's AR request between the last read of one load and the first of the
+  // next, without the cycles where every read ID is in use
+  always @(posedge clk) begin
+    if (rst_n && gap_on) begin
+      if (lsu2mem.ar_valid && mem2lsu.ar_ready) begin
+        if (gap_seen && lsu2mem.ar_tag != gap_tag && gap_run > gap_max) gap_max = gap_run;
+        gap_seen = 1'b1;
+        gap_tag  = lsu2mem.ar_tag;
+        gap_run  = 0;
+      end else if (gap_seen && rd_outstanding < int'(Cfg.MaxReads)) begin
+        gap_run++;
+      end
+    end
+  end
+
   // Run one program
   task automatic run_program(int n, bit perf);
-    if (ElemPath) init_index();
+    if (ElemPath && page_walk) begin
+      init_page_index();
+    end else if (ElemPath) begin
+      init_index();
+    end
     prog.delete();
     aborted_once.delete();
     for (int i = 0; i < n; i++) prog.push_back(random_insn(perf, i));
@@ -1475,6 +1512,22 @@ module tb_lsu #(
     end
   endtask
 
+  // Offsets in v24 to v31 as 16-bit indices that spread the elements over the pages of the
+  // region, one in five of them across the end of a page
+  task automatic init_page_index();
+    for (int e = 24 * EgsPerReg; e < 32 * EgsPerReg; e++) begin
+      for (int h = 0; h < DataW / 16; h++) begin
+        int unsigned page;
+        int unsigned offset;
+        page   = $urandom_range(RegionPages - 1);
+        offset = $urandom_range(4096 - 128);
+        if ($urandom_range(4) == 0 && page < RegionPages - 1) offset = 4096 - 1 - $urandom_range(6);
+        vrf[e][h*16+:16] = 16'(page * 4096 + offset);
+      end
+      ref_vrf[e] = vrf[e];
+    end
+  endtask
+
   initial begin
     int unsigned t0;
     int unsigned egs;
@@ -1495,6 +1548,8 @@ module tb_lsu #(
     p_abort = 0;
     p_commit = 100;
     fixed_latency = 1'b0;
+    page_walk = 1'b0;
+    gap_on = 1'b0;
     traps = 0;
     intrs = 0;
     trims = 0;
@@ -1605,6 +1660,21 @@ module tb_lsu #(
     tlb_lat_min = 1;
     tlb_lat_span = 6;
 
+    // Indexed accesses that change page at almost every element, elements across two pages,
+    // faults and aborts
+    phase = PhaseAborts;
+    page_walk = 1'b1;
+    p_abort = 20;
+    p_commit = 10;
+    for (int r = 0; r < 8; r++) begin
+      set_faults(1 + r % 2);
+      run_program(60, 1'b0);
+      compare_state("a page per element");
+    end
+    page_walk = 1'b0;
+    p_abort = 0;
+    p_commit = 100;
+
     // Latency of one aligned load and of a store of the same group, without backpressure
     phase = PhasePerf;
     p_sb_ok = 100;
@@ -1714,12 +1784,16 @@ module tb_lsu #(
         next_vstart = -1;
         ar_beats    = 0;
         t_first_ar  = 0;
+        gap_seen    = 1'b0;
+        gap_max     = 0;
+        gap_on      = 1'b1;
         wait_program();
+        gap_on = 1'b0;
         compare_state("element-path streams");
         t0 = (t_last_ar - t_first_ar) / 10 + 1;
-        $display("streaming %s loads at a %0d-cycle latency: %0d reads in %0d cycles, %0.2f reads per cycle",
+        $display("streaming %s loads at a %0d-cycle latency: %0d reads in %0d cycles, %0.2f reads per cycle, largest AR gap between loads %0d cycles",
                  (k % 2 == 0) ? "strided" : "indexed", mem_lat_min, ar_beats, t0,
-                 real'(ar_beats) / real'(t0));
+                 real'(ar_beats) / real'(t0), gap_max);
       end
     end
 
