@@ -381,11 +381,13 @@ accesses write their EGs in increasing order and chain like unit-stride loads. S
 publish their destination at completion.
 
 For a store, ``bv_lsu_est`` first runs a probe pass over the same pieces, which only checks
-translations, because no data write may leave before every page of the instruction is
-translated. The access pass then runs the address generator again, reads each source EG once
-through the scoreboard, rotates the field into place and sends one AW and one W beat per piece.
-Indexed accesses always run in element order, which satisfies both the ordered and unordered
-forms.
+translations, because no data write may leave before every page of the instruction is translated.
+The address generator keeps the first eight translations that the probe pass takes. If those were
+all of its new pages, the access pass takes them from there in the same order and sends no request
+to the TLB, and otherwise it translates every page again. The access pass then runs the address
+generator again, reads each source EG once through the scoreboard, rotates the field into place
+and sends one AW and one W beat per piece. Indexed accesses always run in element order, which
+satisfies both the ordered and unordered forms.
 
 The memory interface allocates a free read ID and a contiguous run of LROB slots for each AR. R
 beats land in their slots in any ID order, and the LSU consumes slots strictly in allocation order.

@@ -441,9 +441,11 @@ older one has finished. Element-path stores run alone, because the ordering rule
 store wait for the last R beat of every older strided or indexed load.
 
 A store first runs a probe pass that translates every beat it will write, in element order,
-without sending anything on AXI. Its access pass then translates again as it goes and writes
-the segments below the first fault found by the probe. A store that faults in its probe pass
-therefore writes every active segment below the fault and then reports the fault.
+without sending anything on AXI. Its access pass then writes the segments below the first fault
+found by the probe. When the probe pass took the translations of at most eight new pages, the
+access pass uses them and sends no translation request. Otherwise it translates again as it goes.
+A store that faults in its probe pass therefore writes every active segment below the fault and
+then reports the fault.
 
 Younger vector memory instructions do not translate until an element-path access has sent its
 last read and had all of its translations answered (for a load) or finished (for a store).

@@ -102,8 +102,8 @@ Weaknesses found by reasoning
      - Reason
    * - Gap between element-path accesses
      - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency instead of one element per cycle. ``unit:lsu`` prints these rates and the largest AR gap between two loads of each stream, counting only cycles with a read ID free: 10 and 13 cycles at an 8-cycle read latency, 2 and 2 at a 30-cycle latency, against the aim of at most 2 at any latency. The gap is printed, not checked, because the aim is not met. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
-   * - Element-path stores translate every page twice
-     - The probe pass keeps no translations, so the access pass asks the TLB again for every page it writes.
+   * - Element-path stores with more than eight new pages translate every page twice
+     - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Hang of a re-sent ``vcpop.m`` after an abort (design review row DR-40)

@@ -3,7 +3,9 @@
 // pieces. A piece on a page other than the one before it sends a translation request, with up
 // to MaxXlate outstanding, and pieces leave in order together with their translation. An abort
 // of any access drops every translation then outstanding, so we keep the page numbers sent until
-// they are answered and send the unanswered ones again, in order, once the abort is over.
+// they are answered and send the unanswered ones again, in order, once the abort is over. A
+// store's probe pass keeps the first Kept translations it takes, and if they were all of its
+// pages the access pass takes them in order instead of asking the TLB again.
 module bv_lsu_eagen #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -12,6 +14,8 @@ module bv_lsu_eagen #(
 
     input logic                      start_i,
     input bv_lsu_pkg::bv_lsu_einst_t inst_i,
+    input logic                      keep_i,   // with start_i: keep the translations taken
+    input logic                      reuse_i,  // with start_i: take the kept translations
     input logic                      stop_i,   // drop every piece not yet taken
     input logic                      abort_i,  // outstanding translations are dropped
     input logic                      kill_i,
@@ -55,6 +59,8 @@ module bv_lsu_eagen #(
   localparam int unsigned IdxByteW = ElemW + 3;
   localparam int unsigned IdxRelW = IdxByteW - BeatShift;
   localparam int unsigned SlotW = (Credits > 1) ? $clog2(Credits) : 1;
+  localparam int unsigned Kept = 8;
+  localparam int unsigned KeptW = $clog2(Kept + 1);
 
   // Field record between the walk and the split
   typedef struct packed {
@@ -130,6 +136,15 @@ module bv_lsu_eagen #(
   logic          [            SlotW-1:0] replay_slot;
   logic          [            SlotW-1:0] sent_tail;
   logic                                  sent_answer;
+
+  // Translations of the probe pass
+  logic                                  keep_q;
+  logic                                  reuse_q;
+  logic                                  kept_ok_q;
+  logic          [            KeptW-1:0] kept_cnt_q;
+  logic          [            KeptW-1:0] reuse_rd_q;
+  bv_lsu_page_t                          kept_q          [   Kept];
+  logic                                  reuse_fire;
 
   // Output queues
   logic                                  pq_ready;
@@ -229,11 +244,13 @@ module bv_lsu_eagen #(
   assign sent_answer = xrsp_valid_i && busy_q && !flush;
 
   assign xreq_valid_o = replay || (fld_vld_q && !flush && piece_new.newpage && pq_ready
-                                   && (credit_q != CreditW'(Credits)));
+                                   && (credit_q != CreditW'(Credits)) && !reuse_q);
   assign xreq_vpn_o = replay ? sent_vpn_q[replay_slot] : piece_new.va[63:bv_pkg::PageBits];
   assign xreq_fire = xreq_valid_o && xreq_ready_i;
   assign new_fire = xreq_fire && !replay;
-  assign push = fld_vld_q && !flush && pq_ready && (!piece_new.newpage || new_fire);
+  assign reuse_fire = reuse_q && fld_vld_q && !flush && piece_new.newpage && pq_ready
+                      && (credit_q != CreditW'(Credits));
+  assign push = fld_vld_q && !flush && pq_ready && (!piece_new.newpage || new_fire || reuse_fire);
   assign fld_take = push && (part_q || !split);
 
   bv_fifo #(
@@ -262,9 +279,9 @@ module bv_lsu_eagen #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
-      .push_valid_i(xrsp_valid_i && busy_q && !flush),
+      .push_valid_i((xrsp_valid_i && busy_q && !flush) || reuse_fire),
       .push_ready_o(rq_ready),
-      .push_data_i (xrsp_i),
+      .push_data_i (reuse_fire ? kept_q[reuse_rd_q[KeptW-2:0]] : xrsp_i),
       .pop_valid_o (rq_valid),
       .pop_ready_i (take && pq_head.newpage),
       .pop_data_o  (rq_head),
@@ -306,6 +323,11 @@ module bv_lsu_eagen #(
       sent_head_q     <= '0;
       unans_q         <= '0;
       resend_q        <= '0;
+      keep_q          <= 1'b0;
+      reuse_q         <= 1'b0;
+      kept_ok_q       <= 1'b0;
+      kept_cnt_q      <= '0;
+      reuse_rd_q      <= '0;
     end else begin
       // Translations in flight, dead ones forgotten at an abort or kill
       if (abort_i || kill_i) begin
@@ -316,7 +338,29 @@ module bv_lsu_eagen #(
       if (flush) begin
         credit_q <= '0;
       end else begin
-        credit_q <= credit_q + CreditW'(new_fire) - CreditW'(take && pq_head.newpage);
+        credit_q <= credit_q + CreditW'(new_fire || reuse_fire) - CreditW'(take && pq_head.newpage);
+      end
+
+      // Probe translations, of which an overflow disables the reuse
+      if (start_i) begin
+        keep_q     <= keep_i;
+        reuse_q    <= reuse_i && kept_ok_q;
+        reuse_rd_q <= '0;
+        if (keep_i) begin
+          kept_cnt_q <= '0;
+          kept_ok_q  <= 1'b1;
+        end
+      end else begin
+        if (keep_q && take && pq_head.newpage) begin
+          if (kept_cnt_q == KeptW'(Kept)) begin
+            kept_ok_q <= 1'b0;
+          end else begin
+            kept_cnt_q <= kept_cnt_q + 1'b1;
+          end
+        end
+        if (reuse_fire) begin
+          reuse_rd_q <= reuse_rd_q + 1'b1;
+        end
       end
 
       // Pages sent, answered and to be sent again
@@ -430,6 +474,9 @@ module bv_lsu_eagen #(
     if (new_fire) begin
       sent_vpn_q[sent_tail] <= xreq_vpn_o;
     end
+    if (!start_i && keep_q && take && pq_head.newpage && (kept_cnt_q != KeptW'(Kept))) begin
+      kept_q[kept_cnt_q[KeptW-2:0]] <= rq_head;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -459,6 +506,11 @@ module bv_lsu_eagen #(
   a_index_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_go && inst_q.indexed && (field_q == '0) |-> fetch_rel_q <= idx_rel_need + IdxRelW'(2));
+  a_reuse_within_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reuse_fire |-> kept_ok_q && (reuse_rd_q < kept_cnt_q));
+  a_no_answer_in_reuse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_q && busy_q |-> !xrsp_valid_i);
   a_split_second_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push && part_q |-> piece_new.va[BeatShift-1:0] == '0);

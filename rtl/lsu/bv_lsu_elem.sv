@@ -1,9 +1,9 @@
 // Element-path engine. A load goes through address generation into the element load path, and
 // a store runs address generation twice, first as a probe pass that only translates and then as
-// the access pass that writes the segments below the first fault. Once a load has sent its last
-// read the engine takes the next access, while the load path still writes the older load's
-// beats. The engine shares one scoreboard query between its register writes, its store data
-// reads and its v0 and index reads.
+// the access pass that writes the segments below the first fault, with the probe's translations
+// when they all fit. Once a load has sent its last read the engine takes the next access, while
+// the load path still writes the older load's beats. The engine shares one scoreboard query
+// between its register writes, its store data reads and its v0 and index reads.
 module bv_lsu_elem #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -190,6 +190,8 @@ module bv_lsu_elem #(
       .rst_ni       (rst_ni),
       .start_i      (ag_start),
       .inst_i       (ag_inst),
+      .keep_i       (st_start && st_probe),
+      .reuse_i      (state_q == StAccessStart),
       .stop_i       (ag_stop),
       .abort_i      (abort_all_i),
       .kill_i       (kill),

@@ -249,6 +249,7 @@ module tb_lsu #(
   time t_last_w;
   int unsigned w_beats;
   int unsigned ar_beats;
+  int unsigned xlat_reqs;
   bit gap_on;  // measure the AR gaps between element-path loads
   bit gap_seen;
   logic [3:0] gap_tag;
@@ -794,6 +795,7 @@ module tb_lsu #(
         check(t.vpn >= (Region >> 12) && t.vpn < (Region >> 12) + RegionPages, $sformatf(
               "translation of page %h outside the region", t.vpn));
         tlb_q.push_back(t);
+        xlat_reqs++;
         if ($test$plusargs("trace_axi"))
           $display("%0d: translation request id %0d vpn %h", cycle, t.id, t.vpn);
       end
@@ -1794,6 +1796,35 @@ module tb_lsu #(
         $display("streaming %s loads at a %0d-cycle latency: %0d reads in %0d cycles, %0.2f reads per cycle, largest AR gap between loads %0d cycles",
                  (k % 2 == 0) ? "strided" : "indexed", mem_lat_min, ar_beats, t0,
                  real'(ar_beats) / real'(t0), gap_max);
+      end
+    end
+
+    // A strided store on one page and one across two pages translate each page once, because
+    // the access pass takes the probe pass's answers
+    if (ElemPath) begin
+      for (int k = 0; k < 2; k++) begin
+        insn_t in;
+        prog.delete();
+        aborted_once.delete();
+        in        = plain_insn(1'b1, 0);
+        in.mop    = MopStrided;
+        in.sew    = 2;
+        in.lmul   = 0;
+        in.eew    = 2;
+        in.vl     = 16;
+        in.vd     = 8;
+        in.stride = 40;
+        in.base   = Region + ((k == 0) ? 64'h1000 : 64'h1f00);
+        in.st_cnt = scalar_stores;
+        prog.push_back(in);
+        next_disp   = 0;
+        next_vstart = -1;
+        xlat_reqs   = 0;
+        wait_program();
+        compare_state("strided store");
+        check(xlat_reqs == k + 1, $sformatf(
+              "stimulus vsse32.v of 16 elements with a 40-byte stride on %0d page(s), expected %0d translation request(s), seen %0d",
+              k + 1, k + 1, xlat_reqs));
       end
     end
 
