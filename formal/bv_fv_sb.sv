@@ -18,6 +18,7 @@ module bv_fv_sb
     input bv_sb_rd_prog_t [  NumUnits-1:0] rd_prog_i,
     input bv_vrf_wr_ann_t [  NumUnits-1:0] wr_ann_i,
     input logic           [  NumUnits-1:0] wr_gnt_i,
+    input bv_vrf_wr_ann_t [  NumUnits-1:0] wr_early_i,
     input bv_vrf_wr_ann_t [  NumUnits-1:0] fix_ann_i,
     input bv_sb_fin_t     [  NumUnits-1:0] fin_i
 );
@@ -96,6 +97,16 @@ module bv_fv_sb
     end
   end
 
+  // A write granted a cycle ahead is counted only as the announce of this cycle
+  bv_vrf_wr_ann_t [NumUnits-1:0] wr_early;
+
+  always_comb begin
+    for (int u = 0; u < NumUnits; u++) begin
+      wr_early[u] = wr_ann[u];
+      wr_early[u].valid = wr_ann[u].valid && wr_gnt_i[u] && wr_early_i[u].valid;
+    end
+  end
+
   bv_sb_fin_t [NumUnits-1:0] fin;
   bv_sb_query_t [NumUnits-1:0] query;
   bv_sb_query_t [NumUnits-1:0] wr_query;
@@ -134,6 +145,7 @@ module bv_fv_sb
       .rd_prog_i   (rd_prog),
       .wr_ann_i    (wr_ann),
       .wr_gnt_i    (wr_gnt_i),
+      .wr_early_i  (wr_early),
       .fix_ann_i   (fix_ann),
       .fin_i       (fin)
   );

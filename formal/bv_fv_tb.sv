@@ -40,6 +40,7 @@ module bv_fv_tb
   bv_sb_rd_prog_t [            NumUnits-1:0] sb_rd_prog;
   bv_vrf_wr_ann_t [            NumUnits-1:0] sb_wr_ann;
   logic           [            NumUnits-1:0] sb_wr_gnt;
+  bv_vrf_wr_ann_t [            NumUnits-1:0] sb_wr_early;
   bv_vrf_wr_ann_t [            NumUnits-1:0] sb_fix_ann;
   bv_sb_fin_t     [            NumUnits-1:0] sb_fin;
 
@@ -87,6 +88,7 @@ module bv_fv_tb
       .rd_prog_i   (sb_rd_prog),
       .wr_ann_i    (sb_wr_ann),
       .wr_gnt_i    (sb_wr_gnt),
+      .wr_early_i  (sb_wr_early),
       .fix_ann_i   (sb_fix_ann),
       .fin_i       (sb_fin)
   );
@@ -145,6 +147,7 @@ module bv_fv_tb
     sb_rd_prog = '0;
     sb_wr_ann = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
     sb_wr_gnt = 6'($urandom);
+    for (int u = 0; u < NumUnits; u++) sb_wr_early[u].valid = 1'($urandom);
     sb_fix_ann = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
     sb_fin = '0;
     for (int u = 0; u < NumUnits; u++) begin

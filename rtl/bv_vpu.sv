@@ -112,8 +112,14 @@ module bv_vpu
   bv_vrf_rd_req_t [NumUnits-1:0][NumOperands-1:0]           vrf_rd_req;
   logic           [NumUnits-1:0][NumOperands-1:0]           vrf_rd_gnt;
   logic           [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] vrf_rd_data;
+  bv_vrf_wr_ann_t [NumUnits-1:0]                            vrf_wr_req;
+  // Only the units that request their write slots ahead read these grants
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [NumUnits-1:0]                            vrf_wr_req_gnt;
+  // verilator lint_on UNUSEDSIGNAL
   bv_vrf_wr_ann_t [NumUnits-1:0]                            vrf_wr_ann;
   logic           [NumUnits-1:0]                            vrf_wr_gnt;
+  bv_vrf_wr_ann_t [NumUnits-1:0]                            vrf_wr_early;
   logic           [NumUnits-1:0][       Dlen-1:0]           vrf_wr_data;
   logic           [NumUnits-1:0][     Dlen/8-1:0]           vrf_wr_be;
   bv_vrf_wr_ann_t [NumUnits-1:0]                            vrf_wr_fix;
@@ -218,6 +224,11 @@ module bv_vpu
       .bus_err_irq_o   (bus_err_irq_o)
   );
 
+  // Write requests a cycle ahead of the announce; these units still announce unrequested
+  assign vrf_wr_req[UnitMask] = '0;
+  assign vrf_wr_req[UnitPerm] = '0;
+  assign vrf_wr_req[UnitLsu]  = '0;
+
   // Scoreboard and chaining; only the cross-lane units write under a query of their own
   assign sb_wr_query[UnitAlu] = '0;
   assign sb_wr_query[UnitMdu] = '0;
@@ -241,6 +252,7 @@ module bv_vpu
       .rd_prog_i   (sb_rd_prog),
       .wr_ann_i    (vrf_wr_ann),
       .wr_gnt_i    (vrf_wr_gnt),
+      .wr_early_i  (vrf_wr_early),
       .fix_ann_i   (vrf_wr_fix),
       .fin_i       (sb_fin)
   );
@@ -255,8 +267,11 @@ module bv_vpu
       .rd_req_i      (vrf_rd_req),
       .rd_gnt_o      (vrf_rd_gnt),
       .rd_data_o     (vrf_rd_data),
+      .wr_req_i      (vrf_wr_req),
+      .wr_req_gnt_o  (vrf_wr_req_gnt),
       .wr_ann_i      (vrf_wr_ann),
       .wr_gnt_o      (vrf_wr_gnt),
+      .wr_early_o    (vrf_wr_early),
       .wr_fix_i      (vrf_wr_fix),
       .wr_fix_full_i (vrf_wr_fix_full),
       .wr_data_i     (vrf_wr_data),
@@ -415,115 +430,118 @@ module bv_vpu
   bv_alu #(
       .Cfg(Cfg)
   ) u_alu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (unit_uop_valid[UnitAlu]),
-      .uop_ready_o  (unit_ready[UnitAlu]),
-      .uop_i        (disp_uop),
-      .kill_i       (kill),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query[UnitAlu]),
-      .sb_ok_i      (sb_ok[UnitAlu]),
-      .sb_rd_prog_o (sb_rd_prog[UnitAlu]),
-      .sb_fin_o     (sb_fin[UnitAlu]),
-      .vrf_rd_req_o (vrf_rd_req[UnitAlu]),
-      .vrf_rd_gnt_i (vrf_rd_gnt[UnitAlu]),
-      .vrf_rd_data_i(vrf_rd_data[UnitAlu]),
-      .vrf_wr_ann_o (vrf_wr_ann[UnitAlu]),
-      .vrf_wr_gnt_i (vrf_wr_gnt[UnitAlu]),
-      .vrf_wr_fix_o (vrf_wr_fix[UnitAlu]),
-      .vrf_wr_full_o(vrf_wr_fix_full[UnitAlu]),
-      .vrf_wr_data_o(vrf_wr_data[UnitAlu]),
-      .vrf_wr_be_o  (vrf_wr_be[UnitAlu]),
-      .resv_valid_o (vrf_resv_valid[UnitAlu]),
-      .resv_eg_o    (vrf_resv_eg[UnitAlu]),
-      .resv_gnt_i   (vrf_resv_gnt[UnitAlu]),
-      .v0_i         (v0),
-      .lane_ctl_o   (alu_ctl),
-      .lane_opnd_o  (alu_opnd),
-      .lane_res_i   (alu_res),
-      .done_o       (done[UnitAlu]),
-      .idle_o       (unit_idle[UnitAlu])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (unit_uop_valid[UnitAlu]),
+      .uop_ready_o     (unit_ready[UnitAlu]),
+      .uop_i           (disp_uop),
+      .kill_i          (kill),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query[UnitAlu]),
+      .sb_ok_i         (sb_ok[UnitAlu]),
+      .sb_rd_prog_o    (sb_rd_prog[UnitAlu]),
+      .sb_fin_o        (sb_fin[UnitAlu]),
+      .vrf_rd_req_o    (vrf_rd_req[UnitAlu]),
+      .vrf_rd_gnt_i    (vrf_rd_gnt[UnitAlu]),
+      .vrf_rd_data_i   (vrf_rd_data[UnitAlu]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitAlu]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitAlu]),
+      .vrf_wr_ann_o    (vrf_wr_ann[UnitAlu]),
+      .vrf_wr_fix_o    (vrf_wr_fix[UnitAlu]),
+      .vrf_wr_full_o   (vrf_wr_fix_full[UnitAlu]),
+      .vrf_wr_data_o   (vrf_wr_data[UnitAlu]),
+      .vrf_wr_be_o     (vrf_wr_be[UnitAlu]),
+      .resv_valid_o    (vrf_resv_valid[UnitAlu]),
+      .resv_eg_o       (vrf_resv_eg[UnitAlu]),
+      .resv_gnt_i      (vrf_resv_gnt[UnitAlu]),
+      .v0_i            (v0),
+      .lane_ctl_o      (alu_ctl),
+      .lane_opnd_o     (alu_opnd),
+      .lane_res_i      (alu_res),
+      .done_o          (done[UnitAlu]),
+      .idle_o          (unit_idle[UnitAlu])
   );
 
   bv_mdu #(
       .Cfg(Cfg)
   ) u_mdu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (unit_uop_valid[UnitMdu]),
-      .uop_ready_o  (unit_ready[UnitMdu]),
-      .uop_i        (disp_uop),
-      .kill_i       (kill),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query[UnitMdu]),
-      .sb_ok_i      (sb_ok[UnitMdu]),
-      .sb_rd_prog_o (sb_rd_prog[UnitMdu]),
-      .sb_fin_o     (sb_fin[UnitMdu]),
-      .vrf_rd_req_o (vrf_rd_req[UnitMdu]),
-      .vrf_rd_gnt_i (vrf_rd_gnt[UnitMdu]),
-      .vrf_rd_data_i(vrf_rd_data[UnitMdu]),
-      .vrf_wr_ann_o (vrf_wr_ann[UnitMdu]),
-      .vrf_wr_gnt_i (vrf_wr_gnt[UnitMdu]),
-      .vrf_wr_fix_o (vrf_wr_fix[UnitMdu]),
-      .vrf_wr_full_o(vrf_wr_fix_full[UnitMdu]),
-      .vrf_wr_data_o(vrf_wr_data[UnitMdu]),
-      .vrf_wr_be_o  (vrf_wr_be[UnitMdu]),
-      .resv_valid_o (vrf_resv_valid[UnitMdu]),
-      .resv_eg_o    (vrf_resv_eg[UnitMdu]),
-      .resv_gnt_i   (vrf_resv_gnt[UnitMdu]),
-      .v0_i         (v0),
-      .mul_ctl_o    (mul_ctl),
-      .mul_opnd_o   (mul_opnd),
-      .mul_res_i    (mul_res),
-      .div_ctl_o    (div_ctl),
-      .div_opnd_o   (div_opnd),
-      .div_kill_o   (div_kill),
-      .div_ready_i  (div_ready),
-      .div_res_i    (div_res),
-      .done_o       (done[UnitMdu]),
-      .idle_o       (unit_idle[UnitMdu])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (unit_uop_valid[UnitMdu]),
+      .uop_ready_o     (unit_ready[UnitMdu]),
+      .uop_i           (disp_uop),
+      .kill_i          (kill),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query[UnitMdu]),
+      .sb_ok_i         (sb_ok[UnitMdu]),
+      .sb_rd_prog_o    (sb_rd_prog[UnitMdu]),
+      .sb_fin_o        (sb_fin[UnitMdu]),
+      .vrf_rd_req_o    (vrf_rd_req[UnitMdu]),
+      .vrf_rd_gnt_i    (vrf_rd_gnt[UnitMdu]),
+      .vrf_rd_data_i   (vrf_rd_data[UnitMdu]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitMdu]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitMdu]),
+      .vrf_wr_ann_o    (vrf_wr_ann[UnitMdu]),
+      .vrf_wr_fix_o    (vrf_wr_fix[UnitMdu]),
+      .vrf_wr_full_o   (vrf_wr_fix_full[UnitMdu]),
+      .vrf_wr_data_o   (vrf_wr_data[UnitMdu]),
+      .vrf_wr_be_o     (vrf_wr_be[UnitMdu]),
+      .resv_valid_o    (vrf_resv_valid[UnitMdu]),
+      .resv_eg_o       (vrf_resv_eg[UnitMdu]),
+      .resv_gnt_i      (vrf_resv_gnt[UnitMdu]),
+      .v0_i            (v0),
+      .mul_ctl_o       (mul_ctl),
+      .mul_opnd_o      (mul_opnd),
+      .mul_res_i       (mul_res),
+      .div_ctl_o       (div_ctl),
+      .div_opnd_o      (div_opnd),
+      .div_kill_o      (div_kill),
+      .div_ready_i     (div_ready),
+      .div_res_i       (div_res),
+      .done_o          (done[UnitMdu]),
+      .idle_o          (unit_idle[UnitMdu])
   );
 
   bv_fpu #(
       .Cfg(Cfg)
   ) u_fpu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (unit_uop_valid[UnitFpu]),
-      .uop_ready_o  (unit_ready[UnitFpu]),
-      .uop_i        (disp_uop),
-      .kill_i       (kill),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query[UnitFpu]),
-      .sb_ok_i      (sb_ok[UnitFpu]),
-      .sb_rd_prog_o (sb_rd_prog[UnitFpu]),
-      .sb_fin_o     (sb_fin[UnitFpu]),
-      .vrf_rd_req_o (vrf_rd_req[UnitFpu]),
-      .vrf_rd_gnt_i (vrf_rd_gnt[UnitFpu]),
-      .vrf_rd_data_i(vrf_rd_data[UnitFpu]),
-      .vrf_wr_ann_o (vrf_wr_ann[UnitFpu]),
-      .vrf_wr_gnt_i (vrf_wr_gnt[UnitFpu]),
-      .vrf_wr_fix_o (vrf_wr_fix[UnitFpu]),
-      .vrf_wr_data_o(vrf_wr_data[UnitFpu]),
-      .vrf_wr_be_o  (vrf_wr_be[UnitFpu]),
-      .resv_valid_o (vrf_resv_valid[UnitFpu]),
-      .resv_eg_o    (vrf_resv_eg[UnitFpu]),
-      .resv_gnt_i   (vrf_resv_gnt[UnitFpu]),
-      .v0_i         (v0),
-      .fma_ctl_o    (fma_ctl),
-      .fma_opnd_o   (fma_opnd),
-      .fma_res_i    (fma_res),
-      .fdiv_ctl_o   (fdiv_ctl),
-      .fdiv_opnd_o  (fdiv_opnd),
-      .fdiv_kill_o  (fdiv_kill),
-      .fdiv_ready_i (fdiv_ready),
-      .fdiv_res_i   (fdiv_res),
-      .done_o       (done[UnitFpu]),
-      .idle_o       (unit_idle[UnitFpu])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (unit_uop_valid[UnitFpu]),
+      .uop_ready_o     (unit_ready[UnitFpu]),
+      .uop_i           (disp_uop),
+      .kill_i          (kill),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query[UnitFpu]),
+      .sb_ok_i         (sb_ok[UnitFpu]),
+      .sb_rd_prog_o    (sb_rd_prog[UnitFpu]),
+      .sb_fin_o        (sb_fin[UnitFpu]),
+      .vrf_rd_req_o    (vrf_rd_req[UnitFpu]),
+      .vrf_rd_gnt_i    (vrf_rd_gnt[UnitFpu]),
+      .vrf_rd_data_i   (vrf_rd_data[UnitFpu]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitFpu]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitFpu]),
+      .vrf_wr_ann_o    (vrf_wr_ann[UnitFpu]),
+      .vrf_wr_fix_o    (vrf_wr_fix[UnitFpu]),
+      .vrf_wr_data_o   (vrf_wr_data[UnitFpu]),
+      .vrf_wr_be_o     (vrf_wr_be[UnitFpu]),
+      .resv_valid_o    (vrf_resv_valid[UnitFpu]),
+      .resv_eg_o       (vrf_resv_eg[UnitFpu]),
+      .resv_gnt_i      (vrf_resv_gnt[UnitFpu]),
+      .v0_i            (v0),
+      .fma_ctl_o       (fma_ctl),
+      .fma_opnd_o      (fma_opnd),
+      .fma_res_i       (fma_res),
+      .fdiv_ctl_o      (fdiv_ctl),
+      .fdiv_opnd_o     (fdiv_opnd),
+      .fdiv_kill_o     (fdiv_kill),
+      .fdiv_ready_i    (fdiv_ready),
+      .fdiv_res_i      (fdiv_res),
+      .done_o          (done[UnitFpu]),
+      .idle_o          (unit_idle[UnitFpu])
   );
 
   // Lanes: register file slice and datapaths
@@ -576,6 +594,7 @@ module bv_vpu
       .rd_gnt_i    (vrf_rd_gnt),
       .wr_ann_i    (vrf_wr_ann),
       .wr_gnt_i    (vrf_wr_gnt),
+      .wr_early_i  (vrf_wr_early),
       .fix_ann_i   (vrf_wr_fix),
       .fin_i       (sb_fin)
   );

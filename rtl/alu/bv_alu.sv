@@ -36,8 +36,9 @@ module bv_alu
     output rd_req_t [NumOperands-1:0]           vrf_rd_req_o,
     input  logic    [NumOperands-1:0]           vrf_rd_gnt_i,
     input  logic    [NumOperands-1:0][Dlen-1:0] vrf_rd_data_i,
+    output wr_ann_t                             vrf_wr_req_o,
+    input  logic                                vrf_wr_req_gnt_i,
     output wr_ann_t                             vrf_wr_ann_o,
-    input  logic                                vrf_wr_gnt_i,
     output wr_ann_t                             vrf_wr_fix_o,
     output logic                                vrf_wr_full_o,
     output logic    [       Dlen-1:0]           vrf_wr_data_o,
@@ -89,61 +90,50 @@ module bv_alu
       .Latency (Latency),
       .HasIter (1'b0)
   ) u_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .uop_valid_i  (uop_valid_i),
-      .uop_ready_o  (uop_ready_o),
-      .uop_i        (uop_i),
-      .class_uop_o  (class_uop),
-      .class_i      (op_class),
-      .kill_i       (kill_i),
-      .abort_i      (abort_i),
-      .abort_tag_i  (abort_tag_i),
-      .sb_query_o   (sb_query_o),
-      .sb_ok_i      (sb_ok_i),
-      .sb_rd_prog_o (sb_rd_prog_o),
-      .sb_fin_o     (sb_fin_o),
-      .vrf_rd_req_o (vrf_rd_req_o),
-      .vrf_rd_gnt_i (vrf_rd_gnt_i),
-      .vrf_rd_data_i(vrf_rd_data_i),
-      .vrf_wr_ann_o (vrf_wr_ann_o),
-      .vrf_wr_gnt_i (vrf_wr_gnt_i),
-      .vrf_wr_fix_o (vrf_wr_fix_o),
-      .vrf_wr_data_o(vrf_wr_data_o),
-      .vrf_wr_be_o  (vrf_wr_be_o),
-      .resv_valid_o (resv_valid_o),
-      .resv_eg_o    (resv_eg_o),
-      .resv_gnt_i   (resv_gnt_i),
-      .v0_i         (v0_i),
-      .pipe_ctl_o   (lane_ctl_o),
-      .pipe_opnd_o  (lane_opnd_o),
-      .pipe_res_i   (lane_res_i),
-      .iter_ctl_o   (unused_iter_ctl),
-      .iter_opnd_o  (unused_iter_opnd),
-      .iter_kill_o  (unused_iter_kill),
-      .iter_ready_i ('1),
-      .iter_res_i   ('0),
-      .done_o       (done_o),
-      .idle_o       (idle_o)
-  );
-
-  bv_wr_full #(
-      .Cfg    (Cfg),
-      .ctl_t  (ctl_t),
-      .opnd_t (opnd_t),
-      .Latency(Latency)
-  ) u_wr_full (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .ctl_i (lane_ctl_o),
-      .opnd_i(lane_opnd_o),
-      .full_o(vrf_wr_full_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .uop_valid_i     (uop_valid_i),
+      .uop_ready_o     (uop_ready_o),
+      .uop_i           (uop_i),
+      .class_uop_o     (class_uop),
+      .class_i         (op_class),
+      .kill_i          (kill_i),
+      .abort_i         (abort_i),
+      .abort_tag_i     (abort_tag_i),
+      .sb_query_o      (sb_query_o),
+      .sb_ok_i         (sb_ok_i),
+      .sb_rd_prog_o    (sb_rd_prog_o),
+      .sb_fin_o        (sb_fin_o),
+      .vrf_rd_req_o    (vrf_rd_req_o),
+      .vrf_rd_gnt_i    (vrf_rd_gnt_i),
+      .vrf_rd_data_i   (vrf_rd_data_i),
+      .vrf_wr_req_o    (vrf_wr_req_o),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt_i),
+      .vrf_wr_ann_o    (vrf_wr_ann_o),
+      .vrf_wr_fix_o    (vrf_wr_fix_o),
+      .vrf_wr_full_o   (vrf_wr_full_o),
+      .vrf_wr_data_o   (vrf_wr_data_o),
+      .vrf_wr_be_o     (vrf_wr_be_o),
+      .resv_valid_o    (resv_valid_o),
+      .resv_eg_o       (resv_eg_o),
+      .resv_gnt_i      (resv_gnt_i),
+      .v0_i            (v0_i),
+      .pipe_ctl_o      (lane_ctl_o),
+      .pipe_opnd_o     (lane_opnd_o),
+      .pipe_res_i      (lane_res_i),
+      .iter_ctl_o      (unused_iter_ctl),
+      .iter_opnd_o     (unused_iter_opnd),
+      .iter_kill_o     (unused_iter_kill),
+      .iter_ready_i    ('1),
+      .iter_res_i      ('0),
+      .done_o          (done_o),
+      .idle_o          (idle_o)
   );
 
 `ifndef SYNTHESIS
   a_no_iter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !unused_iter_ctl.valid && !vrf_wr_ann_o.valid);
+    !unused_iter_ctl.valid && !vrf_wr_req_o.valid && !vrf_wr_ann_o.valid);
   a_uop_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitAlu);
 `endif

@@ -37,8 +37,9 @@ module bv_fpu
     output rd_req_t [NumOperands-1:0]           vrf_rd_req_o,
     input  logic    [NumOperands-1:0]           vrf_rd_gnt_i,
     input  logic    [NumOperands-1:0][Dlen-1:0] vrf_rd_data_i,
+    output wr_ann_t                             vrf_wr_req_o,
+    input  logic                                vrf_wr_req_gnt_i,
     output wr_ann_t                             vrf_wr_ann_o,
-    input  logic                                vrf_wr_gnt_i,
     output wr_ann_t                             vrf_wr_fix_o,
     output logic    [       Dlen-1:0]           vrf_wr_data_o,
     output logic    [     Dlen/8-1:0]           vrf_wr_be_o,
@@ -76,6 +77,11 @@ module bv_fpu
     op_class.v0_operand = (class_uop.op.fpu == FpuMerge);
   end
 
+  // The sequencer flags full writes of a one-stage pipeline only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bv_seq #(
       .Cfg       (Cfg),
       .uop_t     (uop_t),
@@ -93,42 +99,44 @@ module bv_fpu
       // Six queued uops let dispatch run ahead to the loads of later iterations (Kernel B)
       .QueueDepth(6)
   ) u_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .uop_valid_i  (uop_valid_i),
-      .uop_ready_o  (uop_ready_o),
-      .uop_i        (uop_i),
-      .class_uop_o  (class_uop),
-      .class_i      (op_class),
-      .kill_i       (kill_i),
-      .abort_i      (abort_i),
-      .abort_tag_i  (abort_tag_i),
-      .sb_query_o   (sb_query_o),
-      .sb_ok_i      (sb_ok_i),
-      .sb_rd_prog_o (sb_rd_prog_o),
-      .sb_fin_o     (sb_fin_o),
-      .vrf_rd_req_o (vrf_rd_req_o),
-      .vrf_rd_gnt_i (vrf_rd_gnt_i),
-      .vrf_rd_data_i(vrf_rd_data_i),
-      .vrf_wr_ann_o (vrf_wr_ann_o),
-      .vrf_wr_gnt_i (vrf_wr_gnt_i),
-      .vrf_wr_fix_o (vrf_wr_fix_o),
-      .vrf_wr_data_o(vrf_wr_data_o),
-      .vrf_wr_be_o  (vrf_wr_be_o),
-      .resv_valid_o (resv_valid_o),
-      .resv_eg_o    (resv_eg_o),
-      .resv_gnt_i   (resv_gnt_i),
-      .v0_i         (v0_i),
-      .pipe_ctl_o   (fma_ctl_o),
-      .pipe_opnd_o  (fma_opnd_o),
-      .pipe_res_i   (fma_res_i),
-      .iter_ctl_o   (fdiv_ctl_o),
-      .iter_opnd_o  (fdiv_opnd_o),
-      .iter_kill_o  (fdiv_kill_o),
-      .iter_ready_i (fdiv_ready_i),
-      .iter_res_i   (fdiv_res_i),
-      .done_o       (done_o),
-      .idle_o       (idle_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .uop_valid_i     (uop_valid_i),
+      .uop_ready_o     (uop_ready_o),
+      .uop_i           (uop_i),
+      .class_uop_o     (class_uop),
+      .class_i         (op_class),
+      .kill_i          (kill_i),
+      .abort_i         (abort_i),
+      .abort_tag_i     (abort_tag_i),
+      .sb_query_o      (sb_query_o),
+      .sb_ok_i         (sb_ok_i),
+      .sb_rd_prog_o    (sb_rd_prog_o),
+      .sb_fin_o        (sb_fin_o),
+      .vrf_rd_req_o    (vrf_rd_req_o),
+      .vrf_rd_gnt_i    (vrf_rd_gnt_i),
+      .vrf_rd_data_i   (vrf_rd_data_i),
+      .vrf_wr_req_o    (vrf_wr_req_o),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt_i),
+      .vrf_wr_ann_o    (vrf_wr_ann_o),
+      .vrf_wr_fix_o    (vrf_wr_fix_o),
+      .vrf_wr_full_o   (seq_full),
+      .vrf_wr_data_o   (vrf_wr_data_o),
+      .vrf_wr_be_o     (vrf_wr_be_o),
+      .resv_valid_o    (resv_valid_o),
+      .resv_eg_o       (resv_eg_o),
+      .resv_gnt_i      (resv_gnt_i),
+      .v0_i            (v0_i),
+      .pipe_ctl_o      (fma_ctl_o),
+      .pipe_opnd_o     (fma_opnd_o),
+      .pipe_res_i      (fma_res_i),
+      .iter_ctl_o      (fdiv_ctl_o),
+      .iter_opnd_o     (fdiv_opnd_o),
+      .iter_kill_o     (fdiv_kill_o),
+      .iter_ready_i    (fdiv_ready_i),
+      .iter_res_i      (fdiv_res_i),
+      .done_o          (done_o),
+      .idle_o          (idle_o)
   );
 
 `ifndef SYNTHESIS

@@ -1,7 +1,9 @@
 // Checker of the chaining invariant: no element group is read before its producer writes it.
 // For every tag we keep the EGs it still has to write, cleared by granted announces (writers go
 // in increasing EG order), by fin and by kill, and check every read grant against all older tags.
-// A read granted in the announce cycle passes, because the bank forwards the write to it.
+// A read granted in the cycle of a fixed-latency announce or of a write granted a cycle ahead
+// passes, because the bank forwards the write to it. Any other granted announce clears its EGs
+// from the next cycle, which is as much as the scoreboard may promise.
 // Producers dispatched with a nonzero vstart are left out, since they never write the EGs below
 // vstart. The module holds no logic for synthesis.
 module bv_sb_check
@@ -25,6 +27,7 @@ module bv_sb_check
     input logic [NumUnits-1:0][NumOperands-1:0] rd_gnt_i,
     input wr_ann_t [NumUnits-1:0] wr_ann_i,
     input logic [NumUnits-1:0] wr_gnt_i,
+    input wr_ann_t [NumUnits-1:0] wr_early_i,
     input wr_ann_t [NumUnits-1:0] fix_ann_i,
     input fin_t [NumUnits-1:0] fin_i
 );
@@ -38,7 +41,9 @@ module bv_sb_check
   logic [Window-1:0][NumEgs-1:0] pend_now;
   logic [Window-1:0]             ordered_q;
 
-  // This cycle's announces count as written
+  // This cycle's registered announces count as written, the others from the next cycle
+  logic [Window-1:0][NumEgs-1:0] pend_next;
+
   always_comb begin
     pend_now = pend_q;
     for (int u = 0; u < NumUnits; u++) begin
@@ -46,9 +51,18 @@ module bv_sb_check
         if (fix_ann_i[u].valid && ordered_q[fix_ann_i[u].tag] && (p <= int'(fix_ann_i[u].eg))) begin
           pend_now[fix_ann_i[u].tag][p] = 1'b0;
         end
+        if (wr_early_i[u].valid && ordered_q[wr_early_i[u].tag] &&
+            (p <= int'(wr_early_i[u].eg))) begin
+          pend_now[wr_early_i[u].tag][p] = 1'b0;
+        end
+      end
+    end
+    pend_next = pend_now;
+    for (int u = 0; u < NumUnits; u++) begin
+      for (int p = 0; p < NumEgs; p++) begin
         if (wr_ann_i[u].valid && wr_gnt_i[u] && ordered_q[wr_ann_i[u].tag] &&
             (p <= int'(wr_ann_i[u].eg))) begin
-          pend_now[wr_ann_i[u].tag][p] = 1'b0;
+          pend_next[wr_ann_i[u].tag][p] = 1'b0;
         end
       end
     end
@@ -59,7 +73,7 @@ module bv_sb_check
       pend_q    <= '0;
       ordered_q <= '0;
     end else begin
-      pend_q <= pend_now;
+      pend_q <= pend_next;
       for (int u = 0; u < NumUnits; u++) begin
         if (fin_i[u].valid) begin
           pend_q[fin_i[u].tag] <= '0;

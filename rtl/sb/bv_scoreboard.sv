@@ -2,8 +2,10 @@
 // We keep one entry per tag with the EG ranges it reads (vs1, vs2, old vd, v0) and writes, a read
 // pointer per source and a write pointer for the destination. Every unit asks once per cycle
 // whether its tag may read its source EGs and write its destination EG; the answer is formed
-// against every older entry in parallel. An announced write of a fixed-latency pipeline or of
-// the LSU counts as written in its announce cycle, so a chained read lands in the write cycle.
+// against every older entry in parallel. Only announces that leave a register of their writer
+// count as written in their own cycle: those of the fixed-latency pipelines and the variable
+// writes granted a cycle ahead. Any other granted announce counts from the next cycle, so no
+// grant of one unit reaches another unit's answer in the same cycle.
 module bv_scoreboard
   import bv_pkg::*;
 #(
@@ -30,6 +32,7 @@ module bv_scoreboard
     input  prog_t   [          NumUnits-1:0] rd_prog_i,
     input  wr_ann_t [          NumUnits-1:0] wr_ann_i,
     input  logic    [          NumUnits-1:0] wr_gnt_i,
+    input  wr_ann_t [          NumUnits-1:0] wr_early_i,
     input  wr_ann_t [          NumUnits-1:0] fix_ann_i,
     input  fin_t    [          NumUnits-1:0] fin_i
 );
@@ -206,24 +209,21 @@ module bv_scoreboard
     end
   end
 
-  // Write pointers seen by readers, with this cycle's announces counted as written. The LSU's
-  // own queries leave out the LSU announce, because that announce waits on the LSU's answer.
-  ptr_t [Window-1:0] wr_ptr_fix;
-  ptr_t [Window-1:0] wr_ptr_all;
+  // Write pointers seen by readers, with this cycle's registered announces counted as written
+  ptr_t [Window-1:0] wr_ptr_now;
 
   for (genvar t = 0; t < Window; t++) begin : g_bypass
     always_comb begin
-      wr_ptr_fix[t] = wr_ptr_q[t];
+      wr_ptr_now[t] = wr_ptr_q[t];
       for (int u = 0; u < NumUnits; u++) begin
         if (fix_ann_i[u].valid && (32'(fix_ann_i[u].tag) == t) && ordered_q[t] &&
             (ptr_t'(fix_ann_i[u].eg) >= wr_ptr_q[t])) begin
-          wr_ptr_fix[t] = ptr_t'(fix_ann_i[u].eg) + 1'b1;
+          wr_ptr_now[t] = ptr_t'(fix_ann_i[u].eg) + 1'b1;
         end
-      end
-      wr_ptr_all[t] = wr_ptr_fix[t];
-      if (wr_ann_i[UnitLsu].valid && wr_gnt_i[UnitLsu] && (32'(wr_ann_i[UnitLsu].tag) == t) &&
-          ordered_q[t] && (ptr_t'(wr_ann_i[UnitLsu].eg) >= wr_ptr_q[t])) begin
-        wr_ptr_all[t] = ptr_t'(wr_ann_i[UnitLsu].eg) + 1'b1;
+        if (wr_early_i[u].valid && (32'(wr_early_i[u].tag) == t) && ordered_q[t] &&
+            (ptr_t'(wr_early_i[u].eg) >= wr_ptr_q[t])) begin
+          wr_ptr_now[t] = ptr_t'(wr_early_i[u].eg) + 1'b1;
+        end
       end
     end
   end
@@ -270,7 +270,7 @@ module bv_scoreboard
 
       assign t_age = TagW'(t) - TagW'(head_tag_i);
       assign older[t] = valid_q[t] && (TagW'(t) != TagW'(query_i[u].tag)) && (t_age < q_age);
-      assign seen_ptr = (u == int'(UnitLsu)) ? wr_ptr_fix[t] : wr_ptr_all[t];
+      assign seen_ptr = wr_ptr_now[t];
       assign v0_seen = (u == int'(UnitLsu)) ? v0_wait_q[t] : v0_wait[t];
 
       always_comb begin
@@ -385,6 +385,11 @@ module bv_scoreboard
     a_wr_query_reads_nothing :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_query_i[u].valid |-> (wr_query_i[u].rd_use == '0));
+    // A write granted a cycle ahead is announced unless its tag was killed meanwhile
+    a_early_announced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_early_i[u].valid && valid_q[wr_early_i[u].tag] |-> wr_ann_i[u].valid && wr_gnt_i[u]
+        && (wr_ann_i[u].eg == wr_early_i[u].eg));
     // Only one announce per unit and cycle
     a_one_ann :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,6 +33,10 @@ module bv_opnd_buf
     output logic  [     Dlen/8-1:0]           head_be_o,
     output logic  [       Dlen-1:0]           head_vd_o,
     input  logic                              pop_i,
+    // Entry at the head in the next cycle, with all its operands by then
+    output logic                              next_ready_o,
+    output step_t                             next_step_o,
+    output logic  [     Dlen/8-1:0]           next_be_o,
     output logic                              empty_o
 );
 
@@ -244,6 +248,21 @@ module bv_opnd_buf
   assign free_o = (count_q != CntW'(Depth));
   assign empty_o = (count_q == '0);
 
+  // Head of the next cycle, for an issue decided a cycle ahead. An entry pushed in this cycle
+  // gets its data only in the next, so it is never ready then.
+  logic [PtrW-1:0] next_idx;
+  logic [NumOperands-1:0] next_have;
+  logic next_act;
+
+  assign next_idx = pop ? next_ptr(head_q) : head_q;
+  assign next_have = have_q[next_idx] | (fill_q & {NumOperands{fill_idx_q == next_idx}});
+  assign next_act = act_ok_q[next_idx] || (fresh_q && (fresh_idx_q == next_idx));
+  assign next_step_o = step_q[next_idx];
+  assign next_ready_o = valid_q[next_idx] && !dead_q[next_idx] && !(pop && (next_idx == head_q)) &&
+      next_act &&
+      ((next_have & step_q[next_idx].need) == step_q[next_idx].need);
+  assign next_be_o = (fresh_q && (fresh_idx_q == next_idx)) ? fresh_be : be_q[next_idx];
+
   for (genvar j = 0; j < Lanes; j++) begin : g_head_lane
     always_comb begin
       head_opnd_o[j]        = '0;
@@ -260,6 +279,15 @@ module bv_opnd_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_o);
   a_fill_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_gnt_i != '0 |-> free_o);
+  a_next_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_ready_o |=> valid_q[head_q] &&
+      (head_step.tag == $past(
+      next_step_o.tag
+  )) && (head_step.step == $past(
+      next_step_o.step
+  )) && (head_valid_o || head_dead_o) && (head_be_o == $past(
+      next_be_o
+  )));
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o || head_dead_o);
 `endif

@@ -44,9 +44,11 @@ module bv_seq
     output rd_req_t      [NumOperands-1:0]           vrf_rd_req_o,
     input  logic         [NumOperands-1:0]           vrf_rd_gnt_i,
     input  logic         [NumOperands-1:0][Dlen-1:0] vrf_rd_data_i,
+    output wr_ann_t                                  vrf_wr_req_o,
+    input  logic                                     vrf_wr_req_gnt_i,
     output wr_ann_t                                  vrf_wr_ann_o,
-    input  logic                                     vrf_wr_gnt_i,
     output wr_ann_t                                  vrf_wr_fix_o,
+    output logic                                     vrf_wr_full_o,
     output logic         [       Dlen-1:0]           vrf_wr_data_o,
     output logic         [     Dlen/8-1:0]           vrf_wr_be_o,
     output logic                                     resv_valid_o,
@@ -144,6 +146,9 @@ module bv_seq
   logic     [Dlen/8-1:0] head_be;
   logic     [  Dlen-1:0] head_vd;
   logic                  pop;
+  logic                  next_ready;
+  bv_step_t              next_step;
+  logic     [Dlen/8-1:0] next_be;
   logic                  buf_empty;
 
   bv_opnd_buf #(
@@ -168,6 +173,9 @@ module bv_seq
       .head_be_o   (head_be),
       .head_vd_o   (head_vd),
       .pop_i       (pop),
+      .next_ready_o(next_ready),
+      .next_step_o (next_step),
+      .next_be_o   (next_be),
       .empty_o     (buf_empty)
   );
 
@@ -197,6 +205,9 @@ module bv_seq
       .head_be_i   (head_be),
       .head_vd_i   (head_vd),
       .pop_o       (pop),
+      .next_ready_i(next_ready),
+      .next_step_i (next_step),
+      .next_be_i   (next_be),
       .resv_valid_o(resv_valid_o),
       .resv_eg_o   (resv_eg_o),
       .resv_gnt_i  (resv_gnt_i),
@@ -209,8 +220,10 @@ module bv_seq
       .iter_ready_i(iter_ready_i),
       .iter_res_i  (iter_res_i),
       .wr_fix_o    (vrf_wr_fix_o),
+      .wr_full_o   (vrf_wr_full_o),
+      .wr_req_o    (vrf_wr_req_o),
+      .wr_req_gnt_i(vrf_wr_req_gnt_i),
       .wr_ann_o    (vrf_wr_ann_o),
-      .wr_gnt_i    (vrf_wr_gnt_i),
       .wr_data_o   (vrf_wr_data_o),
       .wr_be_o     (vrf_wr_be_o),
       .done_o      (done_o),

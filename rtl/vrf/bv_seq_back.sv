@@ -1,10 +1,11 @@
 // Issue and writeback half of a pipelined unit's sequencer.
 // A step whose operands are present issues into the lanes once its destination bank's write slot
 // is reserved for the cycle the result leaves the fixed-latency pipeline; the write is announced
-// a cycle before. Narrowing results are assembled over two steps and mask results are merged into
+// a cycle before. A one-stage pipeline reserves its slot in the cycle before issue, for the step
+// that will be at the head of the operand buffer then, so that its announce leaves a register. Narrowing results are assembled over two steps and mask results are merged into
 // the old destination EG. Steps of the iterative datapath (divide, square root) run one EG at a
-// time and write through a free write slot. Flags accrue per instruction and the final write
-// reports completion.
+// time; a finished EG requests its write slot, announces from a register in the next cycle and
+// writes in the one after. Flags accrue per instruction and the final write reports completion.
 module bv_seq_back
   import bv_pkg::*;
   import bv_seq_pkg::*;
@@ -36,6 +37,12 @@ module bv_seq_back
     input  logic    [    Dlen/8-1:0] head_be_i,
     input  logic    [      Dlen-1:0] head_vd_i,
     output logic                     pop_o,
+    // Head of the next cycle, read by a one-stage pipeline only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     next_ready_i,
+    input  step_t                    next_step_i,
+    input  logic    [    Dlen/8-1:0] next_be_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Write-slot reservation
     output logic                     resv_valid_o,
     output logic    [    SeqEgW-1:0] resv_eg_o,
@@ -52,8 +59,10 @@ module bv_seq_back
     input  res_t    [     Lanes-1:0] iter_res_i,
     // Register file writes
     output wr_ann_t                  wr_fix_o,
+    output logic                     wr_full_o,
+    output wr_ann_t                  wr_req_o,
+    input  logic                     wr_req_gnt_i,
     output wr_ann_t                  wr_ann_o,
-    input  logic                     wr_gnt_i,
     output logic    [      Dlen-1:0] wr_data_o,
     output logic    [    Dlen/8-1:0] wr_be_o,
     // Completion
@@ -90,6 +99,7 @@ module bv_seq_back
   iter_t                      iter_q;
   logic                       iter_valid_q;
   logic                       iwb_valid_q;
+  logic                       iwb_ann_q;
   logic                       iwb_writing_q;
   logic     [Lanes-1:0]       iter_got_q;
   logic     [Lanes-1:0][63:0] iter_data_q;
@@ -120,6 +130,8 @@ module bv_seq_back
 
 
   // Issue
+  track_t [Latency:1] trk_q;
+  logic [Latency:1] trk_valid_q;
   logic head_live;
   logic drop_valid_q;
   logic [TagW-1:0] drop_tag_q;
@@ -150,10 +162,63 @@ module bv_seq_back
 
   // The pipeline and the iterative datapath never hold work at the same time, so their writes
   // and completions stay in order and never meet on the write port.
-  assign resv_valid_o = head_live && !drop && !iter_step && issue_step.wr && iter_idle;
-  assign resv_eg_o = head_step_i.dst_eg;
-  assign issue_pipe   = head_live && !drop && !iter_step && iter_idle &&
-      (!issue_step.wr || resv_gnt_i);
+  logic slot_ok;
+
+  if (Latency == 1) begin : g_resv_ahead
+    // A step killed or stopped after its reservation still has its announce out. Its write
+    // carries no byte enables, and every reader of it is younger and flushed with it.
+    logic    pre_ok_q;
+    wr_ann_t pre_ann_q;
+    logic    pre_full_q;
+
+    assign resv_valid_o = next_ready_i && !kill_i[next_step_i.tag] && next_step_i.wr &&
+        !next_step_i.term;
+    assign resv_eg_o = next_step_i.dst_eg;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pre_ok_q   <= 1'b0;
+        pre_ann_q  <= '0;
+        pre_full_q <= 1'b0;
+      end else begin
+        pre_ok_q        <= resv_valid_o && resv_gnt_i;
+        pre_ann_q       <= '0;
+        pre_ann_q.valid <= resv_valid_o && resv_gnt_i;
+        pre_ann_q.tag   <= next_step_i.tag;
+        pre_ann_q.eg    <= next_step_i.dst_eg;
+        pre_full_q      <= (next_be_i == '1) && !next_step_i.narrow && !next_step_i.dst_mask;
+      end
+    end
+
+    assign slot_ok   = pre_ok_q;
+    assign wr_fix_o  = pre_ann_q;
+    assign wr_full_o = pre_ok_q && pre_full_q;
+  end else begin : g_resv_issue
+    // Only the tag, EG and write flag of these steps are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    step_t ann_step;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic  ann_valid;
+
+    assign resv_valid_o = head_live && !drop && !iter_step && issue_step.wr && iter_idle;
+    assign resv_eg_o = head_step_i.dst_eg;
+    assign slot_ok = resv_gnt_i;
+
+    // Announce one cycle before the result leaves the pipeline
+    assign ann_step = trk_q[Latency-1].step;
+    assign ann_valid = trk_valid_q[Latency-1];
+
+    always_comb begin
+      wr_fix_o       = '0;
+      wr_fix_o.valid = ann_valid && ann_step.wr && !kill_i[ann_step.tag];
+      wr_fix_o.tag   = ann_step.tag;
+      wr_fix_o.eg    = ann_step.dst_eg;
+    end
+
+    assign wr_full_o = 1'b0;
+  end
+
+  assign issue_pipe = head_live && !drop && !iter_step && iter_idle && (!issue_step.wr || slot_ok);
   assign issue_iter = head_live && !drop && iter_step && pipe_empty && iter_idle && (&iter_ready_i);
   assign pop_o = issue_pipe || issue_iter || head_dead_i || drop;
 
@@ -188,10 +253,8 @@ module bv_seq_back
   end
 
   // Pipeline tracking, stage i holds the step issued i cycles ago
-  track_t [Latency:1] trk_q;
-  logic   [Latency:1] trk_valid_q;
-  track_t             trk_in;
-  logic               trk_in_valid;
+  track_t trk_in;
+  logic   trk_in_valid;
 
   assign trk_in_valid = issue_pipe;
 
@@ -238,28 +301,6 @@ module bv_seq_back
         pipe_empty = 1'b0;
       end
     end
-  end
-
-  // Fixed-latency announce, one cycle before the result leaves the pipeline
-  // Only the tag, EG and write flag of these steps are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  step_t ann_step;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  ann_valid;
-
-  if (Latency == 1) begin : g_ann_issue
-    assign ann_step  = trk_in.step;
-    assign ann_valid = trk_in_valid;
-  end else begin : g_ann_stage
-    assign ann_step  = trk_q[Latency-1].step;
-    assign ann_valid = trk_valid_q[Latency-1];
-  end
-
-  always_comb begin
-    wr_fix_o       = '0;
-    wr_fix_o.valid = ann_valid && ann_step.wr && !kill_i[ann_step.tag];
-    wr_fix_o.tag   = ann_step.tag;
-    wr_fix_o.eg    = ann_step.dst_eg;
   end
 
   // Pipeline writeback
@@ -380,6 +421,7 @@ module bv_seq_back
       iter_vxsat_q  <= 1'b0;
       iter_fflags_q <= '0;
       iwb_valid_q   <= 1'b0;
+      iwb_ann_q     <= 1'b0;
       iwb_writing_q <= 1'b0;
     end else begin
       if (issue_iter) begin
@@ -402,12 +444,17 @@ module bv_seq_back
 
       if (iter_move || iter_stop) begin
         iwb_valid_q   <= 1'b1;
+        iwb_ann_q     <= 1'b0;
         iwb_writing_q <= 1'b0;
       end else if (iwb_killed || iwb_finish) begin
         iwb_valid_q   <= 1'b0;
+        iwb_ann_q     <= 1'b0;
         iwb_writing_q <= 1'b0;
-      end else if (iwb_valid_q && wr_ann_o.valid && wr_gnt_i) begin
+      end else if (iwb_ann_q) begin
+        iwb_ann_q     <= 1'b0;
         iwb_writing_q <= 1'b1;
+      end else if (wr_req_o.valid && wr_req_gnt_i) begin
+        iwb_ann_q <= 1'b1;
       end
     end
   end
@@ -442,11 +489,17 @@ module bv_seq_back
     end
   end
 
+  // Write request and the announce that follows its grant
   always_comb begin
-    wr_ann_o       = '0;
-    wr_ann_o.valid = HasIter && iwb_valid_q && iwb_q.step.wr && !iwb_writing_q && !iwb_killed;
-    wr_ann_o.tag   = iwb_q.step.tag;
-    wr_ann_o.eg    = iwb_q.step.dst_eg;
+    wr_req_o = '0;
+    wr_req_o.valid = HasIter && iwb_valid_q && iwb_q.step.wr && !iwb_ann_q && !iwb_writing_q &&
+        !iwb_killed;
+    wr_req_o.tag = iwb_q.step.tag;
+    wr_req_o.eg = iwb_q.step.dst_eg;
+    wr_ann_o = '0;
+    wr_ann_o.valid = iwb_ann_q;
+    wr_ann_o.tag = iwb_q.step.tag;
+    wr_ann_o.eg = iwb_q.step.dst_eg;
   end
 
   // Write data of this cycle
@@ -547,6 +600,9 @@ module bv_seq_back
   a_iter_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     iter_valid_q || iwb_valid_q |-> !issue_pipe);
+  a_ann_after_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_o.valid && wr_req_gnt_i && !iwb_killed |=> wr_ann_o.valid);
   a_fix_ann_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(wr_fix_o.valid));
 `endif

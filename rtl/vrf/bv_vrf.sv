@@ -3,10 +3,9 @@
 // Each bank grants one read per cycle to the oldest requesting tag (other requests for the same
 // EG ride along) and returns the data a cycle later. A read of an EG whose full write the ALU or
 // the multiplier announces in that cycle takes the write data instead and needs no bank port.
-// Fixed-latency pipelines reserve their write slot at issue and always win it; the LSU takes a
-// free slot next, then the other variable writers oldest first. A variable writer or the
-// one-stage ALU that meets a reserved write on its bank is still granted when the bank's
-// one-entry write buffer will be free, and the buffer drains in the next cycle the port is idle.
+// Fixed-latency pipelines reserve their write slot at issue and always win it. A variable writer
+// asks for its slot a cycle before its announce and gets either the port or, behind a reserved
+// write, the bank's one-entry write buffer, which drains in the next cycle the port is idle.
 // The v0 shadow takes every write of v0 in the write cycle and shows it from the next one.
 module bv_vrf
   import bv_pkg::*;
@@ -33,8 +32,11 @@ module bv_vrf
     output logic    [NumUnits-1:0][NumOperands-1:0]           rd_gnt_o,
     output logic    [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] rd_data_o,
     // Writes
+    input  wr_ann_t [NumUnits-1:0]                            wr_req_i,
+    output logic    [NumUnits-1:0]                            wr_req_gnt_o,
     input  wr_ann_t [NumUnits-1:0]                            wr_ann_i,
     output logic    [NumUnits-1:0]                            wr_gnt_o,
+    output wr_ann_t [NumUnits-1:0]                            wr_early_o,
     input  wr_ann_t [NumUnits-1:0]                            wr_fix_i,
     input  logic    [NumUnits-1:0]                            wr_fix_full_i,
     input  logic    [NumUnits-1:0][       Dlen-1:0]           wr_data_i,
@@ -162,6 +164,7 @@ module bv_vrf
   logic [NumBanks-1:0][SeqEgW-1:0]       wbuf_eg_q;
   logic [NumBanks-1:0][ Lanes-1:0][63:0] wbuf_data_q;
   logic [NumBanks-1:0][ Lanes-1:0][ 7:0] wbuf_be_q;
+  logic [NumUnits-1:0]                   early_q;
 
   // Read data with the buffered and arriving writes laid over it, oldest first. The bank itself
   // forwards only its port write, so a held write must be visible here too.
@@ -235,7 +238,11 @@ module bv_vrf
   end
 
   // Write-slot reservations: bit i of a bank holds the write cycle i + 1 ahead
-  logic [NumBanks-1:0] bank_second_free;
+  logic [NumBanks-1:0]                 bank_alu_take;
+  logic [NumBanks-1:0]                 bclaim_q;
+  logic [NumBanks-1:0]                 pre_valid_q;
+  logic [NumBanks-1:0]                 pre_buf_q;
+  logic [NumBanks-1:0][     UnitW-1:0] pre_unit_q;
   logic [NumBanks-1:0][MaxLatency-1:0] resv_q;
   logic [NumBanks-1:0][MaxLatency-1:0] resv_d;
 
@@ -245,14 +252,13 @@ module bv_vrf
     end
     for (int u = 0; u < NumUnits; u++) begin
       resv_gnt_o[u] = 1'b0;
-      if (resv_valid_i[u] && (latency_of(u) != 0)) begin
+      // A one-stage pipeline reserves a cycle before its announce, beside the variable writers
+      if (resv_valid_i[u] && (latency_of(u) == 1)) begin
+        resv_gnt_o[u] = bank_alu_take[bank_of(resv_eg_i[u])];
+      end
+      if (resv_valid_i[u] && (latency_of(u) >= 2)) begin
         resv_gnt_o[u] = !resv_q[bank_of(resv_eg_i[u])][latency_of(u)-1];
-        // A one-cycle pipeline decides in its announce cycle, like a variable writer, so it
-        // may take the write buffer behind a reserved write
-        if (latency_of(u) == 1) begin
-          resv_gnt_o[u] = resv_gnt_o[u] || bank_second_free[bank_of(resv_eg_i[u])];
-        end
-        if (resv_gnt_o[u] && (latency_of(u) >= 2)) begin
+        if (resv_gnt_o[u]) begin
           resv_d[bank_of(resv_eg_i[u])][latency_of(u)-2] = 1'b1;
         end
       end
@@ -267,17 +273,37 @@ module bv_vrf
     end
   end
 
-  // Write-slot grant in the announce cycle. The first slot goes to the port (or to the buffer
-  // when it is draining) and the second slot always goes to the buffer.
+  // Write slots of each bank. A variable writer requests in cycle N - 1 and announces in N from
+  // a register, and its data comes in N + 1. The one-stage ALU reserves in N - 1 in the same
+  // way, ahead of the requests. The first of them takes the port of N + 1 unless a longer fixed
+  // pipeline holds it, and the second takes the buffer when the buffer is sure to be empty then.
+  // Announces that were not requested a cycle earlier are granted in their own cycle from what
+  // is left.
   for (genvar b = 0; b < NumBanks; b++) begin : g_wr_bank
     logic [NumUnits-1:0]           fix_hit;
     logic [NumUnits-1:0]           fix_long;
     logic [NumUnits-1:0]           fix_short;
-    logic                          fix_two;
+    logic                          alu_hit;
+    logic                          long_hit;
+    logic                          buf_sure;
+    logic                          alu_take;
+    logic                          bclaim_d;
+    logic [NumUnits-1:0]           req_hit;
+    logic [NumUnits-1:0]           req_win;
+    logic [NumUnits-1:0][TagW-1:0] slot_tag;
+    logic                          buf_next;
+    logic                          req_port_ok;
+    logic                          req_buf_ok;
+    logic                          req_take;
+    logic [   UnitW-1:0]           req_unit;
+    logic                          pre_hit;
     logic [NumUnits-1:0]           var_req;
     logic [NumUnits-1:0]           var_win;
     logic [NumUnits-1:0][TagW-1:0] var_tag;
     logic                          lsu_hit;
+    logic                          first_busy;
+    logic                          second_busy;
+    logic                          var_ok;
     logic                          take;
     logic [   UnitW-1:0]           take_unit;
     logic [  SeqEgW-1:0]           take_eg;
@@ -296,24 +322,89 @@ module bv_vrf
       assign fix_hit[u] = wr_fix_i[u].valid && (bank_of(wr_fix_i[u].eg) == bank_t'(b));
       assign fix_long[u] = fix_hit[u] && (latency_of(u) >= 2);
       assign fix_short[u] = fix_hit[u] && (latency_of(u) == 1);
-      assign var_req[u] = (u != int'(UnitLsu)) && wr_ann_i[u].valid && !wr_fix_i[u].valid &&
-          (bank_of(
+      assign req_hit[u] = wr_req_i[u].valid && (bank_of(wr_req_i[u].eg) == bank_t'(b));
+      assign slot_tag[u] = wr_req_i[u].tag;
+      assign var_req[u] = (u != int'(UnitLsu)) && wr_ann_i[u].valid && !early_q[u] &&
+          !wr_fix_i[u].valid && (bank_of(
           wr_ann_i[u].eg
       ) == bank_t'(b));
       assign var_tag[u] = wr_ann_i[u].tag;
     end
 
-    assign lsu_hit = wr_ann_i[UnitLsu].valid && (bank_of(wr_ann_i[UnitLsu].eg) == bank_t'(b));
-    assign fix_two = (fix_long != '0) && (fix_short != '0);
+    // Requests for the slot two cycles ahead
+    bv_age_arb #(
+        .N   (NumUnits),
+        .TagW(TagW)
+    ) u_req_arb (
+        .req_i (req_hit),
+        .tag_i (slot_tag),
+        .head_i(head_tag_i),
+        .gnt_o (req_win)
+    );
+
+    always_comb begin
+      req_unit = '0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (req_win[u]) begin
+          req_unit = UnitW'(u);
+        end
+      end
+    end
+
+    always_comb begin
+      alu_hit = 1'b0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (resv_valid_i[u] && (latency_of(u) == 1) && (bank_of(resv_eg_i[u]) == bank_t'(b))) begin
+          alu_hit = 1'b1;
+        end
+      end
+    end
+
+    // The buffer of N + 1 is free if it holds nothing in N and nothing was given the buffer of
+    // N. An unrequested announce in this cycle may not take the buffer of N if we give away the
+    // buffer of N + 1.
+    assign buf_next    = wbuf_valid_q[b] ? wq_valid_q[b] : wq2_valid_q[b];
+    assign long_hit    = resv_q[b][1];
+    assign buf_sure    = !buf_next && !bclaim_q[b];
+    assign alu_take    = alu_hit && (!long_hit || buf_sure);
+    assign req_port_ok = !long_hit && !alu_hit;
+    assign req_buf_ok  = (long_hit != alu_hit) && buf_sure;
+    assign req_take    = (req_hit != '0) && (req_port_ok || req_buf_ok);
+    assign bclaim_d    = (alu_take && long_hit) || (req_take && !req_port_ok);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pre_valid_q[b] <= 1'b0;
+        pre_buf_q[b]   <= 1'b0;
+        pre_unit_q[b]  <= '0;
+        bclaim_q[b]    <= 1'b0;
+      end else begin
+        bclaim_q[b]    <= bclaim_d;
+        pre_valid_q[b] <= req_take;
+        pre_buf_q[b]   <= !req_port_ok;
+        pre_unit_q[b]  <= req_unit;
+      end
+    end
+
+    assign pre_hit = pre_valid_q[b] && wr_ann_i[pre_unit_q[b]].valid;
+    assign lsu_hit = wr_ann_i[UnitLsu].valid && !early_q[UnitLsu] && (bank_of(
+        wr_ann_i[UnitLsu].eg
+    ) == bank_t'(b));
+
+    // Writes of N + 1 that were reserved, at most two
+    assign first_busy = (fix_hit != '0) || pre_hit;
+    assign second_busy = ((fix_long != '0) && (pre_hit || (fix_short != '0))) ||
+        (pre_hit && (fix_short != '0));
 
     // The buffer is empty next cycle unless a write lands on top of a draining or filling one
     assign second_free = !(wq_valid_q[b] && (wq2_valid_q[b] || wbuf_valid_q[b]));
+    assign var_ok = !first_busy || (!second_busy && second_free && !bclaim_d);
 
     bv_age_arb #(
         .N   (NumUnits),
         .TagW(TagW)
     ) u_wr_arb (
-        .req_i (var_req & {NumUnits{((fix_hit == '0) || (!fix_two && second_free)) && !lsu_hit}}),
+        .req_i (var_req & {NumUnits{var_ok && !lsu_hit}}),
         .tag_i (var_tag),
         .head_i(head_tag_i),
         .gnt_o (var_win)
@@ -330,22 +421,39 @@ module bv_vrf
           var_eg   = wr_ann_i[u].eg;
         end
       end
-      if (lsu_hit) begin
+      if (lsu_hit && var_ok) begin
         var_take = 1'b1;
         var_unit = UnitW'(UnitLsu);
         var_eg   = wr_ann_i[UnitLsu].eg;
       end
 
-      take       = var_take;
-      take_unit  = var_unit;
-      take_eg    = var_eg;
+      take       = 1'b0;
+      take_unit  = '0;
+      take_eg    = '0;
       take2      = 1'b0;
       take2_unit = '0;
       take2_eg   = '0;
-      // A reserved write takes the port and a one-cycle pipeline meeting it takes the buffer
+      for (int u = 0; u < NumUnits; u++) begin
+        if (fix_long[u]) begin
+          take      = 1'b1;
+          take_unit = UnitW'(u);
+          take_eg   = wr_fix_i[u].eg;
+        end
+      end
+      if (pre_hit) begin
+        if (take) begin
+          take2      = 1'b1;
+          take2_unit = pre_unit_q[b];
+          take2_eg   = wr_ann_i[pre_unit_q[b]].eg;
+        end else begin
+          take      = 1'b1;
+          take_unit = pre_unit_q[b];
+          take_eg   = wr_ann_i[pre_unit_q[b]].eg;
+        end
+      end
       for (int u = 0; u < NumUnits; u++) begin
         if (fix_short[u]) begin
-          if (fix_two) begin
+          if (take) begin
             take2      = 1'b1;
             take2_unit = UnitW'(u);
             take2_eg   = wr_fix_i[u].eg;
@@ -356,17 +464,16 @@ module bv_vrf
           end
         end
       end
-      for (int u = 0; u < NumUnits; u++) begin
-        if (fix_long[u]) begin
+      if (var_take) begin
+        if (take) begin
+          take2      = 1'b1;
+          take2_unit = var_unit;
+          take2_eg   = var_eg;
+        end else begin
           take      = 1'b1;
-          take_unit = UnitW'(u);
-          take_eg   = wr_fix_i[u].eg;
+          take_unit = var_unit;
+          take_eg   = var_eg;
         end
-      end
-      if ((fix_hit != '0) && !fix_two && var_take && second_free) begin
-        take2      = 1'b1;
-        take2_unit = var_unit;
-        take2_eg   = var_eg;
       end
     end
 
@@ -424,36 +531,54 @@ module bv_vrf
 
   end
 
-  logic [NumBanks-1:0]            bank_take;
-  logic [NumBanks-1:0]            bank_fix;
-  logic [NumBanks-1:0][UnitW-1:0] bank_take_unit;
-  logic [NumBanks-1:0]            bank_take2;
-  logic [NumBanks-1:0][UnitW-1:0] bank_take2_unit;
-  logic [NumBanks-1:0]            bank_fix_two;
+  logic [NumBanks-1:0]               bank_take;
+  logic [NumBanks-1:0][   UnitW-1:0] bank_take_unit;
+  logic [NumBanks-1:0]               bank_take2;
+  logic [NumBanks-1:0][   UnitW-1:0] bank_take2_unit;
+  logic [NumBanks-1:0]               bank_var_ok;
+  logic [NumBanks-1:0]               bank_req_take;
+  logic [NumBanks-1:0][NumUnits-1:0] bank_req_win;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_take
-    assign bank_take[b]        = g_wr_bank[b].take;
-    assign bank_fix[b]         = (g_wr_bank[b].fix_hit != '0);
-    assign bank_take_unit[b]   = g_wr_bank[b].take_unit;
-    assign bank_take2[b]       = g_wr_bank[b].take2;
-    assign bank_take2_unit[b]  = g_wr_bank[b].take2_unit;
-    assign bank_second_free[b] = g_wr_bank[b].second_free;
-    assign bank_fix_two[b]     = g_wr_bank[b].fix_two;
+    assign bank_take[b]       = g_wr_bank[b].take;
+    assign bank_take_unit[b]  = g_wr_bank[b].take_unit;
+    assign bank_take2[b]      = g_wr_bank[b].take2;
+    assign bank_take2_unit[b] = g_wr_bank[b].take2_unit;
+    assign bank_alu_take[b]   = g_wr_bank[b].alu_take;
+    assign bank_var_ok[b]     = g_wr_bank[b].var_ok;
+    assign bank_req_take[b]   = g_wr_bank[b].req_take;
+    assign bank_req_win[b]    = g_wr_bank[b].req_win;
   end
 
-  // The LSU grant looks only at fixed writes, so the scoreboard can count an LSU announce as
-  // written without a path through the other variable writers
+  // Grants. A requested write is granted for the announce of the next cycle, and that announce
+  // is then granted already. The LSU's own grant looks only at the reserved writes, not at the
+  // other variable writers.
   bank_t [NumUnits-1:0] ann_bank;
+  bank_t [NumUnits-1:0] slot_bank;
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_wr_gnt
     assign ann_bank[u] = bank_of(wr_ann_i[u].eg);
+    assign slot_bank[u] = bank_of(wr_req_i[u].eg);
+    assign wr_req_gnt_o[u] = wr_req_i[u].valid && bank_req_take[slot_bank[u]] &&
+        bank_req_win[slot_bank[u]][u];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        early_q[u] <= 1'b0;
+        wr_early_o[u] <= '0;
+      end else begin
+        early_q[u] <= wr_req_gnt_o[u];
+        wr_early_o[u] <= wr_req_i[u];
+        wr_early_o[u].valid <= wr_req_gnt_o[u];
+      end
+    end
+
     if (u == int'(UnitLsu)) begin : g_lsu
-      assign wr_gnt_o[u] = wr_ann_i[u].valid && (!bank_fix[ann_bank[u]] ||
-          (!bank_fix_two[ann_bank[u]] && bank_second_free[ann_bank[u]]));
+      assign wr_gnt_o[u] = wr_ann_i[u].valid && (early_q[u] || bank_var_ok[ann_bank[u]]);
     end else begin : g_var
-      assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid &&
-          ((bank_take[ann_bank[u]] && (bank_take_unit[ann_bank[u]] == UnitW'(u))) ||
-           (bank_take2[ann_bank[u]] && (bank_take2_unit[ann_bank[u]] == UnitW'(u))));
+      assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid && (early_q[u] ||
+          (bank_take[ann_bank[u]] && (bank_take_unit[ann_bank[u]] == UnitW'(u))) ||
+          (bank_take2[ann_bank[u]] && (bank_take2_unit[ann_bank[u]] == UnitW'(u))));
     end
   end
 
@@ -502,17 +627,19 @@ module bv_vrf
     ) && $onehot0(
         g_wr_bank[b].fix_short
     ));
-    // A second fixed write finds the buffer free
-    a_fix_two_room :
+    // A second write finds the buffer free
+    a_second_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_wr_bank[b].fix_two |-> g_wr_bank[b].second_free);
-    // At most one write waits for the port
-    a_buf_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wq2_valid_q[b] |-> wq_valid_q[b] &&
-        !wbuf_valid_q[b]);
-    a_second_units :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wq2_valid_q[b] |-> wq2_unit_q[b] !=
-        wq_unit_q[b]);
+      g_wr_bank[b].take2 |-> g_wr_bank[b].second_free);
+    // A write granted the port never meets a fixed pipeline there
+    a_pre_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_wr_bank[b].pre_hit && !pre_buf_q[b] |-> (g_wr_bank[b].fix_long == '0));
+    a_two_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        {(g_wr_bank[b].fix_long != '0), g_wr_bank[b].pre_hit, (g_wr_bank[b].fix_short != '0),
+         g_wr_bank[b].var_take}
+    ) <= 2);
   end
   for (genvar u = 0; u < NumUnits; u++) begin : g_sva_unit
     // A fixed announce follows a granted reservation of the same bank
@@ -526,6 +653,16 @@ module bv_vrf
       a_no_fix :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_fix_i[u].valid);
     end
+    // The announce after a granted request names the bank that was granted, and a unit with a
+    // granted announce in flight does not request a second slot for the same cycle
+    a_early_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_early_o[u].valid && wr_ann_i[u].valid |-> (wr_ann_i[u] == wr_early_o[u]) &&
+        pre_valid_q[ann_bank[u]] && (pre_unit_q[ann_bank[u]] == UnitW'(u)));
+    a_early_not_fix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(early_q[u] && wr_fix_i[u].valid));
+    a_req_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(wr_req_i[u].valid));
     // A unit has at most one write in flight per cycle
     a_ann_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

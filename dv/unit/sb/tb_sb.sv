@@ -22,6 +22,7 @@ module tb_sb;
   bv_sb_rd_prog_t [NumUnits-1:0] rd_prog;
   bv_vrf_wr_ann_t [NumUnits-1:0] wr_ann;
   logic           [NumUnits-1:0] wr_gnt;
+  bv_vrf_wr_ann_t [NumUnits-1:0] wr_early;
   bv_vrf_wr_ann_t [NumUnits-1:0] fix_ann;
   bv_sb_fin_t     [NumUnits-1:0] fin;
 
@@ -42,6 +43,7 @@ module tb_sb;
       .rd_prog_i   (rd_prog),
       .wr_ann_i    (wr_ann),
       .wr_gnt_i    (wr_gnt),
+      .wr_early_i  (wr_early),
       .fix_ann_i   (fix_ann),
       .fin_i       (fin)
   );
@@ -138,9 +140,8 @@ module tb_sb;
   // v0 still owed by each tag as seen in the previous cycle, for the LSU's masked reads
   bit v0_prev[16];
 
-  // Expected answer, with this cycle's announces counted as written except for v0
-  function automatic bit expect_ok(int u, bv_sb_query_t q, bit [63:0] byp[16],
-                                   bit [63:0] byp_lsu[16]);
+  // Expected answer, with this cycle's registered announces counted as written except for v0
+  function automatic bit expect_ok(int u, bv_sb_query_t q, bit [63:0] byp[16]);
     int qa = age(q.tag);
     bit res = 1'b1;
     int egs[NumOperands];
@@ -151,7 +152,6 @@ module tb_sb;
       bit [63:0] pend;
       if (!model[t].live || t == q.tag || age(t) >= qa) continue;
       pend = model[t].wr_pend & ~byp[t];
-      if (u != int'(UnitLsu)) pend = pend & ~byp_lsu[t];
       for (int s = 0; s < NumOperands; s++) begin
         if (q.rd_use[s] && pend[egs[s]]) res = 1'b0;
       end
@@ -190,7 +190,6 @@ module tb_sb;
   endfunction
 
   bit [63:0] byp[16];
-  bit [63:0] byp_lsu[16];
 
   initial begin
     int seed = 7;
@@ -203,6 +202,7 @@ module tb_sb;
     rd_prog = '0;
     wr_ann = '0;
     wr_gnt = '0;
+    wr_early = '0;
     fix_ann = '0;
     fin = '0;
     head_tag = '0;
@@ -218,11 +218,11 @@ module tb_sb;
       rd_prog = '0;
       wr_ann = '0;
       wr_gnt = '0;
+      wr_early = '0;
       fix_ann = '0;
       fin = '0;
       for (int t = 0; t < 16; t++) begin
         byp[t] = '0;
-        byp_lsu[t] = '0;
       end
       just_disp = -1;
 
@@ -283,13 +283,12 @@ module tb_sb;
             wr_ann[u].tag = 4'(t);
             wr_ann[u].eg = 7'(eg);
             wr_gnt[u] = ($urandom % 3 != 0);
+            if (wr_gnt[u] && ($urandom % 2 == 0)) wr_early[u] = wr_ann[u];
           end
-          if (model[t].ordered && (fixed || wr_gnt[u])) begin
+          // Granted announces that were not requested a cycle ahead count only from the next
+          if (model[t].ordered && (fixed || wr_early[u].valid)) begin
             for (int p = 0; p <= eg; p++) begin
-              if (model[t].wr_pend[p]) begin
-                if (fixed) byp[t][p] = 1;
-                else if (u == int'(UnitLsu)) byp_lsu[t][p] = 1;
-              end
+              if (model[t].wr_pend[p]) byp[t][p] = 1;
             end
           end
         end else if (action < 6) begin
@@ -340,8 +339,9 @@ module tb_sb;
           if (kill[fin[u].tag]) fin[u] = '0;
           if (kill[rd_prog[u].tag]) rd_prog[u] = '0;
           if (kill[wr_ann[u].tag]) begin
-            wr_ann[u] = '0;
-            wr_gnt[u] = 0;
+            wr_ann[u]   = '0;
+            wr_gnt[u]   = 0;
+            wr_early[u] = '0;
           end
           if (kill[fix_ann[u].tag]) fix_ann[u] = '0;
           if (kill[query[u].tag]) query[u] = '0;
@@ -351,7 +351,7 @@ module tb_sb;
       // Check the answers of this cycle
       #1;
       for (int u = 0; u < NumUnits; u++) begin
-        automatic bit exp = expect_ok(u, query[u], byp, byp_lsu);
+        automatic bit exp = expect_ok(u, query[u], byp);
         if (ok[u] !== exp) begin
           n_fail++;
           if (n_fail < 20) begin
