@@ -1,8 +1,10 @@
 // Read front of a pipelined unit's sequencer.
 // The front takes one micro-op at a time and walks its steps in order, one step per cycle. For
 // each step it asks the scoreboard, requests the operand EGs that are still missing, and hands
-// the step to the operand buffer once every read is granted. It also reports read progress and
-// stops an aborted instruction at the next step where a stop leaves whole EGs behind.
+// the step to the operand buffer once every read is granted. The question leaves a register, so
+// we form the question of the next cycle from the state the front is about to take. The front
+// also reports read progress and stops an aborted instruction at the next step where a stop
+// leaves whole EGs behind.
 module bv_seq_front
   import bv_pkg::*;
   import bv_seq_pkg::*;
@@ -112,6 +114,66 @@ module bv_seq_front
     return egs;
   endfunction
 
+  // Question of a step in a given front state. After a refused question for several operands we
+  // ask for one of them alone (without the write check), so an operand that does not wait on a
+  // producer is read ahead and the chained one needs a single bank when its producer announces.
+  function automatic query_t form_query(uop_t uop, step_idx_t step, step_idx_t first_step,
+                                        step_idx_t last_step, logic [NumOperands-1:0] granted,
+                                        logic partial_flag, logic [1:0] rotate);
+    query_t                      q;
+    step_egs_t                   step_egs;
+    logic      [            3:0] step_elems_log;
+    /* verilator lint_off UNUSEDSIGNAL */
+    elem_t                       step_elem0;  // offsets inside an EG only
+    elem_t                       step_elem_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                        step_mask_first;
+    logic                        step_writes;
+    logic      [NumOperands-1:0] step_need;
+    logic      [NumOperands-1:0] step_missing;
+    logic      [NumOperands-1:0] step_single;
+    logic                        step_partial;
+    logic      [NumOperands-1:0] step_ask;
+    step_elems_log = 4'(DlenLog) - work_log_of(uop);
+    step_egs = egs_of(uop, step, step_elems_log);
+    step_elem0 = elem_t'(step) << step_elems_log;
+    step_elem_next = (elem_t'(step) + 1'b1) << step_elems_log;
+    step_mask_first = uop.dst_mask && ((step == first_step) || (step_elem0[DlenLog-1:0] == '0));
+    step_writes = 1'b1;
+    if (uop.dst_mask) begin
+      step_writes = (step == last_step) || (step_elem_next[DlenLog-1:0] == '0);
+    end else if (uop.vs2_wide && !uop.dst_wide) begin
+      step_writes = (step == last_step) || step[0];
+    end
+    step_need[OpndVs1] = uop.use_vs1;
+    step_need[OpndVs2] = uop.use_vs2;
+    step_need[OpndVd] = uop.use_vd && (!uop.dst_mask || step_mask_first);
+    step_missing = step_need & ~granted;
+    step_single = '0;
+    for (int k = NumOperands - 1; k >= 0; k--) begin
+      logic [2:0] slot;
+      slot = 3'(rotate) + 3'(k);
+      if (slot >= 3'(NumOperands)) begin
+        slot = slot - 3'(NumOperands);
+      end
+      if (step_missing[slot[1:0]]) begin
+        step_single = '0;
+        step_single[slot[1:0]] = 1'b1;
+      end
+    end
+    step_partial = partial_flag && ((step_missing & (step_missing - 1'b1)) != '0);
+    step_ask = step_partial ? step_single : step_missing;
+    q = '0;
+    q.tag = uop.tag;
+    q.rd_use = {uop.use_v0 && !step_partial, step_ask};
+    q.eg_vs1 = step_egs.vs1;
+    q.eg_vs2 = step_egs.vs2;
+    q.eg_vd_rd = step_egs.vd;
+    q.wr_use = step_writes && !step_partial;
+    q.eg_wr = step_egs.vd;
+    return q;
+  endfunction
+
   assign wide      = cur_uop_q.dst_wide | cur_uop_q.vs2_wide;
   assign narrow    = cur_uop_q.vs2_wide && !cur_uop_q.dst_wide;
   assign mask_dst  = cur_uop_q.dst_mask;
@@ -168,9 +230,7 @@ module bv_seq_front
   assign killed        = kill_i[cur_uop_q.tag];
   assign term          = empty_q || stop_hit;
 
-  // Query and reads. After a refused query for several operands we ask for one of them alone
-  // (without the write check) in the next cycle, so an operand that does not wait on a producer
-  // is read ahead and the chained one needs a single bank when its producer announces.
+  // Question and reads
   logic [NumOperands-1:0] missing;
   logic [NumOperands-1:0] single;
   logic [NumOperands-1:0] ask_rd;
@@ -202,27 +262,21 @@ module bv_seq_front
   assign partial = partial_q && ((missing & (missing - 1'b1)) != '0);
   assign ask_rd  = partial ? single : missing;
 
-  always_comb begin
-    sb_query_o          = '0;
-    sb_query_o.valid    = asking;
-    sb_query_o.tag      = cur_uop_q.tag;
-    sb_query_o.rd_use   = {cur_uop_q.use_v0 && !partial, ask_rd};
-    sb_query_o.eg_vs1   = egs.vs1;
-    sb_query_o.eg_vs2   = egs.vs2;
-    sb_query_o.eg_vd_rd = egs.vd;
-    sb_query_o.wr_use   = writes && !partial;
-    sb_query_o.eg_wr    = egs.vd;
-  end
+  // The registered question holds what the front asks in this cycle. A step that is killed,
+  // stopped or has no buffer room sends no read, whatever the answer.
+  query_t query_q;
+
+  assign sb_query_o = query_q;
 
   always_comb begin
     for (int s = 0; s < NumOperands; s++) begin
       rd_req_o[s]       = '0;
-      rd_req_o[s].valid = asking && sb_ok_i && ask_rd[s];
-      rd_req_o[s].tag   = cur_uop_q.tag;
+      rd_req_o[s].valid = asking && sb_ok_i && query_q.rd_use[s];
+      rd_req_o[s].tag   = query_q.tag;
     end
-    rd_req_o[OpndVs1].eg = egs.vs1;
-    rd_req_o[OpndVs2].eg = egs.vs2;
-    rd_req_o[OpndVd].eg  = egs.vd;
+    rd_req_o[OpndVs1].eg = query_q.eg_vs1;
+    rd_req_o[OpndVs2].eg = query_q.eg_vs2;
+    rd_req_o[OpndVd].eg  = query_q.eg_vd_rd;
   end
 
   assign all_granted = ((missing & ~(rd_gnt_i &{NumOperands{sb_ok_i}})) == '0);
@@ -329,6 +383,58 @@ module bv_seq_front
     if (load) begin
       cur_uop_q   <= uop_i;
       cur_class_q <= class_i;
+    end
+  end
+
+  // Question of the next cycle, from the state the front takes at this edge
+  logic                        next_valid;
+  uop_t                        next_uop;
+  step_idx_t                   next_step;
+  step_idx_t                   next_first;
+  step_idx_t                   next_last;
+  logic                        next_empty;
+  logic      [NumOperands-1:0] next_granted;
+  logic                        next_partial;
+  logic      [            1:0] next_rotate;
+  query_t                      next_query;
+
+  always_comb begin
+    next_valid   = cur_valid_q && !finish;
+    next_uop     = cur_uop_q;
+    next_step    = (step_done && !finish) ? step_q + 1'b1 : step_q;
+    next_first   = first_step_q;
+    next_last    = last_step_q;
+    next_empty   = empty_q;
+    next_granted = '0;
+    if (!step_done && !finish && asking && sb_ok_i) begin
+      next_granted = granted_q | (rd_gnt_i & ask_rd);
+    end else if (!step_done && !finish) begin
+      next_granted = granted_q;
+    end
+    if (load) begin
+      next_valid   = 1'b1;
+      next_uop     = uop_i;
+      next_step    = new_first;
+      next_first   = new_first;
+      next_last    = new_last;
+      next_empty   = new_empty;
+      next_granted = '0;
+    end
+    next_partial = asking && !partial && !sb_ok_i;
+    next_rotate  = rotate_q;
+    if (partial) begin
+      next_rotate = (rotate_q == 2'(NumOperands - 1)) ? '0 : rotate_q + 1'b1;
+    end
+    next_query = form_query(next_uop, next_step, next_first, next_last, next_granted, next_partial,
+                            next_rotate);
+    next_query.valid = next_valid && !next_empty;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_q <= '0;
+    end else begin
+      query_q <= next_query;
     end
   end
 
@@ -458,6 +564,13 @@ module bv_seq_front
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_query_o.valid |-> !$isunknown(
       sb_query_o
   ));
+  // The registered question is the one of the current step
+  a_query_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) asking |-> query_q.valid &&
+      (query_q.tag == cur_uop_q.tag) && (query_q.rd_use[NumOperands-1:0] == ask_rd) &&
+      (query_q.eg_vs1 == egs.vs1) && (query_q.eg_vs2 == egs.vs2) && (query_q.eg_wr == egs.vd) &&
+      (query_q.wr_use == (writes && !partial)) &&
+      (query_q.rd_use[NumOperands] == (cur_uop_q.use_v0 && !partial)));
   a_uop_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load && !new_empty |-> (new_uop.vl - 1'b1) >> new_elems_log < (1 << StepW));
