@@ -102,11 +102,14 @@ module bv_seq
   assign class_uop_o = queue_uop;
 
   // Read front
-  logic     buf_free;
-  logic     push;
-  bv_step_t push_step;
-  logic     abandon;
-  logic     front_idle;
+  logic                buf_free;
+  logic                push;
+  bv_step_t            push_step;
+  logic                abandon;
+  logic                front_idle;
+  logic                dropped_valid;
+  logic     [TagW-1:0] dropped_tag;
+  logic                buf_empty;
 
   bv_seq_front #(
       .Cfg     (Cfg),
@@ -115,27 +118,29 @@ module bv_seq
       .prog_t  (prog_t),
       .rd_req_t(rd_req_t)
   ) u_front (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .uop_valid_i (queue_valid),
-      .uop_ready_o (queue_ready),
-      .uop_i       (queue_uop),
-      .class_i     (class_i),
-      .kill_i      (kill_i),
-      .stop_valid_i(stop_valid),
-      .stop_tag_i  (stop_tag),
-      .sb_query_o  (sb_query_o),
-      .sb_ok_i     (sb_ok_i),
-      .sb_rd_prog_o(sb_rd_prog_o),
-      .fin_valid_i (sb_fin_o.valid),
-      .fin_tag_i   (sb_fin_o.tag),
-      .rd_req_o    (vrf_rd_req_o),
-      .rd_gnt_i    (vrf_rd_gnt_i),
-      .buf_free_i  (buf_free),
-      .push_o      (push),
-      .push_step_o (push_step),
-      .abandon_o   (abandon),
-      .idle_o      (front_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .uop_valid_i    (queue_valid),
+      .uop_ready_o    (queue_ready),
+      .uop_i          (queue_uop),
+      .class_i        (class_i),
+      .kill_i         (kill_i),
+      .stop_valid_i   (stop_valid),
+      .stop_tag_i     (stop_tag),
+      .dropped_valid_i(dropped_valid),
+      .dropped_tag_i  (dropped_tag),
+      .sb_query_o     (sb_query_o),
+      .sb_ok_i        (sb_ok_i),
+      .sb_rd_prog_o   (sb_rd_prog_o),
+      .fin_valid_i    (sb_fin_o.valid),
+      .fin_tag_i      (sb_fin_o.tag),
+      .rd_req_o       (vrf_rd_req_o),
+      .rd_gnt_i       (vrf_rd_gnt_i),
+      .buf_free_i     (buf_free),
+      .push_o         (push),
+      .push_step_o    (push_step),
+      .abandon_o      (abandon),
+      .idle_o         (front_idle)
   );
 
   // Operand buffer
@@ -149,7 +154,6 @@ module bv_seq
   logic                  next_ready;
   bv_step_t              next_step;
   logic     [Dlen/8-1:0] next_be;
-  logic                  buf_empty;
 
   bv_opnd_buf #(
       .Cfg   (Cfg),
@@ -193,42 +197,45 @@ module bv_seq
       .Latency (Latency),
       .HasIter (HasIter)
   ) u_back (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .kill_i      (kill_i),
-      .stop_valid_i(stop_valid),
-      .stop_tag_i  (stop_tag),
-      .head_valid_i(head_valid),
-      .head_dead_i (head_dead),
-      .head_step_i (head_step),
-      .head_opnd_i (head_opnd),
-      .head_be_i   (head_be),
-      .head_vd_i   (head_vd),
-      .pop_o       (pop),
-      .next_ready_i(next_ready),
-      .next_step_i (next_step),
-      .next_be_i   (next_be),
-      .resv_valid_o(resv_valid_o),
-      .resv_eg_o   (resv_eg_o),
-      .resv_gnt_i  (resv_gnt_i),
-      .pipe_ctl_o  (pipe_ctl_o),
-      .pipe_opnd_o (pipe_opnd_o),
-      .pipe_res_i  (pipe_res_i),
-      .iter_ctl_o  (iter_ctl_o),
-      .iter_opnd_o (iter_opnd_o),
-      .iter_kill_o (iter_kill_o),
-      .iter_ready_i(iter_ready_i),
-      .iter_res_i  (iter_res_i),
-      .wr_fix_o    (vrf_wr_fix_o),
-      .wr_full_o   (vrf_wr_full_o),
-      .wr_req_o    (vrf_wr_req_o),
-      .wr_req_gnt_i(vrf_wr_req_gnt_i),
-      .wr_ann_o    (vrf_wr_ann_o),
-      .wr_data_o   (vrf_wr_data_o),
-      .wr_be_o     (vrf_wr_be_o),
-      .done_o      (done_o),
-      .fin_o       (sb_fin_o),
-      .idle_o      (back_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill_i),
+      .stop_valid_i   (stop_valid),
+      .stop_tag_i     (stop_tag),
+      .drained_i      (front_idle && buf_empty),
+      .dropped_valid_o(dropped_valid),
+      .dropped_tag_o  (dropped_tag),
+      .head_valid_i   (head_valid),
+      .head_dead_i    (head_dead),
+      .head_step_i    (head_step),
+      .head_opnd_i    (head_opnd),
+      .head_be_i      (head_be),
+      .head_vd_i      (head_vd),
+      .pop_o          (pop),
+      .next_ready_i   (next_ready),
+      .next_step_i    (next_step),
+      .next_be_i      (next_be),
+      .resv_valid_o   (resv_valid_o),
+      .resv_eg_o      (resv_eg_o),
+      .resv_gnt_i     (resv_gnt_i),
+      .pipe_ctl_o     (pipe_ctl_o),
+      .pipe_opnd_o    (pipe_opnd_o),
+      .pipe_res_i     (pipe_res_i),
+      .iter_ctl_o     (iter_ctl_o),
+      .iter_opnd_o    (iter_opnd_o),
+      .iter_kill_o    (iter_kill_o),
+      .iter_ready_i   (iter_ready_i),
+      .iter_res_i     (iter_res_i),
+      .wr_fix_o       (vrf_wr_fix_o),
+      .wr_full_o      (vrf_wr_full_o),
+      .wr_req_o       (vrf_wr_req_o),
+      .wr_req_gnt_i   (vrf_wr_req_gnt_i),
+      .wr_ann_o       (vrf_wr_ann_o),
+      .wr_data_o      (vrf_wr_data_o),
+      .wr_be_o        (vrf_wr_be_o),
+      .done_o         (done_o),
+      .fin_o          (sb_fin_o),
+      .idle_o         (back_idle)
   );
 
   assign idle_o = queue_empty && front_idle && buf_empty && back_idle;

@@ -29,6 +29,9 @@ module bv_seq_back
     input  logic    [Cfg.Window-1:0] kill_i,
     input  logic                     stop_valid_i,
     input  logic    [      TagW-1:0] stop_tag_i,
+    input  logic                     drained_i,
+    output logic                     dropped_valid_o,
+    output logic    [      TagW-1:0] dropped_tag_o,
     // Operand buffer head
     input  logic                     head_valid_i,
     input  logic                     head_dead_i,
@@ -227,7 +230,9 @@ module bv_seq_back
       drop_valid_q <= 1'b0;
       drop_tag_q   <= '0;
     end else begin
-      if (head_live && drop_valid_q && (drop_tag_q != head_step_i.tag)) begin
+      // No step of the stopped tag is left once another tag reaches the head or the front and
+      // the buffer are empty. Clearing then keeps a later owner of the tag from being dropped.
+      if ((head_live && drop_valid_q && (drop_tag_q != head_step_i.tag)) || drained_i) begin
         drop_valid_q <= 1'b0;
       end
       if (issue_pipe && issue_step.intr) begin
@@ -240,6 +245,9 @@ module bv_seq_back
       end
     end
   end
+
+  assign dropped_valid_o = drop_valid_q;
+  assign dropped_tag_o   = drop_tag_q;
 
   always_comb begin
     pipe_ctl_o       = issue_step.ctl;

@@ -28,6 +28,8 @@ module bv_seq_front
     input  logic         [ Cfg.Window-1:0] kill_i,
     input  logic                           stop_valid_i,
     input  logic         [       TagW-1:0] stop_tag_i,
+    input  logic                           dropped_valid_i,
+    input  logic         [       TagW-1:0] dropped_tag_i,
     // Scoreboard
     output query_t                         sb_query_o,
     input  logic                           sb_ok_i,
@@ -224,11 +226,14 @@ module bv_seq_front
 
   assign need[OpndVs1] = cur_uop_q.use_vs1;
   assign need[OpndVs2] = cur_uop_q.use_vs2;
-  assign need[OpndVd]  = cur_uop_q.use_vd && (!mask_dst || mask_first);
+  assign need[OpndVd] = cur_uop_q.use_vd && (!mask_dst || mask_first);
 
-  assign stop_hit      = stop_valid_i && (stop_tag_i == cur_uop_q.tag) && boundary;
-  assign killed        = kill_i[cur_uop_q.tag];
-  assign term          = empty_q || stop_hit;
+  assign stop_hit = stop_valid_i && (stop_tag_i == cur_uop_q.tag) && boundary;
+  // Once the back end has stopped the instruction and reported it, commit drops the abort and
+  // the tag loses its write permission, so steps still here could never be answered. We drop
+  // them as if killed.
+  assign killed = kill_i[cur_uop_q.tag] || (dropped_valid_i && (dropped_tag_i == cur_uop_q.tag));
+  assign term = empty_q || stop_hit;
 
   // Question and reads
   logic [NumOperands-1:0] missing;
