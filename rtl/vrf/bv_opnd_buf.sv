@@ -288,6 +288,9 @@ module bv_opnd_buf
   )) && (head_valid_o || head_dead_o) && (head_be_o == $past(
       next_be_o
   )));
+  // An abandoned step never takes the operands of a queued one
+  a_abandon_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_i |-> !valid_q[tail_q]);
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o || head_dead_o);
 `endif

@@ -288,7 +288,9 @@ module bv_seq_front
   assign step_done   = cur_valid_q && !killed && buf_free_i &&
       (term || (sb_ok_i && !partial && all_granted));
   assign push_o = step_done;
-  assign abandon_o = cur_valid_q && (killed || (stop_hit && (granted_q != '0)));
+  // Only a step with reads granted has an entry at the tail. With the buffer full the tail is
+  // the head, whose operands must stay.
+  assign abandon_o = cur_valid_q && (granted_q != '0) && (killed || stop_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
