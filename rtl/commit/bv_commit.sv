@@ -171,7 +171,7 @@ module bv_commit
   // Commit decision
   logic abort_active;
   logic abort_start;
-  logic abort_waiting;
+  logic abort_waiting_d;
   logic abort_flush;
   logic abort_busy;
   logic rsp_free;
@@ -203,26 +203,34 @@ module bv_commit
   assign do_commit = cand_valid && !cand_fault && cand_safe && budget_ok && rsp_free &&
       (!abort_active || done_q[cand]);
 
-  // Kill set: everything younger than the candidate, and the candidate itself on a fault
-  logic [Window-1:0] younger;
+  // Kill set. A flush names the oldest tag it kills, the candidate on a fault and the tag behind
+  // it on an abort, and the kill vector holds every position from that tag to the youngest tag
+  // dispatched, the one dispatched in this cycle included. Positions past the tail hold no
+  // uncommitted tag and are left alone.
+  logic [Window-1:0] kill_fault;
+  logic [Window-1:0] kill_abort;
   logic [Window-1:0] kill_next;
+  ptr_t              used_ahead;
+  ptr_t              cand_age;
   tag_t              disp_tag;
 
-  assign disp_tag = disp_uop_i.tag;
+  assign disp_tag   = disp_uop_i.tag;
+  assign used_ahead = (tail_q - head_q) + PtrW'(disp_valid_i);
+  assign cand_age   = cm_q - head_q;
 
   always_comb begin
     for (int t = 0; t < Window; t++) begin
-      younger[t] = valid_q[t] && !committed_q[t] && (tag_t'(t) != cand);
-    end
-    if (disp_valid_i) begin
-      younger[disp_tag] = 1'b1;
-    end
-    kill_next = '0;
-    if (do_fault || abort_start) begin
-      kill_next = younger;
+      ptr_t age;
+      age = PtrW'(tag_t'(tag_t'(t) - head));
+      kill_fault[t] = (age >= cand_age) && (age < used_ahead);
+      kill_abort[t] = (age > cand_age) && (age < used_ahead);
     end
     if (do_fault) begin
-      kill_next[cand] = 1'b1;
+      kill_next = kill_fault;
+    end else if (abort_start) begin
+      kill_next = cand_valid ? kill_abort : kill_fault;
+    end else begin
+      kill_next = '0;
     end
   end
 
@@ -237,20 +245,104 @@ module bv_commit
   assign quiet_ready = window_empty && !rsp_valid_q && (&unit_idle_i) && (kill_q == '0);
 
   bv_commit_abort u_abort (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .abort_req_i  (abort_req_i),
-      .cand_valid_i (cand_valid),
-      .quiet_ready_i(quiet_ready),
-      .active_o     (abort_active),
-      .start_o      (abort_start),
-      .waiting_o    (abort_waiting),
-      .flush_o      (abort_flush),
-      .busy_o       (abort_busy),
-      .quiesced_o   (quiesced_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_req_i   (abort_req_i),
+      .cand_valid_i  (cand_valid),
+      .quiet_ready_i (quiet_ready),
+      .active_o      (abort_active),
+      .start_o       (abort_start),
+      .waiting_next_o(abort_waiting_d),
+      .flush_o       (abort_flush),
+      .busy_o        (abort_busy),
+      .quiesced_o    (quiesced_o)
   );
 
-  // Pointers, kill and flush
+  // Next state of the window. Write permission and the abort leave registers, so they are formed
+  // here from the next state, and the units see them in the same cycle as before.
+  ptr_t              head_d;
+  ptr_t              cm_d;
+  ptr_t              tail_d;
+  logic [Window-1:0] valid_d;
+  logic [Window-1:0] committed_d;
+  logic [Window-1:0] done_d;
+  logic [Window-1:0] safe_d;
+  logic [Window-1:0] landed_d;
+
+  always_comb begin
+    head_d = head_q + PtrW'(retire);
+    cm_d   = cm_q + PtrW'(do_commit);
+    if (do_fault) begin
+      tail_d = cm_q;
+    end else if (abort_start) begin
+      tail_d = cand_valid ? cm_q + 1'b1 : cm_q;
+    end else begin
+      tail_d = tail_q + PtrW'(disp_valid_i);
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    committed_d = committed_q;
+    done_d = done_q;
+    safe_d = safe_q;
+    landed_d = landed_q;
+    if (disp_valid_i) begin
+      valid_d[disp_tag] = 1'b1;
+      committed_d[disp_tag] = 1'b0;
+      done_d[disp_tag] = iss2cm_i.dec_done.valid;
+      safe_d[disp_tag] = 1'b0;
+      landed_d[disp_tag] = 1'b0;
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      if (done_i[u].valid && valid_q[done_i[u].tag]) begin
+        done_d[done_i[u].tag] = 1'b1;
+      end
+    end
+    if (lsu_safe_valid_i && valid_q[lsu_safe_tag_i]) begin
+      safe_d[lsu_safe_tag_i] = 1'b1;
+    end
+    if (lsu_land_valid_i && valid_q[lsu_land_tag_i]) begin
+      landed_d[lsu_land_tag_i] = 1'b1;
+    end
+    if (do_commit) begin
+      committed_d[cand] = 1'b1;
+    end
+    if (retire) begin
+      valid_d[head] = 1'b0;
+      committed_d[head] = 1'b0;
+    end
+    for (int t = 0; t < Window; t++) begin
+      if (kill_next[t]) begin
+        valid_d[t] = 1'b0;
+        done_d[t]  = 1'b0;
+      end
+    end
+  end
+
+  // Write permission: committed tags and the oldest uncommitted tag
+  logic [Window-1:0] wr_perm_d;
+  logic              abort_d;
+  tag_t              cand_d;
+  logic              cand_valid_d;
+
+  assign cand_d = cm_d[TagW-1:0];
+  assign cand_valid_d = (cm_d != tail_d);
+
+  always_comb begin
+    for (int t = 0; t < Window; t++) begin
+      wr_perm_d[t] = valid_d[t] && (committed_d[t] || (cand_valid_d && (tag_t'(t) == cand_d)));
+    end
+  end
+
+  // The abort names the oldest uncommitted tag until it reports
+  assign abort_d = abort_waiting_d && cand_valid_d && !done_d[cand_d];
+
+  // Pointers, window entries and the registered outputs
+  logic [Window-1:0] wr_perm_q;
+  logic              abort_q;
+  tag_t              abort_tag_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -258,65 +350,28 @@ module bv_commit
       tail_q <= '0;
       kill_q <= '0;
       flush_q <= 1'b0;
-    end else begin
-      kill_q  <= kill_next;
-      flush_q <= do_fault || abort_start || abort_flush;
-      if (retire) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (do_commit) begin
-        cm_q <= cm_q + 1'b1;
-      end
-      if (do_fault) begin
-        tail_q <= cm_q;
-      end else if (abort_start) begin
-        tail_q <= cand_valid ? cm_q + 1'b1 : cm_q;
-      end else if (disp_valid_i) begin
-        tail_q <= tail_q + 1'b1;
-      end
-    end
-  end
-
-  // Entry state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       valid_q <= '0;
       committed_q <= '0;
       done_q <= '0;
       safe_q <= '0;
       landed_q <= '0;
+      wr_perm_q <= '0;
+      abort_q <= 1'b0;
+      abort_tag_q <= '0;
     end else begin
-      if (disp_valid_i) begin
-        valid_q[disp_tag] <= 1'b1;
-        committed_q[disp_tag] <= 1'b0;
-        done_q[disp_tag] <= iss2cm_i.dec_done.valid;
-        safe_q[disp_tag] <= 1'b0;
-        landed_q[disp_tag] <= 1'b0;
-      end
-      for (int u = 0; u < NumUnits; u++) begin
-        if (done_i[u].valid && valid_q[done_i[u].tag]) begin
-          done_q[done_i[u].tag] <= 1'b1;
-        end
-      end
-      if (lsu_safe_valid_i && valid_q[lsu_safe_tag_i]) begin
-        safe_q[lsu_safe_tag_i] <= 1'b1;
-      end
-      if (lsu_land_valid_i && valid_q[lsu_land_tag_i]) begin
-        landed_q[lsu_land_tag_i] <= 1'b1;
-      end
-      if (do_commit) begin
-        committed_q[cand] <= 1'b1;
-      end
-      if (retire) begin
-        valid_q[head] <= 1'b0;
-        committed_q[head] <= 1'b0;
-      end
-      for (int t = 0; t < Window; t++) begin
-        if (kill_next[t]) begin
-          valid_q[t] <= 1'b0;
-          done_q[t]  <= 1'b0;
-        end
-      end
+      kill_q <= kill_next;
+      flush_q <= do_fault || abort_start || abort_flush;
+      head_q <= head_d;
+      cm_q <= cm_d;
+      tail_q <= tail_d;
+      valid_q <= valid_d;
+      committed_q <= committed_d;
+      done_q <= done_d;
+      safe_q <= safe_d;
+      landed_q <= landed_d;
+      wr_perm_q <= wr_perm_d;
+      abort_q <= abort_d;
+      abort_tag_q <= cand_d;
     end
   end
 
@@ -520,16 +575,11 @@ module bv_commit
   end
 
   // Outputs
-  always_comb begin
-    for (int t = 0; t < Window; t++) begin
-      wr_perm_o[t] = valid_q[t] && (committed_q[t] || (cand_valid && (tag_t'(t) == cand)));
-    end
-  end
-
   assign kill_o = kill_q;
+  assign wr_perm_o = wr_perm_q;
   assign head_tag_o = head;
-  assign abort_o = abort_waiting && cand_valid && !done_q[cand];
-  assign abort_tag_o = cand;
+  assign abort_o = abort_q;
+  assign abort_tag_o = abort_tag_q;
   assign commit_valid_o = rsp_valid_q;
   assign commit_rsp_o = rsp_q;
   assign compl_valid_o = compl_valid_q;
@@ -599,6 +649,24 @@ module bv_commit
   a_land_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_land_valid_i |-> valid_q[lsu_land_tag_i]);
+
+  // The registered write permission and abort equal their forms on the current window
+  logic [Window-1:0] wr_perm_now;
+
+  always_comb begin
+    for (int t = 0; t < Window; t++) begin
+      wr_perm_now[t] = valid_q[t] && (committed_q[t] || (cand_valid && (tag_t'(t) == cand)));
+    end
+  end
+
+  a_perm_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_perm_o == wr_perm_now);
+  a_abort_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_o |-> cand_valid && (abort_tag_o == cand) && !done_q[cand]);
+  a_abort_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_busy && cand_valid && !done_q[cand] |-> abort_o);
 `endif
 
 endmodule

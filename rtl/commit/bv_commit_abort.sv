@@ -10,7 +10,7 @@ module bv_commit_abort (
     input  logic quiet_ready_i,
     output logic active_o,
     output logic start_o,
-    output logic waiting_o,
+    output logic waiting_next_o,
     output logic flush_o,
     output logic busy_o,
     output logic quiesced_o
@@ -25,43 +25,49 @@ module bv_commit_abort (
   } abort_state_e;
 
   abort_state_e state_q;
+  abort_state_e state_d;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      AbortIdle: begin
+        if (abort_req_i) begin
+          state_d = AbortWait;
+        end
+      end
+      AbortWait: begin
+        if (!cand_valid_i) begin
+          state_d = AbortDrain;
+        end
+      end
+      AbortDrain: begin
+        if (quiet_ready_i) begin
+          state_d = AbortFlush;
+        end
+      end
+      AbortFlush: begin
+        state_d = abort_req_i ? AbortQuiet : AbortIdle;
+      end
+      AbortQuiet: begin
+        if (!abort_req_i) begin
+          state_d = AbortIdle;
+        end
+      end
+      default: state_d = AbortIdle;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= AbortIdle;
     end else begin
-      unique case (state_q)
-        AbortIdle: begin
-          if (abort_req_i) begin
-            state_q <= AbortWait;
-          end
-        end
-        AbortWait: begin
-          if (!cand_valid_i) begin
-            state_q <= AbortDrain;
-          end
-        end
-        AbortDrain: begin
-          if (quiet_ready_i) begin
-            state_q <= AbortFlush;
-          end
-        end
-        AbortFlush: begin
-          state_q <= abort_req_i ? AbortQuiet : AbortIdle;
-        end
-        AbortQuiet: begin
-          if (!abort_req_i) begin
-            state_q <= AbortIdle;
-          end
-        end
-        default: state_q <= AbortIdle;
-      endcase
+      state_q <= state_d;
     end
   end
 
   assign active_o = abort_req_i || (state_q != AbortIdle);
   assign start_o = abort_req_i && (state_q == AbortIdle);
-  assign waiting_o = (state_q == AbortWait);
+  assign waiting_next_o = (state_d == AbortWait);
   assign flush_o = (state_q == AbortDrain) && quiet_ready_i;
   assign busy_o = (state_q != AbortIdle);
   assign quiesced_o = (state_q == AbortQuiet) && abort_req_i;
