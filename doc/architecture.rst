@@ -27,8 +27,8 @@ Units
      - ``bv_issue``, ``bv_decode``
      - 8-entry instruction queue, decode of one instruction per cycle, ``vtype``, ``vl``, ``vstart`` and ``vxrm`` state, the ``vsetvl`` family, legality checks, tag allocation and in-order dispatch
    * - Commit and trap
-     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``
-     - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, bus-error syndrome
+     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``, ``bv_commit_ld_err``
+     - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, classification of load bus errors, bus-error syndrome
    * - Scoreboard
      - ``bv_scoreboard``
      - EG ranges read and written by each tag in flight, read and write progress, hazard checks for every unit's next EG
@@ -274,6 +274,30 @@ hold 32 single-beat accesses. The vstart-zero instructions restart from the begi
 tags are flushed and committed tags drain. Translation requests are not waited for: the LSU counts
 the requests outstanding at the abort and discards that many responses as they arrive. Then
 ``quiesced_o`` rises.
+
+Load bus errors
+~~~~~~~~~~~~~~~
+
+Only commit decides whether an AXI read error on a load is precise, because the LSU sees
+committed state a cycle late. The LSU reports the errored element on ``ld_err_i`` (tag, element,
+``tval``, response and physical address) and holds that EG. Commit looks at its own window in the
+cycle the report arrives and answers in the next cycle.
+
+- If the tag has not committed, the answer is precise. The tag never commits from the report
+  cycle on, a commit of it in that same cycle included. The LSU writes the elements below the
+  reported one and nothing at or past it, and reports the tag done. Commit then raises a load
+  access fault (cause 5) at that element with the reported ``tval`` when the tag is the oldest
+  uncommitted tag, unless the done report carries an exception, an interrupt stop or a trimmed
+  ``vl`` of its own.
+- If the tag has committed, the answer is imprecise. The syndrome CSR latches the error,
+  ``bus_err_irq_o`` rises and the LSU writes the data as returned.
+
+Every report gets exactly one answer, and the tag gets exactly one commit response whatever the
+cycle of the error relative to its commit. A report on a tag that has already been killed is
+answered precise, and the LSU drops the tag anyway. Write errors reach the syndrome from the
+memory interface, and a write error wins a tie with an imprecise load error. The LSU's ports for
+this exchange are not connected yet (see the known issues), so read errors still go to the
+syndrome from the memory interface or are raised by the element path, as before.
 
 Memory
 ------

@@ -527,10 +527,12 @@ AXI4 usage
      - ``4'b0011`` (normal, non-cacheable, bufferable), ``3'b000``
    * - OKAY, EXOKAY
      - Success
-   * - SLVERR, DECERR on a unit-stride, whole-register or mask access
-     - Imprecise: the syndrome CSR latches the first error and ``bus_err_irq_o`` rises, and load data is written as returned. These reads are sent only once the instruction is known not to fault, so it will commit unless an older instruction traps, in which case the error is dropped with the flushed load.
-   * - SLVERR, DECERR on a read of a strided, indexed or segment load
-     - Precise: the load has not committed, because it commits only when it finishes. It reports a load access fault (cause 5) at the element or segment of the failing beat, with ``tval`` the virtual address of the first byte of that beat's part of the element. Nothing is latched in the syndrome CSR. A fault-only-first segment load whose failing segment is past 0 trims ``vl`` instead.
+   * - SLVERR, DECERR on an R beat of a load that has not committed
+     - Precise. The load writes its elements below the element (or segment) of the failing beat and nothing at or past it, and gets a load access fault (cause 5) at that element, with ``tval`` the virtual address of the first byte of that beat's part of the element. Nothing is latched in the syndrome CSR. A fault-only-first load whose failing element is past 0 trims ``vl`` instead.
+   * - SLVERR, DECERR on an R beat of a load that has committed
+     - Imprecise. The syndrome CSR latches the first error, ``bus_err_irq_o`` rises, and the load's data is written as returned.
+   * - Which of the two rows above applies
+     - The unit decides from whether the load has committed when the error reaches its commit stage, a few cycles after the R beat. A load whose committed response left before the failing beat takes the imprecise row. Otherwise either row can apply, and the load gets exactly one commit response in both cases. Strided, indexed and segment loads commit only when they finish, so they always take the precise row, while unit-stride, whole-register and mask loads commit once translated and can take either.
    * - SLVERR, DECERR on a B response of any store
      - Imprecise, as above. A store finishes, and so commits, when its last W beat has been sent, so every B response belongs to a committed store.
    * - SLVERR and DECERR in the same cycle on R and B

@@ -58,6 +58,8 @@ Features not built
 
    * - Feature
      - Reason
+   * - LSU side of the load error report
+     - ``bv_commit`` classifies AXI read errors of loads (``ld_err_i`` and ``ld_err_ans_o``), but ``bv_lsu`` does not send the report or take the answer yet, so ``bv_vpu`` ties the report off. Until it does, a read error on a unit-stride, whole-register or mask load is imprecise even when the load has not committed, and an element-path load raises its own access fault. The commit side runs only in ``unit:ctrl``, whose sweep puts a report in each cycle from a load's dispatch to past its commit and gets both answers.
    * - ``make pnr``
      - Partly built. ``make pnr`` takes ``bv_issue`` alone through the stock OpenROAD flow. Its first run on this release's RTL (13,660 instances with the clock tree, hold buffers and tap cells) met timing after global routing, with a worst setup slack of +367 ps and a worst hold slack of +10 ps over both corners on estimated parasitics and no slew or capacitance violation, but had not finished detailed routing when this row was written, so routing, router DRC and the slack after extraction are not known yet. No other unit is taken. Every unit but ``bv_issue`` and ``bv_commit`` misses 400 MHz in ``make synth``, so its layout cannot pass, and ``bv_commit`` (22,700 cells) would not have routed in the time left on the shared machine. The Icarus check from X was run on the flow's synthesized ``bv_issue`` netlist, not yet on the routed one, and keeps ``issue_ready_o`` and ``disp_valid_o`` known through reset and after it (a copy of the bench that never asserts reset fails it). The top-level test with that netlist in place of the RTL (``top:smoke`` under Verilator with the PDK's cell models) was started twice and stopped both times during its C++ compile to give memory back to the shared machine, so it has not run.
 

@@ -11,6 +11,7 @@ rtl/sb/bv_scoreboard.sv
 rtl/commit/bv_commit.sv
 rtl/commit/bv_commit_abort.sv
 rtl/commit/bv_commit_csr.sv
+rtl/commit/bv_commit_ld_err.sv
 formal/bv_fv_sb.sv
 formal/bv_fv_commit.sv
 formal/bv_fv_memif.sv

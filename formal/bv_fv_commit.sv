@@ -151,6 +151,8 @@ module bv_fv_commit
       .lsu_land_tag_i  (lsu_land_tag_i),
       .unit_idle_i     (unit_idle_i),
       .buserr_i        (buserr_i),
+      .ld_err_i        ('0),
+      .ld_err_ans_o    (),
       .kill_o          (kill),
       .wr_perm_o       (wr_perm),
       .head_tag_o      (),

@@ -96,6 +96,11 @@ module bv_vpu
   logic                                                     lsu_land_valid;
   logic           [    TagW-1:0]                            lsu_land_tag;
   bv_buserr_t                                               buserr;
+  bv_ld_err_t                                               ld_err;
+  // The LSU does not take the answer yet
+  // verilator lint_off UNUSEDSIGNAL
+  bv_ld_err_ans_t                                           ld_err_ans;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Scoreboard
   bv_sb_query_t   [NumUnits-1:0]                            sb_query;
@@ -202,6 +207,8 @@ module bv_vpu
       .lsu_land_tag_i  (lsu_land_tag),
       .unit_idle_i     (unit_idle),
       .buserr_i        (buserr),
+      .ld_err_i        (ld_err),
+      .ld_err_ans_o    (ld_err_ans),
       .kill_o          (kill),
       .wr_perm_o       (wr_perm),
       .head_tag_o      (head_tag),
@@ -339,6 +346,9 @@ module bv_vpu
   // Load-store unit and memory interface
   bv_lsu2mem_t lsu2mem;
   bv_mem2lsu_t mem2lsu;
+
+  // Read errors still reach the syndrome through the memory interface
+  assign ld_err = '0;
 
   bv_lsu #(
       .Cfg       (Cfg),

@@ -17,6 +17,8 @@ module bv_commit
     parameter type     iss2cm_t     = bv_iss2cm_t,
     parameter type     cm2iss_t     = bv_cm2iss_t,
     parameter type     buserr_t     = bv_buserr_t,
+    parameter type     ld_err_t     = bv_ld_err_t,
+    parameter type     ld_err_ans_t = bv_ld_err_ans_t,
     parameter type     info_t       = bv_cm_info_t
 ) (
     input  logic                         clk_i,
@@ -35,6 +37,8 @@ module bv_commit
     input  logic        [tag_w(Cfg)-1:0] lsu_land_tag_i,
     input  logic        [  NumUnits-1:0] unit_idle_i,
     input  buserr_t                      buserr_i,
+    input  ld_err_t                      ld_err_i,
+    output ld_err_ans_t                  ld_err_ans_o,
     output logic        [Cfg.Window-1:0] kill_o,
     output logic        [Cfg.Window-1:0] wr_perm_o,
     output logic        [tag_w(Cfg)-1:0] head_tag_o,
@@ -86,6 +90,7 @@ module bv_commit
   logic        [Window-1:0] done_q;
   logic        [Window-1:0] safe_q;
   logic        [Window-1:0] landed_q;
+  logic        [Window-1:0] err_q;
   info_t                    info_q        [Window];
   status_t                  status_q      [Window];
   logic        [       5:0] cause_q       [Window];
@@ -128,7 +133,7 @@ module bv_commit
   assign cand_valid = (cm_q != tail_q);
   assign cand_info = info_q[cand];
   assign cand_result = '{
-          exc: status_q[cand].exc,
+          exc: status_q[cand].exc || (err_q[cand] && !status_q[cand].intr && !status_q[cand].trim),
           intr: status_q[cand].intr,
           trim: status_q[cand].trim,
           cause: cause_q[cand],
@@ -177,6 +182,7 @@ module bv_commit
   logic rsp_free;
   logic cand_fault;
   logic cand_safe;
+  logic err_now;
   logic budget_ok;
   logic do_commit;
   logic do_fault;
@@ -187,6 +193,8 @@ module bv_commit
   always_comb begin
     if (done_q[cand]) begin
       cand_safe = 1'b1;
+    end else if (err_q[cand] || err_now) begin
+      cand_safe = 1'b0;
     end else if (cand_info.long_op || cand_info.returns_scalar || cand_info.fof) begin
       cand_safe = 1'b0;
     end else begin
@@ -202,6 +210,37 @@ module bv_commit
   // A response presented before the abort stays valid until the core takes it.
   assign do_commit = cand_valid && !cand_fault && cand_safe && budget_ok && rsp_free &&
       (!abort_active || done_q[cand]);
+
+  // Load read errors
+  logic                 err_record;
+  tag_t                 err_record_tag;
+  logic    [       9:0] err_record_elem;
+  logic    [      63:0] err_record_tval;
+  logic    [Window-1:0] err_set;
+  buserr_t              syn_err;
+
+  bv_commit_ld_err #(
+      .Cfg         (Cfg),
+      .ld_err_t    (ld_err_t),
+      .ld_err_ans_t(ld_err_ans_t),
+      .buserr_t    (buserr_t)
+  ) u_ld_err (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ld_err_i     (ld_err_i),
+      .valid_i      (valid_q),
+      .committed_i  (committed_q),
+      .cand_i       (cand),
+      .cand_hit_o   (err_now),
+      .set_o        (err_set),
+      .record_o     (err_record),
+      .record_tag_o (err_record_tag),
+      .record_elem_o(err_record_elem),
+      .record_tval_o(err_record_tval),
+      .ans_o        (ld_err_ans_o),
+      .buserr_i     (buserr_i),
+      .syn_err_o    (syn_err)
+  );
 
   // Kill set. A flush names the oldest tag it kills, the candidate on a fault and the tag behind
   // it on an abort, and the kill vector holds every position from that tag to the youngest tag
@@ -268,6 +307,7 @@ module bv_commit
   logic [Window-1:0] done_d;
   logic [Window-1:0] safe_d;
   logic [Window-1:0] landed_d;
+  logic [Window-1:0] err_d;
 
   always_comb begin
     head_d = head_q + PtrW'(retire);
@@ -287,12 +327,14 @@ module bv_commit
     done_d = done_q;
     safe_d = safe_q;
     landed_d = landed_q;
+    err_d = err_q;
     if (disp_valid_i) begin
       valid_d[disp_tag] = 1'b1;
       committed_d[disp_tag] = 1'b0;
       done_d[disp_tag] = iss2cm_i.dec_done.valid;
       safe_d[disp_tag] = 1'b0;
       landed_d[disp_tag] = 1'b0;
+      err_d[disp_tag] = 1'b0;
     end
     for (int u = 0; u < NumUnits; u++) begin
       if (done_i[u].valid && valid_q[done_i[u].tag]) begin
@@ -305,6 +347,7 @@ module bv_commit
     if (lsu_land_valid_i && valid_q[lsu_land_tag_i]) begin
       landed_d[lsu_land_tag_i] = 1'b1;
     end
+    err_d = err_d | err_set;
     if (do_commit) begin
       committed_d[cand] = 1'b1;
     end
@@ -316,6 +359,7 @@ module bv_commit
       if (kill_next[t]) begin
         valid_d[t] = 1'b0;
         done_d[t]  = 1'b0;
+        err_d[t]   = 1'b0;
       end
     end
   end
@@ -355,6 +399,7 @@ module bv_commit
       done_q <= '0;
       safe_q <= '0;
       landed_q <= '0;
+      err_q <= '0;
       wr_perm_q <= '0;
       abort_q <= 1'b0;
       abort_tag_q <= '0;
@@ -369,6 +414,7 @@ module bv_commit
       done_q <= done_d;
       safe_q <= safe_d;
       landed_q <= landed_d;
+      err_q <= err_d;
       wr_perm_q <= wr_perm_d;
       abort_q <= abort_d;
       abort_tag_q <= cand_d;
@@ -468,6 +514,11 @@ module bv_commit
         };
       end
     end
+    if (err_record) begin
+      cause_q[err_record_tag] <= CauseLoadAccess;
+      stop_q[err_record_tag]  <= err_record_elem;
+      value_q[err_record_tag] <= err_record_tval;
+    end
     if (stop_valid) begin
       cause_q[stop_tag] <= stop_cause;
       stop_q[stop_tag]  <= stop_vstart;
@@ -500,7 +551,7 @@ module bv_commit
       .cand_stop_i   (cand_result.vstart),
       .cand_vxsat_i  (cand_result.vxsat),
       .retire_vxsat_i(retire && status_q[head].vxsat),
-      .buserr_i      (buserr_i),
+      .buserr_i      (syn_err),
       .vtype_o       (arch_vtype),
       .vl_o          (arch_vl),
       .vstart_o      (arch_vstart),
@@ -622,6 +673,8 @@ module bv_commit
   a_quiesced_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     quiesced_o |-> abort_req_i && window_empty && (&unit_idle_i));
+  a_no_dispatch_in_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (kill_o != '0) |-> !disp_valid_i);
   a_no_dispatch_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_busy |-> !disp_valid_i);
   a_window_bound :
@@ -640,6 +693,11 @@ module bv_commit
   a_lost_stop_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stop_req & ~stop_sel) != '0 |-> stop_exc || kill_next[stop_tag]);
+  a_err_no_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !err_q[cand] && !err_now);
+  a_err_not_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_err_i.valid && valid_q[tag_t'(ld_err_i.tag)] |-> !done_q[tag_t'(ld_err_i.tag)]);
   a_committed_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !cand_fault);
   a_budget :

@@ -38,6 +38,8 @@ module bv_ctrl_env
   logic           [         3:0] lsu_land_tag;
   logic           [NumUnits-1:0] unit_idle;
   bv_buserr_t                    buserr;
+  bv_ld_err_t                    ld_err;
+  bv_ld_err_ans_t                ld_err_ans;
   logic           [  Window-1:0] kill;
   logic           [  Window-1:0] wr_perm;
   logic           [         3:0] head_tag;
@@ -84,6 +86,8 @@ module bv_ctrl_env
       .lsu_land_tag_i  (lsu_land_tag),
       .unit_idle_i     (unit_idle),
       .buserr_i        (buserr),
+      .ld_err_i        (ld_err),
+      .ld_err_ans_o    (ld_err_ans),
       .kill_o          (kill),
       .wr_perm_o       (wr_perm),
       .head_tag_o      (head_tag),
@@ -150,6 +154,7 @@ module bv_ctrl_env
     int          safe_delay;
     int          intr_vstart;
     logic [63:0] res;
+    bit          err_plain;    // after a precise load error, complete without a fault report
   } plan_t;
 
   prog_t    prog                [int];
@@ -163,6 +168,11 @@ module bv_ctrl_env
   bit       dispatched          [int];
   int       done_cycle          [int];
   int       disp_cycle          [int];
+  int       commit_cycle        [int];
+  int       err_cycle = -1;
+  int       ans_count = 0;
+  int       ans_tag = 0;
+  bit       ans_precise = 1'b0;
   state_t   st;
   int       rsp_count = 0;
   int       rsp_committed = 0;
@@ -328,6 +338,7 @@ module bv_ctrl_env
       return;
     end
     rsp_committed++;
+    commit_cycle[s] = cycle;
     disp_ptr--;
     compl_expect.push_back(s);
     check(r.status == RspCommitted, $sformatf("seq %0d status %0d", s, r.status));
@@ -497,6 +508,15 @@ module bv_ctrl_env
       if (commit_valid && commit_ready) begin
         take_response();
       end
+      if (ld_err.valid) begin
+        err_cycle = cycle;
+      end
+      if (ld_err_ans.valid) begin
+        ans_count++;
+        ans_tag = int'(ld_err_ans.tag);
+        ans_precise = ld_err_ans.precise;
+        check(err_cycle == cycle - 1, "load error answered in the cycle after its report");
+      end
       if (compl_valid) begin
         if (compl_expect.size() == 0) begin
           check(0, "completion report with nothing committed");
@@ -594,7 +614,7 @@ module bv_ctrl_env
           continue;
         end
         if (act_delay[t] != 0 || (plan[s].hold && !release_hold) || hold_all) continue;
-        if (plan[s].exc) begin
+        if (plan[s].exc && !plan[s].err_plain) begin
           if (u_commit.cand_valid && u_commit.cand == 4'(t)) begin
             d[u].valid = 1;
             d[u].tag = 4'(t);
@@ -796,11 +816,14 @@ module bv_ctrl_env
   int s_a;
   int s_b;
   int s_c;
+  int err_precise_n = 0;
+  int err_imprecise_n = 0;
 
   initial begin
     void'($urandom(Cfg.Vlen));
     abort_req = 1'b0;
     buserr = '0;
+    ld_err = '0;
     commit_ready = 1'b1;
     st = '{vill: 1, default: 0};
 
@@ -1155,6 +1178,60 @@ module bv_ctrl_env
     void'(add_insn(enc_csr(12'h5c0, 3'b111, 1, 5)));
     drain();
     check(!bus_err_irq, "bus error cleared again");
+
+    // Read error of a load swept against its commit. The answer is precise while the committed
+    // response has not been sent, and the load then traps at the reported element, whether the LSU
+    // reports the fault itself or completes without one. Otherwise the error is imprecise.
+    for (int k = 0; k < 12; k++) begin
+      int t;
+      int answers;
+      bit precise;
+      s_a = add_insn(enc_mem(0, 0, 0, 1, 0, 10, 3'b110, 8), 64'h1000);
+      plan[s_a].hold = 1;
+      plan[s_a].delay = 1;
+      plan[s_a].safe_delay = 3;
+      void'(add_insn(enc_opv(6'o00, 1, 20, 4, 3'b000, 20)));
+      while (!dispatched.exists(s_a)) @(negedge clk);
+      t = int'(disp_log[s_a].tag);
+      repeat (k / 2) @(negedge clk);
+      answers = ans_count;
+      ld_err = '{
+          valid: 1'b1,
+          tag: UopTagW'(t),
+          elem: 10'd3,
+          tval: 64'(s_a),
+          resp: 2'b10,
+          addr: 64'h2000 + 64'(k * 32)
+      };
+      @(negedge clk);
+      ld_err = '0;
+      @(negedge clk);
+      precise = !(commit_cycle.exists(s_a) && commit_cycle[s_a] <= err_cycle);
+      check(ans_count == answers + 1 && ans_tag == t && ans_precise == precise, $sformatf(
+            "load error %0d cycles after dispatch: one answer, precise %0d", k / 2, precise));
+      err_precise_n += int'(precise);
+      err_imprecise_n += int'(!precise);
+      if (precise) begin
+        plan[s_a].exc = 1;
+        plan[s_a].cause = CauseLoadAccess;
+        plan[s_a].exc_vstart = 3;
+        plan[s_a].err_plain = k[0];
+        rsp_exc = 0;
+      end
+      plan[s_a].hold = 0;
+      drain();
+      if (precise) begin
+        check(rsp_exc == 1 && !bus_err_irq, "precise load error: one access fault, no syndrome");
+      end else begin
+        check(bus_err_irq, "imprecise load error raises the bus-error interrupt");
+        st.syndrome = {1'b1, 1'b0, 2'b10, 4'b0000, 56'h2000 + 56'(k * 32)};
+        void'(add_insn(enc_csr(12'h5c0, 3'b011, 1, 5), 0));
+        drain();
+        check(!bus_err_irq, "imprecise load error cleared");
+      end
+    end
+    check(err_precise_n >= 4 && err_imprecise_n >= 4, $sformatf(
+          "load error sweep: %0d precise and %0d imprecise cases", err_precise_n, err_imprecise_n));
 
     // Random traffic with faults, aborts, backpressure and a reset in the middle
     random_ready = 1'b1;

@@ -11,6 +11,7 @@ rtl/issue/bv_decode.sv
 rtl/issue/bv_issue.sv
 rtl/commit/bv_commit_abort.sv
 rtl/commit/bv_commit_csr.sv
+rtl/commit/bv_commit_ld_err.sv
 rtl/commit/bv_commit.sv
 dv/unit/ctrl/bv_ctrl_ref_pkg.sv
 dv/unit/ctrl/bv_ctrl_env.sv
