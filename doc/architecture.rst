@@ -275,6 +275,46 @@ tags are flushed and committed tags drain. Translation requests are not waited f
 the requests outstanding at the abort and discards that many responses as they arrive. Then
 ``quiesced_o`` rises.
 
+Signals to the units
+~~~~~~~~~~~~~~~~~~~~
+
+Everything commit sends to the units leaves a register, so no path from the window, the commit
+decision or the core's ``commit_ready_i`` reaches a unit in the same cycle. Commit forms write
+permission and the abort from the next state of its window, which gives the registers the values
+that the current window would give, with no cycle lost in a chain.
+
+.. list-table:: Commit outputs to the units
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``kill_o``
+     - One bit per tag position, high for one cycle after a flush decision
+   * - ``wr_perm_o``
+     - One bit per tag position, high for committed tags and the oldest uncommitted tag
+   * - ``head_tag_o``
+     - Oldest tag in the window, the reference for age compares
+   * - ``abort_o``, ``abort_tag_o``
+     - During an interrupt, the oldest uncommitted tag, until its done report arrives
+   * - ``ld_err_ans_o``
+     - Answer to a load error report, in the cycle after the report
+
+A flush names the oldest tag it kills: the oldest uncommitted tag on an exception, and the tag
+behind it on an interrupt. ``kill_o`` is the decode of that flush by age against the head. It
+holds every position from the flush tag up to the youngest tag dispatched, including a tag
+dispatched in the cycle of the flush decision. For example, when ``vle32.v v1`` (tag 5) is
+answered with a fault in cycle e while decode dispatches ``vadd.vv v2,v2,v3`` as tag 6 in the
+same cycle, ``kill_o`` in cycle e + 1 holds tags 5 and 6. The vadd sits in its unit's input queue
+by then and is dropped there. Dispatch is closed in cycle e + 1, because a flush holds the free
+tag low, so no micro-op reaches a unit in the cycle its tag is killed, and decode drops the
+instruction behind the vadd. The scoreboard and the units' input queues rely on this, because
+they take a dispatch ahead of a kill of the same position.
+
+The units take the decoded vector and never compare ages themselves. Positions past the youngest
+dispatched tag are left out of the decode, because no uncommitted tag sits there. ``flush_hits``
+in ``bv_pkg`` counts those positions as younger than any flush tag, so a unit that decoded a flush
+with it instead would have to keep nothing of a tag after its done report.
+
 Load bus errors
 ~~~~~~~~~~~~~~~
 

@@ -113,7 +113,7 @@ Weaknesses found by reasoning
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
    * - Cut of the request, scoreboard and arbiter chain not landed
-     - The scoreboard counting only the fixed-latency announces in their announce cycle (the LSU's write grant leaves the same-cycle chain), commit's ``abort_o`` from a register, the sequencer front's step EGs from a register and a read grant from EG compares formed beside the arbiter were written. With all but the last, ``top:intr_latency`` hung at cycle 50,984: during an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` reading a committed ``vle32.v v24``, never answered. The cause was not found, so none of it is in the RTL, and the chain through the read requests, the arbiter and the scoreboard remains. Of the timing changes only the late ``v0`` read of masked instructions, the LSU mask check as trees, the store AW sent ahead of its first beat's answers and the cross-lane units' registered bank requests landed. Design review rows DR-47 to DR-49 hold the cases for the rest.
+     - The scoreboard counting only the fixed-latency announces in their announce cycle (the LSU's write grant leaves the same-cycle chain), commit's ``abort_o`` from a register, the sequencer front's step EGs from a register and a read grant from EG compares formed beside the arbiter were written. With all but the last, ``top:intr_latency`` hung at cycle 50,984: during an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` reading a committed ``vle32.v v24``, never answered. The cause was not found, so none of it is in the RTL, and the chain through the read requests, the arbiter and the scoreboard remains. Of the timing changes only the late ``v0`` read of masked instructions, the LSU mask check as trees, the store AW sent ahead of its first beat's answers and the cross-lane units' registered bank requests landed. Commit's abort, write permission and kill have since moved to registers formed from the next state of its window, so the units see the same values in the same cycles as before. Design review rows DR-47 to DR-49 hold the cases for the rest.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface

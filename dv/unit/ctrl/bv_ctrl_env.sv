@@ -168,6 +168,9 @@ module bv_ctrl_env
   bit       dispatched          [int];
   int       done_cycle          [int];
   int       disp_cycle          [int];
+  int       flush_disp_seen = 0;
+  int       flush_disp_tag = 0;
+  bit       flush_disp = 1'b0;
   int       commit_cycle        [int];
   int       err_cycle = -1;
   int       ans_count = 0;
@@ -511,6 +514,12 @@ module bv_ctrl_env
       if (ld_err.valid) begin
         err_cycle = cycle;
       end
+      if (flush_disp) begin
+        check(kill[flush_disp_tag], "a tag dispatched in the cycle of a flush decision is killed");
+        flush_disp_seen++;
+      end
+      flush_disp = disp_valid && (u_commit.do_fault || u_commit.abort_start);
+      flush_disp_tag = int'(disp_uop.tag);
       if (ld_err_ans.valid) begin
         ans_count++;
         ans_tag = int'(ld_err_ans.tag);
@@ -1066,6 +1075,20 @@ module bv_ctrl_env
     release_hold = 1'b1;
     drain();
     release_hold = 1'b0;
+
+    // A fault decided in the cycle a younger instruction is dispatched: the younger one is killed,
+    // gets no response of its own, and gets its tag again when it is sent again
+    for (int k = 1; k <= 10; k++) begin
+      s_a = add_insn(enc_mem(0, 0, 0, 1, 0, 10, 3'b110, 8), 64'h1000);
+      plan[s_a].exc = 1;
+      plan[s_a].cause = CauseLoadPage;
+      plan[s_a].exc_vstart = 1;
+      plan[s_a].delay = k;
+      for (int j = 0; j < 6; j++) void'(add_insn(enc_opv(6'o00, 1, 20, 4, 3'b000, 20)));
+      drain();
+    end
+    check(flush_disp_seen >= 3, $sformatf(
+          "DR-18: %0d dispatches in the cycle of a fault decision", flush_disp_seen));
 
     // Review case 5: abort with an uncommitted tag, younger work in the queue
     s_a = add_insn(enc_opv(6'o41, 1, 8, 16, 3'b010, 24));
