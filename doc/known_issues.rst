@@ -124,7 +124,8 @@ Weaknesses found by reasoning
        window invariants asserted did not decide it in five, and k-induction on the memory
        interface was not tried. The memory interface job asserts no progress
        bound, so an LROB that held a beat forever would pass it, and the commit job checks write
-       permission, not the element writes of the faulting instruction itself.
+       permission, not the element writes of the faulting instruction itself. The commit job ties
+       the load error report off, so a precise load error and its answer are not in the proof.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
