@@ -58,6 +58,8 @@ Features not built
 
    * - Feature
      - Reason
+   * - LSU side of the load error report
+     - ``bv_commit`` classifies AXI read errors of loads (``ld_err_i`` and ``ld_err_ans_o``), but ``bv_lsu`` does not send the report or take the answer yet, so ``bv_vpu`` ties the report off. Until it does, a read error on a unit-stride, whole-register or mask load is imprecise even when the load has not committed, and an element-path load raises its own access fault. The commit side runs only in ``unit:ctrl``, whose sweep puts a report in each cycle from a load's dispatch to past its commit and gets both answers.
    * - ``make pnr``
      - Partly built. ``make pnr`` takes ``bv_issue`` alone through the stock OpenROAD flow. Its first run on this release's RTL (13,660 instances with the clock tree, hold buffers and tap cells) met timing after global routing, with a worst setup slack of +367 ps and a worst hold slack of +10 ps over both corners on estimated parasitics and no slew or capacitance violation, but had not finished detailed routing when this row was written, so routing, router DRC and the slack after extraction are not known yet. No other unit is taken. Every unit but ``bv_issue`` and ``bv_commit`` misses 400 MHz in ``make synth``, so its layout cannot pass, and ``bv_commit`` (22,700 cells) would not have routed in the time left on the shared machine. The Icarus check from X was run on the flow's synthesized ``bv_issue`` netlist, not yet on the routed one, and keeps ``issue_ready_o`` and ``disp_valid_o`` known through reset and after it (a copy of the bench that never asserts reset fails it). The top-level test with that netlist in place of the RTL (``top:smoke`` under Verilator with the PDK's cell models) was started twice and stopped both times during its C++ compile to give memory back to the shared machine, so it has not run.
 
@@ -111,7 +113,7 @@ Weaknesses found by reasoning
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
    * - Cut of the request, scoreboard and arbiter chain not landed
-     - The scoreboard counting only the fixed-latency announces in their announce cycle (the LSU's write grant leaves the same-cycle chain), commit's ``abort_o`` from a register, the sequencer front's step EGs from a register and a read grant from EG compares formed beside the arbiter were written. With all but the last, ``top:intr_latency`` hung at cycle 50,984: during an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` reading a committed ``vle32.v v24``, never answered. The cause was not found, so none of it is in the RTL, and the chain through the read requests, the arbiter and the scoreboard remains. Of the timing changes only the late ``v0`` read of masked instructions, the LSU mask check as trees, the store AW sent ahead of its first beat's answers and the cross-lane units' registered bank requests landed. Design review rows DR-47 to DR-49 hold the cases for the rest.
+     - The scoreboard counting only the fixed-latency announces in their announce cycle (the LSU's write grant leaves the same-cycle chain), commit's ``abort_o`` from a register, the sequencer front's step EGs from a register and a read grant from EG compares formed beside the arbiter were written. With all but the last, ``top:intr_latency`` hung at cycle 50,984: during an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` reading a committed ``vle32.v v24``, never answered. The cause was not found, so none of it is in the RTL, and the chain through the read requests, the arbiter and the scoreboard remains. Of the timing changes only the late ``v0`` read of masked instructions, the LSU mask check as trees, the store AW sent ahead of its first beat's answers and the cross-lane units' registered bank requests landed. Commit's abort, write permission and kill have since moved to registers formed from the next state of its window, so the units see the same values in the same cycles as before. Design review rows DR-47 to DR-49 hold the cases for the rest.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface
@@ -122,7 +124,8 @@ Weaknesses found by reasoning
        window invariants asserted did not decide it in five, and k-induction on the memory
        interface was not tried. The memory interface job asserts no progress
        bound, so an LROB that held a beat forever would pass it, and the commit job checks write
-       permission, not the element writes of the faulting instruction itself.
+       permission, not the element writes of the faulting instruction itself. The commit job ties
+       the load error report off, so a precise load error and its answer are not in the proof.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
