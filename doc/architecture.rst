@@ -27,8 +27,8 @@ Units
      - ``bv_issue``, ``bv_decode``
      - 8-entry instruction queue, decode of one instruction per cycle, ``vtype``, ``vl``, ``vstart`` and ``vxrm`` state, the ``vsetvl`` family, legality checks, tag allocation and in-order dispatch
    * - Commit and trap
-     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``
-     - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, bus-error syndrome
+     - ``bv_commit``, ``bv_commit_csr``, ``bv_commit_abort``, ``bv_commit_ld_err``
+     - 16-tag in-order window, commit responses and completion reports, committed copies of the vector state, ``vxsat`` and ``fflags`` accrual, flush, abort and quiesce, classification of load bus errors, bus-error syndrome
    * - Scoreboard
      - ``bv_scoreboard``
      - EG ranges read and written by each tag in flight, read and write progress, hazard checks for every unit's next EG
@@ -274,6 +274,70 @@ hold 32 single-beat accesses. The vstart-zero instructions restart from the begi
 tags are flushed and committed tags drain. Translation requests are not waited for: the LSU counts
 the requests outstanding at the abort and discards that many responses as they arrive. Then
 ``quiesced_o`` rises.
+
+Signals to the units
+~~~~~~~~~~~~~~~~~~~~
+
+Everything commit sends to the units leaves a register, so no path from the window, the commit
+decision or the core's ``commit_ready_i`` reaches a unit in the same cycle. Commit forms write
+permission and the abort from the next state of its window, which gives the registers the values
+that the current window would give, with no cycle lost in a chain.
+
+.. list-table:: Commit outputs to the units
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``kill_o``
+     - One bit per tag position, high for one cycle after a flush decision
+   * - ``wr_perm_o``
+     - One bit per tag position, high for committed tags and the oldest uncommitted tag
+   * - ``head_tag_o``
+     - Oldest tag in the window, the reference for age compares
+   * - ``abort_o``, ``abort_tag_o``
+     - During an interrupt, the oldest uncommitted tag, until its done report arrives
+   * - ``ld_err_ans_o``
+     - Answer to a load error report, in the cycle after the report
+
+A flush names the oldest tag it kills: the oldest uncommitted tag on an exception, and the tag
+behind it on an interrupt. ``kill_o`` is the decode of that flush by age against the head. It
+holds every position from the flush tag up to the youngest tag dispatched, including a tag
+dispatched in the cycle of the flush decision. For example, when ``vle32.v v1`` (tag 5) is
+answered with a fault in cycle e while decode dispatches ``vadd.vv v2,v2,v3`` as tag 6 in the
+same cycle, ``kill_o`` in cycle e + 1 holds tags 5 and 6. The vadd sits in its unit's input queue
+by then and is dropped there. Dispatch is closed in cycle e + 1, because a flush holds the free
+tag low, so no micro-op reaches a unit in the cycle its tag is killed, and decode drops the
+instruction behind the vadd. The scoreboard and the units' input queues rely on this, because
+they take a dispatch ahead of a kill of the same position.
+
+The units take the decoded vector and never compare ages themselves. Positions past the youngest
+dispatched tag are left out of the decode, because no uncommitted tag sits there. ``flush_hits``
+in ``bv_pkg`` counts those positions as younger than any flush tag, so a unit that decoded a flush
+with it instead would have to keep nothing of a tag after its done report.
+
+Load bus errors
+~~~~~~~~~~~~~~~
+
+Only commit decides whether an AXI read error on a load is precise, because the LSU sees
+committed state a cycle late. The LSU reports the errored element on ``ld_err_i`` (tag, element,
+``tval``, response and physical address) and holds that EG. Commit looks at its own window in the
+cycle the report arrives and answers in the next cycle.
+
+- If the tag has not committed, the answer is precise. The tag never commits from the report
+  cycle on, a commit of it in that same cycle included. The LSU writes the elements below the
+  reported one and nothing at or past it, and reports the tag done. Commit then raises a load
+  access fault (cause 5) at that element with the reported ``tval`` when the tag is the oldest
+  uncommitted tag, unless the done report carries an exception, an interrupt stop or a trimmed
+  ``vl`` of its own.
+- If the tag has committed, the answer is imprecise. The syndrome CSR latches the error,
+  ``bus_err_irq_o`` rises and the LSU writes the data as returned.
+
+Every report gets exactly one answer, and the tag gets exactly one commit response whatever the
+cycle of the error relative to its commit. A report on a tag that has already been killed is
+answered precise, and the LSU drops the tag anyway. Write errors reach the syndrome from the
+memory interface, and a write error wins a tie with an imprecise load error. The LSU's ports for
+this exchange are not connected yet (see the known issues), so read errors still go to the
+syndrome from the memory interface or are raised by the element path, as before.
 
 Memory
 ------
