@@ -51,7 +51,7 @@ Units
      - ``bv_perm``, ``bv_perm_fred``
      - scalar moves, slides, whole-register moves, ``vrgather``, ``vrgatherei16``, ``vcompress``, integer and FP reductions
    * - Load-store
-     - ``bv_lsu``, ``bv_lsu_ptq``
+     - ``bv_lsu``, ``bv_lsu_ptq``, ``bv_lsu_access``, ``bv_lsu_wb_ctrl``, ``bv_lsu_st_ctrl``
      - every RVV memory instruction, the pre-translation queue, the translation port, realignment, memory ordering
    * - Memory interface
      - ``bv_mem_if``
@@ -288,8 +288,12 @@ The queue itself is ``bv_lsu_ptq``. It holds the entries and five pointers that 
 program order: the translation pointer, the ready pointer (which applies the ordering rules and
 sends the safe report), the load and store issue pointers and the writeback pointer. The engines
 report their progress to the queue, and completions are reported from its head. When commit kills
-the youngest entries, every pointer is pulled back into the survivors. ``bv_lsu`` holds the
-decisions of the translation and issue pointers and the engines behind them.
+the youngest entries, every pointer is pulled back into the survivors. The decisions of the
+pointers sit beside the engines they feed. ``bv_lsu_access`` holds the translation pointer with its
+mask check and the load issue pointer with the read burst generator, ``bv_lsu_wb_ctrl`` the
+writeback pointer with the writeback engine and the register write port, and ``bv_lsu_st_ctrl``
+the store issue pointer with the store sequencer and the store completion queue. ``bv_lsu`` joins
+them with the element path and the scoreboard question.
 
 Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and

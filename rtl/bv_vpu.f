@@ -48,6 +48,7 @@ rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_issue.sv
 rtl/lsu/bv_lsu_ptq.sv
 rtl/lsu/bv_lsu.sv
+rtl/lsu/bv_lsu_access.sv
 rtl/lsu/bv_lsu_ar.sv
 rtl/lsu/bv_lsu_bq.sv
 rtl/lsu/bv_lsu_eagen.sv
@@ -56,7 +57,9 @@ rtl/lsu/bv_lsu_elem.sv
 rtl/lsu/bv_lsu_est.sv
 rtl/lsu/bv_lsu_ldwb.sv
 rtl/lsu/bv_lsu_mask.sv
+rtl/lsu/bv_lsu_st_ctrl.sv
 rtl/lsu/bv_lsu_store.sv
+rtl/lsu/bv_lsu_wb_ctrl.sv
 rtl/lsu/bv_lsu_xlat.sv
 rtl/mask/bv_mask.sv
 rtl/mask/bv_mask_dp.sv

@@ -77,7 +77,6 @@ module bv_lsu #(
   localparam int unsigned DataW = dlen(Cfg);
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned TagW = tag_w(Cfg);
-  localparam int unsigned BqDepth = 16;
   localparam int unsigned QueryWb = 0;
   localparam int unsigned QueryStore = 1;
   localparam int unsigned QueryPrep = 2;
@@ -86,114 +85,96 @@ module bv_lsu #(
 
   typedef logic [IdxW-1:0] idx_t;
 
-  // Entries and limits are read field by field, so many of their bits have no reader here
+  // Entries are read field by field, so many of their bits have no reader here
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Queue
+  // Queue and its pointers
   bv_lsu_entry_t  [                Depth-1:0]           entries;
   logic           [                Depth-1:0]           entry_valid;
-  logic                                                 ld_at_xl;
-  logic                                                 st_at_xl;
-
-  // Translation pointer
   idx_t                                                 xl_idx;
-  bv_lsu_entry_t                                        xl_e;
   logic                                                 xl_live;
-  logic                                                 prep_need_query;
+  logic                                                 xl_adv;
+  logic                                                 rewind;
+  idx_t                                                 rewind_idx;
+  idx_t                                                 sf_idx;
+  bv_lsu_entry_t                                        sf_e;
+  idx_t                                                 ld_idx;
+  logic                                                 ld_live;
+  logic                                                 ld_at_xl;
+  logic                                                 ld_adv;
+  logic                                                 ld_none;
+  logic                                                 ld_skip_abort;
+  idx_t                                                 st_idx_q;
+  logic                                                 st_live;
+  logic                                                 st_at_xl;
+  logic                                                 st_adv;
+  logic                                                 st_none;
+  logic                                                 st_skip_abort;
+  idx_t                                                 wb_idx;
+  logic                                                 wb_live;
+  logic                                                 wb_skip;
+
+  // Mask check and translation
+  logic                                                 prep_q_req;
+  logic           [                 TagW-1:0]           prep_q_tag;
   logic                                                 prep_we;
   logic                                                 prep_act_a;
   logic                                                 prep_act_b;
   logic           [                ElemW-1:0]           prep_first_a;
   logic           [                ElemW-1:0]           prep_first_b;
-  logic                                                 xreq_valid;
-  logic                                                 xreq_ready;
+  logic                                                 xreq_sent;
   logic                                                 xreq_page;
-  logic           [                     51:0]           xreq_vpn;
-  logic                                                 xl_adv;
-  logic                                                 xl_quick;
-  logic                                                 act_a_now;
-  logic                                                 act_b_now;
-  logic           [                     63:0]           page_b_va;  // only the page number is used
+  logic                                                 xreq_ready;
   logic                                                 xrsp_valid;
   idx_t                                                 xrsp_idx;
   logic                                                 xrsp_page;
   logic           [                 PpnW-1:0]           xrsp_ppn;
   logic                                                 xrsp_pf;
   logic                                                 xrsp_af;
-  logic                                                 rewind;
-  idx_t                                                 rewind_idx;
 
-  // Ready pointer
-  idx_t                                                 sf_idx;
-  bv_lsu_entry_t                                        sf_e;
-
-  // Issue pointer
-  idx_t                                                 ld_idx;
-  bv_lsu_entry_t                                        ld_e;
-  bv_lsu_limit_t                                        ld_lim;
-  logic                                                 ld_live;
-  logic                                                 ld_abort_now;
-  logic                                                 ld_adv;
-  logic                                                 ld_skip_abort;
-  logic                                                 ld_none;
-  logic                                                 ar_start;
-  idx_t                                                 st_idx_q;
-  bv_lsu_entry_t                                        st_e;
-  bv_lsu_limit_t                                        st_lim;
-  logic                                                 st_live;
-  logic                                                 st_abort_now;
-  logic                                                 st_adv;
-  logic                                                 st_skip_abort;
-  logic                                                 st_none;
-  logic                                                 st_start;
-
-  // Read burst generator
-  logic                                                 ar_busy;
+  // Read bursts
+  logic                                                 ar_valid;
+  logic           [                     63:0]           ar_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]           ar_len;
+  logic           [                 TagW-1:0]           ar_tag;
   idx_t                                                 ar_idx;
   logic                                                 ar_req;
   logic           [                BeatW-1:0]           ar_last;
   logic                                                 ar_done;
   logic                                                 ar_stopped;
-  logic                                                 ar_abort;
-  logic                                                 ar_kill;
 
-  // Writeback
-  idx_t                                                 wb_idx;
-  bv_lsu_entry_t                                        wb_e;
-  bv_lsu_limit_t                                        wb_lim;
-  logic                                                 wb_live;
-  logic                                                 wb_start;
-  logic                                                 wb_skip;
-  logic                                                 wb_busy;
-  idx_t                                                 wb_eng_idx;
-  bv_lsu_entry_t                                        wb_eng_e;
-  bv_lsu_limit_t                                        wb_eng_lim;
-  logic                                                 wb_fin;
-  logic                                                 wb_wrote;
-  logic           [                ByteW-1:0]           wb_written_end;
-  logic                                                 wb_kill;
+  // Load writeback
+  logic                                                 wb_r_ready;
   logic                                                 wb_q_req;
   logic           [                  EgW-1:0]           wb_q_eg;
   logic                                                 wb_q_masked;
-  logic                                                 wb_ann_valid;
-  logic           [                  EgW-1:0]           wb_ann_eg;
+  logic           [                 TagW-1:0]           wb_q_tag;
+  logic                                                 wb_busy;
+  idx_t                                                 wb_eng_idx;
+  logic                                                 wb_fin;
+  logic                                                 wb_wrote;
+  logic           [                ByteW-1:0]           wb_written_end;
 
-  // Store sequencer
-  logic                                                 st_busy;
-  idx_t                                                 st_idx;
-  bv_lsu_entry_t                                        st_eng_e;
-  logic                                                 st_fin;
-  logic                                                 st_stopped;
-  logic           [                ByteW-1:0]           st_stop_byte;
-  logic                                                 st_abort;
-  logic                                                 st_kill;
+  // Stores
   logic                                                 st_q_req;
   logic           [                  EgW-1:0]           st_q_eg;
   logic                                                 st_q_masked;
+  logic           [                 TagW-1:0]           st_q_tag;
   logic                                                 st_rd_valid;
   logic           [                  EgW-1:0]           st_rd_eg;
   logic                                                 st_aw_valid;
-  logic                                                 st_aw_fire;
+  logic           [                     63:0]           st_aw_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0]           st_aw_len;
+  logic                                                 st_w_valid;
+  logic           [                DataW-1:0]           st_w_data;
+  logic           [            BeatBytes-1:0]           st_w_strb;
+  logic                                                 st_w_last;
+  logic                                                 st_busy;
+  idx_t                                                 st_idx;
+  logic                                                 st_fin;
+  logic                                                 st_stopped;
+  logic           [                ByteW-1:0]           st_stop_byte;
+  logic                                                 bq_hit;
 
   // Query arbitration
   logic           [             Queriers-1:0]           q_req;
@@ -202,25 +183,6 @@ module bv_lsu #(
 
   // Read progress
   bv_sb_rd_prog_t                                       prog_q;
-
-  // Store completion
-  logic                                                 bq_full;
-  logic                                                 bq_hit;
-
-  // Burst path outputs before the memory request mux
-  logic                                                 ar_valid;
-  logic           [                     63:0]           ar_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0]           ar_len;
-  logic           [                 TagW-1:0]           ar_tag;
-  logic                                                 wb_r_ready;
-  logic           [                DataW-1:0]           wb_wr_data;
-  logic           [            BeatBytes-1:0]           wb_wr_be;
-  logic           [                     63:0]           st_aw_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0]           st_aw_len;
-  logic                                                 st_w_valid;
-  logic           [                DataW-1:0]           st_w_data;
-  logic           [            BeatBytes-1:0]           st_w_strb;
-  logic                                                 st_w_last;
 
   // Element path
   logic                                                 el_ld_start;
@@ -238,7 +200,6 @@ module bv_lsu #(
   logic           [                  EgW-1:0]           el_ann_eg;
   logic           [                DataW-1:0]           el_wr_data;
   logic           [            BeatBytes-1:0]           el_wr_be;
-  logic                                                 el_wrote_q;
   logic                                                 el_xreq_valid;
   logic           [                 VpnW-1:0]           el_xreq_vpn;
   logic                                                 el_xrsp_valid;
@@ -339,7 +300,7 @@ module bv_lsu #(
       .prep_act_b_i       (prep_act_b),
       .prep_first_a_i     (prep_first_a),
       .prep_first_b_i     (prep_first_b),
-      .xreq_sent_i        (xreq_valid && xreq_ready),
+      .xreq_sent_i        (xreq_sent),
       .xreq_page_i        (xreq_page),
       .xrsp_valid_i       (xrsp_valid && !el_xrsp_valid),
       .xrsp_idx_i         (xrsp_idx),
@@ -377,244 +338,87 @@ module bv_lsu #(
       .idle_o             (idle_o)
   );
 
-  // Translation pointer: mask check, then one request per active page
-  assign xl_e = entries[xl_idx];
-
-  bv_lsu_mask #(
-      .Cfg(Cfg)
-  ) u_mask (
-      .v0_i     (v0_i),
-      .masked_i (xl_e.masked),
-      .empty_i  (xl_e.empty),
-      .cross_i  (xl_e.two_pages),
-      .eew_i    (xl_e.eew),
-      .vstart_i (xl_e.vstart),
-      .evl_i    (xl_e.evl),
-      .split_i  (xl_e.split),
-      .act_a_o  (prep_act_a),
-      .act_b_o  (prep_act_b),
-      .first_a_o(prep_first_a),
-      .first_b_o(prep_first_b)
-  );
-
-  assign prep_need_query = xl_live && !xl_e.prepped && xl_e.masked && !xl_e.empty;
-  assign prep_we = xl_live && !xl_e.prepped && (!prep_need_query || (q_gnt[QueryPrep] && sb_ok_i));
-  assign page_b_va = xl_e.base + 64'(xl_e.split);
-
-  // An unmasked entry is checked and sends its first request in one cycle. A masked one waits
-  // a cycle for the v0 check, to keep the scoreboard answer off the request path.
-  assign xl_quick = !xl_e.prepped && !prep_need_query;
-  assign act_a_now = xl_e.prepped ? xl_e.act_a : (xl_quick && !xl_e.empty);
-  assign act_b_now = xl_e.prepped ? xl_e.act_b : (xl_quick && !xl_e.empty && xl_e.two_pages);
-
-  always_comb begin
-    xreq_valid = 1'b0;
-    xreq_page  = 1'b0;
-    xreq_vpn   = xl_e.lo[63:PageBits];
-    xl_adv     = 1'b0;
-    if (xl_live) begin
-      // The element path translates as it goes, and younger accesses wait for all of it
-      if (xl_e.elem) begin
-        xl_adv = xl_e.issued || xl_e.finished;
-      end else if (xl_e.prepped || xl_quick) begin
-        if (act_a_now && !xl_e.sent[0]) begin
-          xreq_valid = 1'b1;
-          xl_adv     = xreq_ready && !act_b_now;
-        end else if (act_b_now && !xl_e.sent[1]) begin
-          xreq_valid = 1'b1;
-          xreq_page  = 1'b1;
-          xreq_vpn   = page_b_va[63:PageBits];
-          xl_adv     = xreq_ready;
-        end else begin
-          xl_adv = 1'b1;
-        end
-      end
-    end
-  end
-
-  bv_lsu_xlat #(
+  // Translation and the read bursts of unit-stride loads
+  bv_lsu_access #(
       .Cfg       (Cfg),
       .xlat_req_t(xlat_req_t),
       .xlat_rsp_t(xlat_rsp_t)
-  ) u_xlat (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .req_valid_i       (xreq_valid || el_xreq_valid),
-      .req_ready_o       (xreq_ready),
-      .req_idx_i         (el_xreq_valid ? el_idx : xl_idx),
-      .req_page_i        (xreq_page),
-      .req_tag_i         (el_xreq_valid ? el_tag : xl_e.tag),
-      .req_vpn_i         (el_xreq_valid ? el_xreq_vpn : xreq_vpn),
-      .req_store_i       (el_xreq_valid ? el_store : xl_e.store),
-      .abort_i           (abort_i),
-      .kill_i            (kill_i),
-      .xlat_req_valid_o  (xlat_req_valid_o),
-      .xlat_req_ready_i  (xlat_req_ready_i),
-      .xlat_req_o        (xlat_req_o),
-      .xlat_rsp_valid_i  (xlat_rsp_valid_i),
-      .xlat_rsp_ready_o  (xlat_rsp_ready_o),
-      .xlat_rsp_i        (xlat_rsp_i),
-      .rsp_valid_o       (xrsp_valid),
-      .rsp_idx_o         (xrsp_idx),
-      .rsp_page_o        (xrsp_page),
-      .rsp_ppn_o         (xrsp_ppn),
-      .rsp_page_fault_o  (xrsp_pf),
-      .rsp_access_fault_o(xrsp_af),
-      .rewind_o          (rewind),
-      .rewind_idx_o      (rewind_idx)
+  ) u_access (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entries_i          (entries),
+      .kill_i             (kill_i),
+      .abort_i            (abort_i),
+      .abort_tag_i        (abort_tag_i),
+      .v0_i               (v0_i),
+      .xl_idx_i           (xl_idx),
+      .xl_live_i          (xl_live),
+      .xl_adv_o           (xl_adv),
+      .prep_q_req_o       (prep_q_req),
+      .prep_q_tag_o       (prep_q_tag),
+      .prep_ok_i          (q_gnt[QueryPrep] && sb_ok_i),
+      .prep_we_o          (prep_we),
+      .prep_act_a_o       (prep_act_a),
+      .prep_act_b_o       (prep_act_b),
+      .prep_first_a_o     (prep_first_a),
+      .prep_first_b_o     (prep_first_b),
+      .xreq_sent_o        (xreq_sent),
+      .xreq_page_o        (xreq_page),
+      .el_xreq_valid_i    (el_xreq_valid),
+      .el_xreq_vpn_i      (el_xreq_vpn),
+      .el_idx_i           (el_idx),
+      .el_tag_i           (el_tag),
+      .el_store_i         (el_store),
+      .xreq_ready_o       (xreq_ready),
+      .xrsp_valid_o       (xrsp_valid),
+      .xrsp_idx_o         (xrsp_idx),
+      .xrsp_page_o        (xrsp_page),
+      .xrsp_ppn_o         (xrsp_ppn),
+      .xrsp_page_fault_o  (xrsp_pf),
+      .xrsp_access_fault_o(xrsp_af),
+      .rewind_o           (rewind),
+      .rewind_idx_o       (rewind_idx),
+      .xlat_req_valid_o   (xlat_req_valid_o),
+      .xlat_req_ready_i   (xlat_req_ready_i),
+      .xlat_req_o         (xlat_req_o),
+      .xlat_rsp_valid_i   (xlat_rsp_valid_i),
+      .xlat_rsp_ready_o   (xlat_rsp_ready_o),
+      .xlat_rsp_i         (xlat_rsp_i),
+      .ld_idx_i           (ld_idx),
+      .ld_live_i          (ld_live),
+      .ld_at_xl_i         (ld_at_xl),
+      .ld_adv_o           (ld_adv),
+      .ld_none_o          (ld_none),
+      .ld_skip_abort_o    (ld_skip_abort),
+      .el_busy_i          (el_busy),
+      .el_ready_i         (el_ready),
+      .el_start_o         (el_ld_start),
+      .ar_valid_o         (ar_valid),
+      .ar_ready_i         (mem2lsu_i.ar_ready),
+      .ar_addr_o          (ar_addr),
+      .ar_len_o           (ar_len),
+      .ar_tag_o           (ar_tag),
+      .ar_idx_o           (ar_idx),
+      .ar_req_o           (ar_req),
+      .ar_last_o          (ar_last),
+      .ar_done_o          (ar_done),
+      .ar_stopped_o       (ar_stopped)
   );
 
-  // Ready pointer
-  assign sf_e         = entries[sf_idx];
+  assign sf_e = entries[sf_idx];
 
-  // Load issue pointer. A load may pass older stores because the ready pointer has already
-  // checked that their ranges do not meet.
-  assign ld_e         = entries[ld_idx];
-  assign ld_lim       = ld_e.lim;
-  assign ld_abort_now = ld_e.aborting || (abort_i && (abort_tag_i == ld_e.tag));
-
-  always_comb begin
-    ld_adv        = 1'b0;
-    ar_start      = 1'b0;
-    ld_skip_abort = 1'b0;
-    ld_none       = 1'b0;
-    el_ld_start   = 1'b0;
-    if (ld_live && !(ar_busy && (ar_idx == ld_idx))) begin
-      if (ld_e.store || ld_e.issued) begin
-        ld_adv = 1'b1;
-      end else if (el_busy && (el_idx == ld_idx)) begin
-        ld_adv = 1'b0;
-      end else if (ld_abort_now) begin
-        ld_skip_abort = 1'b1;
-        ld_adv        = 1'b1;
-      end else if (ld_e.ready) begin
-        if (ld_e.elem && !ld_e.empty) begin
-          el_ld_start = el_ready && ld_at_xl;
-        end else if (ld_lim.none) begin
-          ld_none = 1'b1;
-          ld_adv  = 1'b1;
-        end else begin
-          ar_start = 1'b1;
-        end
-      end
-    end
-    if (ar_done && (ar_idx == ld_idx)) begin
-      ld_adv = 1'b1;
-    end
-  end
-
-  // Store issue pointer, starting each store once it may write
-  assign st_e         = entries[st_idx_q];
-  assign st_lim       = st_e.lim;
-  assign st_abort_now = st_e.aborting || (abort_i && (abort_tag_i == st_e.tag));
-
-  always_comb begin
-    st_adv        = 1'b0;
-    st_start      = 1'b0;
-    st_skip_abort = 1'b0;
-    st_none       = 1'b0;
-    el_st_start   = 1'b0;
-    if (st_live && !(st_busy && (st_idx == st_idx_q))) begin
-      if (!st_e.store || st_e.issued) begin
-        st_adv = 1'b1;
-      end else if (el_busy && (el_idx == st_idx_q)) begin
-        st_adv = 1'b0;
-      end else if (st_abort_now && st_e.elem && st_e.empty) begin
-        // An element-path store with no element left completes and is counted
-        st_none = !bq_full;
-        st_adv  = !bq_full;
-      end else if (st_abort_now) begin
-        st_skip_abort = 1'b1;
-        st_adv        = 1'b1;
-      end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
-        if (st_e.elem && !st_e.empty) begin
-          el_st_start = el_ready && st_at_xl;
-        end else if (st_lim.none) begin
-          st_none = 1'b1;
-          st_adv  = 1'b1;
-        end else begin
-          st_start = 1'b1;
-        end
-      end
-    end
-    if (st_fin && (st_idx == st_idx_q)) begin
-      st_adv = 1'b1;
-    end
-  end
-
-  assign ar_abort = entries[ar_idx].aborting || (abort_i && (abort_tag_i == entries[ar_idx].tag));
-  assign ar_kill  = kill_i[entries[ar_idx].tag];
-
-  bv_lsu_ar #(
+  // Load writeback and the register file write port
+  bv_lsu_wb_ctrl #(
       .Cfg(Cfg)
-  ) u_ar (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (ar_start),
-      .start_idx_i(ld_idx),
-      .start_tag_i(ld_e.tag),
-      .base_i     (ld_e.base[11:0]),
-      .r0_i       (ld_lim.r0),
-      .rlim_i     (ld_lim.rlim),
-      .none_i     (ld_lim.none),
-      .cross_i    (ld_e.two_pages),
-      .split_i    (ld_e.split),
-      .ppn_i      (ld_e.ppn),
-      .abort_i    (ar_abort),
-      .kill_i     (ar_kill),
-      .ar_valid_o (ar_valid),
-      .ar_ready_i (mem2lsu_i.ar_ready),
-      .ar_addr_o  (ar_addr),
-      .ar_len_o   (ar_len),
-      .ar_tag_o   (ar_tag),
-      .busy_o     (ar_busy),
-      .idx_o      (ar_idx),
-      .req_o      (ar_req),
-      .last_o     (ar_last),
-      .done_o     (ar_done),
-      .stopped_o  (ar_stopped)
-  );
-
-  // Writeback pointer over the loads, starting the next one in the cycle the last one ends
-  assign wb_e   = entries[wb_idx];
-  assign wb_lim = wb_e.lim;
-
-  always_comb begin
-    wb_start = 1'b0;
-    wb_skip  = 1'b0;
-    if (wb_live && (!wb_busy || wb_fin)) begin
-      if (wb_e.store || wb_e.finished) begin
-        wb_skip = 1'b1;
-      end else if (!wb_e.elem && (wb_e.any_req || wb_e.issued)) begin
-        wb_start = 1'b1;
-      end
-    end
-  end
-
-  assign wb_eng_e   = entries[wb_eng_idx];
-  assign wb_eng_lim = wb_eng_e.lim;
-  assign wb_kill    = kill_i[wb_eng_e.tag];
-
-  bv_lsu_ldwb #(
-      .Cfg(Cfg)
-  ) u_ldwb (
+  ) u_wb_ctrl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (wb_start),
-      .start_idx_i   (wb_idx),
-      .tag_i         (wb_e.tag),
-      .offset_i      (wb_e.base[$clog2(BeatBytes)-1:0]),
-      .rs_i          (wb_e.rs),
-      .r0_i          (wb_lim.r0),
-      .rlim_i        (wb_lim.rlim),
-      .eew_i         (wb_e.eew),
-      .masked_i      (wb_e.masked),
-      .eg0_i         (wb_e.eg0),
-      .issued_i      (wb_eng_e.issued),
-      .stopped_i     (wb_eng_e.stopped),
-      .any_req_i     (wb_eng_e.any_req),
-      .last_req_i    (wb_eng_e.last_req),
-      .kill_i        (wb_kill),
+      .entries_i     (entries),
+      .entry_valid_i (entry_valid),
+      .wb_idx_i      (wb_idx),
+      .wb_live_i     (wb_live),
+      .wb_skip_o     (wb_skip),
+      .kill_i        (kill_i),
       .v0_i          (v0_i),
       .r_valid_i     (mem2lsu_i.r_valid),
       .r_data_i      (mem2lsu_i.r_data[DataW-1:0]),
@@ -623,13 +427,21 @@ module bv_lsu #(
       .q_req_o       (wb_q_req),
       .q_eg_o        (wb_q_eg),
       .q_masked_o    (wb_q_masked),
+      .q_tag_o       (wb_q_tag),
       .q_gnt_i       (q_gnt[QueryWb]),
       .sb_ok_i       (sb_ok_i),
-      .wr_ann_valid_o(wb_ann_valid),
-      .wr_ann_eg_o   (wb_ann_eg),
-      .wr_gnt_i      (vrf_wr_gnt_i),
-      .wr_data_o     (wb_wr_data),
-      .wr_be_o       (wb_wr_be),
+      .el_wb_busy_i  (el_wb_busy),
+      .el_wb_idx_i   (el_wb_idx),
+      .el_wb_tag_i   (el_wb_tag),
+      .el_wb_go_o    (el_wb_go),
+      .el_ann_valid_i(el_ann_valid),
+      .el_ann_eg_i   (el_ann_eg),
+      .el_wr_data_i  (el_wr_data),
+      .el_wr_be_i    (el_wr_be),
+      .vrf_wr_ann_o  (vrf_wr_ann_o),
+      .vrf_wr_gnt_i  (vrf_wr_gnt_i),
+      .vrf_wr_data_o (vrf_wr_data_o),
+      .vrf_wr_be_o   (vrf_wr_be_o),
       .busy_o        (wb_busy),
       .idx_o         (wb_eng_idx),
       .fin_o         (wb_fin),
@@ -637,10 +449,7 @@ module bv_lsu #(
       .written_end_o (wb_written_end)
   );
 
-  // Element loads take their beats once the writeback pointer reaches them, after every older
-  // load has taken its own
-  assign el_wb_go = el_wb_busy && wb_live && (wb_idx == el_wb_idx) && !wb_busy;
-
+  // Element path
   bv_lsu_elem #(
       .Cfg(Cfg)
   ) u_elem (
@@ -648,7 +457,7 @@ module bv_lsu #(
       .rst_ni         (rst_ni),
       .start_i        (el_ld_start || el_st_start),
       .start_idx_i    (el_ld_start ? ld_idx : st_idx_q),
-      .inst_i         (el_ld_start ? make_einst(ld_e) : make_einst(st_e)),
+      .inst_i         (el_ld_start ? make_einst(entries[ld_idx]) : make_einst(entries[st_idx_q])),
       .abort_i        (el_abort),
       .abort_all_i    (abort_i),
       .kill_i         (kill_i),
@@ -711,25 +520,6 @@ module bv_lsu #(
   assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
   assign el_xrsp = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
 
-  // One writer of the port at a time, and the data follows its announce by a cycle
-  always_comb begin
-    vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
-    if (el_ann_valid) begin
-      vrf_wr_ann_o = '{valid: 1'b1, tag: el_wb_tag, eg: el_ann_eg};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      el_wrote_q <= 1'b0;
-    end else begin
-      el_wrote_q <= el_ann_valid;
-    end
-  end
-
-  assign vrf_wr_data_o = el_wrote_q ? el_wr_data : wb_wr_data;
-  assign vrf_wr_be_o = el_wrote_q ? el_wr_be : wb_wr_be;
-
   // Memory requests of the burst paths and the element path never overlap
   assign lsu2mem_o.ar_valid = ar_valid || el_ar_valid;
   assign lsu2mem_o.ar_addr = el_ar_valid ? el_ar_addr : ar_addr;
@@ -738,54 +528,61 @@ module bv_lsu #(
   assign lsu2mem_o.ar_precise = el_ar_valid;
   assign lsu2mem_o.r_ready = wb_r_ready || el_r_ready;
 
-  // Store sequencer
-  assign st_eng_e = entries[st_idx];
-  assign st_abort = st_eng_e.aborting || (abort_i && (abort_tag_i == st_eng_e.tag));
-  assign st_kill = kill_i[st_eng_e.tag];
-
-  bv_lsu_store #(
+  // Store issue, store data and store completion
+  bv_lsu_st_ctrl #(
       .Cfg(Cfg)
-  ) u_store (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (st_start),
-      .start_idx_i(st_idx_q),
-      .base_i     (st_e.base[11:0]),
-      .rs_i       (st_e.rs),
-      .r0_i       (st_lim.r0),
-      .rlim_i     (st_lim.rlim),
-      .eew_i      (st_e.eew),
-      .masked_i   (st_e.masked),
-      .eg0_i      (st_e.eg0),
-      .cross_i    (st_e.two_pages),
-      .split_i    (st_e.split),
-      .ppn_i      (st_e.ppn),
-      .abort_i    (st_abort),
-      .kill_i     (st_kill),
-      .v0_i       (v0_i),
-      .q_req_o    (st_q_req),
-      .q_eg_o     (st_q_eg),
-      .q_masked_o (st_q_masked),
-      .q_gnt_i    (q_gnt[QueryStore]),
-      .sb_ok_i    (sb_ok_i),
-      .rd_valid_o (st_rd_valid),
-      .rd_eg_o    (st_rd_eg),
-      .rd_gnt_i   (vrf_rd_gnt_i[OpndVd]),
-      .rd_data_i  (vrf_rd_data_i[OpndVd]),
-      .aw_valid_o (st_aw_valid),
-      .aw_ready_i (mem2lsu_i.aw_ready),
-      .aw_addr_o  (st_aw_addr),
-      .aw_len_o   (st_aw_len),
-      .w_valid_o  (st_w_valid),
-      .w_room_i   (mem2lsu_i.w_ready),
-      .w_data_o   (st_w_data),
-      .w_strb_o   (st_w_strb),
-      .w_last_o   (st_w_last),
-      .busy_o     (st_busy),
-      .idx_o      (st_idx),
-      .fin_o      (st_fin),
-      .stopped_o  (st_stopped),
-      .stop_byte_o(st_stop_byte)
+  ) u_st_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entries_i      (entries),
+      .st_idx_i       (st_idx_q),
+      .st_live_i      (st_live),
+      .st_at_xl_i     (st_at_xl),
+      .st_adv_o       (st_adv),
+      .st_none_o      (st_none),
+      .st_skip_abort_o(st_skip_abort),
+      .kill_i         (kill_i),
+      .wr_perm_i      (wr_perm_i),
+      .abort_i        (abort_i),
+      .abort_tag_i    (abort_tag_i),
+      .v0_i           (v0_i),
+      .el_busy_i      (el_busy),
+      .el_idx_i       (el_idx),
+      .el_ready_i     (el_ready),
+      .el_start_o     (el_st_start),
+      .el_fin_i       (el_fin),
+      .el_store_i     (el_store),
+      .el_normal_i    (el_result == EndNormal),
+      .el_aw_fire_i   (el_aw_fire),
+      .q_req_o        (st_q_req),
+      .q_eg_o         (st_q_eg),
+      .q_masked_o     (st_q_masked),
+      .q_tag_o        (st_q_tag),
+      .q_gnt_i        (q_gnt[QueryStore]),
+      .sb_ok_i        (sb_ok_i),
+      .rd_valid_o     (st_rd_valid),
+      .rd_eg_o        (st_rd_eg),
+      .rd_gnt_i       (vrf_rd_gnt_i[OpndVd]),
+      .rd_data_i      (vrf_rd_data_i[OpndVd]),
+      .aw_valid_o     (st_aw_valid),
+      .aw_ready_i     (mem2lsu_i.aw_ready),
+      .aw_addr_o      (st_aw_addr),
+      .aw_len_o       (st_aw_len),
+      .w_valid_o      (st_w_valid),
+      .w_room_i       (mem2lsu_i.w_ready),
+      .w_data_o       (st_w_data),
+      .w_strb_o       (st_w_strb),
+      .w_last_o       (st_w_last),
+      .b_done_i       (mem2lsu_i.b_done),
+      .busy_o         (st_busy),
+      .idx_o          (st_idx),
+      .fin_o          (st_fin),
+      .stopped_o      (st_stopped),
+      .stop_byte_o    (st_stop_byte),
+      .chk_lo_i       (sf_e.lo),
+      .chk_hi_i       (sf_e.hi),
+      .chk_hit_o      (bq_hit),
+      .done_cnt_o     (vst_done_cnt_o)
   );
 
   if (DataW < bv_mem_pkg::MemDataW) begin : g_pad_wdata
@@ -801,12 +598,11 @@ module bv_lsu #(
   assign lsu2mem_o.w_strb[BeatBytes-1:0] = el_w_valid ? el_w_strb : st_w_strb;
   assign lsu2mem_o.w_last                = el_w_valid || st_w_last;
   assign lsu2mem_o.kill                  = kill_i;
-  assign st_aw_fire                      = st_aw_valid && mem2lsu_i.aw_ready;
   assign el_aw_fire                      = el_aw_valid && mem2lsu_i.aw_ready;
 
   always_comb begin
     vrf_rd_req_o = '0;
-    vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_eng_e.tag, eg: st_rd_eg};
+    vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_q_tag, eg: st_rd_eg};
     if (el_rd_data_valid) begin
       vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_tag, eg: el_rd_eg};
     end
@@ -816,10 +612,10 @@ module bv_lsu #(
   // Scoreboard query, oldest requester first
   assign q_req[QueryWb]    = wb_q_req;
   assign q_req[QueryStore] = st_q_req;
-  assign q_req[QueryPrep]  = prep_need_query;
-  assign q_tag[QueryWb]    = wb_eng_e.tag;
-  assign q_tag[QueryStore] = st_eng_e.tag;
-  assign q_tag[QueryPrep]  = xl_e.tag;
+  assign q_req[QueryPrep]  = prep_q_req;
+  assign q_tag[QueryWb]    = wb_q_tag;
+  assign q_tag[QueryStore] = st_q_tag;
+  assign q_tag[QueryPrep]  = prep_q_tag;
   assign q_req[QueryElem]  = el_q_req;
   assign q_tag[QueryElem]  = el_query.tag;
 
@@ -837,46 +633,23 @@ module bv_lsu #(
     sb_query_o = '0;
     if (q_gnt[QueryWb]) begin
       sb_query_o.valid  = 1'b1;
-      sb_query_o.tag    = wb_eng_e.tag;
+      sb_query_o.tag    = wb_q_tag;
       sb_query_o.rd_use = {wb_q_masked, 3'b000};
       sb_query_o.wr_use = 1'b1;
       sb_query_o.eg_wr  = wb_q_eg;
     end else if (q_gnt[QueryStore]) begin
       sb_query_o.valid    = 1'b1;
-      sb_query_o.tag      = st_eng_e.tag;
+      sb_query_o.tag      = st_q_tag;
       sb_query_o.rd_use   = {st_q_masked, 3'b100};
       sb_query_o.eg_vd_rd = st_q_eg;
     end else if (q_gnt[QueryPrep]) begin
       sb_query_o.valid  = 1'b1;
-      sb_query_o.tag    = xl_e.tag;
+      sb_query_o.tag    = prep_q_tag;
       sb_query_o.rd_use = 4'b1000;
     end else if (q_gnt[QueryElem]) begin
       sb_query_o = el_query;
     end
   end
-
-  // Store completion in program order
-  bv_lsu_bq #(
-      .Depth(BqDepth),
-      .CntW (Cfg.CntW)
-  ) u_bq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (st_start || st_none || el_st_start),
-      .push_lo_i    (st_e.lo),
-      .push_hi_i    (st_e.hi),
-      .push_sealed_i(st_none),
-      .push_count_i (!st_lim.fault),
-      .full_o       (bq_full),
-      .burst_i      (st_aw_fire || el_aw_fire),
-      .seal_i       (st_fin || (el_fin && el_store)),
-      .seal_count_i (el_fin ? (el_result == EndNormal) : (!st_stopped && !st_eng_e.lim.fault)),
-      .b_done_i     (mem2lsu_i.b_done),
-      .chk_lo_i     (sf_e.lo),
-      .chk_hi_i     (sf_e.hi),
-      .chk_hit_o    (bq_hit),
-      .done_cnt_o   (vst_done_cnt_o)
-  );
 
   // Read progress of the store and element paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -886,7 +659,7 @@ module bv_lsu #(
       prog_q <= el_prog;
       if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
         prog_q.valid   <= 1'b1;
-        prog_q.tag     <= st_eng_e.tag;
+        prog_q.tag     <= st_q_tag;
         prog_q.opnd    <= OpndVd;
         prog_q.next_eg <= st_rd_eg + 1'b1;
       end
@@ -898,20 +671,8 @@ module bv_lsu #(
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
-
-  a_aw_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
-  a_w_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) st_w_valid |-> wr_perm_i[st_eng_e.tag]);
-  a_ann_with_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> el_ann_valid ? (el_wb_busy && entry_valid[el_wb_idx]) : (wb_busy && entry_valid[wb_eng_idx]));
-  a_one_writer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid && wb_ann_valid));
   a_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_rd_data_valid && st_rd_valid));
-  a_one_xreq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_xreq_valid && xreq_valid));
   a_one_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ar_valid && ar_valid));
   a_one_w :

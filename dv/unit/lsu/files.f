@@ -17,6 +17,9 @@ rtl/lsu/bv_lsu_eld.sv
 rtl/lsu/bv_lsu_elem.sv
 rtl/lsu/bv_lsu_est.sv
 rtl/lsu/bv_lsu_ptq.sv
+rtl/lsu/bv_lsu_access.sv
+rtl/lsu/bv_lsu_wb_ctrl.sv
+rtl/lsu/bv_lsu_st_ctrl.sv
 rtl/lsu/bv_lsu.sv
 rtl/memif/bv_wbuf.sv
 rtl/memif/bv_lrob.sv

@@ -1318,8 +1318,8 @@ module tb_lsu #(
   int unsigned cov_pass;
   int unsigned cov_split_fault;
   always @(posedge clk) begin
-    if (rst_n && u_lsu.u_store.pad_now && u_lsu.u_store.go) cov_pad++;
-    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
+    if (rst_n && u_lsu.u_st_ctrl.u_store.pad_now && u_lsu.u_st_ctrl.u_store.go) cov_pad++;
+    if (rst_n && u_lsu.u_access.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
         && (done.tval[11:0] == 12'h000)) begin
       cov_split_fault++;
@@ -1382,7 +1382,7 @@ module tb_lsu #(
     end
     $display(
         "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
-        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.ar_busy,
+        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.u_access.ar_busy,
         u_lsu.st_busy, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
@@ -1393,13 +1393,13 @@ module tb_lsu #(
           u_lsu.u_ptq.ptq_q[i].finished);
     end
     $display("st_drained %0d scalar %0d bq head %0d tail %0d abort %0d tag %0d active %0d", drained,
-             scalar_stores, u_lsu.u_bq.head_q, u_lsu.u_bq.tail_q, abort, abort_tag, abort_active);
+             scalar_stores, u_lsu.u_st_ctrl.u_bq.head_q, u_lsu.u_st_ctrl.u_bq.tail_q, abort, abort_tag, abort_active);
     $display("mem_if: aw %0d w %0d b %0d", u_mem_if.wt_aw_q, u_mem_if.wt_w_q, u_mem_if.wt_b_q);
     $display(
         "wb: idx %0d beat %0d k0 %0d k1 %0d j1 %0d off %0d flush_done %0d have %0d flush %0d fin %0d r_valid %0d r_tag %0d q_req %0d gnt %b sb_ok %0d query %p",
-        u_lsu.wb_eng_idx, u_lsu.u_ldwb.beat_q, u_lsu.u_ldwb.k0_q, u_lsu.u_ldwb.k1_q,
-        u_lsu.u_ldwb.j1_q, u_lsu.u_ldwb.offset_q, u_lsu.u_ldwb.flush_done_q,
-        u_lsu.u_ldwb.have_beat, u_lsu.u_ldwb.flush, u_lsu.u_ldwb.finish, mem2lsu.r_valid,
+        u_lsu.wb_eng_idx, u_lsu.u_wb_ctrl.u_ldwb.beat_q, u_lsu.u_wb_ctrl.u_ldwb.k0_q, u_lsu.u_wb_ctrl.u_ldwb.k1_q,
+        u_lsu.u_wb_ctrl.u_ldwb.j1_q, u_lsu.u_wb_ctrl.u_ldwb.offset_q, u_lsu.u_wb_ctrl.u_ldwb.flush_done_q,
+        u_lsu.u_wb_ctrl.u_ldwb.have_beat, u_lsu.u_wb_ctrl.u_ldwb.flush, u_lsu.u_wb_ctrl.u_ldwb.finish, mem2lsu.r_valid,
         mem2lsu.r_tag, u_lsu.wb_q_req, u_lsu.q_gnt, sb_ok, sb_query);
     $display(
         "lrob: runs %0d slot_used %0d launch %0d vld %h stage %b inf %0d oq %0d cnt0 %0d len0 %0d killed %b axi rd_q %0d arq %0d",

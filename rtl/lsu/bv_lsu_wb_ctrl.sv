@@ -1,0 +1,183 @@
+// Load write-back control. The writeback pointer hands unit-stride loads to the writeback
+// engine in order and lets element-path loads take their beats once every older load has taken
+// its own. The engine and the element path share the variable-latency write port, one at a time.
+module bv_lsu_wb_ctrl #(
+    parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entries and the writeback pointer
+    input  bv_lsu_pkg::bv_lsu_entry_t [        Cfg.PtqDepth-1:0] entries_i,
+    input  logic                      [        Cfg.PtqDepth-1:0] entry_valid_i,
+    input  logic                      [$clog2(Cfg.PtqDepth)-1:0] wb_idx_i,
+    input  logic                                                 wb_live_i,
+    output logic                                                 wb_skip_o,
+
+    input logic [Cfg.Window-1:0] kill_i,
+    input logic [  Cfg.Vlen-1:0] v0_i,
+
+    // Beats in allocation order
+    input  logic                          r_valid_i,
+    input  logic [ bv_pkg::dlen(Cfg)-1:0] r_data_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
+    output logic                          r_ready_o,
+
+    // Scoreboard query through the unit arbiter
+    output logic                          q_req_o,
+    output logic [   bv_lsu_pkg::EgW-1:0] q_eg_o,
+    output logic                          q_masked_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] q_tag_o,
+    input  logic                          q_gnt_i,
+    input  logic                          sb_ok_i,
+
+    // Element-path writes
+    input  logic                            el_wb_busy_i,
+    input  logic [$clog2(Cfg.PtqDepth)-1:0] el_wb_idx_i,
+    input  logic [  bv_pkg::tag_w(Cfg)-1:0] el_wb_tag_i,
+    output logic                            el_wb_go_o,
+    input  logic                            el_ann_valid_i,
+    input  logic [     bv_lsu_pkg::EgW-1:0] el_ann_eg_i,
+    input  logic [   bv_pkg::dlen(Cfg)-1:0] el_wr_data_i,
+    input  logic [ bv_pkg::dlen(Cfg)/8-1:0] el_wr_be_i,
+
+    // Register file write
+    output bv_pkg::bv_vrf_wr_ann_t                           vrf_wr_ann_o,
+    input  logic                                             vrf_wr_gnt_i,
+    output logic                   [  bv_pkg::dlen(Cfg)-1:0] vrf_wr_data_o,
+    output logic                   [bv_pkg::dlen(Cfg)/8-1:0] vrf_wr_be_o,
+
+    // Engine progress for the queue
+    output logic                            busy_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
+    output logic                            fin_o,
+    output logic                            wrote_o,
+    output logic [   bv_lsu_pkg::ByteW-1:0] written_end_o
+);
+
+  import bv_lsu_pkg::*;
+
+  localparam int unsigned BeatBytes = bv_pkg::dlen(Cfg) / 8;
+
+  // Entries are read field by field
+  /* verilator lint_off UNUSEDSIGNAL */
+  bv_lsu_entry_t                            wb_e;
+  bv_lsu_limit_t                            wb_lim;
+  bv_lsu_entry_t                            wb_eng_e;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                     wb_start;
+  logic                                     wb_skip;
+  logic                                     wb_busy;
+  logic          [$clog2(Cfg.PtqDepth)-1:0] wb_eng_idx;
+  logic                                     wb_fin;
+  logic                                     wb_kill;
+  logic                                     wb_ann_valid;
+  logic          [                 EgW-1:0] wb_ann_eg;
+  logic          [   bv_pkg::dlen(Cfg)-1:0] wb_wr_data;
+  logic          [           BeatBytes-1:0] wb_wr_be;
+  logic                                     el_wrote_q;
+
+  // Writeback pointer over the loads, starting the next one in the cycle the last one ends
+  assign wb_e   = entries_i[wb_idx_i];
+  assign wb_lim = wb_e.lim;
+
+  always_comb begin
+    wb_start = 1'b0;
+    wb_skip  = 1'b0;
+    if (wb_live_i && (!wb_busy || wb_fin)) begin
+      if (wb_e.store || wb_e.finished) begin
+        wb_skip = 1'b1;
+      end else if (!wb_e.elem && (wb_e.any_req || wb_e.issued)) begin
+        wb_start = 1'b1;
+      end
+    end
+  end
+
+  assign wb_skip_o = wb_skip;
+  assign wb_eng_e  = entries_i[wb_eng_idx];
+  assign wb_kill   = kill_i[wb_eng_e.tag];
+
+  bv_lsu_ldwb #(
+      .Cfg(Cfg)
+  ) u_ldwb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (wb_start),
+      .start_idx_i   (wb_idx_i),
+      .tag_i         (wb_e.tag),
+      .offset_i      (wb_e.base[$clog2(BeatBytes)-1:0]),
+      .rs_i          (wb_e.rs),
+      .r0_i          (wb_lim.r0),
+      .rlim_i        (wb_lim.rlim),
+      .eew_i         (wb_e.eew),
+      .masked_i      (wb_e.masked),
+      .eg0_i         (wb_e.eg0),
+      .issued_i      (wb_eng_e.issued),
+      .stopped_i     (wb_eng_e.stopped),
+      .any_req_i     (wb_eng_e.any_req),
+      .last_req_i    (wb_eng_e.last_req),
+      .kill_i        (wb_kill),
+      .v0_i          (v0_i),
+      .r_valid_i     (r_valid_i),
+      .r_data_i      (r_data_i),
+      .r_tag_i       (r_tag_i),
+      .r_ready_o     (r_ready_o),
+      .q_req_o       (q_req_o),
+      .q_eg_o        (q_eg_o),
+      .q_masked_o    (q_masked_o),
+      .q_gnt_i       (q_gnt_i),
+      .sb_ok_i       (sb_ok_i),
+      .wr_ann_valid_o(wb_ann_valid),
+      .wr_ann_eg_o   (wb_ann_eg),
+      .wr_gnt_i      (vrf_wr_gnt_i),
+      .wr_data_o     (wb_wr_data),
+      .wr_be_o       (wb_wr_be),
+      .busy_o        (wb_busy),
+      .idx_o         (wb_eng_idx),
+      .fin_o         (wb_fin),
+      .wrote_o       (wrote_o),
+      .written_end_o (written_end_o)
+  );
+
+  assign q_tag_o = wb_eng_e.tag;
+  assign busy_o = wb_busy;
+  assign idx_o = wb_eng_idx;
+  assign fin_o = wb_fin;
+
+  // Element loads take their beats once the writeback pointer reaches them, after every older
+  // load has taken its own
+  assign el_wb_go_o = el_wb_busy_i && wb_live_i && (wb_idx_i == el_wb_idx_i) && !wb_busy;
+
+  // One writer of the port at a time, and the data follows its announce by a cycle
+  always_comb begin
+    vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+    if (el_ann_valid_i) begin
+      vrf_wr_ann_o = '{valid: 1'b1, tag: el_wb_tag_i, eg: el_ann_eg_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      el_wrote_q <= 1'b0;
+    end else begin
+      el_wrote_q <= el_ann_valid_i;
+    end
+  end
+
+  assign vrf_wr_data_o = el_wrote_q ? el_wr_data_i : wb_wr_data;
+  assign vrf_wr_be_o   = el_wrote_q ? el_wr_be_i : wb_wr_be;
+
+`ifndef SYNTHESIS
+  // The assertions sample the reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  a_ann_with_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vrf_wr_ann_o.valid |-> el_ann_valid_i ? (el_wb_busy_i && entry_valid_i[el_wb_idx_i])
+                                          : (wb_busy && entry_valid_i[wb_eng_idx]));
+  a_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid_i && wb_ann_valid));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
