@@ -47,6 +47,7 @@ rtl/issue/bv_decode_mem.sv
 rtl/issue/bv_decode_opv.sv
 rtl/issue/bv_issue.sv
 rtl/lsu/bv_lsu_ptq.sv
+rtl/lsu/bv_lsu_query.sv
 rtl/lsu/bv_lsu.sv
 rtl/lsu/bv_lsu_access.sv
 rtl/lsu/bv_lsu_ar.sv

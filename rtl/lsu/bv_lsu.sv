@@ -77,11 +77,6 @@ module bv_lsu #(
   localparam int unsigned DataW = dlen(Cfg);
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned TagW = tag_w(Cfg);
-  localparam int unsigned QueryWb = 0;
-  localparam int unsigned QueryStore = 1;
-  localparam int unsigned QueryPrep = 2;
-  localparam int unsigned QueryElem = 3;
-  localparam int unsigned Queriers = 4;
 
   typedef logic [IdxW-1:0] idx_t;
 
@@ -89,168 +84,148 @@ module bv_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Queue and its pointers
-  bv_lsu_entry_t  [                Depth-1:0]           entries;
-  logic           [                Depth-1:0]           entry_valid;
-  idx_t                                                 xl_idx;
-  logic                                                 xl_live;
-  logic                                                 xl_adv;
-  logic                                                 rewind;
-  idx_t                                                 rewind_idx;
-  idx_t                                                 sf_idx;
-  bv_lsu_entry_t                                        sf_e;
-  idx_t                                                 ld_idx;
-  logic                                                 ld_live;
-  logic                                                 ld_at_xl;
-  logic                                                 ld_adv;
-  logic                                                 ld_none;
-  logic                                                 ld_skip_abort;
-  idx_t                                                 st_idx_q;
-  logic                                                 st_live;
-  logic                                                 st_at_xl;
-  logic                                                 st_adv;
-  logic                                                 st_none;
-  logic                                                 st_skip_abort;
-  idx_t                                                 wb_idx;
-  logic                                                 wb_live;
-  logic                                                 wb_skip;
+  bv_lsu_entry_t  [                Depth-1:0] entries;
+  logic           [                Depth-1:0] entry_valid;
+  idx_t                                       xl_idx;
+  logic                                       xl_live;
+  logic                                       xl_adv;
+  logic                                       rewind;
+  idx_t                                       rewind_idx;
+  idx_t                                       sf_idx;
+  bv_lsu_entry_t                              sf_e;
+  idx_t                                       ld_idx;
+  logic                                       ld_live;
+  logic                                       ld_at_xl;
+  logic                                       ld_adv;
+  logic                                       ld_none;
+  logic                                       ld_skip_abort;
+  idx_t                                       st_idx_q;
+  logic                                       st_live;
+  logic                                       st_at_xl;
+  logic                                       st_adv;
+  logic                                       st_none;
+  logic                                       st_skip_abort;
+  idx_t                                       wb_idx;
+  logic                                       wb_live;
+  logic                                       wb_skip;
 
   // Mask check and translation
-  logic                                                 prep_q_req;
-  logic           [                 TagW-1:0]           prep_q_tag;
-  logic                                                 prep_we;
-  logic                                                 prep_act_a;
-  logic                                                 prep_act_b;
-  logic           [                ElemW-1:0]           prep_first_a;
-  logic           [                ElemW-1:0]           prep_first_b;
-  logic                                                 xreq_sent;
-  logic                                                 xreq_page;
-  logic                                                 xreq_ready;
-  logic                                                 xrsp_valid;
-  idx_t                                                 xrsp_idx;
-  logic                                                 xrsp_page;
-  logic           [                 PpnW-1:0]           xrsp_ppn;
-  logic                                                 xrsp_pf;
-  logic                                                 xrsp_af;
+  logic                                       prep_q_req;
+  logic           [                 TagW-1:0] prep_q_tag;
+  logic                                       prep_we;
+  logic                                       prep_act_a;
+  logic                                       prep_act_b;
+  logic           [                ElemW-1:0] prep_first_a;
+  logic           [                ElemW-1:0] prep_first_b;
+  logic                                       xreq_sent;
+  logic                                       xreq_page;
+  logic                                       xreq_ready;
+  logic                                       xrsp_valid;
+  idx_t                                       xrsp_idx;
+  logic                                       xrsp_page;
+  logic           [                 PpnW-1:0] xrsp_ppn;
+  logic                                       xrsp_pf;
+  logic                                       xrsp_af;
 
   // Read bursts
-  logic                                                 ar_valid;
-  logic           [                     63:0]           ar_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0]           ar_len;
-  logic           [                 TagW-1:0]           ar_tag;
-  idx_t                                                 ar_idx;
-  logic                                                 ar_req;
-  logic           [                BeatW-1:0]           ar_last;
-  logic                                                 ar_done;
-  logic                                                 ar_stopped;
+  logic                                       ar_valid;
+  logic           [                     63:0] ar_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0] ar_len;
+  logic           [                 TagW-1:0] ar_tag;
+  idx_t                                       ar_idx;
+  logic                                       ar_req;
+  logic           [                BeatW-1:0] ar_last;
+  logic                                       ar_done;
+  logic                                       ar_stopped;
 
   // Load writeback
-  logic                                                 wb_r_ready;
-  logic                                                 wb_q_req;
-  logic           [                  EgW-1:0]           wb_q_eg;
-  logic                                                 wb_q_masked;
-  logic           [                 TagW-1:0]           wb_q_tag;
-  logic                                                 wb_busy;
-  idx_t                                                 wb_eng_idx;
-  logic                                                 wb_fin;
-  logic                                                 wb_wrote;
-  logic           [                ByteW-1:0]           wb_written_end;
+  logic                                       wb_r_ready;
+  logic                                       wb_q_req;
+  logic           [                  EgW-1:0] wb_q_eg;
+  logic                                       wb_q_masked;
+  logic           [                 TagW-1:0] wb_q_tag;
+  logic                                       wb_busy;
+  idx_t                                       wb_eng_idx;
+  logic                                       wb_fin;
+  logic                                       wb_wrote;
+  logic           [                ByteW-1:0] wb_written_end;
 
   // Stores
-  logic                                                 st_q_req;
-  logic           [                  EgW-1:0]           st_q_eg;
-  logic                                                 st_q_masked;
-  logic           [                 TagW-1:0]           st_q_tag;
-  logic                                                 st_rd_valid;
-  logic           [                  EgW-1:0]           st_rd_eg;
-  logic                                                 st_aw_valid;
-  logic           [                     63:0]           st_aw_addr;
-  logic           [bv_mem_pkg::MemBurstW-1:0]           st_aw_len;
-  logic                                                 st_w_valid;
-  logic           [                DataW-1:0]           st_w_data;
-  logic           [            BeatBytes-1:0]           st_w_strb;
-  logic                                                 st_w_last;
-  logic                                                 st_busy;
-  idx_t                                                 st_idx;
-  logic                                                 st_fin;
-  logic                                                 st_stopped;
-  logic           [                ByteW-1:0]           st_stop_byte;
-  logic                                                 bq_hit;
+  logic                                       st_q_req;
+  logic           [                  EgW-1:0] st_q_eg;
+  logic                                       st_q_masked;
+  logic           [                 TagW-1:0] st_q_tag;
+  logic                                       st_rd_valid;
+  logic           [                  EgW-1:0] st_rd_eg;
+  logic                                       st_aw_valid;
+  logic           [                     63:0] st_aw_addr;
+  logic           [bv_mem_pkg::MemBurstW-1:0] st_aw_len;
+  logic                                       st_w_valid;
+  logic           [                DataW-1:0] st_w_data;
+  logic           [            BeatBytes-1:0] st_w_strb;
+  logic                                       st_w_last;
+  logic                                       st_busy;
+  logic           [                 TagW-1:0] st_tag;
+  idx_t                                       st_idx;
+  logic                                       st_fin;
+  logic                                       st_stopped;
+  logic           [                ByteW-1:0] st_stop_byte;
+  logic                                       bq_hit;
 
-  // Query arbitration
-  logic           [             Queriers-1:0]           q_req;
-  logic           [             Queriers-1:0][TagW-1:0] q_tag;
-  logic           [             Queriers-1:0]           q_gnt;
+  // Scoreboard question
+  logic                                       wb_q_gnt;
+  logic                                       st_q_gnt;
+  logic                                       prep_ok;
+  logic                                       el_q_gnt;
+  logic                                       el_ok;
 
   // Read progress
-  bv_sb_rd_prog_t                                       prog_q;
+  bv_sb_rd_prog_t                             prog_q;
 
   // Element path
-  logic                                                 el_ld_start;
-  logic                                                 el_st_start;
-  logic                                                 el_abort;
-  logic                                                 el_ready;
-  logic                                                 el_wb_go;
-  logic                                                 el_q_req;
-  bv_sb_query_t                                         el_query;
-  logic                                                 el_rd_idx_valid;
-  logic                                                 el_rd_data_valid;
-  logic           [                  EgW-1:0]           el_rd_eg;
-  bv_sb_rd_prog_t                                       el_prog;
-  logic                                                 el_ann_valid;
-  logic           [                  EgW-1:0]           el_ann_eg;
-  logic           [                DataW-1:0]           el_wr_data;
-  logic           [            BeatBytes-1:0]           el_wr_be;
-  logic                                                 el_xreq_valid;
-  logic           [                 VpnW-1:0]           el_xreq_vpn;
-  logic                                                 el_xrsp_valid;
-  bv_lsu_page_t                                         el_xrsp;
-  logic                                                 el_ar_valid;
-  logic           [                     63:0]           el_ar_addr;
-  logic                                                 el_r_ready;
-  logic                                                 el_aw_valid;
-  logic                                                 el_aw_fire;
-  logic           [                     63:0]           el_aw_addr;
-  logic                                                 el_w_valid;
-  logic           [                DataW-1:0]           el_w_data;
-  logic           [            BeatBytes-1:0]           el_w_strb;
-  logic                                                 el_busy;
-  idx_t                                                 el_idx;
-  logic                                                 el_wb_busy;
-  idx_t                                                 el_wb_idx;
-  logic           [                 TagW-1:0]           el_wb_tag;
-  idx_t                                                 el_fin_idx;
-  logic           [                 TagW-1:0]           el_tag;
-  logic                                                 el_store;
-  logic                                                 el_issued;
-  logic                                                 el_fin;
-  bv_lsu_end_e                                          el_result;
-  logic           [                ElemW-1:0]           el_vstart;
-  logic           [                      5:0]           el_cause;
-  logic           [                     63:0]           el_tval;
+  logic                                       el_ld_start;
+  logic                                       el_st_start;
+  logic                                       el_abort;
+  logic                                       el_ready;
+  logic                                       el_wb_go;
+  logic                                       el_q_req;
+  bv_sb_query_t                               el_query;
+  logic                                       el_rd_idx_valid;
+  logic                                       el_rd_data_valid;
+  logic           [                  EgW-1:0] el_rd_eg;
+  bv_sb_rd_prog_t                             el_prog;
+  logic                                       el_ann_valid;
+  logic           [                  EgW-1:0] el_ann_eg;
+  logic           [                DataW-1:0] el_wr_data;
+  logic           [            BeatBytes-1:0] el_wr_be;
+  logic                                       el_xreq_valid;
+  logic           [                 VpnW-1:0] el_xreq_vpn;
+  logic                                       el_xrsp_valid;
+  bv_lsu_page_t                               el_xrsp;
+  logic                                       el_ar_valid;
+  logic           [                     63:0] el_ar_addr;
+  logic                                       el_r_ready;
+  logic                                       el_aw_valid;
+  logic                                       el_aw_fire;
+  logic           [                     63:0] el_aw_addr;
+  logic                                       el_w_valid;
+  logic           [                DataW-1:0] el_w_data;
+  logic           [            BeatBytes-1:0] el_w_strb;
+  logic                                       el_busy;
+  idx_t                                       el_idx;
+  logic                                       el_wb_busy;
+  idx_t                                       el_wb_idx;
+  logic           [                 TagW-1:0] el_wb_tag;
+  idx_t                                       el_fin_idx;
+  logic           [                 TagW-1:0] el_tag;
+  logic                                       el_store;
+  logic                                       el_issued;
+  logic                                       el_fin;
+  bv_lsu_end_e                                el_result;
+  logic           [                ElemW-1:0] el_vstart;
+  logic           [                      5:0] el_cause;
+  logic           [                     63:0] el_tval;
 
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Engine view of an element-path entry
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bv_lsu_einst_t make_einst(bv_lsu_entry_t e);
-    bv_lsu_einst_t i;
-    i.tag       = e.tag;
-    i.store     = e.store;
-    i.indexed   = e.indexed;
-    i.masked    = e.masked;
-    i.fof       = e.fof;
-    i.nf        = e.nf;
-    i.deew      = e.eew;
-    i.ieew      = e.ieew;
-    i.vstart    = e.vstart;
-    i.evl       = e.evl;
-    i.base      = e.base;
-    i.stride    = e.stride;
-    i.vd_eg0    = e.eg0;
-    i.vs2_eg0   = e.vs2_eg0;
-    i.field_log = e.field_log;
-    return i;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue and its pointers
@@ -356,7 +331,7 @@ module bv_lsu #(
       .xl_adv_o           (xl_adv),
       .prep_q_req_o       (prep_q_req),
       .prep_q_tag_o       (prep_q_tag),
-      .prep_ok_i          (q_gnt[QueryPrep] && sb_ok_i),
+      .prep_ok_i          (prep_ok),
       .prep_we_o          (prep_we),
       .prep_act_a_o       (prep_act_a),
       .prep_act_b_o       (prep_act_b),
@@ -428,7 +403,7 @@ module bv_lsu #(
       .q_eg_o        (wb_q_eg),
       .q_masked_o    (wb_q_masked),
       .q_tag_o       (wb_q_tag),
-      .q_gnt_i       (q_gnt[QueryWb]),
+      .q_gnt_i       (wb_q_gnt),
       .sb_ok_i       (sb_ok_i),
       .el_wb_busy_i  (el_wb_busy),
       .el_wb_idx_i   (el_wb_idx),
@@ -465,8 +440,8 @@ module bv_lsu #(
       .v0_i           (v0_i),
       .q_req_o        (el_q_req),
       .query_o        (el_query),
-      .q_gnt_i        (q_gnt[QueryElem]),
-      .sb_ok_i        (sb_ok_i),
+      .q_gnt_i        (el_q_gnt),
+      .sb_ok_i        (el_ok),
       .rd_idx_valid_o (el_rd_idx_valid),
       .rd_data_valid_o(el_rd_data_valid),
       .rd_eg_o        (el_rd_eg),
@@ -558,7 +533,7 @@ module bv_lsu #(
       .q_eg_o         (st_q_eg),
       .q_masked_o     (st_q_masked),
       .q_tag_o        (st_q_tag),
-      .q_gnt_i        (q_gnt[QueryStore]),
+      .q_gnt_i        (st_q_gnt),
       .sb_ok_i        (sb_ok_i),
       .rd_valid_o     (st_rd_valid),
       .rd_eg_o        (st_rd_eg),
@@ -575,6 +550,7 @@ module bv_lsu #(
       .w_last_o       (st_w_last),
       .b_done_i       (mem2lsu_i.b_done),
       .busy_o         (st_busy),
+      .tag_o          (st_tag),
       .idx_o          (st_idx),
       .fin_o          (st_fin),
       .stopped_o      (st_stopped),
@@ -602,54 +578,43 @@ module bv_lsu #(
 
   always_comb begin
     vrf_rd_req_o = '0;
-    vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_q_tag, eg: st_rd_eg};
+    vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg};
     if (el_rd_data_valid) begin
       vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_tag, eg: el_rd_eg};
     end
     vrf_rd_req_o[OpndVs2] = '{valid: el_rd_idx_valid, tag: el_tag, eg: el_rd_eg};
   end
 
-  // Scoreboard query, oldest requester first
-  assign q_req[QueryWb]    = wb_q_req;
-  assign q_req[QueryStore] = st_q_req;
-  assign q_req[QueryPrep]  = prep_q_req;
-  assign q_tag[QueryWb]    = wb_q_tag;
-  assign q_tag[QueryStore] = st_q_tag;
-  assign q_tag[QueryPrep]  = prep_q_tag;
-  assign q_req[QueryElem]  = el_q_req;
-  assign q_tag[QueryElem]  = el_query.tag;
-
-  bv_age_arb #(
-      .N   (Queriers),
-      .TagW(TagW)
-  ) u_query_arb (
-      .req_i (q_req),
-      .tag_i (q_tag),
-      .head_i(head_tag_i),
-      .gnt_o (q_gnt)
+  // Scoreboard question, from a register
+  bv_lsu_query #(
+      .Cfg(Cfg)
+  ) u_query (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .head_tag_i (head_tag_i),
+      .kill_i     (kill_i),
+      .abort_i    (abort_i),
+      .retire_i   (done_o.valid || sb_fin_o.valid),
+      .wb_req_i   (wb_q_req),
+      .wb_tag_i   (wb_q_tag),
+      .wb_eg_i    (wb_q_eg),
+      .wb_masked_i(wb_q_masked),
+      .wb_gnt_o   (wb_q_gnt),
+      .st_req_i   (st_q_req),
+      .st_tag_i   (st_q_tag),
+      .st_eg_i    (st_q_eg),
+      .st_masked_i(st_q_masked),
+      .st_gnt_o   (st_q_gnt),
+      .prep_req_i (prep_q_req),
+      .prep_tag_i (prep_q_tag),
+      .prep_ok_o  (prep_ok),
+      .el_req_i   (el_q_req),
+      .el_query_i (el_query),
+      .el_gnt_o   (el_q_gnt),
+      .el_ok_o    (el_ok),
+      .sb_query_o (sb_query_o),
+      .sb_ok_i    (sb_ok_i)
   );
-
-  always_comb begin
-    sb_query_o = '0;
-    if (q_gnt[QueryWb]) begin
-      sb_query_o.valid  = 1'b1;
-      sb_query_o.tag    = wb_q_tag;
-      sb_query_o.rd_use = {wb_q_masked, 3'b000};
-      sb_query_o.wr_use = 1'b1;
-      sb_query_o.eg_wr  = wb_q_eg;
-    end else if (q_gnt[QueryStore]) begin
-      sb_query_o.valid    = 1'b1;
-      sb_query_o.tag      = st_q_tag;
-      sb_query_o.rd_use   = {st_q_masked, 3'b100};
-      sb_query_o.eg_vd_rd = st_q_eg;
-    end else if (q_gnt[QueryPrep]) begin
-      sb_query_o.valid  = 1'b1;
-      sb_query_o.tag    = prep_q_tag;
-      sb_query_o.rd_use = 4'b1000;
-    end else if (q_gnt[QueryElem]) begin
-      sb_query_o = el_query;
-    end
-  end
 
   // Read progress of the store and element paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -659,7 +624,7 @@ module bv_lsu #(
       prog_q <= el_prog;
       if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
         prog_q.valid   <= 1'b1;
-        prog_q.tag     <= st_q_tag;
+        prog_q.tag     <= st_tag;
         prog_q.opnd    <= OpndVd;
         prog_q.next_eg <= st_rd_eg + 1'b1;
       end

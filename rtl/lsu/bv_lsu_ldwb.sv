@@ -35,7 +35,7 @@ module bv_lsu_ldwb #(
     input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
     output logic                          r_ready_o,
 
-    // Scoreboard query through the unit arbiter
+    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                       q_req_o,
     output logic [bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                       q_masked_o,
@@ -79,6 +79,7 @@ module bv_lsu_ldwb #(
   logic                            flush_done_q;
   logic                            wrote_q;
   logic [               BeatW-1:0] next_eg_q;  // first EG not yet written
+  logic [               BeatW-1:0] perm_q;  // first EG not yet cleared by the scoreboard
   logic [               DataW-1:0] prev_q;  // last beat taken, rotated into register order
   logic [               DataW-1:0] wdata_q;
   logic [           BeatBytes-1:0] wbe_q;
@@ -99,10 +100,16 @@ module bv_lsu_ldwb #(
   logic [           BeatBytes-1:0] eg_be;
   logic [               ByteW-1:0] start_first;
   logic [               ByteW-1:0] start_last;
+  logic [               BeatW-1:0] start_k0;
+  logic                            answer_ok;
+  logic                            permitted;
+  logic [               BeatW-1:0] perm_next;
+  logic [               BeatW-1:0] write_next;
 
   // Where the beats fall
   assign start_first = ByteW'(offset_i) + r0_i;
   assign start_last = ByteW'(offset_i) + rlim_i - 1'b1;
+  assign start_k0 = BeatW'(r0_i >> BeatShift);
 
   // Step of this cycle: take a beat (and maybe write the EG it completes) or flush the last EG
   assign have_beat = busy_q && any_req_i && (beat_q <= last_req_i);
@@ -119,11 +126,29 @@ module bv_lsu_ldwb #(
   assign emit = (emit_beat && r_valid_i) || flush;
   assign k = flush ? j1_q : emit_k;
 
-  assign q_req_o = emit;
-  assign q_eg_o = eg0_q + 7'(k);
-  assign q_masked_o = masked_q;
-  assign wr_ann_valid_o = emit && q_gnt_i && sb_ok_i;
-  assign wr_ann_eg_o = q_eg_o;
+  // Write permission. The EGs are written in order from k0, and every EG below perm_q has been
+  // cleared, so an EG may be written below perm_q or when this cycle's answer clears it. An ok
+  // answer stays true, because only older tags can block the write and they only move on.
+  assign answer_ok = busy_q && q_gnt_i && sb_ok_i;
+  assign permitted = (k != perm_q) || answer_ok;
+  assign perm_next = perm_q + BeatW'(answer_ok);
+  assign write_next = wrote_q ? next_eg_q : k0_q;
+
+  // Next cycle's question: the first EG of a starting load, else the next EG to clear, at most
+  // one ahead of the next write
+  always_comb begin
+    q_req_o    = busy_q && !kill_i && (perm_next <= k1_q) && (perm_next <= write_next + 1'b1);
+    q_eg_o     = eg0_q + 7'(perm_next);
+    q_masked_o = masked_q;
+    if (start_i) begin
+      q_req_o    = 1'b1;
+      q_eg_o     = eg0_i + 7'(start_k0);
+      q_masked_o = masked_i;
+    end
+  end
+
+  assign wr_ann_valid_o = emit && permitted;
+  assign wr_ann_eg_o = eg0_q + 7'(k);
   assign go = wr_ann_valid_o && wr_gnt_i;
   assign take = have_beat && r_valid_i && (!emit_beat || go);
   assign r_ready_o = take;
@@ -164,6 +189,7 @@ module bv_lsu_ldwb #(
       flush_done_q <= 1'b0;
       wrote_q      <= 1'b0;
       next_eg_q    <= '0;
+      perm_q       <= '0;
     end else begin
       if (start_i) begin
         busy_q       <= 1'b1;
@@ -175,14 +201,16 @@ module bv_lsu_ldwb #(
         eew_q        <= eew_i;
         masked_q     <= masked_i;
         eg0_q        <= eg0_i;
-        k0_q         <= BeatW'(r0_i >> BeatShift);
+        k0_q         <= start_k0;
         k1_q         <= BeatW'((rlim_i - 1'b1) >> BeatShift);
         j1_q         <= BeatW'(start_last >> BeatShift);
         beat_q       <= BeatW'(start_first >> BeatShift);
         flush_done_q <= 1'b0;
         wrote_q      <= 1'b0;
         next_eg_q    <= '0;
+        perm_q       <= start_k0;
       end else if (busy_q) begin
+        perm_q <= perm_next;
         if (kill_i || finish) begin
           busy_q <= 1'b0;
         end
@@ -231,6 +259,10 @@ module bv_lsu_ldwb #(
     busy_q && r_valid_i && (r_tag_i == tag_q) && !kill_i |-> have_beat);
   a_eg_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && wrote_q |-> k == next_eg_q);
+  a_write_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> k <= perm_q);
+  a_first_eg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go && !wrote_q |-> k == k0_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -114,6 +114,29 @@ package bv_lsu_pkg;
     logic [2:0]         field_log;
   } bv_lsu_einst_t;
 
+  // Engine view of an element-path entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bv_lsu_einst_t make_einst(bv_lsu_entry_t e);
+    bv_lsu_einst_t i;
+    i.tag       = e.tag;
+    i.store     = e.store;
+    i.indexed   = e.indexed;
+    i.masked    = e.masked;
+    i.fof       = e.fof;
+    i.nf        = e.nf;
+    i.deew      = e.eew;
+    i.ieew      = e.ieew;
+    i.vstart    = e.vstart;
+    i.evl       = e.evl;
+    i.base      = e.base;
+    i.stride    = e.stride;
+    i.vd_eg0    = e.eg0;
+    i.vs2_eg0   = e.vs2_eg0;
+    i.field_log = e.field_log;
+    return i;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // One single-beat access of the element path: a whole element field, or the part of one on
   // one side of a beat boundary
   typedef struct packed {

@@ -33,7 +33,7 @@ module bv_lsu_st_ctrl #(
     input  logic                            el_normal_i,  // the element path ended normally
     input  logic                            el_aw_fire_i,
 
-    // Scoreboard query through the unit arbiter
+    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                          q_req_o,
     output logic [   bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                          q_masked_o,
@@ -61,6 +61,7 @@ module bv_lsu_st_ctrl #(
 
     // Sequencer progress for the queue
     output logic                            busy_o,
+    output logic [  bv_pkg::tag_w(Cfg)-1:0] tag_o,
     output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
     output logic                            fin_o,
     output logic                            stopped_o,
@@ -195,7 +196,8 @@ module bv_lsu_st_ctrl #(
       .stop_byte_o(stop_byte_o)
   );
 
-  assign q_tag_o    = st_eng_e.tag;
+  assign q_tag_o    = st_start ? st_e.tag : st_eng_e.tag;
+  assign tag_o      = st_eng_e.tag;
   assign aw_valid_o = st_aw_valid;
   assign st_aw_fire = st_aw_valid && aw_ready_i;
   assign busy_o     = st_busy;

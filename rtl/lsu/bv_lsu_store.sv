@@ -27,7 +27,7 @@ module bv_lsu_store #(
     input logic                kill_i,
     input logic [Cfg.Vlen-1:0] v0_i,
 
-    // Scoreboard query through the unit arbiter
+    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                       q_req_o,
     output logic [bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                       q_masked_o,
@@ -88,6 +88,7 @@ module bv_lsu_store #(
   logic [               BeatW-1:0]           bend_q;
   logic                                      sent_q;  // a beat with data has been sent
   logic                                      aw_sent_q;  // AW of the next burst is out
+  logic [               BeatW-1:0]           perm_q;  // first EG not yet cleared by the scoreboard
 
   // Data stage
   logic                                      d_valid_q;
@@ -124,6 +125,9 @@ module bv_lsu_store #(
   logic [               ByteW-1:0]           start_last;
   logic [               BeatW-1:0]           start_j0;
   logic [               BeatW-1:0]           start_k0;
+  logic                                      answer_ok;
+  logic                                      permitted;
+  logic [               BeatW-1:0]           perm_next;
 
   assign start_first = ByteW'(base_i[BeatShift-1:0]) + r0_i;
   assign start_last  = ByteW'(base_i[BeatShift-1:0]) + rlim_i - 1'b1;
@@ -155,14 +159,30 @@ module bv_lsu_store #(
 
   assign cur_end = bstart ? burst_end : bend_q;
   assign room_ok = (!emit || w_room_i) && (!bstart || aw_sent_q || aw_ready_i);
-  assign read_ok = q_gnt_i && sb_ok_i && rd_gnt_i;
+  // Read permission. The EGs are read in order from k0, and every EG below perm_q has been
+  // cleared, so an EG may be read below perm_q or when this cycle's answer clears it.
+  assign answer_ok = busy_q && q_gnt_i && sb_ok_i;
+  assign permitted = (k != perm_q) || answer_ok;
+  assign perm_next = perm_q + BeatW'(answer_ok);
+
+  assign read_ok = permitted && rd_gnt_i;
   assign go = busy_q && !finish && (read || emit) && room_ok && (!read || read_ok);
 
-  assign q_req_o = read && !stop && room_ok;
-  assign q_eg_o = eg0_q + 7'(k);
-  assign q_masked_o = masked_q;
-  assign rd_valid_o = q_req_o && q_gnt_i && sb_ok_i;
-  assign rd_eg_o = q_eg_o;
+  // Next cycle's question: the first EG of a starting store, else the next EG to clear, at most
+  // one ahead of the next read
+  always_comb begin
+    q_req_o    = busy_q && !kill_i && !pad_q && (perm_next <= k1_q) && (perm_next <= k + 1'b1);
+    q_eg_o     = eg0_q + 7'(perm_next);
+    q_masked_o = masked_q;
+    if (start_i) begin
+      q_req_o    = 1'b1;
+      q_eg_o     = eg0_i + 7'(start_k0);
+      q_masked_o = masked_i;
+    end
+  end
+
+  assign rd_valid_o = read && !stop && room_ok && permitted;
+  assign rd_eg_o = eg0_q + 7'(k);
 
   assign beat_va = beat0_q + (12'(beat_q) << BeatShift);
   // The AW does not wait for the scoreboard or the read grant, which keeps both off the path
@@ -204,6 +224,7 @@ module bv_lsu_store #(
       pad_q       <= 1'b0;
       stop_beat_q <= '0;
       prev_be_q   <= '0;
+      perm_q      <= '0;
     end else begin
       d_valid_q <= go && !kill_i;
       d_read_q  <= read;
@@ -236,7 +257,9 @@ module bv_lsu_store #(
         aw_sent_q  <= 1'b0;
         pad_q      <= 1'b0;
         prev_be_q  <= '0;
+        perm_q     <= start_k0;
       end else if (busy_q) begin
+        perm_q <= perm_next;
         if (finish || kill_i) begin
           busy_q <= 1'b0;
         end
@@ -318,6 +341,8 @@ module bv_lsu_store #(
     aw_valid_o && aw_ready_i |-> bstart && !aw_sent_q);
   a_aw_burst_finished :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_sent_q |-> busy_q && !finish);
+  a_read_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> k <= perm_q);
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && emit |-> w_room_i);
   a_burst_page :

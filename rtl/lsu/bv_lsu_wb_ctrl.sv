@@ -23,7 +23,7 @@ module bv_lsu_wb_ctrl #(
     input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
     output logic                          r_ready_o,
 
-    // Scoreboard query through the unit arbiter
+    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                          q_req_o,
     output logic [   bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                          q_masked_o,
@@ -140,7 +140,7 @@ module bv_lsu_wb_ctrl #(
       .written_end_o (written_end_o)
   );
 
-  assign q_tag_o = wb_eng_e.tag;
+  assign q_tag_o = wb_start ? wb_e.tag : wb_eng_e.tag;
   assign busy_o = wb_busy;
   assign idx_o = wb_eng_idx;
   assign fin_o = wb_fin;

@@ -20,6 +20,7 @@ rtl/lsu/bv_lsu_ptq.sv
 rtl/lsu/bv_lsu_access.sv
 rtl/lsu/bv_lsu_wb_ctrl.sv
 rtl/lsu/bv_lsu_st_ctrl.sv
+rtl/lsu/bv_lsu_query.sv
 rtl/lsu/bv_lsu.sv
 rtl/memif/bv_wbuf.sv
 rtl/memif/bv_lrob.sv

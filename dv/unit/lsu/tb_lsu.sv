@@ -1400,7 +1400,7 @@ module tb_lsu #(
         u_lsu.wb_eng_idx, u_lsu.u_wb_ctrl.u_ldwb.beat_q, u_lsu.u_wb_ctrl.u_ldwb.k0_q, u_lsu.u_wb_ctrl.u_ldwb.k1_q,
         u_lsu.u_wb_ctrl.u_ldwb.j1_q, u_lsu.u_wb_ctrl.u_ldwb.offset_q, u_lsu.u_wb_ctrl.u_ldwb.flush_done_q,
         u_lsu.u_wb_ctrl.u_ldwb.have_beat, u_lsu.u_wb_ctrl.u_ldwb.flush, u_lsu.u_wb_ctrl.u_ldwb.finish, mem2lsu.r_valid,
-        mem2lsu.r_tag, u_lsu.wb_q_req, u_lsu.q_gnt, sb_ok, sb_query);
+        mem2lsu.r_tag, u_lsu.wb_q_req, u_lsu.wb_q_gnt, sb_ok, sb_query);
     $display(
         "lrob: runs %0d slot_used %0d launch %0d vld %h stage %b inf %0d oq %0d cnt0 %0d len0 %0d killed %b axi rd_q %0d arq %0d",
         u_mem_if.u_lrob.run_count, u_mem_if.u_lrob.slot_used, u_mem_if.u_lrob.slot_launch_q,

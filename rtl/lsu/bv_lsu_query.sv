@@ -1,0 +1,157 @@
+// Scoreboard question of the load-store unit. The oldest querier's question for the next cycle
+// is picked in this cycle and leaves a register, and the answer goes back to that querier in the
+// next cycle. The writeback engine and the store sequencer form their next question themselves.
+// The translation pointer and the element path present the question they wait on, which is
+// answered a cycle later if it is still the same, and an ok of the element path is kept while it
+// repeats that question.
+module bv_lsu_query #(
+    parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
+    input logic [        Cfg.Window-1:0] kill_i,
+    input logic                          abort_i,
+    input logic                          retire_i,    // an LSU tag finished or completed
+
+    // Next questions of the writeback engine and the store sequencer
+    input  logic                          wb_req_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] wb_tag_i,
+    input  logic [   bv_lsu_pkg::EgW-1:0] wb_eg_i,
+    input  logic                          wb_masked_i,
+    output logic                          wb_gnt_o,
+    input  logic                          st_req_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] st_tag_i,
+    input  logic [   bv_lsu_pkg::EgW-1:0] st_eg_i,
+    input  logic                          st_masked_i,
+    output logic                          st_gnt_o,
+
+    // Current questions of the translation pointer and the element path
+    input  logic                                          prep_req_i,
+    input  logic                 [bv_pkg::tag_w(Cfg)-1:0] prep_tag_i,
+    output logic                                          prep_ok_o,
+    input  logic                                          el_req_i,
+    input  bv_pkg::bv_sb_query_t                          el_query_i,
+    output logic                                          el_gnt_o,
+    output logic                                          el_ok_o,
+
+    // Scoreboard
+    output bv_pkg::bv_sb_query_t sb_query_o,
+    input  logic                 sb_ok_i
+);
+
+  import bv_pkg::*;
+
+  localparam int unsigned TagW = tag_w(Cfg);
+  localparam int unsigned SrcWb = 0;
+  localparam int unsigned SrcStore = 1;
+  localparam int unsigned SrcPrep = 2;
+  localparam int unsigned SrcElem = 3;
+  localparam int unsigned Queriers = 4;
+
+  logic         [Queriers-1:0]           req;
+  logic         [Queriers-1:0][TagW-1:0] tag;
+  logic         [Queriers-1:0]           gnt;
+  bv_sb_query_t [Queriers-1:0]           question;
+  bv_sb_query_t                          next_q;
+  bv_sb_query_t                          query_q;
+  logic         [Queriers-1:0]           src_q;
+  bv_sb_query_t                          kept_q;
+  logic                                  kept_valid_q;
+  logic                                  prep_now;
+  logic                                  el_now;
+  logic                                  el_kept;
+
+  // Questions in the scoreboard's form
+  always_comb begin
+    question                    = '0;
+    question[SrcWb].valid       = 1'b1;
+    question[SrcWb].tag         = wb_tag_i;
+    question[SrcWb].rd_use      = {wb_masked_i, 3'b000};
+    question[SrcWb].wr_use      = 1'b1;
+    question[SrcWb].eg_wr       = wb_eg_i;
+    question[SrcStore].valid    = 1'b1;
+    question[SrcStore].tag      = st_tag_i;
+    question[SrcStore].rd_use   = {st_masked_i, 3'b100};
+    question[SrcStore].eg_vd_rd = st_eg_i;
+    question[SrcPrep].valid     = 1'b1;
+    question[SrcPrep].tag       = prep_tag_i;
+    question[SrcPrep].rd_use    = 4'b1000;
+    question[SrcElem]           = el_query_i;
+    question[SrcElem].valid     = 1'b1;
+  end
+
+  // Answers of this cycle
+  assign wb_gnt_o = src_q[SrcWb];
+  assign st_gnt_o = src_q[SrcStore];
+  assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
+  assign prep_ok_o = prep_now && sb_ok_i;
+  assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
+  assign el_kept = kept_valid_q && el_req_i && (kept_q == question[SrcElem]);
+  assign el_gnt_o = el_now || el_kept;
+  assign el_ok_o = el_kept || (el_now && sb_ok_i);
+
+  // Next cycle's question, oldest first. A question answered ok in this cycle is not asked
+  // again.
+  assign req[SrcWb] = wb_req_i;
+  assign req[SrcStore] = st_req_i;
+  assign req[SrcPrep] = prep_req_i && !prep_ok_o;
+  assign req[SrcElem] = el_req_i && !el_ok_o;
+  assign tag[SrcWb] = wb_tag_i;
+  assign tag[SrcStore] = st_tag_i;
+  assign tag[SrcPrep] = prep_tag_i;
+  assign tag[SrcElem] = el_query_i.tag;
+
+  bv_age_arb #(
+      .N   (Queriers),
+      .TagW(TagW)
+  ) u_arb (
+      .req_i (req),
+      .tag_i (tag),
+      .head_i(head_tag_i),
+      .gnt_o (gnt)
+  );
+
+  always_comb begin
+    next_q = '0;
+    for (int i = 0; i < Queriers; i++) begin
+      if (gnt[i]) begin
+        next_q = question[i];
+      end
+    end
+  end
+
+  // An ok stays true for a tag until the tag is killed or retires, because only older tags
+  // can block it and they only move on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_q      <= '0;
+      src_q        <= '0;
+      kept_q       <= '0;
+      kept_valid_q <= 1'b0;
+    end else begin
+      query_q <= next_q;
+      src_q   <= gnt;
+      if ((kill_i != '0) || abort_i || retire_i) begin
+        kept_valid_q <= 1'b0;
+      end else if (el_now && sb_ok_i) begin
+        kept_q       <= query_q;
+        kept_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign sb_query_o = query_q;
+
+`ifndef SYNTHESIS
+  // The assertions sample the reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_q));
+  a_asked_with_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) query_q.valid == (src_q != '0));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
