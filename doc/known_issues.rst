@@ -15,6 +15,8 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``unit:lsu_stream``
+     - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
    * - ``top:mem_idx_resume_seed19``
      - Seed 19 of ``top:mem_idx_resume``, with the same hang as the row below.
    * - ``top:mem_idx_resume_seed14``
@@ -84,8 +86,8 @@ partitions and did not decide it).
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
      - Drawn when the cross-lane port's lines of M17 and M21 were removed, and first run in the last CI run of this release, where both survived ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, and M35 asks the early write question for the entry below the head instead of the one behind it. Neither can be waived (M03 and M20 take both waivers), and no test that kills them has been written or run yet, so both are held back from CI with ``--hold-ids`` until one is. Whether a top-level test (such as ``top:trev_war`` or ``top:qrev_war`` for M34) kills them has not been tried.
-   * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
-     - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either. A check that stores of n beats start n + 1 cycles apart killed it while stores ended with the step of their last beat, but that change is out again (see the weakness on streams of unit-stride stores). On the current design stores start n + 2 cycles apart and the mutant makes it n + 3, but no check of that spacing is in the testbench yet, so the row stays held.
+   * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
+     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. ``make mutants`` still holds the row back with ``--hold-ids`` until its result is recorded here.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M05 and M25 (removed)
@@ -132,7 +134,7 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - Back-to-back unit-stride stores with B responses after 2 cycles run at 0.34 EG per cycle for 1-EG stores, 0.46 for 2-EG and 0.67 for 4-EG stores (printed by ``unit:lsu`` with its CI seed), so each store costs about two cycles beyond its beats. No rate is required for store streams. Ending a store with the step of its last beat, so that the next store starts a cycle earlier (0.47, 0.62 and 0.80 EG per cycle in ``unit:lsu``), passed ``unit:lsu`` on 30 seeds but made ``top:intr_latency`` hang at cycle 66772 with stores and loads left in flight. The cause was not found, so that change was taken out again.
+     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang has not been traced yet, and this version has not run the top-level tests yet.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued. The commit budget still charges mask and permute instructions 3 cycles of read-to-write latency, which is now one cycle short, so a chain of them can drain later than the budget assumes.
    * - Bank conflicts inside a mask or permute step

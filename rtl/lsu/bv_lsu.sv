@@ -102,7 +102,9 @@ module bv_lsu #(
   idx_t                                       st_idx_q;
   logic                                       st_live;
   logic                                       st_at_xl;
+  idx_t                                       st_held_idx;
   logic                                       st_adv;
+  logic                                       st_step;
   logic                                       st_none;
   logic                                       st_skip_abort;
   idx_t                                       wb_idx;
@@ -264,7 +266,9 @@ module bv_lsu #(
       .st_idx_o           (st_idx_q),
       .st_live_o          (st_live),
       .st_at_xl_o         (st_at_xl),
+      .st_held_idx_o      (st_held_idx),
       .st_adv_i           (st_adv),
+      .st_step_i          (st_step),
       .st_none_i          (st_none),
       .st_skip_abort_i    (st_skip_abort),
       .wb_idx_o           (wb_idx),
@@ -513,7 +517,9 @@ module bv_lsu #(
       .st_idx_i       (st_idx_q),
       .st_live_i      (st_live),
       .st_at_xl_i     (st_at_xl),
+      .st_held_idx_i  (st_held_idx),
       .st_adv_o       (st_adv),
+      .st_step_o      (st_step),
       .st_none_o      (st_none),
       .st_skip_abort_o(st_skip_abort),
       .kill_i         (kill_i),

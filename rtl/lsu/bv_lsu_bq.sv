@@ -16,7 +16,7 @@ module bv_lsu_bq #(
     input  logic        push_count_i,
     output logic        full_o,
 
-    // Bursts of the youngest store, and its end
+    // Bursts and end of the youngest store before a push in the same cycle
     input logic burst_i,
     input logic seal_i,
     input logic seal_count_i,
@@ -140,8 +140,6 @@ module bv_lsu_bq #(
   a_burst_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_i || seal_i |-> (used != '0) && !q_q[last].sealed);
-  a_no_push_and_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && (burst_i || seal_i)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -39,7 +39,7 @@ module bv_lsu_ptq #(
     output logic safe_valid_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] safe_tag_o,
 
-    // Issue pointers
+    // Issue pointers, of which the store pointer steps past a finished store in the same cycle
     output logic [$clog2(Cfg.PtqDepth)-1:0] ld_idx_o,
     output logic                            ld_live_o,
     output logic                            ld_at_xl_o,
@@ -47,9 +47,11 @@ module bv_lsu_ptq #(
     input  logic                            ld_none_i,
     input  logic                            ld_skip_abort_i,
     output logic [$clog2(Cfg.PtqDepth)-1:0] st_idx_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] st_held_idx_o,
     output logic                            st_live_o,
     output logic                            st_at_xl_o,
     input  logic                            st_adv_i,
+    input  logic                            st_step_i,
     input  logic                            st_none_i,
     input  logic                            st_skip_abort_i,
 
@@ -162,6 +164,7 @@ module bv_lsu_ptq #(
   idx_t sf_idx;
   idx_t ld_idx;
   idx_t st_idx_q;
+  ptr_t st_cand;
   idx_t wb_idx;
   idx_t head_idx;
 
@@ -319,21 +322,23 @@ module bv_lsu_ptq #(
   assign xl_idx = idx_t'(xl_q);
   assign sf_idx = idx_t'(sf_q);
   assign ld_idx = idx_t'(ld_q);
-  assign st_idx_q = idx_t'(st_q);
+  assign st_cand = st_q + ptr_t'(st_adv_i);
+  assign st_idx_q = idx_t'(st_cand);
   assign wb_cand = wb_q + ptr_t'(wb_fin_i);
   assign head_idx = idx_t'(head_q);
   assign xl_live_o = (rel(xl_q, head_q) < count) && vld_q[xl_idx] && !killed[xl_idx];
   assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
   assign ld_live_o = (rel(ld_q, head_q) < count) && vld_q[ld_idx] && !killed[ld_idx];
-  assign st_live_o = (rel(st_q, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
+  assign st_live_o = (rel(st_cand, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
   assign wb_idx = idx_t'(wb_cand);
   assign wb_live_o = (rel(wb_cand, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
   assign ld_at_xl_o = (xl_q == ld_q);
-  assign st_at_xl_o = (xl_q == st_q);
+  assign st_at_xl_o = (xl_q == st_cand);
   assign xl_idx_o = xl_idx;
   assign sf_idx_o = sf_idx;
   assign ld_idx_o = ld_idx;
   assign st_idx_o = st_idx_q;
+  assign st_held_idx_o = idx_t'(st_q);
   assign wb_idx_o = wb_idx;
 
   assign ar_idx = ar_idx_i;
@@ -436,7 +441,7 @@ module bv_lsu_ptq #(
       end
       sf_q <= clamp(sf_q + ptr_t'(sf_adv), head_q, survivors, pop);
       ld_q <= clamp(ld_q + ptr_t'(ld_adv_i), head_q, survivors, pop);
-      st_q <= clamp(st_q + ptr_t'(st_adv_i), head_q, survivors, pop);
+      st_q <= clamp(st_cand + ptr_t'(st_step_i), head_q, survivors, pop);
       wb_q <= clamp(wb_cand + ptr_t'(wb_skip_i), head_q, survivors, pop);
 
       for (int i = 0; i < Depth; i++) begin

@@ -10,9 +10,11 @@ module bv_lsu_st_ctrl #(
     // Entries and the store issue pointer
     input  bv_lsu_pkg::bv_lsu_entry_t [        Cfg.PtqDepth-1:0] entries_i,
     input  logic                      [$clog2(Cfg.PtqDepth)-1:0] st_idx_i,
+    input  logic                      [$clog2(Cfg.PtqDepth)-1:0] st_held_idx_i,
     input  logic                                                 st_live_i,
     input  logic                                                 st_at_xl_i,
     output logic                                                 st_adv_o,
+    output logic                                                 st_step_o,
     output logic                                                 st_none_o,
     output logic                                                 st_skip_abort_o,
 
@@ -88,6 +90,7 @@ module bv_lsu_st_ctrl #(
 
   logic                                     st_abort_now;
   logic                                     st_adv;
+  logic                                     st_step;
   logic                                     st_none;
   logic                                     st_skip_abort;
   logic                                     st_start;
@@ -102,46 +105,53 @@ module bv_lsu_st_ctrl #(
   logic                                     st_aw_fire;
   logic                                     bq_full;
 
+  // The store pointer steps past a store in the cycle the sequencer finishes it, so the next
+  // store can start in that cycle
+  always_comb begin
+    st_adv = 1'b0;
+    if (st_fin && (st_idx == st_held_idx_i)) begin
+      st_adv = 1'b1;
+    end
+  end
+
   // Store issue pointer, starting each store once it may write
   assign st_e         = entries_i[st_idx_i];
   assign st_lim       = st_e.lim;
   assign st_abort_now = st_e.aborting || (abort_i && (abort_tag_i == st_e.tag));
 
   always_comb begin
-    st_adv        = 1'b0;
+    st_step       = 1'b0;
     st_start      = 1'b0;
     st_skip_abort = 1'b0;
     st_none       = 1'b0;
     el_st_start   = 1'b0;
     if (st_live_i && !(st_busy && (st_idx == st_idx_i))) begin
       if (!st_e.store || st_e.issued) begin
-        st_adv = 1'b1;
+        st_step = 1'b1;
       end else if (el_busy_i && (el_idx_i == st_idx_i)) begin
-        st_adv = 1'b0;
+        st_step = 1'b0;
       end else if (st_abort_now && st_e.elem && st_e.empty) begin
         // An element-path store with no element left completes and is counted
         st_none = !bq_full;
-        st_adv  = !bq_full;
+        st_step = !bq_full;
       end else if (st_abort_now) begin
         st_skip_abort = 1'b1;
-        st_adv        = 1'b1;
+        st_step       = 1'b1;
       end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
         if (st_e.elem && !st_e.empty) begin
           el_st_start = el_ready_i && st_at_xl_i;
         end else if (st_lim.none) begin
           st_none = 1'b1;
-          st_adv  = 1'b1;
+          st_step = 1'b1;
         end else begin
           st_start = 1'b1;
         end
       end
     end
-    if (st_fin && (st_idx == st_idx_i)) begin
-      st_adv = 1'b1;
-    end
   end
 
   assign st_adv_o        = st_adv;
+  assign st_step_o       = st_step;
   assign st_none_o       = st_none;
   assign st_skip_abort_o = st_skip_abort;
   assign el_start_o      = el_st_start;

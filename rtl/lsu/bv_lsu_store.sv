@@ -68,6 +68,7 @@ module bv_lsu_store #(
   logic                                      busy_q;
   logic [$clog2(Cfg.PtqDepth)-1:0]           idx_q;
   logic [           BeatShift-1:0]           offset_q;
+  logic [           BeatShift-1:0]           d_offset_q;
   logic [               ByteW-1:0]           rs_q;
   logic [               ByteW-1:0]           rlim_q;
   logic [                     1:0]           eew_q;
@@ -92,6 +93,7 @@ module bv_lsu_store #(
 
   // Data stage
   logic                                      d_valid_q;
+  logic                                      d_first_q;  // first step of its store
   logic                                      d_read_q;
   logic                                      d_emit_q;
   logic                                      d_last_q;
@@ -110,6 +112,8 @@ module bv_lsu_store #(
   logic                                      unannounced;  // burst start with its AW not out
   logic                                      stop;
   logic                                      finish;
+  logic                                      last_go;
+  logic                                      first_q;
   logic                                      go;
   logic                                      read_ok;
   logic                                      room_ok;
@@ -168,6 +172,10 @@ module bv_lsu_store #(
   assign read_ok = permitted && rd_gnt_i;
   assign go = busy_q && !finish && (read || emit) && room_ok && (!read || read_ok);
 
+  // A store that was not aborted ends with the step of its last beat, and the next store may
+  // start in that cycle while the beat is still in the data stage
+  assign last_go = go && emit && !pad && (beat_q == j1_q);
+
   // Next cycle's question: the first EG of a starting store, else the next EG to clear, at most
   // one ahead of the next read
   always_comb begin
@@ -221,16 +229,21 @@ module bv_lsu_store #(
       d_emit_q    <= 1'b0;
       d_last_q    <= 1'b0;
       d_pad_q     <= 1'b0;
+      d_first_q   <= 1'b0;
+      d_offset_q  <= '0;
+      first_q     <= 1'b0;
       pad_q       <= 1'b0;
       stop_beat_q <= '0;
       prev_be_q   <= '0;
       perm_q      <= '0;
     end else begin
       d_valid_q <= go && !kill_i;
-      d_read_q  <= read;
-      d_emit_q  <= emit;
-      d_last_q  <= emit && (beat_q == cur_end);
-      d_pad_q   <= pad;
+      d_read_q <= read;
+      d_emit_q <= emit;
+      d_last_q <= emit && (beat_q == cur_end);
+      d_pad_q <= pad;
+      d_first_q <= first_q;
+      d_offset_q <= offset_q;
 
       if (start_i) begin
         busy_q     <= 1'b1;
@@ -256,17 +269,18 @@ module bv_lsu_store #(
         sent_q     <= 1'b0;
         aw_sent_q  <= 1'b0;
         pad_q      <= 1'b0;
-        prev_be_q  <= '0;
+        first_q    <= 1'b1;
         perm_q     <= start_k0;
       end else if (busy_q) begin
         perm_q <= perm_next;
-        if (finish || kill_i) begin
+        if (finish || last_go || kill_i) begin
           busy_q <= 1'b0;
         end
         if (aw_valid_o && aw_ready_i) begin
           aw_sent_q <= 1'b1;
         end
         if (go) begin
+          first_q <= 1'b0;
           if (pre_q) begin
             pre_q <= 1'b0;
           end else begin
@@ -297,18 +311,19 @@ module bv_lsu_store #(
     end
   end
 
-  // Data stage: rotate into memory order and merge with the group held back
-  assign cur_rot    = DataW'(rot_up(256'(rd_data_i), 5'(offset_q), BeatBytes));
-  assign cur_be_rot = BeatBytes'(rot_up_be(32'(d_be_q), 5'(offset_q), BeatBytes));
+  // Data stage: rotate into memory order and merge with the group held back, which the first
+  // step of a store never takes, since it may still hold the last group of the store before
+  assign cur_rot    = DataW'(rot_up(256'(rd_data_i), 5'(d_offset_q), BeatBytes));
+  assign cur_be_rot = BeatBytes'(rot_up_be(32'(d_be_q), 5'(d_offset_q), BeatBytes));
 
   always_comb begin
     for (int p = 0; p < BeatBytes; p++) begin
-      if (p >= int'(offset_q)) begin
+      if (p >= int'(d_offset_q)) begin
         w_data_o[p*8+:8] = cur_rot[p*8+:8];
         w_strb_o[p]      = d_read_q && !d_pad_q && cur_be_rot[p];
       end else begin
         w_data_o[p*8+:8] = prev_q[p*8+:8];
-        w_strb_o[p]      = !d_pad_q && prev_be_q[p];
+        w_strb_o[p]      = !d_pad_q && !d_first_q && prev_be_q[p];
       end
     end
   end
@@ -318,7 +333,7 @@ module bv_lsu_store #(
 
   assign busy_o    = busy_q;
   assign idx_o     = idx_q;
-  assign fin_o     = finish && !kill_i;
+  assign fin_o     = (finish || last_go) && !kill_i;
   assign stopped_o = stop;
   // First byte not written: the first padded beat, or the first beat not started
   always_comb begin
@@ -335,7 +350,7 @@ module bv_lsu_store #(
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q || finish || last_go);
   a_aw_first_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_o && aw_ready_i |-> bstart && !aw_sent_q);
