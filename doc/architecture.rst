@@ -304,6 +304,33 @@ first active element of each page, so that a page with no active element is neve
 check is a prefix OR over the mask bits, which gives the lowest active element as a one-hot
 vector, and one OR tree per index bit, so its depth grows with the logarithm of VLEN.
 
+The LSU's scoreboard question leaves a register in ``bv_lsu_query``, which picks the oldest
+querier's question for the next cycle. The writeback engine and the store sequencer form that
+question themselves: the first EG of an access that starts, else the next EG not yet cleared, at
+most one ahead of the next write or read. An ok answer stays true for its tag, because only older
+tags can block it and they only move on, so each of them keeps a permission pointer and needs one
+question per EG, and a stream still moves one EG per cycle. The translation pointer and the
+element path present the question they wait on. It is asked in the next cycle and answered if it
+is still the same, so their first answer comes a cycle later than it would from the same cycle,
+and the element path keeps its last ok answer while it repeats that question.
+
+A unit-stride store ends with the step of its last beat, and the store pointer steps past it in
+that cycle, so the next store starts then and back-to-back stores of n beats start n cycles apart.
+The last beat is still in the data stage when the next store starts, so the data stage keeps its
+own copy of the byte offset, and the first step of a store never takes the held-back group of the
+store before it. ``unit:lsu`` checks one W beat per cycle for streams of 2 and 4-EG stores.
+Streams of one-EG stores reach 0.83 EG per cycle, because each store holds a pre-translation entry
+from intake to its last beat (see the known issues).
+
+A read error on a unit-stride, whole-register or mask load travels with its beat, and only commit
+classifies it. The writeback engine holds the load's first failing beat that holds an active
+element and reports the first active element with a byte in it (``ld_err_o``) from a register.
+Commit answers in the next cycle (``ld_err_ans_i``). A precise answer lowers the load's byte limit
+to that element, so the engine writes only the elements below it, takes the remaining beats
+without writing them, and ends the load with a load access fault there (a fault-only-first load
+past element 0 trims ``vl``). An imprecise answer lets the data be written as returned, and later
+failing beats of the same load are written without a report.
+
 The store sequencer sends the AW of a burst as soon as it reaches the burst's first beat, without
 waiting for the scoreboard answer or the read grant of that beat's data. Neither answer then
 reaches the AW queue of the memory interface in the cycle it is given. An abort that arrives after

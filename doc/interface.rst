@@ -527,13 +527,13 @@ AXI4 usage
      - ``4'b0011`` (normal, non-cacheable, bufferable), ``3'b000``
    * - OKAY, EXOKAY
      - Success
-   * - SLVERR, DECERR on a unit-stride, whole-register or mask access
-     - Imprecise: the syndrome CSR latches the first error and ``bus_err_irq_o`` rises, and load data is written as returned. These reads are sent only once the instruction is known not to fault, so it will commit unless an older instruction traps, in which case the error is dropped with the flushed load.
+   * - SLVERR, DECERR on a unit-stride, whole-register or mask load
+     - Decided by commit. The LSU holds the load's first failing beat that holds an active element and reports the first active element with a byte in that beat. If the load has not committed in the cycle the report reaches commit, the error is precise: the elements below that element are written, nothing at or past it, and the load traps with a load access fault (cause 5) at that element, with ``tval`` the virtual address of the first byte of that beat's part of the element. A fault-only-first load whose element is past 0 trims ``vl`` there instead. If the load has committed, the error is imprecise: the syndrome CSR latches it if it is the first error, ``bus_err_irq_o`` rises, and the data is written as returned. Later failing beats of the same load are written as returned without a report. A failing beat that holds no active element is written as returned without a report.
    * - SLVERR, DECERR on a read of a strided, indexed or segment load
      - Precise: the load has not committed, because it commits only when it finishes. It reports a load access fault (cause 5) at the element or segment of the failing beat, with ``tval`` the virtual address of the first byte of that beat's part of the element. Nothing is latched in the syndrome CSR. A fault-only-first segment load whose failing segment is past 0 trims ``vl`` instead.
    * - SLVERR, DECERR on a B response of any store
      - Imprecise, as above. A store finishes, and so commits, when its last W beat has been sent, so every B response belongs to a committed store.
-   * - SLVERR and DECERR in the same cycle on R and B
+   * - A B error and an imprecise load error reaching the syndrome in the same cycle
      - The B error is latched first
 
 Vector CSRs

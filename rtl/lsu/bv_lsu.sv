@@ -4,11 +4,13 @@
 // ready loads to the read burst generator and ready stores to the store sequencer, each in
 // order, and the writeback engine takes load beats back in order and reports from the head.
 module bv_lsu #(
-    parameter bv_pkg::bv_cfg_t Cfg        = bv_pkg::BvDefaultCfg,
-    parameter type             uop_t      = bv_pkg::bv_uop_t,
-    parameter type             done_t     = bv_pkg::bv_done_t,
-    parameter type             xlat_req_t = bv_pkg::bv_xlat_req_t,
-    parameter type             xlat_rsp_t = bv_pkg::bv_xlat_rsp_t
+    parameter bv_pkg::bv_cfg_t Cfg          = bv_pkg::BvDefaultCfg,
+    parameter type             uop_t        = bv_pkg::bv_uop_t,
+    parameter type             done_t       = bv_pkg::bv_done_t,
+    parameter type             xlat_req_t   = bv_pkg::bv_xlat_req_t,
+    parameter type             xlat_rsp_t   = bv_pkg::bv_xlat_rsp_t,
+    parameter type             ld_err_t     = bv_pkg::bv_ld_err_t,
+    parameter type             ld_err_ans_t = bv_pkg::bv_ld_err_ans_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,6 +52,10 @@ module bv_lsu #(
     output logic  [bv_pkg::tag_w(Cfg)-1:0] safe_tag_o,
     output logic                           land_valid_o,
     output logic  [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
+
+    // Read errors of unit-stride loads, classified by commit
+    output ld_err_t     ld_err_o,
+    input  ld_err_ans_t ld_err_ans_i,
 
     // Ordering sideband
     input  logic [Cfg.CntW-1:0] st_drained_cnt_i,
@@ -151,6 +157,9 @@ module bv_lsu #(
   logic                                       wb_fin;
   logic                                       wb_wrote;
   logic           [                ByteW-1:0] wb_written_end;
+  logic                                       wb_err;
+  logic           [                ElemW-1:0] wb_err_elem;
+  logic           [                     63:0] wb_err_tval;
 
   // Stores
   logic                                       st_q_req;
@@ -300,6 +309,9 @@ module bv_lsu #(
       .wb_eng_idx_i       (wb_eng_idx),
       .wb_wrote_i         (wb_wrote),
       .wb_written_end_i   (wb_written_end),
+      .wb_err_i           (wb_err),
+      .wb_err_elem_i      (wb_err_elem),
+      .wb_err_tval_i      (wb_err_tval),
       .st_fin_i           (st_fin),
       .st_eng_idx_i       (st_idx),
       .st_stopped_i       (st_stopped),
@@ -388,7 +400,9 @@ module bv_lsu #(
 
   // Load writeback and the register file write port
   bv_lsu_wb_ctrl #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .ld_err_t    (ld_err_t),
+      .ld_err_ans_t(ld_err_ans_t)
   ) u_wb_ctrl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -402,7 +416,11 @@ module bv_lsu #(
       .r_valid_i     (mem2lsu_i.r_valid),
       .r_data_i      (mem2lsu_i.r_data[DataW-1:0]),
       .r_tag_i       (mem2lsu_i.r_tag),
+      .r_err_i       (mem2lsu_i.r_err),
+      .r_resp_i      (mem2lsu_i.r_resp),
       .r_ready_o     (wb_r_ready),
+      .ld_err_o      (ld_err_o),
+      .ld_err_ans_i  (ld_err_ans_i),
       .q_req_o       (wb_q_req),
       .q_eg_o        (wb_q_eg),
       .q_masked_o    (wb_q_masked),
@@ -425,7 +443,10 @@ module bv_lsu #(
       .idx_o         (wb_eng_idx),
       .fin_o         (wb_fin),
       .wrote_o       (wb_wrote),
-      .written_end_o (wb_written_end)
+      .written_end_o (wb_written_end),
+      .err_cut_o     (wb_err),
+      .err_elem_o    (wb_err_elem),
+      .err_tval_o    (wb_err_tval)
   );
 
   // Element path
@@ -504,7 +525,6 @@ module bv_lsu #(
   assign lsu2mem_o.ar_addr = el_ar_valid ? el_ar_addr : ar_addr;
   assign lsu2mem_o.ar_len = el_ar_valid ? '0 : ar_len;
   assign lsu2mem_o.ar_tag = el_ar_valid ? el_tag : ar_tag;
-  assign lsu2mem_o.ar_precise = el_ar_valid;
   assign lsu2mem_o.r_ready = wb_r_ready || el_r_ready;
 
   // Store issue, store data and store completion

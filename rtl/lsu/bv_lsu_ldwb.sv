@@ -1,7 +1,8 @@
 // Load writeback. It takes the beats of one load in order from the LROB, realigns them into
 // register order with one beat held back when the base is misaligned, and writes each element
 // group through the scoreboard and the variable-latency write port. Byte enables cover
-// prestart, tail, masked-off and faulting elements.
+// prestart, tail, masked-off and faulting elements. The first beat with a read error is held
+// until commit answers the report, and a precise answer ends the load below that element.
 module bv_lsu_ldwb #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -33,7 +34,17 @@ module bv_lsu_ldwb #(
     input  logic                          r_valid_i,
     input  logic [ bv_pkg::dlen(Cfg)-1:0] r_data_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
+    input  logic                          r_err_i,
     output logic                          r_ready_o,
+
+    // Read error report and commit's answer
+    output logic                          err_req_o,
+    output logic [ bv_lsu_pkg::BeatW-1:0] err_beat_o,
+    output logic [ bv_lsu_pkg::ByteW-1:0] err_byte_o,     // first byte of the load in that beat
+    input  logic                          ans_valid_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] ans_tag_i,
+    input  logic                          ans_precise_i,
+    output logic                          err_cut_o,      // ended below a precise read error
 
     // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                       q_req_o,
@@ -78,6 +89,9 @@ module bv_lsu_ldwb #(
   logic [               BeatW-1:0] beat_q;  // next beat to take
   logic                            flush_done_q;
   logic                            wrote_q;
+  logic                            err_seen_q;  // a read error of this load was reported
+  logic                            err_wait_q;
+  logic                            cut_q;
   logic [               BeatW-1:0] next_eg_q;  // first EG not yet written
   logic [               BeatW-1:0] perm_q;  // first EG not yet cleared by the scoreboard
   logic [               DataW-1:0] prev_q;  // last beat taken, rotated into register order
@@ -100,8 +114,21 @@ module bv_lsu_ldwb #(
   logic [           BeatBytes-1:0] eg_be;
   logic [               ByteW-1:0] start_first;
   logic [               ByteW-1:0] start_last;
+  logic [               ByteW-1:0] beat_byte;
+  logic [         2*BeatBytes-1:0] beat_be;
+  logic [           BeatBytes-1:0] beat_active;
+  logic [           BeatShift-1:0] err_pos;
+  logic                            err_found;
+  logic [               ByteW-1:0] err_byte;
+  logic [               ByteW-1:0] cut_byte;
   logic [               BeatW-1:0] start_k0;
   logic                            answer_ok;
+  logic                            err_head;
+  logic                            hold;
+  logic                            err_clean_q;  // the failing head beat holds no active element
+  logic                            answer_now;
+  logic                            emit_live;
+  logic                            flush_live;
   logic                            permitted;
   logic [               BeatW-1:0] perm_next;
   logic [               BeatW-1:0] write_next;
@@ -111,19 +138,24 @@ module bv_lsu_ldwb #(
   assign start_last = ByteW'(offset_i) + rlim_i - 1'b1;
   assign start_k0 = BeatW'(r0_i >> BeatShift);
 
-  // Step of this cycle: take a beat (and maybe write the EG it completes) or flush the last EG
+  // Step of this cycle: take a beat (and maybe write the EG it completes) or flush the last EG.
+  // An EG is written only if it holds a byte below the limit, which a precise read error
+  // lowers.
   assign have_beat = busy_q && any_req_i && (beat_q <= last_req_i);
   assign emit_k = (offset_q == '0) ? beat_q : beat_q - 1'b1;
-  assign emit_beat = have_beat && ((offset_q == '0) || (beat_q > k0_q));
+  assign emit_live = (ByteW'(emit_k) << BeatShift) < rlim_q;
+  assign flush_live = (ByteW'(j1_q) << BeatShift) < rlim_q;
+  assign emit_beat = have_beat && ((offset_q == '0) || (beat_q > k0_q)) && emit_live;
   assign flush     = busy_q && !have_beat && issued_i && !stopped_i && any_req_i
-                     && (offset_q != '0) && (j1_q <= k1_q) && !flush_done_q;
-  assign flush_next = (offset_q != '0) && !stopped_i && (j1_q <= k1_q) && !flush_done_q;
+                     && (offset_q != '0) && (j1_q <= k1_q) && !flush_done_q && flush_live;
+  assign flush_next = (offset_q != '0) && !stopped_i && (j1_q <= k1_q) && !flush_done_q
+                      && flush_live;
   assign last_take = take && issued_i && (beat_q == last_req_i);
 
   // The entry ends in the cycle of its last write, so the next one can start right after
   assign finish    = busy_q && ((!have_beat && issued_i && !flush) || (last_take && !flush_next)
                                 || (flush && go));
-  assign emit = (emit_beat && r_valid_i) || flush;
+  assign emit = (emit_beat && r_valid_i && !hold) || flush;
   assign k = flush ? j1_q : emit_k;
 
   // Write permission. The EGs are written in order from k0, and every EG below perm_q has been
@@ -150,8 +182,42 @@ module bv_lsu_ldwb #(
   assign wr_ann_valid_o = emit && permitted;
   assign wr_ann_eg_o = eg0_q + 7'(k);
   assign go = wr_ann_valid_o && wr_gnt_i;
-  assign take = have_beat && r_valid_i && (!emit_beat || go);
+  assign take = have_beat && r_valid_i && !hold && (!emit_beat || go);
   assign r_ready_o = take;
+
+  // Read errors. The first errored beat of the load that holds an active element is held and
+  // reported, and commit answers two cycles later. The reported element is the first active
+  // one with a byte in that beat. The beat spans register groups beat - 1 and beat.
+  assign beat_byte = ByteW'(beat_q) << BeatShift;
+  assign beat_be = {
+    BeatBytes'(eg_byte_enable(512'(v0_i), beat_q, rs_q, rlim_q, eew_q, masked_q, BeatShift)),
+    BeatBytes'(eg_byte_enable(512'(v0_i), beat_q - 1'b1, rs_q, rlim_q, eew_q, masked_q, BeatShift))
+  };
+  assign beat_active = BeatBytes'(beat_be >> (BeatBytes - int'(offset_q)));
+
+  always_comb begin
+    err_pos   = '0;
+    err_found = 1'b0;
+    for (int i = BeatBytes - 1; i >= 0; i--) begin
+      if (beat_active[i]) begin
+        err_pos   = BeatShift'(i);
+        err_found = 1'b1;
+      end
+    end
+  end
+
+  assign err_byte = beat_byte - ByteW'(offset_q) + ByteW'(err_pos);
+  assign cut_byte = (err_byte >> eew_q) << eew_q;
+  // A failing beat is held for a cycle while its active elements are found, which keeps that
+  // search off the write announce
+  assign err_head = have_beat && r_valid_i && r_err_i && !err_seen_q && !err_clean_q;
+  assign hold = err_head || err_wait_q;
+  assign answer_now = busy_q && err_wait_q && ans_valid_i && (ans_tag_i == tag_q);
+
+  assign err_req_o = err_head && err_found && !kill_i;
+  assign err_beat_o = beat_q;
+  assign err_byte_o = err_byte;
+  assign err_cut_o = cut_q;
 
   // Realignment
   assign cur_rot = DataW'(rot_down(256'(r_data_i), 5'(offset_q), BeatBytes));
@@ -190,6 +256,10 @@ module bv_lsu_ldwb #(
       wrote_q      <= 1'b0;
       next_eg_q    <= '0;
       perm_q       <= '0;
+      err_seen_q   <= 1'b0;
+      err_wait_q   <= 1'b0;
+      err_clean_q  <= 1'b0;
+      cut_q        <= 1'b0;
     end else begin
       if (start_i) begin
         busy_q       <= 1'b1;
@@ -209,8 +279,29 @@ module bv_lsu_ldwb #(
         wrote_q      <= 1'b0;
         next_eg_q    <= '0;
         perm_q       <= start_k0;
+        err_seen_q   <= 1'b0;
+        err_wait_q   <= 1'b0;
+        err_clean_q  <= 1'b0;
+        cut_q        <= 1'b0;
       end else if (busy_q) begin
         perm_q <= perm_next;
+        if (err_head && !err_found) begin
+          err_clean_q <= 1'b1;
+        end
+        if (take) begin
+          err_clean_q <= 1'b0;
+        end
+        if (err_req_o) begin
+          err_seen_q <= 1'b1;
+          err_wait_q <= 1'b1;
+        end
+        if (answer_now) begin
+          err_wait_q <= 1'b0;
+          if (ans_precise_i && (cut_byte < rlim_q)) begin
+            rlim_q <= cut_byte;
+            cut_q  <= 1'b1;
+          end
+        end
         if (kill_i || finish) begin
           busy_q <= 1'b0;
         end
@@ -259,6 +350,11 @@ module bv_lsu_ldwb #(
     busy_q && r_valid_i && (r_tag_i == tag_q) && !kill_i |-> have_beat);
   a_eg_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && wrote_q |-> k == next_eg_q);
+  a_answer_awaited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_q && ans_valid_i && (ans_tag_i == tag_q) |-> err_wait_q);
+  a_one_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_req_o |-> !err_wait_q);
   a_write_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> k <= perm_q);
   a_first_eg :

@@ -95,6 +95,9 @@ module bv_lsu_ptq #(
     input logic [$clog2(Cfg.PtqDepth)-1:0] wb_eng_idx_i,
     input logic                            wb_wrote_i,
     input logic [   bv_lsu_pkg::ByteW-1:0] wb_written_end_i,
+    input logic                            wb_err_i,          // ended below a precise read error
+    input logic [   bv_lsu_pkg::ElemW-1:0] wb_err_elem_i,
+    input logic [                    63:0] wb_err_tval_i,
 
     // Store sequencer
     input logic                            st_fin_i,
@@ -556,6 +559,15 @@ module bv_lsu_ptq #(
           if (wb_wrote_i && (ElemW'(wb_written_end_i >> wb_eng_e.eew) > wb_eng_e.vstart)) begin
             ptq_q[wb_eng_idx].vstart_out <= ElemW'(wb_written_end_i >> wb_eng_e.eew);
           end
+          // The group holding the errored element was written only below it
+          if (wb_err_i) begin
+            ptq_q[wb_eng_idx].vstart_out <= wb_err_elem_i;
+          end
+        end else if (wb_err_i) begin
+          ptq_q[wb_eng_idx].result <= (wb_eng_e.fof && (wb_err_elem_i != '0)) ? EndTrim : EndExc;
+          ptq_q[wb_eng_idx].vstart_out <= wb_err_elem_i;
+          ptq_q[wb_eng_idx].lim.cause <= CauseLoadAccess;
+          ptq_q[wb_eng_idx].lim.tval <= wb_err_tval_i;
         end else if (wb_eng_lim.fault) begin
           ptq_q[wb_eng_idx].result     <= (wb_eng_e.fof && (wb_eng_lim.fault_elem != '0))
                                           ? EndTrim : EndExc;

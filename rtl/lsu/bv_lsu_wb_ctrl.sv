@@ -2,7 +2,9 @@
 // engine in order and lets element-path loads take their beats once every older load has taken
 // its own. The engine and the element path share the variable-latency write port, one at a time.
 module bv_lsu_wb_ctrl #(
-    parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
+    parameter bv_pkg::bv_cfg_t Cfg          = bv_pkg::BvDefaultCfg,
+    parameter type             ld_err_t     = bv_pkg::bv_ld_err_t,
+    parameter type             ld_err_ans_t = bv_pkg::bv_ld_err_ans_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,7 +23,13 @@ module bv_lsu_wb_ctrl #(
     input  logic                          r_valid_i,
     input  logic [ bv_pkg::dlen(Cfg)-1:0] r_data_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
+    input  logic                          r_err_i,
+    input  logic [                   1:0] r_resp_i,
     output logic                          r_ready_o,
+
+    // Read errors of unit-stride loads, classified by commit
+    output ld_err_t     ld_err_o,
+    input  ld_err_ans_t ld_err_ans_i,
 
     // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                          q_req_o,
@@ -52,7 +60,10 @@ module bv_lsu_wb_ctrl #(
     output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
     output logic                            fin_o,
     output logic                            wrote_o,
-    output logic [   bv_lsu_pkg::ByteW-1:0] written_end_o
+    output logic [   bv_lsu_pkg::ByteW-1:0] written_end_o,
+    output logic                            err_cut_o,
+    output logic [   bv_lsu_pkg::ElemW-1:0] err_elem_o,
+    output logic [                    63:0] err_tval_o
 );
 
   import bv_lsu_pkg::*;
@@ -77,6 +88,12 @@ module bv_lsu_wb_ctrl #(
   logic          [   bv_pkg::dlen(Cfg)-1:0] wb_wr_data;
   logic          [           BeatBytes-1:0] wb_wr_be;
   logic                                     el_wrote_q;
+  logic                                     err_req;
+  logic          [               BeatW-1:0] err_beat;
+  logic          [               ByteW-1:0] err_byte;
+  logic          [                    63:0] beat_va;
+  logic                                     beat_page;
+  ld_err_t                                  report_q;
 
   // Writeback pointer over the loads, starting the next one in the cycle the last one ends
   assign wb_e   = entries_i[wb_idx_i];
@@ -122,7 +139,15 @@ module bv_lsu_wb_ctrl #(
       .r_valid_i     (r_valid_i),
       .r_data_i      (r_data_i),
       .r_tag_i       (r_tag_i),
+      .r_err_i       (r_err_i),
       .r_ready_o     (r_ready_o),
+      .err_req_o     (err_req),
+      .err_beat_o    (err_beat),
+      .err_byte_o    (err_byte),
+      .ans_valid_i   (ld_err_ans_i.valid),
+      .ans_tag_i     (ld_err_ans_i.tag),
+      .ans_precise_i (ld_err_ans_i.precise),
+      .err_cut_o     (err_cut_o),
       .q_req_o       (q_req_o),
       .q_eg_o        (q_eg_o),
       .q_masked_o    (q_masked_o),
@@ -141,6 +166,36 @@ module bv_lsu_wb_ctrl #(
   );
 
   assign q_tag_o = wb_start ? wb_e.tag : wb_eng_e.tag;
+
+  // Read error report, one cycle long, from a register. The beat's physical page is the second
+  // one when the beat starts past the first page.
+  assign beat_va = {wb_eng_e.base[63:$clog2(
+      BeatBytes
+  )], $clog2(
+      BeatBytes
+  )'(0)} + (64'(err_beat) << $clog2(
+      BeatBytes
+  ));
+  assign beat_page = wb_eng_e.two_pages && (beat_va[63:12] != wb_eng_e.base[63:12]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q.valid <= err_req;
+      if (err_req) begin
+        report_q.tag  <= wb_eng_e.tag;
+        report_q.elem <= 10'(err_byte >> wb_eng_e.eew);
+        report_q.tval <= wb_eng_e.base + 64'(err_byte);
+        report_q.resp <= r_resp_i;
+        report_q.addr <= {8'(0), wb_eng_e.ppn[beat_page], beat_va[11:0]};
+      end
+    end
+  end
+
+  assign ld_err_o = report_q;
+  assign err_elem_o = ElemW'(report_q.elem);
+  assign err_tval_o = report_q.tval;
   assign busy_o = wb_busy;
   assign idx_o = wb_eng_idx;
   assign fin_o = wb_fin;

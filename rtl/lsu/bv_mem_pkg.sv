@@ -6,7 +6,7 @@ package bv_mem_pkg;
   localparam int unsigned MemStrbW = MemDataW / 8;
   localparam int unsigned MemBurstW = 4;  // beats minus one, at most 16 beats
 
-  // Bus error seen on a committed access
+  // Write error, for the syndrome
   typedef struct packed {
     logic        valid;
     logic        write;
@@ -21,7 +21,6 @@ package bv_mem_pkg;
     logic [63:0] ar_addr;
     logic [MemBurstW-1:0] ar_len;
     logic [bv_pkg::UopTagW-1:0] ar_tag;
-    logic ar_precise;  // an error goes back with the beat, not to the syndrome
     // in-order read data
     logic r_ready;
     // write burst and its data beats, in program order
@@ -44,7 +43,8 @@ package bv_mem_pkg;
     logic                       r_valid;   // next beat in allocation order
     logic [MemDataW-1:0]        r_data;
     logic [bv_pkg::UopTagW-1:0] r_tag;
-    logic                       r_err;     // SLVERR or DECERR on a precise read
+    logic                       r_err;     // SLVERR or DECERR
+    logic [1:0]                 r_resp;
     logic                       b_done;    // one write burst completed, in program order
     logic                       land;      // the last beat of a live read burst arrived
     logic [bv_pkg::UopTagW-1:0] land_tag;

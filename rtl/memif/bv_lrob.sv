@@ -15,8 +15,6 @@ module bv_lrob #(
     output logic                             alloc_ready_o,
     input  logic [bv_mem_pkg::MemBurstW-1:0] alloc_len_i,
     input  logic [   bv_pkg::tag_w(Cfg)-1:0] alloc_tag_i,
-    input  logic [                     63:0] alloc_addr_i,
-    input  logic                             alloc_precise_i,
     output logic [ $clog2(Cfg.MaxReads)-1:0] alloc_id_o,
 
     input logic [Cfg.Window-1:0] kill_i,
@@ -32,22 +30,15 @@ module bv_lrob #(
     output logic                          land_valid_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
 
-    // Error on a beat of a live burst that is not precise
-    output logic        err_valid_o,
-    output logic [ 1:0] err_resp_o,
-    output logic [63:0] err_addr_o,
-
     // In-order delivery
     output logic                          out_valid_o,
     input  logic                          out_ready_i,
     output logic [ bv_pkg::dlen(Cfg)-1:0] out_data_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] out_tag_o,
-    output logic                          out_err_o
+    output logic [                   1:0] out_resp_o
 );
 
   localparam int unsigned DataW = bv_pkg::dlen(Cfg);
-  localparam int unsigned BeatBytes = DataW / 8;
-  localparam int unsigned OffW = $clog2(BeatBytes);
   localparam int unsigned Slots = Cfg.LrobDepth;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned BankWords = Slots / 2;
@@ -71,8 +62,6 @@ module bv_lrob #(
   logic [    Runs-1:0][     LenW-1:0] run_len_q;
   logic [    Runs-1:0][     TagW-1:0] run_tag_q;
   logic [    Runs-1:0]                run_killed_q;
-  logic [    Runs-1:0]                run_precise_q;
-  logic [    Runs-1:0][         63:0] run_addr_q;
   logic [       IdW:0]                run_wr_q;
   logic [       IdW:0]                run_rd_q;
   logic [       IdW:0]                run_count;
@@ -84,7 +73,7 @@ module bv_lrob #(
   logic [     SlotW:0]                slot_launch_q;
   logic [     SlotW:0]                slot_used;
   logic [   Slots-1:0]                slot_vld_q;
-  logic [   Slots-1:0]                slot_err_q;
+  logic [   Slots-1:0][          1:0] slot_resp_q;
   logic [    LenW-1:0]                launch_idx_q;
 
   // Staging registers, one per bank
@@ -97,14 +86,14 @@ module bv_lrob #(
   src_e                               inf_src_q;
   logic [    TagW-1:0]                inf_tag_q;
   logic                               inf_killed_q;
-  logic                               inf_err_q;
+  logic [         1:0]                inf_resp_q;
   logic [   DataW-1:0]                byp_q;
 
   // Output queue
   logic [OutDepth-1:0][    DataW-1:0] oq_data_q;
   logic [OutDepth-1:0][     TagW-1:0] oq_tag_q;
   logic [OutDepth-1:0]                oq_killed_q;
-  logic [OutDepth-1:0]                oq_err_q;
+  logic [OutDepth-1:0][          1:0] oq_resp_q;
   logic [ OutPtrW-1:0]                oq_rd_q;
   logic [ OutPtrW-1:0]                oq_wr_q;
   logic [ OutPtrW-1:0]                oq_cnt_q;
@@ -146,7 +135,7 @@ module bv_lrob #(
   logic                               cand_killed;
   logic [   DataW-1:0]                cand_data;
   logic [    TagW-1:0]                cand_tag;
-  logic                               cand_err;
+  logic [         1:0]                cand_resp;
   logic                               out_pop;
   logic                               oq_push;
   logic [   DataW-1:0]                inf_data;
@@ -171,9 +160,6 @@ module bv_lrob #(
   assign beat_bank = beat_slot[0];
   assign beat_killed = run_killed_q[beat_id_i] || kill_i[run_tag_q[beat_id_i]];
 
-  assign err_valid_o = beat_valid_i && beat_resp_i[1] && !beat_killed && !run_precise_q[beat_id_i];
-  assign err_resp_o = beat_resp_i;
-  assign err_addr_o = run_addr_q[beat_id_i] + 64'({run_cnt_q[beat_id_i], OffW'(0)});
 
   // Burst complete
   logic beat_final;
@@ -269,12 +255,11 @@ module bv_lrob #(
       run_len_q     <= '0;
       run_tag_q     <= '0;
       run_killed_q  <= '0;
-      run_precise_q <= '0;
       slot_alloc_q  <= '0;
       slot_launch_q <= '0;
       launch_idx_q  <= '0;
       slot_vld_q    <= '0;
-      slot_err_q    <= '0;
+      slot_resp_q   <= '0;
     end else begin
       for (int r = 0; r < Runs; r++) begin
         if (kill_i[run_tag_q[r]]) begin
@@ -283,21 +268,20 @@ module bv_lrob #(
       end
 
       if (alloc) begin
-        run_base_q[run_wr_q[IdW-1:0]]    <= slot_alloc_q[SlotW-1:0];
-        run_cnt_q[run_wr_q[IdW-1:0]]     <= '0;
-        run_len_q[run_wr_q[IdW-1:0]]     <= alloc_len_i;
-        run_tag_q[run_wr_q[IdW-1:0]]     <= alloc_tag_i;
-        run_killed_q[run_wr_q[IdW-1:0]]  <= kill_i[alloc_tag_i];
-        run_precise_q[run_wr_q[IdW-1:0]] <= alloc_precise_i;
-        run_wr_q                         <= run_wr_q + 1'b1;
-        slot_alloc_q                     <= slot_alloc_q + (SlotW + 1)'(alloc_len_i) + 1'b1;
+        run_base_q[run_wr_q[IdW-1:0]]   <= slot_alloc_q[SlotW-1:0];
+        run_cnt_q[run_wr_q[IdW-1:0]]    <= '0;
+        run_len_q[run_wr_q[IdW-1:0]]    <= alloc_len_i;
+        run_tag_q[run_wr_q[IdW-1:0]]    <= alloc_tag_i;
+        run_killed_q[run_wr_q[IdW-1:0]] <= kill_i[alloc_tag_i];
+        run_wr_q                        <= run_wr_q + 1'b1;
+        slot_alloc_q                    <= slot_alloc_q + (SlotW + 1)'(alloc_len_i) + 1'b1;
       end
 
       if (beat_valid_i) begin
         run_cnt_q[beat_id_i] <= run_cnt_q[beat_id_i] + 1'b1;
         if (!beat_taken) begin
-          slot_vld_q[beat_slot] <= 1'b1;
-          slot_err_q[beat_slot] <= beat_resp_i[1];
+          slot_vld_q[beat_slot]  <= 1'b1;
+          slot_resp_q[beat_slot] <= beat_resp_i;
         end
       end
 
@@ -311,13 +295,6 @@ module bv_lrob #(
           launch_idx_q <= launch_idx_q + 1'b1;
         end
       end
-    end
-  end
-
-  // Burst addresses for error reports
-  always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      run_addr_q[run_wr_q[IdW-1:0]] <= alloc_addr_i;
     end
   end
 
@@ -356,10 +333,10 @@ module bv_lrob #(
       inf_src_q    <= SrcBypass;
       inf_tag_q    <= '0;
       inf_killed_q <= 1'b0;
-      inf_err_q    <= 1'b0;
+      inf_resp_q   <= '0;
     end else begin
       inf_vld_q    <= launch_ram || launch_stage || launch_bypass;
-      inf_err_q    <= launch_bypass ? beat_resp_i[1] : slot_err_q[launch_slot];
+      inf_resp_q   <= launch_bypass ? beat_resp_i : slot_resp_q[launch_slot];
       inf_tag_q    <= run_tag_q[launch_run];
       inf_killed_q <= 1'b0;
       if (launch_ram) begin
@@ -395,20 +372,20 @@ module bv_lrob #(
       cand_data   = oq_data_q[oq_rd_q];
       cand_tag    = oq_tag_q[oq_rd_q];
       cand_killed = oq_killed_q[oq_rd_q] || kill_i[oq_tag_q[oq_rd_q]];
-      cand_err    = oq_err_q[oq_rd_q];
+      cand_resp   = oq_resp_q[oq_rd_q];
     end else begin
       cand_valid  = inf_vld_q;
       cand_data   = inf_data;
       cand_tag    = inf_tag_q;
       cand_killed = inf_killed;
-      cand_err    = inf_err_q;
+      cand_resp   = inf_resp_q;
     end
   end
 
   assign out_valid_o = cand_valid && !cand_killed;
   assign out_data_o  = cand_data;
   assign out_tag_o   = cand_tag;
-  assign out_err_o   = cand_err;
+  assign out_resp_o  = cand_resp;
   assign out_pop     = cand_valid && (cand_killed || out_ready_i);
   assign oq_push     = inf_vld_q && !((oq_cnt_q == '0) && out_pop);
 
@@ -419,7 +396,7 @@ module bv_lrob #(
       oq_cnt_q    <= '0;
       oq_tag_q    <= '0;
       oq_killed_q <= '0;
-      oq_err_q    <= '0;
+      oq_resp_q   <= '0;
     end else begin
       for (int e = 0; e < OutDepth; e++) begin
         if (kill_i[oq_tag_q[e]]) begin
@@ -429,7 +406,7 @@ module bv_lrob #(
       if (oq_push) begin
         oq_tag_q[oq_wr_q]    <= inf_tag_q;
         oq_killed_q[oq_wr_q] <= inf_killed;
-        oq_err_q[oq_wr_q]    <= inf_err_q;
+        oq_resp_q[oq_wr_q]   <= inf_resp_q;
         oq_wr_q              <= oq_next(oq_wr_q);
       end
       if (out_pop && (oq_cnt_q != '0)) begin

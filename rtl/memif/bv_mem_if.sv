@@ -1,7 +1,8 @@
 // AXI4 manager of the load-store unit. Reads take a read ID and a run of LROB slots when they
 // are accepted, so R beats are never refused and leave for the LSU in allocation order.
 // Writes use one AWID, so they leave and complete in program order, and W beats wait in a
-// 16-beat buffer and follow their AW. Error responses of live accesses go to commit.
+// 16-beat buffer and follow their AW. Write errors go to the syndrome, and read errors travel
+// with their beat to the LSU.
 module bv_mem_if #(
     parameter bv_pkg::bv_cfg_t Cfg       = bv_pkg::BvDefaultCfg,
     parameter type             axi_req_t = bv_pkg::bv_axi_req_t,
@@ -52,9 +53,6 @@ module bv_mem_if #(
   ar_entry_t                         arq_out;
   logic      [        1:0]           arq_count;
   logic                              r_beat;
-  logic                              rd_err_valid;
-  logic      [        1:0]           rd_err_resp;
-  logic      [       63:0]           rd_err_addr;
 
   // Write path
   logic                              awq_push_ready;
@@ -109,31 +107,26 @@ module bv_mem_if #(
   bv_lrob #(
       .Cfg(Cfg)
   ) u_lrob (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_valid_i  (lsu2mem_i.ar_valid && arq_push_ready),
-      .alloc_ready_o  (lrob_alloc_ready),
-      .alloc_len_i    (lsu2mem_i.ar_len),
-      .alloc_tag_i    (lsu2mem_i.ar_tag),
-      .alloc_addr_i   (lsu2mem_i.ar_addr),
-      .alloc_precise_i(lsu2mem_i.ar_precise),
-      .alloc_id_o     (lrob_alloc_id),
-      .kill_i         (lsu2mem_i.kill),
-      .beat_valid_i   (r_beat),
-      .beat_id_i      (IdW'(axi_rsp_i.r.id)),
-      .beat_data_i    (DataW'(axi_rsp_i.r.data)),
-      .beat_resp_i    (axi_rsp_i.r.resp),
-      .beat_last_i    (axi_rsp_i.r.last),
-      .land_valid_o   (mem2lsu_o.land),
-      .land_tag_o     (mem2lsu_o.land_tag),
-      .err_valid_o    (rd_err_valid),
-      .err_resp_o     (rd_err_resp),
-      .err_addr_o     (rd_err_addr),
-      .out_valid_o    (mem2lsu_o.r_valid),
-      .out_ready_i    (lsu2mem_i.r_ready),
-      .out_data_o     (mem2lsu_o.r_data[DataW-1:0]),
-      .out_tag_o      (mem2lsu_o.r_tag),
-      .out_err_o      (mem2lsu_o.r_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(lsu2mem_i.ar_valid && arq_push_ready),
+      .alloc_ready_o(lrob_alloc_ready),
+      .alloc_len_i  (lsu2mem_i.ar_len),
+      .alloc_tag_i  (lsu2mem_i.ar_tag),
+      .alloc_id_o   (lrob_alloc_id),
+      .kill_i       (lsu2mem_i.kill),
+      .beat_valid_i (r_beat),
+      .beat_id_i    (IdW'(axi_rsp_i.r.id)),
+      .beat_data_i  (DataW'(axi_rsp_i.r.data)),
+      .beat_resp_i  (axi_rsp_i.r.resp),
+      .beat_last_i  (axi_rsp_i.r.last),
+      .land_valid_o (mem2lsu_o.land),
+      .land_tag_o   (mem2lsu_o.land_tag),
+      .out_valid_o  (mem2lsu_o.r_valid),
+      .out_ready_i  (lsu2mem_i.r_ready),
+      .out_data_o   (mem2lsu_o.r_data[DataW-1:0]),
+      .out_tag_o    (mem2lsu_o.r_tag),
+      .out_resp_o   (mem2lsu_o.r_resp)
   );
 
   if (DataW < bv_mem_pkg::MemDataW) begin : g_pad_rdata
@@ -253,7 +246,9 @@ module bv_mem_if #(
     axi_req_o.b_ready  = rst_ni;
   end
 
-  // Bus errors, where a write error wins a tie because only the first error is kept
+  // Write errors. Read errors go with their beat, and commit classifies them.
+  assign mem2lsu_o.r_err = mem2lsu_o.r_resp[1];
+
   always_comb begin
     buserr_o = '0;
     if (b_fire && axi_rsp_i.b.resp[1]) begin
@@ -261,11 +256,6 @@ module bv_mem_if #(
       buserr_o.write = 1'b1;
       buserr_o.resp  = axi_rsp_i.b.resp;
       buserr_o.addr  = wt_addr_q[wt_b_q[WrPtrW-1:0]];
-    end else if (rd_err_valid) begin
-      buserr_o.valid = 1'b1;
-      buserr_o.write = 1'b0;
-      buserr_o.resp  = rd_err_resp;
-      buserr_o.addr  = rd_err_addr;
     end
   end
 

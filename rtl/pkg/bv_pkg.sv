@@ -369,6 +369,25 @@ package bv_pkg;
     logic [63:0] res;
   } bv_done_t;
 
+  // AXI read error on a load, reported by the LSU for the errored element. The LSU holds that EG
+  // until commit answers.
+  typedef struct packed {
+    logic               valid;
+    logic [UopTagW-1:0] tag;
+    logic [9:0]         elem;  // element, or segment, of the failing beat
+    logic [63:0]        tval;  // virtual address of the element's first byte in that beat
+    logic [1:0]         resp;
+    logic [63:0]        addr;  // physical address of the beat
+  } bv_ld_err_t;
+
+  // Answer of commit, the cycle after the report. Precise: the tag had not committed, it stops at
+  // that element and traps with a load access fault. Otherwise the data is written as returned.
+  typedef struct packed {
+    logic               valid;
+    logic [UopTagW-1:0] tag;
+    logic               precise;
+  } bv_ld_err_ans_t;
+
   // Per-lane control of the lane datapaths (ALU, multiplier, FMA), same for all lanes
   typedef struct packed {
     logic        valid;

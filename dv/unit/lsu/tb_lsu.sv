@@ -65,6 +65,7 @@ module tb_lsu #(
     bit         safe;
     bit         landed;
     bit         done;
+    bit         err_precise;  // a read error was answered precise
   } win_t;
 
   logic clk;
@@ -121,6 +122,8 @@ module tb_lsu #(
   axi_req_t                                    axi_req;
   axi_rsp_t                                    axi_rsp;
   bv_buserr_t                                  buserr;
+  bv_ld_err_t                                  ld_err;
+  bv_ld_err_ans_t                              ld_err_ans;
 
   bv_lsu #(
       .Cfg(Cfg)
@@ -153,6 +156,8 @@ module tb_lsu #(
       .safe_tag_o      (safe_tag),
       .land_valid_o    (land_valid),
       .land_tag_o      (land_tag),
+      .ld_err_o        (ld_err),
+      .ld_err_ans_i    (ld_err_ans),
       .st_drained_cnt_i(st_drained),
       .vld_done_cnt_o  (vld_done_cnt),
       .vst_done_cnt_o  (vst_done_cnt),
@@ -234,6 +239,7 @@ module tb_lsu #(
   bit abort_active;
   logic [3:0] abort_tag_q;
   int kill_pending;
+  longint unsigned last_kill_cycle;
   longint unsigned cycle;
   longint unsigned abort_cycle;
   int explained;
@@ -358,14 +364,14 @@ module tb_lsu #(
 
   // First active element at or after vstart whose bytes touch a faulting page, or for an
   // element-path load a beat with a read error
-  function automatic int find_fault(insn_t in, int vstart, output int cause,
+  function automatic int find_fault(insn_t in, int vstart, bit precise, output int cause,
                                     output longint unsigned tval);
     int evl;
     int deb;
     bit precise_err;
     evl = insn_evl(in);
     deb = insn_deb(in);
-    precise_err = insn_elem(in) && !in.store;
+    precise_err = (insn_elem(in) && !in.store) || precise;
     for (int i = vstart; i < evl; i++) begin
       if (insn_masked(in) && !ref_v0(i)) continue;
       for (int f = 0; f < insn_fields(in); f++) begin
@@ -831,6 +837,8 @@ module tb_lsu #(
   bit              err_addrs       [longint unsigned];
   int unsigned     injected_errors;
   int unsigned     reported_errors;
+  int unsigned     precise_errors;
+  int unsigned     imprecise_errors;
   aw_t             aw_q            [$];
   longint unsigned b_due           [$];
   int              w_beat;
@@ -992,6 +1000,7 @@ module tb_lsu #(
     k = '0;
     for (int w = pos + 1; w < win.size(); w++) k[win[w].tag] = 1'b1;
     kill <= k;
+    last_kill_cycle = cycle;
     while (win.size() > pos + 1) void'(win.pop_back());
     next_disp   = insn;
     next_vstart = vstart;
@@ -1065,6 +1074,7 @@ module tb_lsu #(
       wr_perm    <= '0;
       head_tag   <= '0;
       st_drained <= '0;
+      ld_err_ans <= '0;
       win.delete();
       abort_active = 1'b0;
       kill_pending = 0;
@@ -1095,6 +1105,7 @@ module tb_lsu #(
         w.safe      = 1'b0;
         w.landed    = 1'b0;
         w.done      = 1'b0;
+        w.err_precise = 1'b0;
         win.push_back(w);
         if (first_disp_cycle == 0) first_disp_cycle = cycle;
         if ($test$plusargs("trace"))
@@ -1142,7 +1153,9 @@ module tb_lsu #(
           int    cause;
           longint unsigned tval;
           in = prog[win[p].insn];
-          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval);
+          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(
+              in, win[p].vstart, win[p].err_precise, cause, tval
+          );
           if (insn_elem(in) && !ElemPath) begin
             check(
                 done.exc && done.cause == CauseIllegal && done.tval == '0 && int'(done.vstart) == win[p].vstart,
@@ -1233,9 +1246,35 @@ module tb_lsu #(
         end
       end
 
+      // Read error of a unit-stride load: precise while the load has not committed, and then
+      // it never commits
+      ld_err_ans <= '0;
+      if (ld_err.valid) begin
+        int p;
+        p = win_pos(ld_err.tag);
+        // A report may still come for a tag killed in the last two cycles
+        if (p >= 0) begin
+          check(!win[p].done && !prog[win[p].insn].store,
+                $sformatf("read error report for tag %0d after its end", ld_err.tag));
+        end else begin
+          check(cycle - last_kill_cycle <= 2,
+                $sformatf("read error report for tag %0d not in flight", ld_err.tag));
+        end
+        check(err_addrs.exists(ld_err.addr) && ld_err.resp[1],
+              $sformatf("read error report at %h not injected", ld_err.addr));
+        reported_errors++;
+        ld_err_ans.valid   <= 1'b1;
+        ld_err_ans.tag     <= ld_err.tag;
+        ld_err_ans.precise <= (p >= 0) && !win[p].committed;
+        if (p >= 0 && !win[p].committed) win[p].err_precise = 1'b1;
+        if (p >= 0 && !win[p].committed) precise_errors++;
+        else imprecise_errors++;
+      end
+
       // In-order commit of safe entries, some delayed as by a full budget
       foreach (win[w]) begin
         if (win[w].committed) continue;
+        if (win[w].err_precise) break;
         if (win[w].safe && !(abort_active && abort_tag_q == win[w].tag) && ($urandom_range(
                 99
             ) < p_commit)) begin
@@ -1610,6 +1649,8 @@ module tb_lsu #(
 
     // Latency of one aligned load and of a store of the same group, without backpressure
     phase = PhasePerf;
+    fault_map.delete();
+    err_beats.delete();
     p_sb_ok = 100;
     p_gnt = 100;
     fixed_latency = 1'b1;
@@ -1744,7 +1785,10 @@ module tb_lsu #(
     $display("bus errors injected %0d, reported %0d, loads issued past an older store %0d",
              injected_errors, reported_errors, cov_pass);
     $display("stale translation responses %0d", stale_rsps);
+    $display("load read errors answered precise %0d, imprecise %0d", precise_errors,
+             imprecise_errors);
     check(reported_errors > 0 && reported_errors <= injected_errors, "bus error reports");
+    check(precise_errors > 0 && imprecise_errors > 0, "load read errors of both kinds");
 `endif
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_lsu failed");

@@ -108,6 +108,7 @@ module tb_memif;
   int        rd_expect  [$];  // serial of each expected beat, in allocation order
   int        rd_beat_idx[$];
   int        rd_to_axi  [$];  // accepted bursts waiting for their AR on the bus
+  logic [1:0] beat_resp [longint];  // response of each beat, by serial and beat
 
   // Subordinate read state, per AXI ID
   typedef struct {
@@ -296,6 +297,10 @@ module tb_memif;
         a = b.addr + 64'(rd_beat_idx[0] * BeatBytes);
         check(mem2lsu.r_data[DataW-1:0] == pattern(a) && mem2lsu.r_tag == b.tag, $sformatf(
               "read data at %h", a));
+        check(beat_resp.exists(longint'(rd_expect[0]) * 64 + rd_beat_idx[0])
+              && mem2lsu.r_resp == beat_resp[longint'(rd_expect[0]) * 64 + rd_beat_idx[0]]
+              && mem2lsu.r_err == mem2lsu.r_resp[1], $sformatf("read response at %h", a));
+        beat_resp.delete(longint'(rd_expect[0]) * 64 + rd_beat_idx[0]);
         void'(rd_expect.pop_front());
         void'(rd_beat_idx.pop_front());
         beats_delivered++;
@@ -335,16 +340,10 @@ module tb_memif;
     if (axi_rsp.r_valid && axi_req.r_ready) begin
       int k;
       rd_burst_t b;
-      longint unsigned a;
       k = r_pick;
       b = rd_bursts[sub_rd[k].serial];
-      a = sub_rd[k].addr + 64'(sub_rd[k].sent * BeatBytes);
-      if (axi_rsp.r.resp[1] && !b.killed) begin
-        exp_err = 1'b1;
-        exp_err_write = 1'b0;
-        exp_err_addr = a;
-        exp_err_resp = axi_rsp.r.resp;
-      end
+      // Read errors go with their beat, never to the syndrome
+      beat_resp[longint'(sub_rd[k].serial) * 64 + sub_rd[k].sent] = axi_rsp.r.resp;
       sub_rd[k].sent++;
       if (axi_rsp.r.last && !b.killed) begin
         exp_land = 1'b1;
