@@ -87,7 +87,7 @@ partitions and did not decide it).
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
      - Drawn when the cross-lane port's lines of M17 and M21 were removed, and first run in the last CI run of this release, where both survived ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, and M35 asks the early write question for the entry below the head instead of the one behind it. Neither can be waived (M03 and M20 take both waivers), and no test that kills them has been written or run yet, so both are held back from CI with ``--hold-ids`` until one is. Whether a top-level test (such as ``top:trev_war`` or ``top:qrev_war`` for M34) kills them has not been tried.
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
-     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. ``make mutants`` still holds the row back with ``--hold-ids`` until its result is recorded here.
+     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. The ``make mutants`` line of the Makefile still holds the row back with ``--hold-ids``.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M05 and M25 (removed)
