@@ -534,10 +534,10 @@ AXI4 usage
    * - SLVERR, DECERR on an R beat of a load that has committed
      - Imprecise. The syndrome CSR latches the first error, ``bus_err_irq_o`` rises, and the load's data is written as returned.
    * - Which of the two rows above applies
-     - The unit decides from whether the load has committed when the error reaches its commit stage, a few cycles after the R beat. A load whose committed response left before the failing beat takes the imprecise row. Otherwise either row can apply, and the load gets exactly one commit response in both cases. Strided, indexed and segment loads commit only when they finish, so they always take the precise row, while unit-stride, whole-register and mask loads commit once translated and can take either.
+     - The unit decides from whether the load has committed when the error reaches its commit stage, a few cycles after the R beat. A load whose committed response left before the failing beat takes the imprecise row. Otherwise either row can apply, and the load gets exactly one commit response in both cases. Strided, indexed and segment loads commit only when they finish, so they always take the precise row, while unit-stride, whole-register and mask loads commit once translated and can take either. The LSU holds the first failing beat of a unit-stride, whole-register or mask load that holds an active element, and reports the first active element with a byte in that beat. Later failing beats of the same load, and failing beats with no active element, are written as returned without a report.
    * - SLVERR, DECERR on a B response of any store
      - Imprecise, as above. A store finishes, and so commits, when its last W beat has been sent, so every B response belongs to a committed store.
-   * - SLVERR and DECERR in the same cycle on R and B
+   * - A B error and an imprecise load error reaching the syndrome in the same cycle
      - The B error is latched first
 
 Vector CSRs

@@ -27,7 +27,7 @@ module bv_lsu_store #(
     input logic                kill_i,
     input logic [Cfg.Vlen-1:0] v0_i,
 
-    // Scoreboard query through the unit arbiter
+    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                       q_req_o,
     output logic [bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                       q_masked_o,
@@ -68,6 +68,7 @@ module bv_lsu_store #(
   logic                                      busy_q;
   logic [$clog2(Cfg.PtqDepth)-1:0]           idx_q;
   logic [           BeatShift-1:0]           offset_q;
+  logic [           BeatShift-1:0]           d_offset_q;
   logic [               ByteW-1:0]           rs_q;
   logic [               ByteW-1:0]           rlim_q;
   logic [                     1:0]           eew_q;
@@ -88,9 +89,11 @@ module bv_lsu_store #(
   logic [               BeatW-1:0]           bend_q;
   logic                                      sent_q;  // a beat with data has been sent
   logic                                      aw_sent_q;  // AW of the next burst is out
+  logic [               BeatW-1:0]           perm_q;  // first EG not yet cleared by the scoreboard
 
   // Data stage
   logic                                      d_valid_q;
+  logic                                      d_first_q;  // first step of its store
   logic                                      d_read_q;
   logic                                      d_emit_q;
   logic                                      d_last_q;
@@ -109,6 +112,8 @@ module bv_lsu_store #(
   logic                                      unannounced;  // burst start with its AW not out
   logic                                      stop;
   logic                                      finish;
+  logic                                      last_go;
+  logic                                      first_q;
   logic                                      go;
   logic                                      read_ok;
   logic                                      room_ok;
@@ -124,6 +129,9 @@ module bv_lsu_store #(
   logic [               ByteW-1:0]           start_last;
   logic [               BeatW-1:0]           start_j0;
   logic [               BeatW-1:0]           start_k0;
+  logic                                      answer_ok;
+  logic                                      permitted;
+  logic [               BeatW-1:0]           perm_next;
 
   assign start_first = ByteW'(base_i[BeatShift-1:0]) + r0_i;
   assign start_last  = ByteW'(base_i[BeatShift-1:0]) + rlim_i - 1'b1;
@@ -155,14 +163,34 @@ module bv_lsu_store #(
 
   assign cur_end = bstart ? burst_end : bend_q;
   assign room_ok = (!emit || w_room_i) && (!bstart || aw_sent_q || aw_ready_i);
-  assign read_ok = q_gnt_i && sb_ok_i && rd_gnt_i;
+  // Read permission. The EGs are read in order from k0, and every EG below perm_q has been
+  // cleared, so an EG may be read below perm_q or when this cycle's answer clears it.
+  assign answer_ok = busy_q && q_gnt_i && sb_ok_i;
+  assign permitted = (k != perm_q) || answer_ok;
+  assign perm_next = perm_q + BeatW'(answer_ok);
+
+  assign read_ok = permitted && rd_gnt_i;
   assign go = busy_q && !finish && (read || emit) && room_ok && (!read || read_ok);
 
-  assign q_req_o = read && !stop && room_ok;
-  assign q_eg_o = eg0_q + 7'(k);
-  assign q_masked_o = masked_q;
-  assign rd_valid_o = q_req_o && q_gnt_i && sb_ok_i;
-  assign rd_eg_o = q_eg_o;
+  // A store that was not aborted ends with the step of its last beat, and the next store may
+  // start in that cycle while the beat is still in the data stage
+  assign last_go = go && emit && !pad && (beat_q == j1_q);
+
+  // Next cycle's question: the first EG of a starting store, else the next EG to clear, at most
+  // one ahead of the next read
+  always_comb begin
+    q_req_o    = busy_q && !kill_i && !pad_q && (perm_next <= k1_q) && (perm_next <= k + 1'b1);
+    q_eg_o     = eg0_q + 7'(perm_next);
+    q_masked_o = masked_q;
+    if (start_i) begin
+      q_req_o    = 1'b1;
+      q_eg_o     = eg0_i + 7'(start_k0);
+      q_masked_o = masked_i;
+    end
+  end
+
+  assign rd_valid_o = read && !stop && room_ok && permitted;
+  assign rd_eg_o = eg0_q + 7'(k);
 
   assign beat_va = beat0_q + (12'(beat_q) << BeatShift);
   // The AW does not wait for the scoreboard or the read grant, which keeps both off the path
@@ -201,15 +229,21 @@ module bv_lsu_store #(
       d_emit_q    <= 1'b0;
       d_last_q    <= 1'b0;
       d_pad_q     <= 1'b0;
+      d_first_q   <= 1'b0;
+      d_offset_q  <= '0;
+      first_q     <= 1'b0;
       pad_q       <= 1'b0;
       stop_beat_q <= '0;
       prev_be_q   <= '0;
+      perm_q      <= '0;
     end else begin
       d_valid_q <= go && !kill_i;
-      d_read_q  <= read;
-      d_emit_q  <= emit;
-      d_last_q  <= emit && (beat_q == cur_end);
-      d_pad_q   <= pad;
+      d_read_q <= read;
+      d_emit_q <= emit;
+      d_last_q <= emit && (beat_q == cur_end);
+      d_pad_q <= pad;
+      d_first_q <= first_q;
+      d_offset_q <= offset_q;
 
       if (start_i) begin
         busy_q     <= 1'b1;
@@ -235,15 +269,18 @@ module bv_lsu_store #(
         sent_q     <= 1'b0;
         aw_sent_q  <= 1'b0;
         pad_q      <= 1'b0;
-        prev_be_q  <= '0;
+        first_q    <= 1'b1;
+        perm_q     <= start_k0;
       end else if (busy_q) begin
-        if (finish || kill_i) begin
+        perm_q <= perm_next;
+        if (finish || last_go || kill_i) begin
           busy_q <= 1'b0;
         end
         if (aw_valid_o && aw_ready_i) begin
           aw_sent_q <= 1'b1;
         end
         if (go) begin
+          first_q <= 1'b0;
           if (pre_q) begin
             pre_q <= 1'b0;
           end else begin
@@ -274,18 +311,19 @@ module bv_lsu_store #(
     end
   end
 
-  // Data stage: rotate into memory order and merge with the group held back
-  assign cur_rot    = DataW'(rot_up(256'(rd_data_i), 5'(offset_q), BeatBytes));
-  assign cur_be_rot = BeatBytes'(rot_up_be(32'(d_be_q), 5'(offset_q), BeatBytes));
+  // Data stage: rotate into memory order and merge with the group held back, which the first
+  // step of a store never takes, since it may still hold the last group of the store before
+  assign cur_rot    = DataW'(rot_up(256'(rd_data_i), 5'(d_offset_q), BeatBytes));
+  assign cur_be_rot = BeatBytes'(rot_up_be(32'(d_be_q), 5'(d_offset_q), BeatBytes));
 
   always_comb begin
     for (int p = 0; p < BeatBytes; p++) begin
-      if (p >= int'(offset_q)) begin
+      if (p >= int'(d_offset_q)) begin
         w_data_o[p*8+:8] = cur_rot[p*8+:8];
         w_strb_o[p]      = d_read_q && !d_pad_q && cur_be_rot[p];
       end else begin
         w_data_o[p*8+:8] = prev_q[p*8+:8];
-        w_strb_o[p]      = !d_pad_q && prev_be_q[p];
+        w_strb_o[p]      = !d_pad_q && !d_first_q && prev_be_q[p];
       end
     end
   end
@@ -295,7 +333,7 @@ module bv_lsu_store #(
 
   assign busy_o    = busy_q;
   assign idx_o     = idx_q;
-  assign fin_o     = finish && !kill_i;
+  assign fin_o     = (finish || last_go) && !kill_i;
   assign stopped_o = stop;
   // First byte not written: the first padded beat, or the first beat not started
   always_comb begin
@@ -312,12 +350,14 @@ module bv_lsu_store #(
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q || finish || last_go);
   a_aw_first_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_o && aw_ready_i |-> bstart && !aw_sent_q);
   a_aw_burst_finished :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_sent_q |-> busy_q && !finish);
+  a_read_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> k <= perm_q);
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && emit |-> w_room_i);
   a_burst_page :

@@ -65,6 +65,7 @@ module tb_lsu #(
     bit         safe;
     bit         landed;
     bit         done;
+    bit         err_precise;  // a read error was answered precise
   } win_t;
 
   logic clk;
@@ -121,6 +122,8 @@ module tb_lsu #(
   axi_req_t                                    axi_req;
   axi_rsp_t                                    axi_rsp;
   bv_buserr_t                                  buserr;
+  bv_ld_err_t                                  ld_err;
+  bv_ld_err_ans_t                              ld_err_ans;
 
   bv_lsu #(
       .Cfg(Cfg)
@@ -153,6 +156,8 @@ module tb_lsu #(
       .safe_tag_o      (safe_tag),
       .land_valid_o    (land_valid),
       .land_tag_o      (land_tag),
+      .ld_err_o        (ld_err),
+      .ld_err_ans_i    (ld_err_ans),
       .st_drained_cnt_i(st_drained),
       .vld_done_cnt_o  (vld_done_cnt),
       .vst_done_cnt_o  (vst_done_cnt),
@@ -235,6 +240,7 @@ module tb_lsu #(
   bit abort_active;
   logic [3:0] abort_tag_q;
   int kill_pending;
+  longint unsigned last_kill_cycle;
   longint unsigned cycle;
   longint unsigned abort_cycle;
   int explained;
@@ -365,14 +371,14 @@ module tb_lsu #(
 
   // First active element at or after vstart whose bytes touch a faulting page, or for an
   // element-path load a beat with a read error
-  function automatic int find_fault(insn_t in, int vstart, output int cause,
+  function automatic int find_fault(insn_t in, int vstart, bit precise, output int cause,
                                     output longint unsigned tval);
     int evl;
     int deb;
     bit precise_err;
     evl = insn_evl(in);
     deb = insn_deb(in);
-    precise_err = insn_elem(in) && !in.store;
+    precise_err = (insn_elem(in) && !in.store) || precise;
     for (int i = vstart; i < evl; i++) begin
       if (insn_masked(in) && !ref_v0(i)) continue;
       for (int f = 0; f < insn_fields(in); f++) begin
@@ -851,6 +857,8 @@ module tb_lsu #(
   bit              err_addrs       [longint unsigned];
   int unsigned     injected_errors;
   int unsigned     reported_errors;
+  int unsigned     precise_errors;
+  int unsigned     imprecise_errors;
   aw_t             aw_q            [$];
   longint unsigned b_due           [$];
   int              w_beat;
@@ -1012,6 +1020,7 @@ module tb_lsu #(
     k = '0;
     for (int w = pos + 1; w < win.size(); w++) k[win[w].tag] = 1'b1;
     kill <= k;
+    last_kill_cycle = cycle;
     while (win.size() > pos + 1) void'(win.pop_back());
     next_disp   = insn;
     next_vstart = vstart;
@@ -1085,6 +1094,7 @@ module tb_lsu #(
       wr_perm    <= '0;
       head_tag   <= '0;
       st_drained <= '0;
+      ld_err_ans <= '0;
       win.delete();
       abort_active = 1'b0;
       kill_pending = 0;
@@ -1115,6 +1125,7 @@ module tb_lsu #(
         w.safe      = 1'b0;
         w.landed    = 1'b0;
         w.done      = 1'b0;
+        w.err_precise = 1'b0;
         win.push_back(w);
         if (first_disp_cycle == 0) first_disp_cycle = cycle;
         if ($test$plusargs("trace"))
@@ -1162,7 +1173,9 @@ module tb_lsu #(
           int    cause;
           longint unsigned tval;
           in = prog[win[p].insn];
-          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(in, win[p].vstart, cause, tval);
+          f  = (insn_elem(in) && !ElemPath) ? -1 : find_fault(
+              in, win[p].vstart, win[p].err_precise, cause, tval
+          );
           if (insn_elem(in) && !ElemPath) begin
             check(
                 done.exc && done.cause == CauseIllegal && done.tval == '0 && int'(done.vstart) == win[p].vstart,
@@ -1253,9 +1266,35 @@ module tb_lsu #(
         end
       end
 
+      // Read error of a unit-stride load: precise while the load has not committed, and then
+      // it never commits
+      ld_err_ans <= '0;
+      if (ld_err.valid) begin
+        int p;
+        p = win_pos(ld_err.tag);
+        // A report may still come for a tag killed in the last two cycles
+        if (p >= 0) begin
+          check(!win[p].done && !prog[win[p].insn].store,
+                $sformatf("read error report for tag %0d after its end", ld_err.tag));
+        end else begin
+          check(cycle - last_kill_cycle <= 2,
+                $sformatf("read error report for tag %0d not in flight", ld_err.tag));
+        end
+        check(err_addrs.exists(ld_err.addr) && ld_err.resp[1],
+              $sformatf("read error report at %h not injected", ld_err.addr));
+        reported_errors++;
+        ld_err_ans.valid   <= 1'b1;
+        ld_err_ans.tag     <= ld_err.tag;
+        ld_err_ans.precise <= (p >= 0) && !win[p].committed;
+        if (p >= 0 && !win[p].committed) win[p].err_precise = 1'b1;
+        if (p >= 0 && !win[p].committed) precise_errors++;
+        else imprecise_errors++;
+      end
+
       // In-order commit of safe entries, some delayed as by a full budget
       foreach (win[w]) begin
         if (win[w].committed) continue;
+        if (win[w].err_precise) break;
         if (win[w].safe && !(abort_active && abort_tag_q == win[w].tag) && ($urandom_range(
                 99
             ) < p_commit)) begin
@@ -1338,8 +1377,8 @@ module tb_lsu #(
   int unsigned cov_pass;
   int unsigned cov_split_fault;
   always @(posedge clk) begin
-    if (rst_n && u_lsu.u_store.pad_now && u_lsu.u_store.go) cov_pad++;
-    if (rst_n && u_lsu.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
+    if (rst_n && u_lsu.u_st_ctrl.u_store.pad_now && u_lsu.u_st_ctrl.u_store.go) cov_pad++;
+    if (rst_n && u_lsu.u_access.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
         && (done.tval[11:0] == 12'h000)) begin
       cov_split_fault++;
@@ -1421,7 +1460,7 @@ module tb_lsu #(
     end
     $display(
         "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
-        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.ar_busy,
+        u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.u_access.ar_busy,
         u_lsu.st_busy, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
@@ -1432,14 +1471,14 @@ module tb_lsu #(
           u_lsu.u_ptq.ptq_q[i].finished);
     end
     $display("st_drained %0d scalar %0d bq head %0d tail %0d abort %0d tag %0d active %0d", drained,
-             scalar_stores, u_lsu.u_bq.head_q, u_lsu.u_bq.tail_q, abort, abort_tag, abort_active);
+             scalar_stores, u_lsu.u_st_ctrl.u_bq.head_q, u_lsu.u_st_ctrl.u_bq.tail_q, abort, abort_tag, abort_active);
     $display("mem_if: aw %0d w %0d b %0d", u_mem_if.wt_aw_q, u_mem_if.wt_w_q, u_mem_if.wt_b_q);
     $display(
         "wb: idx %0d beat %0d k0 %0d k1 %0d j1 %0d off %0d flush_done %0d have %0d flush %0d fin %0d r_valid %0d r_tag %0d q_req %0d gnt %b sb_ok %0d query %p",
-        u_lsu.wb_eng_idx, u_lsu.u_ldwb.beat_q, u_lsu.u_ldwb.k0_q, u_lsu.u_ldwb.k1_q,
-        u_lsu.u_ldwb.j1_q, u_lsu.u_ldwb.offset_q, u_lsu.u_ldwb.flush_done_q,
-        u_lsu.u_ldwb.have_beat, u_lsu.u_ldwb.flush, u_lsu.u_ldwb.finish, mem2lsu.r_valid,
-        mem2lsu.r_tag, u_lsu.wb_q_req, u_lsu.q_gnt, sb_ok, sb_query);
+        u_lsu.wb_eng_idx, u_lsu.u_wb_ctrl.u_ldwb.beat_q, u_lsu.u_wb_ctrl.u_ldwb.k0_q, u_lsu.u_wb_ctrl.u_ldwb.k1_q,
+        u_lsu.u_wb_ctrl.u_ldwb.j1_q, u_lsu.u_wb_ctrl.u_ldwb.offset_q, u_lsu.u_wb_ctrl.u_ldwb.flush_done_q,
+        u_lsu.u_wb_ctrl.u_ldwb.have_beat, u_lsu.u_wb_ctrl.u_ldwb.flush, u_lsu.u_wb_ctrl.u_ldwb.finish, mem2lsu.r_valid,
+        mem2lsu.r_tag, u_lsu.wb_q_req, u_lsu.wb_q_gnt, sb_ok, sb_query);
     $display(
         "lrob: runs %0d slot_used %0d launch %0d vld %h stage %b inf %0d oq %0d cnt0 %0d len0 %0d killed %b axi rd_q %0d arq %0d",
         u_mem_if.u_lrob.run_count, u_mem_if.u_lrob.slot_used, u_mem_if.u_lrob.slot_launch_q,
@@ -1560,6 +1599,7 @@ module tb_lsu #(
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
+`ifndef BV_TB_STREAM_ONLY
     // Random unit-stride traffic with backpressure everywhere
     phase = PhasePlain;
     for (int r = 0; r < 6; r++) begin
@@ -1676,9 +1716,12 @@ module tb_lsu #(
     page_walk = 1'b0;
     p_abort = 0;
     p_commit = 100;
+`endif
 
     // Latency of one aligned load and of a store of the same group, without backpressure
     phase = PhasePerf;
+    fault_map.delete();
+    err_beats.delete();
     p_sb_ok = 100;
     p_gnt = 100;
     fixed_latency = 1'b1;
@@ -1722,10 +1765,12 @@ module tb_lsu #(
     end
 
     // Streaming stores of 1, 2 and 4 EGs with B responses after 2 cycles, so the write limit
-    // does not bound them. No target is stated for a stream of stores, so the rate is printed
-    // and not checked.
+    // does not bound them. Every store counts the scalar stores before the stream only, so no
+    // store waits for the scalar store model, and the W port must take a beat every cycle.
     mem_lat_min = 2;
     foreach (store_egs[k]) begin
+      int stream_cnt;
+      stream_cnt = scalar_stores;
       prog.delete();
       aborted_once.delete();
       for (int i = 0; i < 48; i++) begin
@@ -1735,9 +1780,10 @@ module tb_lsu #(
         in.vl     = store_egs[k] * BeatBytes / 4;
         in.vd     = 8 + 4 * (i % 4);
         in.base   = Region + 64'((i * store_egs[k] * BeatBytes) % (RegionPages * 4096));
-        in.st_cnt = scalar_stores;
+        in.st_cnt = stream_cnt;
         prog.push_back(in);
       end
+      scalar_stores = stream_cnt;
       next_disp   = 0;
       next_vstart = -1;
       t_first_w   = 0;
@@ -1747,8 +1793,16 @@ module tb_lsu #(
       t0 = (t_last_w - t_first_w) / 10 + 1;
       $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
                store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
+      // A stream of one-EG stores is held back by the pre-translation queue, so only the
+      // stream build checks it and unit:lsu checks the longer stores
+`ifndef BV_TB_STREAM_ONLY
+      if (store_egs[k] > 1)
+`endif
+        check(w_beats == 48 * store_egs[k] && t0 == w_beats,
+              $sformatf("streaming stores of %0d EGs below one W beat per cycle", store_egs[k]));
     end
 
+`ifndef BV_TB_STREAM_ONLY
     // Element-path load streams: eight strided loads with a 40-byte stride, then eight indexed
     // loads with 64-bit offsets 40 bytes apart, all on one page, SEW 32 and LMUL 4. The rate is
     // single-beat reads per cycle from the first AR to the last, at a read latency of 8 cycles
@@ -1835,7 +1889,11 @@ module tb_lsu #(
     $display("bus errors injected %0d, reported %0d, loads issued past an older store %0d",
              injected_errors, reported_errors, cov_pass);
     $display("stale translation responses %0d", stale_rsps);
+    $display("load read errors answered precise %0d, imprecise %0d", precise_errors,
+             imprecise_errors);
     check(reported_errors > 0 && reported_errors <= injected_errors, "bus error reports");
+    check(precise_errors > 0 && imprecise_errors > 0, "load read errors of both kinds");
+`endif
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_lsu failed");
     $finish;
