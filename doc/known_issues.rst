@@ -83,7 +83,7 @@ partitions and did not decide it).
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
-     - Drawn when the cross-lane port's lines of M17 and M21 were removed, and first run in the last CI run of this release, where both survived ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, and M35 asks the early write question for the entry below the head instead of the one behind it. Neither can be waived (M03 and M20 take both waivers), and no test that kills them has been written or run yet, so both are held back from CI with ``--hold-ids`` until one is. Whether a top-level test (such as ``top:trev_war`` or ``top:qrev_war`` for M34) kills them has not been tried.
+     - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows are still held in ``make mutants`` until the hold is lifted.
    * - M19 (``bv_lsu``, ``st_adv`` of the store pointer)
      - Survives ``unit:lsu`` and is held back from CI. The copy drawn is the advance taken when a store finishes its last beat, and another branch advances the pointer one cycle later, so the fault only costs time. ``unit:lsu`` prints the rate of streams of 1, 2 and 4-EG unit-stride stores: 0.34, 0.50 and 0.67 EG per cycle on the design against 0.25, 0.41 and 0.58 with the fault. The requirements state no rate for a stream of stores, so the rate is not checked, no test kills the row, and it stays held because both waivers are taken by M03 and M20. Stores with nothing to send, a store passing a slow older load and 24 further seeds do not kill it either. A check that stores of n beats start n + 1 cycles apart killed it while stores ended with the step of their last beat, but that change is out again (see the weakness on streams of unit-stride stores). On the current design stores start n + 2 cycles apart and the mutant makes it n + 3, but no check of that spacing is in the testbench yet, so the row stays held.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)

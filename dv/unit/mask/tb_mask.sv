@@ -53,6 +53,7 @@ module tb_mask;
   // Register file stand-in
   int unsigned                                gnt_percent;
   int unsigned                                ok_percent;
+  logic                                       wr_hold;
   logic                                       load;
   vrf_t                                       load_regs;
   int unsigned                                vrf_errors;
@@ -66,6 +67,7 @@ module tb_mask;
       .rst_ni       (rst_n),
       .gnt_percent_i(gnt_percent),
       .ok_percent_i (ok_percent),
+      .wr_hold_i    (wr_hold),
       .sb_query_i   (sb_query),
       .sb_rd_prog_i (sb_rd_prog),
       .sb_ok_o      (sb_ok),
@@ -146,6 +148,30 @@ module tb_mask;
         $display("ERROR: done of tag %0d without fin", done.tag);
         failed++;
       end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // Cycles of each tag's read questions and bank writes, for the latency print of run_rate
+  int unsigned first_ask  [16];
+  int unsigned last_ask   [16];
+  int unsigned first_write[16];
+  int unsigned last_write [16];
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (rst_n && sb_query.valid) begin
+      if (first_ask[sb_query.tag] == 0) begin
+        first_ask[sb_query.tag] = cycle;
+      end
+      last_ask[sb_query.tag] = cycle;
+    end
+    // the bank takes the data in the cycle after the grant
+    if (rst_n && wr_ann.valid && wr_gnt) begin
+      if (first_write[wr_ann.tag] == 0) begin
+        first_write[wr_ann.tag] = cycle + 1;
+      end
+      last_write[wr_ann.tag] = cycle + 1;
     end
   end
   // verilator lint_on BLKSEQ
@@ -748,13 +774,13 @@ module tb_mask;
     end
   endtask
 
-  // Back-to-back independent mask-logic instructions
-  task automatic run_stream(int unsigned count);
+  // Back-to-back independent mask-logic instructions, with the write port held off for hold
+  // cycles from the first announce
+  task automatic run_stream(int unsigned count, int unsigned hold, output int unsigned spent);
     vrf_t        m;
     bv_uop_t     batch [$];
     logic        ok;
     int unsigned start;
-    int unsigned spent;
     gnt_percent = 100;
     ok_percent = 100;
     m = random_vrf();
@@ -778,11 +804,20 @@ module tb_mask;
     end
     reports.delete();
     start = cycle;
-    dispatch_all(batch);
+    fork
+      dispatch_all(batch);
+      if (hold != 0) begin
+        while (!wr_ann.valid) @(negedge clk);
+        wr_hold = 1'b1;
+        repeat (hold) @(negedge clk);
+        wr_hold = 1'b0;
+      end
+    join
     wait_reports(count);
     spent = cycle - start;
     check_regs(m, "mask-logic stream", ok);
-    $display("stream: %0d cycles for %0d mask-logic instructions of %0d EGs", spent, count, Epr);
+    $display("stream: %0d cycles for %0d mask-logic instructions of %0d EGs, write port held %0d",
+             spent, count, Epr, hold);
     if (ok) begin
       passed++;
     end else begin
@@ -805,10 +840,18 @@ module tb_mask;
     next_tag++;
     expect_res = model(m, u);
     reports.delete();
+    first_ask[u.tag]   = 0;
+    last_ask[u.tag]    = 0;
+    first_write[u.tag] = 0;
+    last_write[u.tag]  = 0;
     start = cycle;
     dispatch(u);
     wait_reports(1);
     spent = cycle - start;
+    if (first_write[u.tag] != 0) begin
+      $display("latency: first read question to first bank write %0d cycles, last to last %0d",
+               first_write[u.tag] - first_ask[u.tag], last_write[u.tag] - last_ask[u.tag]);
+    end
     check_report(u, reports[0], expect_res, ok);
     if (ok) begin
       check_regs(m, describe(u), ok);
@@ -834,6 +877,7 @@ module tb_mask;
     // verilator lint_on WIDTHCONCAT
     gnt_percent = 100;
     ok_percent  = 100;
+    wr_hold     = 1'b0;
     next_tag    = '0;
     passed      = 0;
     failed      = 0;
@@ -844,6 +888,8 @@ module tb_mask;
 
     begin
       bv_uop_t u;
+      int unsigned stream_free;
+      int unsigned stream_held;
       u = '0;
       u.unit = UnitMask;
       u.op.mask = MskId;
@@ -858,7 +904,25 @@ module tb_mask;
       u.vstart_zero = 1'b1;
       u.vm = 1'b0;
       run_rate(u, 8 * Vlen / Dlen);
-      run_stream(8);
+      u.op.mask = MskAnd;
+      u.sew = 2'd0;
+      u.lmul = 3'd0;
+      u.vl = 10'(vlmax_of(u.sew, u.lmul));
+      u.vm = 1'b1;
+      u.vstart_zero = 1'b0;
+      u.vd = 5'd4;
+      u.vs1 = 5'd5;
+      u.vs2 = 5'd6;
+      run_rate(u, 1);
+      // A write stall must cost the stream no more than its own length, so the write queue
+      // drains one EG per cycle after it
+      run_stream(8, 0, stream_free);
+      run_stream(8, 4, stream_held);
+      if (stream_held > stream_free + 4) begin
+        $display("ERROR: stream took %0d cycles after a 4-cycle write stall, %0d without",
+                 stream_held, stream_free);
+        failed++;
+      end
     end
 
     // One instruction of every legal op, SEW, LMUL and mask combination

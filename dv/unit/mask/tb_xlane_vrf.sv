@@ -8,6 +8,7 @@ module tb_xlane_vrf
     input logic rst_ni,
     input int unsigned gnt_percent_i,
     input int unsigned ok_percent_i,
+    input logic wr_hold_i,  // no write grant
     input bv_sb_query_t sb_query_i,
     // release_v0 is left to fin here
     // verilator lint_off UNUSEDSIGNAL
@@ -19,7 +20,6 @@ module tb_xlane_vrf
     input bv_vrf_rd_req_t [NumOperands-1:0] rd_req_i,
     output logic [NumOperands-1:0] rd_gnt_o,
     output logic [NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] rd_data_o,
-    // The announce tag is not checked here
     // verilator lint_off UNUSEDSIGNAL
     input bv_vrf_wr_ann_t wr_ann_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -55,6 +55,8 @@ module tb_xlane_vrf
   int unsigned                        errors_q;
   logic        [           15:0]      dead_q;
   logic        [            1:0][6:0] floor_q    [ 16];
+  logic        [           15:0]      gone_q;
+  logic        [          127:0]      wr_ok_set_q[ 16];
 
   assign errors_o = errors_q;
 
@@ -125,7 +127,7 @@ module tb_xlane_vrf
   for (genvar s = 0; s < NumOperands; s++) begin : g_slot
     assign rd_gnt_o[s] = rd_req_i[s].valid && gnt_roll_q[s];
   end
-  assign wr_gnt_o = wr_ann_i.valid && wr_roll_q;
+  assign wr_gnt_o = wr_ann_i.valid && wr_roll_q && !wr_hold_i;
 
   // Read data one cycle after the grant, with the write of that cycle forwarded
   always_comb begin
@@ -149,8 +151,10 @@ module tb_xlane_vrf
       rd_pend_q <= '0;
       wr_pend_q <= 1'b0;
       dead_q    <= '0;
+      gone_q    <= '0;
       for (int t = 0; t < 16; t++) begin
-        floor_q[t] <= '0;
+        floor_q[t]     <= '0;
+        wr_ok_set_q[t] <= '0;
       end
       errors_q <= 0;
     end else begin
@@ -184,6 +188,37 @@ module tb_xlane_vrf
         $display("ERROR: scoreboard query of killed tag %0d", sb_query_i.tag);
         errors_q <= errors_q + 1;
       end
+      // No read progress once the tag is killed or finished, since its tag may be in use again
+      for (int t = 0; t < 16; t++) begin
+        if (kill_i[t] || (fin_i.valid && (32'(fin_i.tag) == t))) begin
+          gone_q[t] <= 1'b1;
+        end else if (track_i && (32'(track_tag_i) == t)) begin
+          gone_q[t] <= 1'b0;
+        end
+      end
+      if (sb_rd_prog_i.valid && gone_q[sb_rd_prog_i.tag]) begin
+        $display("ERROR: read progress of tag %0d after its kill or finish", sb_rd_prog_i.tag);
+        errors_q <= errors_q + 1;
+      end
+
+      // Every announced write was answered ok before
+      for (int t = 0; t < 16; t++) begin
+        if (track_i && (32'(track_tag_i) == t)) begin
+          wr_ok_set_q[t] <= '0;
+        end
+      end
+      if (sb_wr_ok_o) begin
+        wr_ok_set_q[sb_wr_query_i.tag][sb_wr_query_i.eg_wr] <= 1'b1;
+      end
+      if (sb_ok_o && sb_query_i.wr_use) begin
+        wr_ok_set_q[sb_query_i.tag][sb_query_i.eg_wr] <= 1'b1;
+      end
+      if (wr_ann_i.valid && !wr_ok_set_q[wr_ann_i.tag][wr_ann_i.eg]) begin
+        $display("ERROR: tag %0d announces EG %0d without an ok write answer", wr_ann_i.tag,
+                 wr_ann_i.eg);
+        errors_q <= errors_q + 1;
+      end
+
       // Read progress only climbs, and no EG below it is read again
       for (int t = 0; t < 16; t++) begin
         if (track_i && (32'(track_tag_i) == t)) begin

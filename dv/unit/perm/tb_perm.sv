@@ -56,6 +56,7 @@ module tb_perm;
   // Register file stand-in
   int unsigned                                gnt_percent;
   int unsigned                                ok_percent;
+  logic                                       wr_hold;
   logic                                       load;
   vrf_t                                       load_regs;
   int unsigned                                vrf_errors;
@@ -69,6 +70,7 @@ module tb_perm;
       .rst_ni       (rst_n),
       .gnt_percent_i(gnt_percent),
       .ok_percent_i (ok_percent),
+      .wr_hold_i    (wr_hold),
       .sb_query_i   (sb_query),
       .sb_rd_prog_i (sb_rd_prog),
       .sb_ok_o      (sb_ok),
@@ -149,6 +151,30 @@ module tb_perm;
         $display("ERROR: done of tag %0d without fin", done.tag);
         failed++;
       end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // Cycles of each tag's read questions and bank writes, for the latency print of run_rate
+  int unsigned first_ask  [16];
+  int unsigned last_ask   [16];
+  int unsigned first_write[16];
+  int unsigned last_write [16];
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (rst_n && sb_query.valid) begin
+      if (first_ask[sb_query.tag] == 0) begin
+        first_ask[sb_query.tag] = cycle;
+      end
+      last_ask[sb_query.tag] = cycle;
+    end
+    // the bank takes the data in the cycle after the grant
+    if (rst_n && wr_ann.valid && wr_gnt) begin
+      if (first_write[wr_ann.tag] == 0) begin
+        first_write[wr_ann.tag] = cycle + 1;
+      end
+      last_write[wr_ann.tag] = cycle + 1;
     end
   end
   // verilator lint_on BLKSEQ
@@ -1051,10 +1077,18 @@ module tb_perm;
     next_tag++;
     expect_res = model(m, u, expect_fflags);
     reports.delete();
+    first_ask[u.tag]   = 0;
+    last_ask[u.tag]    = 0;
+    first_write[u.tag] = 0;
+    last_write[u.tag]  = 0;
     start = cycle;
     dispatch(u);
     wait_reports(1);
     spent = cycle - start;
+    if (first_write[u.tag] != 0) begin
+      $display("latency: first read question to first bank write %0d cycles, last to last %0d",
+               first_write[u.tag] - first_ask[u.tag], last_write[u.tag] - last_ask[u.tag]);
+    end
     check_report(u, reports[0], expect_res, expect_fflags, ok);
     if (ok) begin
       check_regs(m, describe(u), ok);
@@ -1080,6 +1114,7 @@ module tb_perm;
     // verilator lint_on WIDTHCONCAT
     gnt_percent = 100;
     ok_percent  = 100;
+    wr_hold     = 1'b0;
     next_tag    = '0;
     passed      = 0;
     failed      = 0;
@@ -1111,6 +1146,21 @@ module tb_perm;
       u.vl = 10'(vlmax_of(u.sew, u.lmul));
       u.vstart_zero = 1'b1;
       run_rate(u, 8 * Vlen / Dlen + 6);
+
+      // One-EG instructions, for the read-to-write latency
+      u.sew = 2'd2;
+      u.lmul = 3'd7;
+      u.vl = 10'(vlmax_of(u.sew, u.lmul));
+      u.vs1 = 5'd3;
+      u.vstart_zero = 1'b0;
+      u.op.perm = PrmSlidedown;
+      u.scalar = 64'd1;
+      run_rate(u, 1);
+      u.op.perm = PrmRgather;
+      run_rate(u, 2);
+      u.op.perm = PrmRedsum;
+      u.vstart_zero = 1'b1;
+      run_rate(u, 1 + 6);
     end
 
     // One instruction of every legal op, SEW, LMUL and mask combination
