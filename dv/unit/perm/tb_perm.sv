@@ -1085,7 +1085,7 @@ module tb_perm;
     dispatch(u);
     wait_reports(1);
     spent = cycle - start;
-    if (first_write[u.tag] != 0) begin
+    if ((first_ask[u.tag] != 0) && (first_write[u.tag] != 0)) begin
       $display("latency: first read question to first bank write %0d cycles, last to last %0d",
                first_write[u.tag] - first_ask[u.tag], last_write[u.tag] - last_ask[u.tag]);
     end
