@@ -87,7 +87,7 @@ partitions and did not decide it).
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
-     - Drawn when the cross-lane port's lines of M17 and M21 were removed, and first run in the last CI run of this release, where both survived ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, and M35 asks the early write question for the entry below the head instead of the one behind it. Neither can be waived (M03 and M20 take both waivers), and no test that kills them has been written or run yet, so both are held back from CI with ``--hold-ids`` until one is. Whether a top-level test (such as ``top:trev_war`` or ``top:qrev_war`` for M34) kills them has not been tried.
+     - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows are still held in ``make mutants`` until the hold is lifted.
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
      - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. The ``make mutants`` line of the Makefile still holds the row back with ``--hold-ids``.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
@@ -139,7 +139,7 @@ Weaknesses found by reasoning
    * - Streams of unit-stride stores
      - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang has not been traced yet, and this version has not run the top-level tests yet.
    * - One more cycle before a mask or permute step reads
-     - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued. The commit budget still charges mask and permute instructions 3 cycles of read-to-write latency, which is now one cycle short, so a chain of them can drain later than the budget assumes.
+     - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued. ``unit:mask`` and ``unit:perm`` print the cycles from a step's read question to its bank write with no stall: 5 for mask logic, ``vid.v``, ``viota.m``, slides and whole-register moves, 6 from the index step and 5 from the source step of a one-EG ``vrgather.vv``, and 10 for a one-EG ``vredsum.vs`` at SEW 32 and 12 for an LMUL 8 one at SEW 8, counted from the question of the last source step. The bank read is granted a cycle after the question, so the read-to-write latency is one cycle less than each of these figures. The commit budget still charges mask and permute instructions 3 cycles of read-to-write latency, which is one cycle short for every step and more for reductions, so a chain of them can drain later than the budget assumes.
    * - Bank conflicts inside a mask or permute step
      - The cross-lane port takes the next step into its request register only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
    * - Reduced build streaming

@@ -53,6 +53,7 @@ module tb_mask;
   // Register file stand-in
   int unsigned                                gnt_percent;
   int unsigned                                ok_percent;
+  logic                                       wr_hold;
   logic                                       load;
   vrf_t                                       load_regs;
   int unsigned                                vrf_errors;
@@ -66,6 +67,7 @@ module tb_mask;
       .rst_ni       (rst_n),
       .gnt_percent_i(gnt_percent),
       .ok_percent_i (ok_percent),
+      .wr_hold_i    (wr_hold),
       .sb_query_i   (sb_query),
       .sb_rd_prog_i (sb_rd_prog),
       .sb_ok_o      (sb_ok),
@@ -146,6 +148,30 @@ module tb_mask;
         $display("ERROR: done of tag %0d without fin", done.tag);
         failed++;
       end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // Cycles of each tag's read questions and bank writes, for the latency print of run_rate
+  int unsigned first_ask  [16];
+  int unsigned last_ask   [16];
+  int unsigned first_write[16];
+  int unsigned last_write [16];
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (rst_n && sb_query.valid) begin
+      if (first_ask[sb_query.tag] == 0) begin
+        first_ask[sb_query.tag] = cycle;
+      end
+      last_ask[sb_query.tag] = cycle;
+    end
+    // the bank takes the data in the cycle after the grant
+    if (rst_n && wr_ann.valid && wr_gnt) begin
+      if (first_write[wr_ann.tag] == 0) begin
+        first_write[wr_ann.tag] = cycle + 1;
+      end
+      last_write[wr_ann.tag] = cycle + 1;
     end
   end
   // verilator lint_on BLKSEQ
@@ -689,6 +715,86 @@ module tb_mask;
     reports.delete();
   endtask
 
+  // Kill the unreported instructions of a batch at a random cycle and send them again at once
+  // with the same tags, as commit does after an abort. No destination is a source of the batch,
+  // so instructions that wrote before the kill give the same result when they run again in
+  // order.
+  task automatic run_kill_resend();
+    vrf_t                     m;
+    bv_uop_t                  batch   [$];
+    bv_uop_t                  again   [$];
+    logic        [      63:0] results [$];
+    logic        [NumEgs-1:0] dests;
+    logic        [NumEgs-1:0] sources;
+    logic                     ok;
+    logic                     all_ok;
+    int unsigned              count;
+    count = $urandom_range(3, 1);
+    m = random_vrf();
+    load_vrf(m);
+    do begin
+      batch.delete();
+      dests   = '0;
+      sources = '0;
+      for (int unsigned n = 0; n < count; n++) begin
+        bv_uop_t              u;
+        logic    [NumEgs-1:0] rd;
+        logic    [NumEgs-1:0] wr;
+        u = random_uop();
+        footprint(u, rd, wr);
+        // the old destination of mask logic is merged, so it is no source here
+        if (u.op.mask inside {MskAnd, MskNand, MskAndn, MskXor, MskOr, MskNor, MskOrn, MskXnor})
+          rd = group_egs(u.vs1, 1) | group_egs(u.vs2, 1);
+        dests |= wr;
+        sources |= rd;
+        batch.push_back(u);
+      end
+    end while ((dests & sources) != '0);
+    foreach (batch[n]) begin
+      batch[n].tag = next_tag;
+      next_tag++;
+      results.push_back(model(m, batch[n]));
+    end
+    reports.delete();
+    dispatch_all(batch);
+    repeat ($urandom_range(12)) @(negedge clk);
+    foreach (batch[n]) begin
+      int found[$];
+      found = reports.find_index(r) with (r.tag == batch[n].tag);
+      if (found.size() == 0) begin
+        kill[batch[n].tag] = 1'b1;
+        again.push_back(batch[n]);
+      end
+    end
+    @(negedge clk);
+    kill = '0;
+    dispatch_all(again);
+    wait_reports(count);
+    all_ok = 1'b1;
+    foreach (batch[n]) begin
+      int found[$];
+      found = reports.find_index(r) with (r.tag == batch[n].tag);
+      if (found.size() != 1) begin
+        $display("ERROR: %0d reports for %s after a kill and resend", found.size(), describe(
+                 batch[n]));
+        all_ok = 1'b0;
+      end else begin
+        check_report(batch[n], reports[found[0]], results[n], ok);
+        all_ok &= ok;
+      end
+    end
+    check_regs(m, "kill and resend", ok);
+    all_ok &= ok;
+    if (!all_ok) begin
+      foreach (batch[n]) begin
+        $display("  batch uop %0d: %s", n, describe(batch[n]));
+      end
+      failed++;
+    end else begin
+      passed++;
+    end
+  endtask
+
   // Two instructions in flight, the younger killed: the older one must finish unharmed
   task automatic run_kill_younger();
     vrf_t                 m;
@@ -748,13 +854,13 @@ module tb_mask;
     end
   endtask
 
-  // Back-to-back independent mask-logic instructions
-  task automatic run_stream(int unsigned count);
+  // Back-to-back independent mask-logic instructions, with the write port held off for hold
+  // cycles from the first announce
+  task automatic run_stream(int unsigned count, int unsigned hold, output int unsigned spent);
     vrf_t        m;
     bv_uop_t     batch [$];
     logic        ok;
     int unsigned start;
-    int unsigned spent;
     gnt_percent = 100;
     ok_percent = 100;
     m = random_vrf();
@@ -778,11 +884,20 @@ module tb_mask;
     end
     reports.delete();
     start = cycle;
-    dispatch_all(batch);
+    fork
+      dispatch_all(batch);
+      if (hold != 0) begin
+        while (!wr_ann.valid) @(negedge clk);
+        wr_hold = 1'b1;
+        repeat (hold) @(negedge clk);
+        wr_hold = 1'b0;
+      end
+    join
     wait_reports(count);
     spent = cycle - start;
     check_regs(m, "mask-logic stream", ok);
-    $display("stream: %0d cycles for %0d mask-logic instructions of %0d EGs", spent, count, Epr);
+    $display("stream: %0d cycles for %0d mask-logic instructions of %0d EGs, write port held %0d",
+             spent, count, Epr, hold);
     if (ok) begin
       passed++;
     end else begin
@@ -805,10 +920,18 @@ module tb_mask;
     next_tag++;
     expect_res = model(m, u);
     reports.delete();
+    first_ask[u.tag]   = 0;
+    last_ask[u.tag]    = 0;
+    first_write[u.tag] = 0;
+    last_write[u.tag]  = 0;
     start = cycle;
     dispatch(u);
     wait_reports(1);
     spent = cycle - start;
+    if ((first_ask[u.tag] != 0) && (first_write[u.tag] != 0)) begin
+      $display("latency: first read question to first bank write %0d cycles, last to last %0d",
+               first_write[u.tag] - first_ask[u.tag], last_write[u.tag] - last_ask[u.tag]);
+    end
     check_report(u, reports[0], expect_res, ok);
     if (ok) begin
       check_regs(m, describe(u), ok);
@@ -834,6 +957,7 @@ module tb_mask;
     // verilator lint_on WIDTHCONCAT
     gnt_percent = 100;
     ok_percent  = 100;
+    wr_hold     = 1'b0;
     next_tag    = '0;
     passed      = 0;
     failed      = 0;
@@ -844,6 +968,8 @@ module tb_mask;
 
     begin
       bv_uop_t u;
+      int unsigned stream_free;
+      int unsigned stream_held;
       u = '0;
       u.unit = UnitMask;
       u.op.mask = MskId;
@@ -858,7 +984,25 @@ module tb_mask;
       u.vstart_zero = 1'b1;
       u.vm = 1'b0;
       run_rate(u, 8 * Vlen / Dlen);
-      run_stream(8);
+      u.op.mask = MskAnd;
+      u.sew = 2'd0;
+      u.lmul = 3'd0;
+      u.vl = 10'(vlmax_of(u.sew, u.lmul));
+      u.vm = 1'b1;
+      u.vstart_zero = 1'b0;
+      u.vd = 5'd4;
+      u.vs1 = 5'd5;
+      u.vs2 = 5'd6;
+      run_rate(u, 1);
+      // A write stall must cost the stream no more than its own length, so the write queue
+      // drains one EG per cycle after it
+      run_stream(8, 0, stream_free);
+      run_stream(8, 4, stream_held);
+      if (stream_held > stream_free + 4) begin
+        $display("ERROR: stream took %0d cycles after a 4-cycle write stall, %0d without",
+                 stream_held, stream_free);
+        failed++;
+      end
     end
 
     // One instruction of every legal op, SEW, LMUL and mask combination
@@ -895,8 +1039,10 @@ module tb_mask;
         run_abort();
       end else if (kind < 94) begin
         run_kill();
-      end else if (kind < 98) begin
+      end else if (kind < 96) begin
         run_kill_younger();
+      end else if (kind < 98) begin
+        run_kill_resend();
       end else begin
         run_reset();
       end
