@@ -403,23 +403,33 @@ is picked by a free input at any accepted request, so a proof holds for every on
      - Once the watched tag has reported an exception or an interrupt stop, no tag dispatched
        after it has write permission until it is killed. The exception or interrupted response
        of the watched tag carries the ``vstart`` it reported, the status that matches, and for
-       an exception its cause.
+       an exception its cause. An abstract writer of the watched tag's own elements may write
+       any element while the tag has permission and is not being killed, and after the stop at
+       ``vstart`` v it writes only elements below v until the kill. No element at or past v is
+       written after the stop, which holds only if the tag gets no permission from its kill
+       until it is dispatched again.
      - Dispatch on the next free tag, never during the abort sequence. Decode-only instructions
        go to no unit, and a memory instruction is safe-gated, long or fault-only-first. One done
        per live tag from its own unit. Only the LSU raises an exception (before it names the
        tag safe) or trims ``vl`` (fault-only-first only), an interrupt stop names the tag being
-       aborted, and only the mask and permute units return scalars.
+       aborted, and only the mask and permute units return scalars. The writer's restraint
+       between its stop and the kill is the LSU's own rule and is assumed here.
    * - ``memif``
      - ``bv_mem_if``
      - The watched read request leaves on AR with its length and address, in request order. An
        ID is never reused while its burst is open. R and B are always taken and every B is passed
        on once. The watched burst reaches the LSU beat by beat in order, once, with its tag, and
        no beat of a later burst overtakes it. W beats and AW bursts leave in the order they were
-       pushed, and a beat never leads its AW.
+       pushed, and a beat never leads its AW. Progress: on a trace without kills, beats reach the
+       LSU in allocation order, and the oldest undelivered beat, once it has arrived, waits at
+       most 2 of the cycles in which the LSU takes beats and no R beat arrives. A pushed W beat
+       whose AW has gone leaves in the first cycle W is ready, and a pushed AW leaves in the
+       first cycle AW is ready while fewer than 8 writes are outstanding.
      - R beats only for open bursts, with ``last`` on the last beat, in any ID order. B only for
        a burst whose AW and last W have gone. W beats pushed only with ``w_ready``. The watched
        burst's tag is not killed while it is pending. Every R beat carries its index and marks in
-       its low data bits, and every W beat and AW its sequence number.
+       its low data bits (with its number in allocation order), and every W beat and AW its
+       sequence number.
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -435,34 +445,43 @@ is picked by a free input at any accepted request, so a proof holds for every on
        shadow bit is set.
    * - ``commit``
      - ``abc bmc3``, depth 12
-     - Bounded: no failure in the first 12 cycles after reset. The harness also asserts the
-       invariants that an induction would need (the window holds exactly the tags from head to
-       tail, committed tags end at the commit pointer, tags after the watched one sit after it,
-       a stopped tag stays uncommitted with its stop recorded, and a fresh stop response belongs
-       to the tag its kill took). They hold to the same depth and in the Verilator run, but
-       k-induction with them did not decide the proof in five minutes, and ``abc pdr`` without
-       them timed out after 15 minutes.
+     - Bounded: no failure in the first 12 cycles after reset. In 12 cycles at most 12 tags are
+       dispatched, so the 16-tag window never wraps. The harness also asserts the invariants
+       that an induction would need (the window holds exactly the tags from head to tail,
+       committed tags end at the commit pointer, tags after the watched one sit after it, a
+       stopped tag stays uncommitted with its stop recorded, a fresh stop response belongs to
+       the tag its kill took, and a killed stopped tag has left the window). They hold to the
+       same depth and in the Verilator run, but k-induction with them under ``smtbmc
+       bitwuzla`` at depth 4 passed its base case and did not decide the induction step in 25
+       minutes, and ``abc pdr`` without them timed out after 15 minutes.
    * - ``memif``
      - ``abc bmc3``, depth 10
      - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
-       requested, answered and delivered, but not for a full 16-beat burst. ``abc pdr`` timed
-       out after 15 minutes, and after five on the write path alone, where a bounded run reached
-       depth 15 in three minutes.
+       requested, answered and delivered, but not for a full 16-beat burst or a full LROB.
+       k-induction under ``smtbmc bitwuzla`` at depth 4 fails its induction step on
+       ``a_write_exact``, because no invariant ties the contents of the write buffer and the
+       LROB banks to the harness counters. ``abc pdr`` timed out after 15 minutes, and after
+       five on the write path alone. The shortest trace that stores a beat of a later burst and
+       holds it past the progress bound is about 11 cycles long by hand count, and a bounded
+       run on the LROB fault below reached only step 9 in three minutes, so that case is left
+       to the Verilator run.
 
-The bounds of ``commit`` and ``memif`` are what fit in about two minutes each on the shared
-machine. A whole ``make formal`` took 2 min 41 s with the machine lightly loaded, of which the
-Verilator build of the harnesses took about 80 s, and 8 min 26 s under a load near 35 on its 8
-cores. ``memif`` checks ordering and duplication only. A beat that the LROB held forever would
-not fail it, because no progress bound is asserted. ``commit`` looks at write permission, not at
-the element writes of the faulting instruction itself, which stay below ``vstart`` by the LSU's
-own rule and are checked by ``top:mem_probe``.
+The bounds of ``commit`` and ``memif`` are what fit in a few minutes each on the shared
+machine. The last whole ``make formal`` took 18 min 29 s under a load near 35 on the 8 cores
+(``sb`` 249 s, ``commit`` 187 s, ``memif`` 209 s). The progress bound of ``memif`` is
+the smallest that holds: a bound of 0 fails at step 6, and a bound of 1 holds to depth 10 but
+fails in a 400,000-cycle Verilator run of the harness. The bound of 2 held in that run. The element-write property of
+``commit`` covers what commit controls, which is the permission of the stopped tag from its
+kill on. That the LSU writes no element at or past the fault before the kill is assumed here and
+checked at the top level by ``top:mem_probe``.
 
 Without the strengthening assertion ``abc pdr`` did not converge on ``sb`` in nine minutes, and
 with it k-induction under ``smtbmc yices`` did not finish in five.
 
 Each job was also run once by hand on a copy of its unit with one of the deliberate test bugs
-below, to show that the properties depend on the logic they guard. These runs are not part of
-``make formal``.
+below, to show that the properties depend on the logic they guard, and the rows for the progress
+and element-write properties also with the Verilator harness built on that copy. These runs are
+not part of ``make formal``.
 
 .. list-table:: Deliberate test bugs, each in a copy of the unit
    :header-rows: 1
@@ -486,12 +505,26 @@ below, to show that the properties depend on the logic they guard. These runs ar
    * - ``memif``
      - The write buffer presents the entry at its write pointer
      - Fails ``a_write_exact``
+   * - ``memif``
+     - AXI W waits for two open write bursts instead of one (``wr_open > 1``)
+     - Fails ``a_write_progress`` at step 4, and in the Verilator run
+   * - ``memif``
+     - The LROB never reads a stored beat from its banks (``launch_ram`` held low)
+     - Fails ``a_read_progress`` in the Verilator run, passes the bounded run at depth 10
+   * - ``memif``
+     - The LROB forgets a beat it stores (``slot_vld_q`` not set)
+     - Fails ``a_read_progress`` in the Verilator run
+   * - ``commit``
+     - Write permission for the oldest uncommitted slot whether or not it holds a live tag
+     - Fails ``a_no_elem_write_past_stop`` at step 4, and in the Verilator run
 
 ``formal/bv_fv_tb.sv`` runs all three harnesses for 20,000 cycles under Verilator with random
 stimulus and a two-cycle reset every 2,500 cycles, with the same properties as concurrent
 assertions. It prints how often each property was reached (reads of a pending watched EG, stop
-responses of the watched tag, delivered beats of watched bursts) and fails if one of them was never
-reached. The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
+responses of the watched tag, delivered beats of watched bursts, element writes tried by a killed
+stopped tag, cycles with the oldest R beat or a W beat due) and fails if one of them was never
+reached. Kills of the memory interface are left out of every other reset period, so that the
+read progress bound is checked there. The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
 stimulus is wider than what the neighbouring units send (for example announces of tags that are
 not live). The chaining invariant also runs in every top-level test as ``a_no_early_read`` of
 ``bv_sb_check``.

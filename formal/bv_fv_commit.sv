@@ -20,7 +20,9 @@ module bv_fv_commit
     input logic       [  NumUnits-1:0] unit_idle_i,
     input bv_buserr_t                  buserr_i,
     input logic                        commit_ready_i,
-    input logic                        abort_req_i
+    input logic                        abort_req_i,
+    input logic                        elem_wr_valid_i,
+    input logic       [           9:0] elem_wr_idx_i
 );
 
   localparam int unsigned Window = Cfg.Window;
@@ -385,6 +387,62 @@ module bv_fv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_ok);
   a_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ok);
+`endif
+
+  // Element writes of the stopped tag itself. An abstract writer stands for the watched tag's
+  // unit and may write any element while the tag has write permission and is not being killed.
+  // After its stop at vstart v the unit only finishes elements below v until the kill, which is
+  // the LSU's own rule and an assumption here. From the kill on, until the tag is dispatched
+  // again, commit must give it no permission, so no element at or past v is ever written.
+  logic       fault_q;
+  logic       fault_killed_q;
+  logic [9:0] fault_vstart_q;
+  logic       elem_wr;
+  logic       elem_exact;
+
+  assign elem_wr = elem_wr_valid_i && wr_perm[watch_tag_i] && !kill[watch_tag_i] &&
+      (!fault_q || fault_killed_q || (elem_wr_idx_i < fault_vstart_q));
+  assign elem_exact = !(elem_wr && fault_q && (elem_wr_idx_i >= fault_vstart_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q        <= 1'b0;
+      fault_killed_q <= 1'b0;
+      fault_vstart_q <= '0;
+    end else if (disp_valid && (disp_tag == watch_tag_i)) begin
+      fault_q        <= 1'b0;
+      fault_killed_q <= 1'b0;
+    end else if (fault_q) begin
+      if (kill[watch_tag_i]) begin
+        fault_killed_q <= 1'b1;
+      end
+    end else if (watch_live_q) begin
+      for (int u = 0; u < NumUnits; u++) begin
+        if (done[u].valid && (tag_t'(done[u].tag) == watch_tag_i) &&
+            (done[u].exc || done[u].intr)) begin
+          fault_q        <= 1'b1;
+          fault_killed_q <= kill[watch_tag_i];
+          fault_vstart_q <= done[u].vstart;
+        end
+      end
+    end
+  end
+
+  // Induction strengthening: a killed stopped tag has left the window
+  logic fault_ok;
+
+  assign fault_ok = !(fault_q && fault_killed_q && u_commit.valid_q[watch_tag_i]);
+
+`ifdef FORMAL
+  a_no_elem_write_past_stop :
+  assert property (@(posedge clk_i) !rst_ni || elem_exact);
+  a_fault :
+  assert property (@(posedge clk_i) !rst_ni || fault_ok);
+`else
+  a_no_elem_write_past_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_exact);
+  a_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_ok);
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
-# No AXI response is lost or duplicated, and stores leave in program order (bv_mem_if), bounded
-# at depth 10
+# No AXI response is lost or duplicated, stores leave in program order, and no beat waits past
+# its bound (bv_mem_if), bounded at depth 10
 [options]
 mode bmc
 depth 10

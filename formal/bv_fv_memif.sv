@@ -1,5 +1,5 @@
-// Proof harness of the memory interface: no AXI response is lost or duplicated, and stores leave
-// in program order
+// Proof harness of the memory interface: no AXI response is lost or duplicated, stores leave in
+// program order, and neither path holds a beat longer than a fixed bound
 module bv_fv_memif
   import bv_pkg::*;
   import bv_mem_pkg::*;
@@ -25,13 +25,22 @@ module bv_fv_memif
   localparam int unsigned TagW = tag_w(Cfg);
   localparam int unsigned SeqW = 8;
   localparam int unsigned IdxW = MemBurstW;
+  localparam int unsigned Slots = Cfg.LrobDepth;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned Writes = Cfg.MaxWrites;
+
+  // Cycles the oldest undelivered R beat may wait once it has arrived, counting only cycles in
+  // which the LSU takes beats and no R beat comes in
+  localparam int unsigned ReadBound = 2;
 
   typedef logic [IdW-1:0] id_t;
   typedef logic [SeqW-1:0] seq_t;
 
-  // Marks carried in the low bits of every R beat: the beat index, whether the beat belongs to
-  // the watched burst, and whether its burst was sent after the watched one
+  // Marks carried in the low bits of every R beat: its number in allocation order, the beat
+  // index, whether the beat belongs to the watched burst, and whether its burst was sent after
+  // the watched one
   typedef struct packed {
+    seq_t            number;
     logic            later;
     logic            watched;
     logic [IdxW-1:0] index;
@@ -60,24 +69,34 @@ module bv_fv_memif
   assign watch_pending = watch_armed_q && !watch_done_q;
 
   // AXI read side: one burst per ID at a time, beats counted per ID
-  logic        [Ids-1:0]           open_q;
-  logic        [Ids-1:0]           later_q;
-  logic        [Ids-1:0][IdxW-1:0] len_q;
-  logic        [Ids-1:0][  IdxW:0] cnt_q;
-  seq_t                            rd_acc_q;
-  seq_t                            rd_sent_q;
+  logic        [  Ids-1:0]           open_q;
+  logic        [  Ids-1:0]           later_q;
+  logic        [  Ids-1:0][IdxW-1:0] len_q;
+  logic        [  Ids-1:0][  IdxW:0] cnt_q;
+  seq_t                              rd_acc_q;
+  seq_t                              rd_sent_q;
+
+  // Read progress: every beat numbered in allocation order, the beats that arrived and the next
+  // one due at the LSU. Only traces without kills are checked, because a killed beat leaves the
+  // LROB without a handshake that the harness could see.
+  logic                              quiet_q;
+  seq_t                              ar_beats_q;
+  logic        [  Ids-1:0][SeqW-1:0] base_q;
+  logic        [Slots-1:0]           arrived_q;
+  seq_t                              due_q;
+  logic        [      3:0]           r_wait_q;
 
   // Write side counters: beats pushed and sent, bursts opened and closed, responses
-  seq_t                            w_push_q;
-  seq_t                            w_sent_q;
-  seq_t                            aw_push_q;
-  seq_t                            aw_sent_q;
-  seq_t                            w_last_q;
-  seq_t                            b_q;
+  seq_t                              w_push_q;
+  seq_t                              w_sent_q;
+  seq_t                              aw_push_q;
+  seq_t                              aw_sent_q;
+  seq_t                              w_last_q;
+  seq_t                              b_q;
 
   // LSU side: the watched tag is not flushed while its burst is pending, W beats are pushed only
   // with room, and every pushed beat and burst carries its sequence number
-  bv_lsu2mem_t                     lsu2mem;
+  bv_lsu2mem_t                       lsu2mem;
 
   always_comb begin
     lsu2mem = lsu2mem_i;
@@ -108,7 +127,8 @@ module bv_fv_memif
     r_mark = '{
         later: later_q[r_id_i],
         watched: watch_sent_q && !watch_axi_done_q && (r_id_i == watch_id_q),
-        index: cnt_q[r_id_i][IdxW-1:0]
+        index: cnt_q[r_id_i][IdxW-1:0],
+        number: base_q[r_id_i] + SeqW'(cnt_q[r_id_i])
     };
 
     axi_rsp = '0;
@@ -154,6 +174,15 @@ module bv_fv_memif
   assign out_mark = mark_t'(mem2lsu.r_data[MarkW-1:0]);
   assign ar_id    = id_t'(axi_req.ar.id);
 
+  // Oldest undelivered R beat present, oldest unsent W beat with its AW gone, AW with room
+  logic r_due;
+  logic w_due;
+  logic aw_due;
+
+  assign r_due  = quiet_q && arrived_q[due_q[SlotW-1:0]];
+  assign w_due  = (w_push_q != w_sent_q) && (aw_sent_q != w_last_q);
+  assign aw_due = (aw_push_q != aw_sent_q) && ((aw_sent_q - b_q) < SeqW'(Writes));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_armed_q    <= 1'b0;
@@ -178,7 +207,34 @@ module bv_fv_memif
       aw_sent_q        <= '0;
       w_last_q         <= '0;
       b_q              <= '0;
+      quiet_q          <= 1'b1;
+      ar_beats_q       <= '0;
+      base_q           <= '0;
+      arrived_q        <= '0;
+      due_q            <= '0;
+      r_wait_q         <= '0;
     end else begin
+      // Read progress
+      if (lsu2mem.kill != '0) begin
+        quiet_q <= 1'b0;
+      end
+      if (ar_fire) begin
+        base_q[ar_id] <= ar_beats_q;
+        ar_beats_q    <= ar_beats_q + SeqW'(axi_req.ar.len[IdxW-1:0]) + 1'b1;
+      end
+      if (r_valid) begin
+        arrived_q[r_mark.number[SlotW-1:0]] <= 1'b1;
+      end
+      if (out_fire) begin
+        arrived_q[due_q[SlotW-1:0]] <= 1'b0;
+        due_q <= due_q + 1'b1;
+      end
+      if (out_fire || !r_due) begin
+        r_wait_q <= '0;
+      end else if (lsu2mem.r_ready && !r_valid) begin
+        r_wait_q <= r_wait_q + 1'b1;
+      end
+
       // Read requests and the watched one
       if (rd_acc) begin
         rd_acc_q <= rd_acc_q + 1'b1;
@@ -277,6 +333,16 @@ module bv_fv_memif
                                     (w_last_q != aw_sent_q))) &&
       (!aw_fire || (axi_req.aw.addr[12+:SeqW] == aw_sent_q));
 
+  // Progress: the oldest R beat reaches the LSU within the bound, and W beats and AW bursts
+  // leave in the first cycle they are due and their channel is ready. Without kills the beats
+  // also reach the LSU in allocation order.
+  logic read_progress;
+  logic write_progress;
+
+  assign read_progress = (r_wait_q <= 4'(ReadBound)) &&
+      (!out_fire || !quiet_q || (out_mark.number == due_q));
+  assign write_progress = (!w_due || !w_ready_i || w_fire) && (!aw_due || !aw_ready_i || aw_fire);
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -299,6 +365,10 @@ module bv_fv_memif
   assert property (@(posedge clk_i) !rst_ni || b_once);
   a_write_exact :
   assert property (@(posedge clk_i) !rst_ni || write_exact);
+  a_read_progress :
+  assert property (@(posedge clk_i) !rst_ni || read_progress);
+  a_write_progress :
+  assert property (@(posedge clk_i) !rst_ni || write_progress);
 `else
   a_ar_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_exact);
@@ -312,6 +382,10 @@ module bv_fv_memif
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_once);
   a_write_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_exact);
+  a_read_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_progress);
+  a_write_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_progress);
 `endif
 
 endmodule

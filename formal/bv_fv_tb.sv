@@ -57,6 +57,8 @@ module bv_fv_tb
   bv_buserr_t                                cm_buserr;
   logic                                      cm_commit_ready;
   logic                                      cm_abort_req;
+  logic                                      cm_elem_wr_valid;
+  logic           [                     9:0] cm_elem_wr_idx;
 
   // Memory interface inputs
   logic                                      mi_pick;
@@ -69,6 +71,7 @@ module bv_fv_tb
   logic           [                     1:0] mi_r_resp;
   logic                                      mi_b_valid;
   logic           [                     1:0] mi_b_resp;
+  logic                                      mi_kills;
 
   bv_fv_sb #(
       .Cfg(Cfg)
@@ -108,7 +111,9 @@ module bv_fv_tb
       .unit_idle_i     (cm_unit_idle),
       .buserr_i        (cm_buserr),
       .commit_ready_i  (cm_commit_ready),
-      .abort_req_i     (cm_abort_req)
+      .abort_req_i     (cm_abort_req),
+      .elem_wr_valid_i (cm_elem_wr_valid),
+      .elem_wr_idx_i   (cm_elem_wr_idx)
   );
 
   bv_fv_memif #(
@@ -182,6 +187,8 @@ module bv_fv_tb
     cm_unit_idle = chance(2) ? '1 : 6'($urandom);
     cm_buserr = '0;
     cm_commit_ready = !chance(3);
+    cm_elem_wr_valid = chance(2);
+    cm_elem_wr_idx = 10'($urandom);
     if (chance(cm_abort_req ? 20 : 60)) begin
       cm_abort_req = !cm_abort_req;
     end
@@ -196,7 +203,7 @@ module bv_fv_tb
     mi_lsu2mem.w_valid = chance(2);
     mi_lsu2mem.w_last = chance(3);
     mi_lsu2mem.r_ready = !chance(4);
-    mi_lsu2mem.kill = chance(16) ? 16'($urandom) : '0;
+    mi_lsu2mem.kill = (mi_kills && chance(16)) ? 16'($urandom) : '0;
     mi_ar_ready = !chance(3);
     mi_aw_ready = !chance(3);
     mi_w_ready = !chance(3);
@@ -211,12 +218,18 @@ module bv_fv_tb
   int unsigned sb_reads;
   int unsigned cm_stops;
   int unsigned mi_beats;
+  int unsigned cm_killed_writes;
+  int unsigned mi_due_beats;
+  int unsigned mi_due_writes;
 
   always @(posedge clk) begin
     if (rst_n) begin
       sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
       cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
       mi_beats <= mi_beats + 32'(u_memif.out_fire && u_memif.out_mark.watched);
+      cm_killed_writes <= cm_killed_writes + 32'(u_commit.fault_killed_q && cm_elem_wr_valid);
+      mi_due_beats <= mi_due_beats + 32'(u_memif.r_due && mi_lsu2mem.r_ready);
+      mi_due_writes <= mi_due_writes + 32'(u_memif.w_due && mi_w_ready);
     end
   end
 
@@ -233,6 +246,10 @@ module bv_fv_tb
     sb_reads = 0;
     cm_stops = 0;
     mi_beats = 0;
+    cm_killed_writes = 0;
+    mi_due_beats = 0;
+    mi_due_writes = 0;
+    mi_kills = 1'b1;
     cm_abort_req = 1'b0;
     rst_n = 1'b0;
     drive_sb();
@@ -242,6 +259,8 @@ module bv_fv_tb
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       rst_n = !((cycle % ResetEvery) >= (ResetEvery - 2));
+      // Read progress is checked only between kills, so every other reset period has none
+      mi_kills = ((cycle / ResetEvery) % 2) == 0;
       drive_sb();
       drive_commit();
       drive_memif();
@@ -249,7 +268,11 @@ module bv_fv_tb
     $display(
         "bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag, %0d beats of watched bursts",
         Cycles, sb_reads, cm_stops, mi_beats);
-    if ((sb_reads == 0) || (cm_stops == 0) || (mi_beats == 0)) begin
+    $display(
+        "bv_fv_tb: %0d element writes tried by a killed stopped tag, %0d cycles with the oldest R beat due, %0d with a W beat due",
+        cm_killed_writes, mi_due_beats, mi_due_writes);
+    if ((sb_reads == 0) || (cm_stops == 0) || (mi_beats == 0) || (cm_killed_writes == 0) ||
+        (mi_due_beats == 0) || (mi_due_writes == 0)) begin
       $fatal(1, "bv_fv_tb: the stimulus did not reach every property");
     end
     $finish;
