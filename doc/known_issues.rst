@@ -30,7 +30,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Not measured. ``make coverage`` is written (it builds every CI testbench with coverage counters and runs the CI tests), but no full run has finished, because the top-level testbench built with coverage was still compiling after 68 minutes on the loaded machine. No figure exists, and the target is not part of ``make ci``.
+     - Not measured. ``make coverage`` now puts counters in the RTL only and compiles the instrumented model at ``-O1`` with split functions, but its top-level build has not been run with these flags, because no top-level build slot of the shared machine came free for it in over 80 minutes. The unit testbenches alone give 96.3% of lines and 98.8% of branches of the files they reach (verification plan, Code coverage). No whole-design figure exists, and the target is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met after two attempts at the clock. Best figure, from ``make synth`` on this release's RTL before its last two LSU changes, with the timing step run by hand while ``bv_perm`` was still in ABC (so ``bv_perm`` is a black box): worst slack -2,526 ps before placement at the slow corner (``bv_mask``), with ``bv_lsu`` at -2,375 ps, ``bv_alu``, ``bv_mem_if``, ``bv_mdu`` and ``bv_fpu`` at -2,288 to -2,322 ps, the lanes at -1,743 ps, ``bv_vrf`` at -1,707 ps and ``bv_scoreboard`` at -1,439 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+427 ps) meet. The first whole-design run had ``bv_lsu`` at -6,742 ps and every other failing unit 700 to 830 ps worse. The removed ``v0`` forward, the LSU mask check as trees and the registered cross-lane bank requests made the difference. Every worst path now starts at commit's abort tag register and passes the LSU's scoreboard question, its write grant and the scoreboard a second time before the register-file arbiter, in one cycle (114 cells to ``bv_mask``). The cut of that chain did not land (see the weakness below). ``bv_perm`` has no timing figure: its restructured datapaths hand ABC 134,122 generic gates against 251,347 before, but no Yosys run of it has finished on the shared machine (the last was in ABC for over 80 minutes). Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
 
@@ -47,7 +47,7 @@ never hit, fails the target unless it is named here.
    * - Name
      - What is missing and why
    * - ``cover:chained_read``
-     - The test plan's chained-read cover point has no cover property. A read granted in its producer's announce cycle shows only inside the register-file arbiter, and the cover module watches the ports and the testbench alone.
+     - The six ``c_chained_read_*`` cover properties sit at the end of ``bv_vrf``, but no top-level coverage run has counted them yet, so whether each producing unit's chained read is hit is not known.
 
 Features not built
 ------------------
@@ -127,6 +127,8 @@ Weaknesses found by reasoning
        the harness, because the shortest trace that stores a beat out of order needs about 11
        cycles. The element-write property of the commit job takes the LSU's restraint between its
        stop and the kill as an assumption, so that part rests on ``top:mem_probe``.
+   * - ``unit:lsu`` under line coverage
+     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns with its CI seed. Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure is taken to be a sampling difference between the assertion and the testbench, but the cause is not found. It keeps ``make test`` from running on instrumented builds.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

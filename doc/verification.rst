@@ -243,8 +243,10 @@ The cover points are SVA ``cover property`` statements in ``dv/coverage/bv_cov_p
 which ``tb_top`` instantiates. The module watches the unit's ports and keeps its own small
 state: the instructions sent and not yet answered, the committed ones not yet reported, the
 ``vtype`` and ``vxrm`` left by committed instructions, and the translation requests and AXI
-bursts in flight. It never looks inside the RTL. Each bin is one named statement, because
-Verilator folds the statements of a generate loop into one count.
+bursts in flight. It never looks inside the RTL. The chained read is the exception, because it
+shows only inside the register-file arbiter, so its statements sit in the assertion section at
+the end of ``bv_vrf``. Each bin is one named statement, because Verilator folds the statements
+of a generate loop into one count.
 
 .. list-table::
    :header-rows: 1
@@ -266,8 +268,8 @@ Verilator folds the statements of a generate loop into one count.
      - committed, exception with cause 2, 5, 7, 13 and 15, interrupted
      - ``c_rsp_*``
    * - Chained read
-     - a read granted in its producer's announce cycle, for each producing unit
-     - none (not visible at the ports)
+     - a read granted to a younger tag in the cycle its producer announces a write of that EG (a fixed-latency write, or a granted variable write), for each producing unit
+     - ``c_chained_read_*`` (in ``bv_vrf``)
    * - Abort timing
      - ``abort_req_i`` rising with no instruction unanswered, the interrupted instruction in each of the six units, ``abort_req_i`` rising with a translation request outstanding
      - ``c_abort_*``
@@ -278,20 +280,24 @@ Verilator folds the statements of a generate loop into one count.
      - each mode with and without saturation, at the completion report of a fixed-point instruction
      - ``c_vxrm_*``
 
-The chained read has no cover property. Whether a read was granted in its producer's announce
-cycle shows only inside the register-file arbiter, and a cover point there would sit in the RTL.
-
 Code coverage
 -------------
 
 ``make coverage`` runs the tests of ``make test`` with every testbench built with Verilator's
 ``--coverage-line`` and ``--coverage-user``, and gives each run its own data file in
-``build/coverage/tests``. ``dv/coverage/bv_coverage.py`` then merges the files with
-``verilator_coverage --write``, keeps the points in ``rtl/``, adds up the instances of a module
-into one count per source point, drops the excluded points and takes the figures from the
-summary of ``verilator_coverage --annotate``. A line point is a statement block or a case item,
-and a branch point is one arm of an ``if`` or of a ``?:``. The annotated sources and a per-file
-list, lowest first, are written to ``build/coverage``.
+``build/coverage/tests``. The counters sit in the RTL only, because ``dv/coverage/bv_cov.vlt``
+turns them off in the testbench files, whose classes would otherwise carry most of them. The
+instrumented model is compiled at ``-O1`` (``-O0`` for the code that runs once) with its
+functions split at 2,000 statements. At the default ``-Os`` with the testbench instrumented too,
+the top-level build had not finished after 68 minutes.
+
+``dv/coverage/bv_coverage.py`` then merges the files with ``verilator_coverage --write``, keeps
+the points in ``rtl/``, adds up the instances of a module into one count per source point, drops
+the excluded points and takes the figures from the summary of ``verilator_coverage
+--annotate``. A line point is a statement block or a case item, and a branch point is one arm of
+an ``if`` or of a ``?:``. The cover properties are those of ``dv/coverage/bv_cov_points.sv`` and
+those in the assertion sections of the RTL. The annotated sources and a per-file list, lowest
+first, are written to ``build/coverage``.
 
 The target fails below 90% of line points, below 90% of branch points, when a cover property
 was never hit, and when a row of the cover-point table has no cover property, unless the
@@ -303,10 +309,21 @@ of the source line and the reason. Only code that no correct run can reach is ex
 assertion actions and assertion-only state, the defaults of full cases, and the like. Code is
 never excluded because no test reaches it.
 
-No full run of ``make coverage`` has finished yet, so there are no figures, and the target is not
-part of ``make ci`` until there are. A merge of six unit testbenches alone (``alu``, ``ctrl``, ``div``, ``fdiv``, ``fma`` and ``fred``), without the
-top-level tests, gave 95.5% of 1,045 line points and 99.1% of 676 branch points in the files they
-reach, with the ``SYNTHESIS`` exclusion in place. It says nothing about the whole design.
+No full run of ``make coverage`` has finished yet, so there are no figures for the whole design,
+and the target is not part of ``make ci`` until there are. The instrumented top-level build has
+not been run with the flags above. The unit testbenches were built with them under a load near
+35 on the 8 cores, on 3 workers in 26 min 32 s with their runs. The 12 that were not built
+before took 139 to 970 s each, and no process took more than 656 MB. Merged, the 12 that passed (all but ``unit:lsu``, see below) gave 96.3% of 1,536
+line points and 98.8% of 1,248 branch points in the files they reach, with the ``SYNTHESIS``
+exclusion in place. That says nothing about the whole design.
+
+``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns when it is built with
+``--coverage-line``, and passes when it is built without counters, with ``--coverage-user``
+alone, or at ``-O1`` alone. A display of the LROB's output at each clock edge shows the data and
+tag unchanged across the cycles before the failure, so the failure is taken to come from the
+sampling of the assertion against the values the testbench sees, not from the LROB, but the cause
+has not been found. Until it is, ``make test`` keeps building without counters, and CI builds
+the top-level testbench twice if ``make coverage`` joins it.
 
 Protocol models
 ---------------

@@ -20,8 +20,12 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fat
 # BV_TOP_BUILD_JOBS says otherwise (on a machine shared by several builds)
 TOP_BUILD_JOBS = int(os.environ.get("BV_TOP_BUILD_JOBS", max(2, (os.cpu_count() or 4) - 2)))
 UNIT_BUILD_JOBS = 2
-# Line and branch points of the RTL, and the cover properties of the testbench
-COVERAGE = ["--coverage-line", "--coverage-user"]
+# Line and branch points of the RTL, and the cover properties. The testbench files carry no
+# counters (dv/coverage/bv_cov.vlt), and the instrumented model is compiled at -O1 with its
+# functions split, because at -Os the top-level model did not finish compiling in an hour.
+COVERAGE = ["--coverage-line", "--coverage-user", "dv/coverage/bv_cov.vlt",
+            "--output-split", "20000", "--output-split-cfuncs", "2000",
+            "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0"]
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed")
 
 

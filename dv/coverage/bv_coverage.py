@@ -103,6 +103,7 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
     data = sorted(Path(args.data).glob("*.dat"))
     if not data:
         sys.exit(f"coverage: no coverage data in {args.data}; make test writes it")
@@ -120,7 +121,8 @@ def main():
     for fields, count in read_points(merged):
         name = relative(fields["f"])
         kind = fields.get("t", "")
-        if kind == "user" and name == COVER_FILE:
+        # Cover properties of the cover module and of the RTL's assertion sections
+        if kind == "user" and (name == COVER_FILE or name.startswith("rtl/")):
             covers[fields["o"]] = covers.get(fields["o"], 0) + count
             continue
         if kind not in ("line", "branch") or not name.startswith("rtl/"):

@@ -548,6 +548,36 @@ module bv_vrf
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fwd_q[r] |-> (wr_be_i[fwd_unit_q[r]] == '1));
   end
+
+  // Chained reads, each granted to a younger tag in its producer's announce cycle
+  logic [NumUnits-1:0] chained_read;
+
+  always_comb begin
+    for (int u = 0; u < NumUnits; u++) begin
+      chained_read[u] = 1'b0;
+      for (int r = 0; r < NumReq; r++) begin
+        if (rd_gnt_o[r/NumOperands][r%NumOperands] && ((wr_fix_i[u].valid &&
+            (wr_fix_i[u].eg == req_flat[r].eg) && (wr_fix_i[u].tag != req_tag[r])) ||
+            (wr_ann_i[u].valid && wr_gnt_o[u] && (wr_ann_i[u].eg == req_flat[r].eg) &&
+             (wr_ann_i[u].tag != req_tag[r])))) begin
+          chained_read[u] = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_chained_read_alu :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chained_read[UnitAlu]);
+  c_chained_read_mdu :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chained_read[UnitMdu]);
+  c_chained_read_fpu :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chained_read[UnitFpu]);
+  c_chained_read_mask :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chained_read[UnitMask]);
+  c_chained_read_perm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chained_read[UnitPerm]);
+  c_chained_read_lsu :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) chained_read[UnitLsu]);
 `endif
 
 endmodule
