@@ -472,22 +472,23 @@ is picked by a free input at any accepted request, so a proof holds for every on
        bitwuzla`` at depth 4 passed its base case and did not decide the induction step in 25
        minutes, and ``abc pdr`` without them timed out after 15 minutes.
    * - ``memif``
-     - ``abc bmc3``, depth 10
-     - Bounded: no failure in the first 10 cycles after reset, enough for a burst to be
-       requested, answered and delivered, but not for a full 16-beat burst or a full LROB.
+     - ``smtbmc bitwuzla``, depth 12
+     - Bounded: no failure in the first 12 cycles after reset, enough for two bursts to be
+       requested and answered out of order and for a stored beat of the later one to be held
+       past the progress bound, but not for a full 16-beat burst or a full LROB.
        k-induction under ``smtbmc bitwuzla`` at depth 4 fails its induction step on
        ``a_write_exact``, because no invariant ties the contents of the write buffer and the
        LROB banks to the harness counters. ``abc pdr`` timed out after 15 minutes, and after
-       five on the write path alone. The shortest trace that stores a beat of a later burst and
-       holds it past the progress bound is about 11 cycles long by hand count, and a bounded
-       run on the LROB fault below reached only step 9 in three minutes, so that case is left
-       to the Verilator run.
+       five on the write path alone. ``abc bmc3`` reached only step 9 of 12 in three minutes
+       and was replaced by ``smtbmc bitwuzla``, which found the LROB fault below at step 11.
 
 The bounds of ``commit`` and ``memif`` are what fit in a few minutes each on the shared
-machine. The last whole ``make formal`` took 18 min 29 s under a load near 35 on the 8 cores
-(``sb`` 249 s, ``commit`` 187 s, ``memif`` 209 s). The progress bound of ``memif`` is
-the smallest that holds: a bound of 0 fails at step 6, and a bound of 1 holds to depth 10 but
-fails in a 400,000-cycle Verilator run of the harness. The bound of 2 held in that run. The element-write property of
+machine. The last whole ``make formal`` with ``memif`` at depth 10 under ``abc bmc3`` took
+18 min 29 s under a load near 35 on the 8 cores (``sb`` 249 s, ``commit`` 187 s, ``memif``
+209 s). Under the same load ``memif`` at depth 12 under ``smtbmc bitwuzla`` took 582 s. The
+progress bound of ``memif`` is the smallest that holds: a bound of 0 fails at step 6, and a bound
+of 1 holds to depth 10 but fails in a 400,000-cycle Verilator run of the harness. The bound of 2
+held in that run. The element-write property of
 ``commit`` covers what commit controls, which is the permission of the stopped tag from its
 kill on. That the LSU writes no element at or past the fault before the kill is assumed here and
 checked at the top level by ``top:mem_probe``.
@@ -527,7 +528,7 @@ not part of ``make formal``.
      - Fails ``a_write_progress`` at step 4, and in the Verilator run
    * - ``memif``
      - The LROB never reads a stored beat from its banks (``launch_ram`` held low)
-     - Fails ``a_read_progress`` in the Verilator run, passes the bounded run at depth 10
+     - Fails ``a_read_progress`` at step 11, and in the Verilator run
    * - ``memif``
      - The LROB forgets a beat it stores (``slot_vld_q`` not set)
      - Fails ``a_read_progress`` in the Verilator run

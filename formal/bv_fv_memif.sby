@@ -1,12 +1,12 @@
 # No AXI response is lost or duplicated, stores leave in program order, and no beat waits past
-# its bound (bv_mem_if), bounded at depth 10
+# its bound (bv_mem_if), bounded at depth 12
 [options]
 mode bmc
-depth 10
-timeout 300
+depth 12
+timeout 900
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_fifo.sv bv_ram_1rw.sv bv_wbuf.sv bv_lrob.sv bv_mem_if.sv bv_fv_memif.sv --top bv_fv_memif
