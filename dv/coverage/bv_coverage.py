@@ -90,6 +90,8 @@ def plan_rows():
         sys.exit("coverage: no Cover points table in doc/verification.rst")
     rows = {}
     found = re.findall(r"^   \* - (.+)\n     - (.+)\n     - (.+)$", table.group(1), re.MULTILINE)
+    if len(found) != len(re.findall(r"^   \* - ", table.group(1), re.MULTILINE)):
+        sys.exit("coverage: a row of the Cover points table spans more than one line per cell")
     for name, _, names in found[1:]:
         rows[name.replace("``", "")] = re.findall(r"``(c_\w+?)\*?``", names)
     if not rows:
