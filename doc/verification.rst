@@ -483,9 +483,9 @@ is picked by a free input at any accepted request, so a proof holds for every on
        and was replaced by ``smtbmc bitwuzla``, which found the LROB fault below at step 11.
 
 The bounds of ``commit`` and ``memif`` are what fit in a few minutes each on the shared
-machine. The last whole ``make formal`` with ``memif`` at depth 10 under ``abc bmc3`` took
-18 min 29 s under a load near 35 on the 8 cores (``sb`` 249 s, ``commit`` 187 s, ``memif``
-209 s). Under the same load ``memif`` at depth 12 under ``smtbmc bitwuzla`` took 582 s. The
+machine. The last whole ``make formal`` took 7 min 13 s under a load near 6 on the 8 cores
+(``sb`` 29 s, ``commit`` 25 s, ``memif`` 334 s), the Verilator build and run of the harnesses
+included. Under a load near 35 ``sb`` took 249 s, ``commit`` 187 s and ``memif`` 582 s. The
 progress bound of ``memif`` is the smallest that holds: a bound of 0 fails at step 6, and a bound
 of 1 holds to depth 10 but fails in a 400,000-cycle Verilator run of the harness. The bound of 2
 held in that run. The element-write property of
