@@ -117,7 +117,7 @@ Weaknesses found by reasoning
    * - Bounded proofs of commit and the memory interface
      - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the commit and memory interface jobs hold only to depth 12. In 12 cycles at most 12 tags are dispatched, so the 16-tag window never wraps, and 12 cycles cover two bursts answered out of order, but neither a full 16-beat burst nor a full LROB. k-induction fails its induction step on the memory interface at depth 4 (``a_write_exact``), because the contents of the write buffer and the LROB banks are not tied to the harness counters by any invariant, and did not decide the commit job (see the verification plan). The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``.
    * - ``unit:lsu`` under line coverage
-     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns as ``make coverage`` runs it. Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure is taken to be a sampling difference between the assertion and the testbench, but the cause is not found. It keeps ``make test`` from running on instrumented builds.
+     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns as ``make coverage`` runs it. Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure may come from when the assertion samples its signals rather than from the LROB, but the cause is not found. It keeps ``make test`` from running on instrumented builds.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

@@ -320,9 +320,8 @@ exclusion in place. That says nothing about the whole design.
 ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns when it is built with
 ``--coverage-line``, and passes when it is built without counters, with ``--coverage-user``
 alone, or at ``-O1`` alone. A display of the LROB's output at each clock edge shows the data and
-tag unchanged across the cycles before the failure, so the failure is taken to come from the
-sampling of the assertion against the values the testbench sees, not from the LROB, but the cause
-has not been found. Until it is, ``make test`` keeps building without counters, and CI builds
+tag unchanged across the cycles before the failure, so the failure may come from when the
+assertion samples its signals rather than from the LROB, but the cause has not been found. Until it is, ``make test`` keeps building without counters, and CI builds
 the top-level testbench twice if ``make coverage`` joins it.
 
 Protocol models
