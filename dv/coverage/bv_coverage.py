@@ -90,6 +90,8 @@ def plan_rows():
         sys.exit("coverage: no Cover points table in doc/verification.rst")
     rows = {}
     found = re.findall(r"^   \* - (.+)\n     - (.+)\n     - (.+)$", table.group(1), re.MULTILINE)
+    if len(found) != len(re.findall(r"^   \* - ", table.group(1), re.MULTILINE)):
+        sys.exit("coverage: a row of the Cover points table spans more than one line per cell")
     for name, _, names in found[1:]:
         rows[name.replace("``", "")] = re.findall(r"``(c_\w+?)\*?``", names)
     if not rows:
@@ -103,6 +105,7 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
     data = sorted(Path(args.data).glob("*.dat"))
     if not data:
         sys.exit(f"coverage: no coverage data in {args.data}; make test writes it")
@@ -120,7 +123,8 @@ def main():
     for fields, count in read_points(merged):
         name = relative(fields["f"])
         kind = fields.get("t", "")
-        if kind == "user" and name == COVER_FILE:
+        # Cover properties of the cover module and of the RTL's assertion sections
+        if kind == "user" and (name == COVER_FILE or name.startswith("rtl/")):
             covers[fields["o"]] = covers.get(fields["o"], 0) + count
             continue
         if kind not in ("line", "branch") or not name.startswith("rtl/"):
