@@ -17,35 +17,64 @@ proc read_list {file} {
   return $items
 }
 
-# Units of a full build
-# Every child of the top becomes one module under its source name. The top instantiates each
-# unit with its one Cfg, so the four lanes share one module and are synthesized once.
-set units {}
-if {[string match bv_vpu* $top]} {
-  select -write $elab/cells.txt $top/c:*
+# Children of a module, each renamed to its source name and given its own checkpoint later.
+# Every instance of one source module shares the first instance's module, so the four lanes
+# are synthesized once.
+proc split_children {parent elab} {
+  set children {}
+  select -write $elab/cells.txt $parent/c:*
   foreach path [read_list $elab/cells.txt] {
-    set cell [string range $path [expr {[string length $top] + 1}] end]
-    tee -q -o $elab/module.txt select -list-mod $top/$cell %M
+    set cell [string range $path [expr {[string length $parent] + 1}] end]
+    tee -q -o $elab/module.txt select -list-mod $parent/$cell %M
     set module [lindex [read_list $elab/module.txt] 0]
     if {$module eq {}} {
       continue
     }
     set base [lindex [split $module \$] 0]
-    if {[lsearch -exact $units $base] < 0} {
+    if {[lsearch -exact $children $base] < 0} {
       yosys rename $module $base
-      lappend units $base
+      lappend children $base
     }
-    chtype -set $base $top/$cell
+    chtype -set $base $parent/$cell
+  }
+  return $children
+}
+
+# Units of a full build, and the pieces of the units too large for one synthesis run
+set units {}
+set pieces [dict create]
+if {[string match bv_vpu* $top]} {
+  set units [split_children $top $elab]
+  foreach unit $units {
+    if {[lsearch -exact $::env(BV_SYN_SPLIT) $unit] >= 0} {
+      dict set pieces $unit [split_children $unit $elab]
+    }
   }
   hierarchy -check -top $top
 }
 
-# One checkpoint per unit, with its own submodules
+# One checkpoint per unit and piece, with its own submodules. A split unit keeps its pieces as
+# black boxes.
+set modules {}
 foreach unit $units {
+  set children {}
+  if {[dict exists $pieces $unit]} {
+    set children [dict get $pieces $unit]
+  }
+  foreach piece $children {
+    design -push-copy
+    hierarchy -top $piece
+    write_rtlil $elab/$piece.il
+    design -pop
+  }
   design -push-copy
+  if {[llength $children] > 0} {
+    blackbox {*}$children
+  }
   hierarchy -top $unit
   write_rtlil $elab/$unit.il
   design -pop
+  lappend modules {*}$children $unit
 }
 
 # The top with the units as black boxes, or a lone unit whole
@@ -57,7 +86,7 @@ write_rtlil $elab/$top.il
 
 # Largest checkpoint first, so the longest runs start early
 set sizes {}
-foreach module [concat $units [list $top]] {
+foreach module [concat $modules [list $top]] {
   lappend sizes [list $module [file size $elab/$module.il]]
 }
 set handle [open $elab/modules.txt w]

@@ -32,6 +32,22 @@ if {$full && [llength [get_cells -quiet u_rst_sync/*]] == 0} {
   fail "no reset synchronizer cells to exclude"
 }
 
+# A module without a netlist would be linked as a black box and its paths left out
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0"] {
+  if {[get_property $cell liberty_cell] eq "NULL"} {
+    fail "[get_full_name $cell] of [get_property $cell ref_name] has no netlist"
+  }
+}
+
+# Pieces of split units, timed as rows of their own below their unit
+set pieces {}
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1"] {
+  set name [string map {\\ {}} [get_full_name $cell]]
+  if {[string match */* $name]} {
+    lappend pieces $name
+  }
+}
+
 # Endpoints by unit: register D pins and macro inputs but the clock, then the output ports
 set endpoints [dict create]
 if {$top eq "bv_vpu"} {
@@ -69,8 +85,40 @@ foreach pin $data_pins {
     fail "endpoint $name belongs to no known unit"
   }
   dict lappend endpoints $unit $pin
+  if {[regexp {^([^/]+/[^/]+)/.+/} $name match piece] && [lsearch -exact $pieces $piece] >= 0} {
+    dict lappend endpoints $piece $pin
+  }
 }
 dict set endpoints ports [all_outputs]
+
+# Units a path passes through, in order, with the count of its cells
+proc path_route {path_end pieces} {
+  set route {}
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set name [string map {\\ {}} [get_full_name [get_property $point pin]]]
+    set parts [split $name /]
+    if {[llength $parts] == 1} {
+      set place port
+    } else {
+      set place [lindex $parts 0]
+      if {[lsearch -exact $pieces [join [lrange $parts 0 1] /]] >= 0} {
+        set place [join [lrange $parts 0 1] /]
+      }
+      if {[llength $parts] == 2} {
+        set place top
+      }
+      set cell [join [lrange $parts 0 end-1] /]
+      if {[lsearch -exact $cells $cell] < 0} {
+        lappend cells $cell
+      }
+    }
+    if {[lindex $route end] ne $place} {
+      lappend route $place
+    }
+  }
+  return [list [llength $cells] $route]
+}
 
 # Worst slack per unit
 set report [open $out/${top}_timing.rpt w]
@@ -78,7 +126,8 @@ puts $report "Setup at the ASAP7 RVT slow corner against 2500 ps, before placeme
 puts $report "Only data pins are timed: the reset and clock nets are unbuffered until placement,"
 puts $report "so recovery, removal and clock skew are left to the layout run.\n"
 set worst_all {}
-puts $report [format "%-18s %9s %7s %10s  %s" unit endpoints failing "slack(ps)" "worst path"]
+puts $report [format "%-22s %9s %7s %10s %5s  %s" unit endpoints failing "slack(ps)" cells \
+  "worst path, and the units it passes"]
 foreach unit [dict keys $endpoints] {
   set pins [dict get $endpoints $unit]
   if {[llength $pins] == 0} {
@@ -95,15 +144,18 @@ foreach unit [dict keys $endpoints] {
       fail "unit $unit has slack '$slack'"
     }
     if {$worst eq {} || $slack < [lindex $worst 0]} {
-      set worst [list $slack [get_full_name [get_property $path_end startpoint]] \
-        [get_full_name [get_property $path_end endpoint]]]
+      set worst [list $slack $path_end]
     }
   }
-  lassign $worst slack start end
+  lassign $worst slack path_end
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  lassign [path_route $path_end $pieces] cells route
   set failing [llength [find_timing_paths -to $pins -path_delay max -slack_max 0 \
     -group_path_count [llength $pins] -endpoint_path_count 1]]
-  puts $report [format "%-18s %9d %7d %10.1f  %s -> %s" $unit [llength $pins] $failing $slack \
-    $start $end]
+  puts $report [format "%-22s %9d %7d %10.1f %5d  %s -> %s" $unit [llength $pins] $failing \
+    $slack $cells $start $end]
+  puts $report [format "%-22s %34s  through %s" "" "" [join $route " "]]
   if {$worst_all eq {} || $slack < $worst_all} {
     set worst_all $slack
   }
