@@ -149,13 +149,20 @@ synth:
 	set -o pipefail; $(SYN_ENV) sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/log/sta.log
 
 # Layout through the stock OpenROAD flow on ASAP7, outside CI. The design is past 40,000 cells,
-# so every unit of PNR_UNITS is taken whole and alone from pnr/config.mk and pnr/bv_pnr.sdc, one
-# after the other on PNR_CORES cores. Each must route every net with no router DRC violation and
-# no negative setup or hold slack at either corner, as read from the flow's own reports, and its
-# routed netlist must leave reset from X in Icarus with every control output known. Then the
-# routed netlist of PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
+# so it is taken piece by piece from pnr/config.mk and pnr/bv_pnr.sdc, one piece after the other
+# on PNR_CORES cores. A piece is a unit, or where the unit is past what a layout run holds in the
+# machine's memory, its datapath submodules (PNR_UNITS). bv_vrf is not taken, because it is past
+# that size and has no such submodules. Every piece must route every net with no router DRC
+# violation and no negative setup or hold slack at either corner, as read from the flow's own
+# reports by pnr/bv_pnr_check.py, and the routed netlist of a piece with a bench from X
+# (pnr/bv_gl_<piece>_tb.v) must leave reset with every control output known. Then the routed
+# netlist of PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
 PNR_OUT := $(BUILD)/pnr
-PNR_UNITS ?= bv_issue
+PNR_UNITS ?= $(PNR_WHOLE) $(PNR_LANE) $(PNR_LSU) $(PNR_PERM)
+PNR_WHOLE := bv_issue bv_commit bv_scoreboard bv_mask bv_mem_if bv_alu bv_mdu bv_fpu
+PNR_LANE := bv_alu_lane bv_mul_lane bv_div_lane bv_fma_lane bv_fdiv_lane bv_ram_1r1w
+PNR_LSU := bv_lsu_ptq bv_lsu_mask bv_lsu_xlat bv_lsu_ar bv_lsu_ldwb bv_lsu_elem bv_lsu_store
+PNR_PERM := bv_perm_fred bv_perm_gather bv_perm_red bv_perm_slide
 PNR_CORES ?= 2
 PNR_TEST_UNIT ?= bv_issue
 PNR_TEST ?= smoke
@@ -170,14 +177,16 @@ pnr:
 	@mkdir -p $(PNR_OUT)/gl
 	@fail=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
-	  if ! $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
-	      WORK_HOME=$(CURDIR)/$(PNR_OUT) BV_ROOT=$(CURDIR) BV_PNR_UNIT=$$unit \
-	      NUM_CORES=$(PNR_CORES) finish > $(PNR_OUT)/$$unit.log 2>&1; then \
-	    tail -n 20 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit stopped in the flow"; fail=1; continue; \
-	  fi; \
-	  $(PYTHON) pnr/bv_pnr_check.py $(PNR_OUT) $$unit || fail=1; \
-	  gl=$(PNR_OUT)/gl/$$unit; \
-	  iverilog -g2012 -o $$gl.vvp pnr/$${unit/bv_/bv_gl_}_tb.v $(call PNR_NET,$$unit) $(PNR_CELLS) \
+	  $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	    WORK_HOME=$(CURDIR)/$(PNR_OUT) BV_ROOT=$(CURDIR) BV_PNR_UNIT=$$unit \
+	    NUM_CORES=$(PNR_CORES) finish > $(PNR_OUT)/$$unit.log 2>&1 \
+	    || { tail -n 20 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit stopped in the flow"; fail=1; }; \
+	done; \
+	$(PYTHON) pnr/bv_pnr_check.py $(PNR_OUT) $(PNR_UNITS) || fail=1; \
+	for unit in $(PNR_UNITS); do \
+	  bench=pnr/$${unit/bv_/bv_gl_}_tb.v; gl=$(PNR_OUT)/gl/$$unit; \
+	  if [ ! -f $$bench ]; then echo "pnr: $$unit has no bench from X"; fail=1; continue; fi; \
+	  iverilog -g2012 -o $$gl.vvp $$bench $(call PNR_NET,$$unit) $(PNR_CELLS) \
 	    > $$gl.log 2>&1 && vvp -n $$gl.vvp >> $$gl.log 2>&1; \
 	  grep "^gl:" $$gl.log; \
 	  grep -q "^gl: $$unit control outputs known" $$gl.log || { echo "pnr: $$unit netlist from X failed"; fail=1; }; \

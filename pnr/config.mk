@@ -1,4 +1,5 @@
-# One unit of the default build through the stock OpenROAD flow on ASAP7 (BV_PNR_UNIT names it)
+# One piece of the default build through the stock OpenROAD flow on ASAP7 (BV_PNR_UNIT names its
+# module, elaborated with its default parameters, which are those of the default build)
 export PLATFORM = asap7
 export DESIGN_NAME = $(BV_PNR_UNIT)
 
@@ -9,7 +10,8 @@ export SDC_FILE = $(BV_ROOT)/pnr/bv_pnr.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The LROB of bv_mem_if is the one RAM that maps to a macro
+# The LROB of bv_mem_if is the one RAM that maps to a macro, and its two macros are placed by
+# the flow's macro placer
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export GDS_ALLOW_EMPTY = fake.*
@@ -24,3 +26,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
+
+# Worst slack per corner after extraction, for pnr/bv_pnr_check.py
+export POST_FINAL_REPORT_TCL = $(BV_ROOT)/pnr/bv_corner_slack.tcl
