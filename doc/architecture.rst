@@ -242,18 +242,52 @@ and segment memory instructions, ``vrgather`` and ``vrgatherei16``, and the orde
 Instructions that return a scalar commit when the value is known.
 
 The budget charges each tag its unit's full read-to-write latency plus its EGs, because a chain of
-dependent committed instructions drains one latency per hop, not one cycle per EG. The charges are
-ALU 2, multiplier 4, FPU 6, mask and permute 3 and integer reductions 12, each plus the EG count,
-and a memory instruction 32 (a 30-cycle round trip plus realignment and write) plus its EGs. Once
-every burst of a load has landed in the LROB its memory charge drops to 2, because only realignment
-and the register write are left. An unordered FP reduction is bound by its serial adds instead, so
-it is charged 3 cycles (the reduction adder latency) per accumulator add and per fold level, plus 11
-for the add of ``vs1[0]``, the port pipeline, the first read and the write. For example
-``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 68, and
-``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 113) is treated as long. The charge of a tag is
+dependent committed instructions drains one latency per hop, not one cycle per EG. The latency of
+a hop is counted from the cycle the producer writes an EG to the cycle the consumer writes the EG
+that depends on it. The charges below are set in ``bv_ctrl_pkg``.
+
+.. list-table:: Commit charges
+   :header-rows: 1
+
+   * - Instruction
+     - Charge in cycles
+     - Where the latency comes from
+   * - ALU
+     - 2 + EGs
+     - read through the bank in the producer's write cycle, one stage
+   * - Multiplier
+     - 4 + EGs
+     - three stages
+   * - FPU
+     - 6 + EGs
+     - five stages
+   * - Mask and permute
+     - 4 + EGs
+     - the cross-lane port's request register, the bank read, the operand return and the write queue
+   * - Integer reduction
+     - 14 + EGs
+     - the butterfly tree, and a write query asked a cycle after the result is queued
+   * - Unordered FP reduction
+     - 3 per add and per fold level, plus 13
+     - the serial adds, then the add of ``vs1[0]``, the port pipeline, the first read and the write
+   * - Memory
+     - 32 + EGs, 2 + EGs once landed
+     - the 30-cycle round trip plus realignment and write, and only realignment and write once
+       every burst of a load is in the LROB
+
+For example ``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 70,
+and ``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 115) is treated as long. The charge of a tag is
 released when it completes. An instruction whose own charge exceeds the budget is treated as long.
 With the default budget of 72 cycles a committed chain drains in at most 72 cycles, which leaves 24
 of the 96 for the oldest uncommitted instruction to reach its boundary and for bank conflicts.
+
+The cross-lane port's request register added a cycle before every mask and permute read, and a
+reduction result, which comes with no step, asks its write query a cycle after it is queued. The
+mask and permute charges therefore grew from 3 to 4 and the reduction charges by 2. In
+``unit:mask`` and ``unit:perm`` a 16-EG ``vid.v`` and a 17-EG slide take 25 cycles from dispatch
+to report, and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32, one and two cycles more than before the
+request register. No unit test measures an FP reduction, whose port charge follows the integer
+one by the same reasoning.
 
 A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
 faulting element finish, nothing at or past it is written, and the response carries the cause,

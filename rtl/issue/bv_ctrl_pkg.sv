@@ -20,15 +20,16 @@ package bv_ctrl_pkg;
   localparam int unsigned AluCharge = 2;
   localparam int unsigned MduCharge = 4;
   localparam int unsigned FpuCharge = 6;
-  localparam int unsigned MaskCharge = 3;
-  localparam int unsigned PermCharge = 3;
+  // The cross-lane port's request register adds a cycle to the mask and permute hops
+  localparam int unsigned MaskCharge = 4;
+  localparam int unsigned PermCharge = 4;
   localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
   localparam int unsigned MemLandedCharge = 2;  // load with all its data in the LROB
-  localparam int unsigned IntRedCharge = 12;  // integer reduction tree, whole
+  localparam int unsigned IntRedCharge = 14;  // integer reduction tree, whole
   // An unordered FP reduction is latency-bound, because every accumulator add and every fold
   // level waits for the one before it. Decode charges it one adder latency per add and per level,
   // plus this for the add of vs1[0], the port pipeline, the first read and the write.
-  localparam int unsigned FpRedPortCharge = 11;
+  localparam int unsigned FpRedPortCharge = 13;
   localparam int unsigned ChargeW = 8;
 
   // Decode to commit, valid with disp_valid
