@@ -345,9 +345,7 @@ instruction behind the vadd. The scoreboard and the units' input queues rely on 
 they take a dispatch ahead of a kill of the same position.
 
 The units take the decoded vector and never compare ages themselves. Positions past the youngest
-dispatched tag are left out of the decode, because no uncommitted tag sits there. ``flush_hits``
-in ``bv_pkg`` counts those positions as younger than any flush tag, so a unit that decoded a flush
-with it instead would have to keep nothing of a tag after its done report.
+dispatched tag are left out of the decode, because no uncommitted tag sits there.
 
 Load bus errors
 ~~~~~~~~~~~~~~~
@@ -835,10 +833,10 @@ For example, the LSU may ask for its write port from the R handshake of a beat t
 LROB, which is a path from an input to a grant register, and a writer that loses its port parks
 its data in the bank's write buffer and keeps its announce.
 
-A flush is sent from a register as the oldest tag it kills. Every unit kills that tag and every
-younger one by age against the window head, including a micro-op that reaches the unit in the
-cycle the flush arrives, and dispatch drops what it sent in the cycle before. A kill set taken
-from commit's window would miss a micro-op dispatched in the cycle of the fault.
+A flush names the oldest tag it kills, and commit sends its decode by age against the window
+head from a register, so every tag at or younger than the flush tag is killed, including a
+micro-op dispatched in the cycle of the fault. A kill set taken from the valid entries of
+commit's window would miss that micro-op (see Signals to the units below).
 
 Only commit decides whether an AXI read error on a load is precise. The LSU reports the element
 with its tag and holds that EG, and commit answers from its own state in the cycle the report

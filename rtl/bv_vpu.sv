@@ -362,9 +362,6 @@ module bv_vpu
   bv_lsu2mem_t lsu2mem;
   bv_mem2lsu_t mem2lsu;
 
-  // Read errors still reach the syndrome through the memory interface
-  assign ld_err = '0;
-
   bv_lsu #(
       .Cfg       (Cfg),
       .xlat_req_t(xlat_req_t),
@@ -398,6 +395,8 @@ module bv_vpu
       .safe_tag_o      (lsu_safe_tag),
       .land_valid_o    (lsu_land_valid),
       .land_tag_o      (lsu_land_tag),
+      .ld_err_o        (ld_err),
+      .ld_err_ans_i    (ld_err_ans),
       .st_drained_cnt_i(st_drained_cnt_i),
       .vld_done_cnt_o  (vld_done_cnt_o),
       .vst_done_cnt_o  (vst_done_cnt_o),

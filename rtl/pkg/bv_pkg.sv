@@ -95,23 +95,6 @@ package bv_pkg;
   localparam int unsigned NumUnits = 6;
   localparam int unsigned NumOperands = 3;
 
-  // Flush from commit, from a register. It names the oldest tag it kills, and every unit kills
-  // that tag and every younger one, held or arriving in the flush cycle.
-  typedef struct packed {
-    logic               valid;
-    logic [UopTagW-1:0] tag;
-  } bv_flush_t;
-
-  // Tag at or younger than the flush tag, by distance from the window head
-  function automatic logic flush_hits(bv_flush_t flush, logic [UopTagW-1:0] head,
-                                      logic [UopTagW-1:0] tag);
-    logic [UopTagW-1:0] tag_age;
-    logic [UopTagW-1:0] flush_age;
-    tag_age = tag - head;
-    flush_age = flush.tag - head;
-    return flush.valid && (tag_age >= flush_age);
-  endfunction
-
   // Execution units, also the index of each unit's port arrays
   typedef enum logic [2:0] {
     UnitAlu  = 3'd0,
