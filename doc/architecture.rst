@@ -836,7 +836,7 @@ its data in the bank's write buffer and keeps its announce.
 A flush names the oldest tag it kills, and commit sends its decode by age against the window
 head from a register, so every tag at or younger than the flush tag is killed, including a
 micro-op dispatched in the cycle of the fault. A kill set taken from the valid entries of
-commit's window would miss that micro-op (see Signals to the units below).
+commit's window would miss that micro-op (see Signals to the units, under Commit, traps and interrupts).
 
 Only commit decides whether an AXI read error on a load is precise. The LSU reports the element
 with its tag and holds that EG, and commit answers from its own state in the cycle the report
