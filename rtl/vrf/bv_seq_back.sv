@@ -149,8 +149,12 @@ module bv_seq_back
 
   assign head_live = head_valid_i && !head_dead_i;
   assign drop = head_valid_i && !head_dead_i && drop_valid_q && (drop_tag_q == head_step_i.tag);
-  assign convert   = head_live && !drop && stop_valid_i && (stop_tag_i == head_step_i.tag) &&
-      head_step_i.boundary && !head_step_i.term;
+  // A step whose write was announced ahead issues with that write. The stop then takes the
+  // next boundary, and the step's EG counts below the reported vstart.
+  logic slot_held;
+
+  assign convert   = head_live && !drop && !slot_held && stop_valid_i &&
+      (stop_tag_i == head_step_i.tag) && head_step_i.boundary && !head_step_i.term;
   assign iter_step = HasIter && head_step_i.iter && !convert;
 
   always_comb begin
@@ -168,14 +172,18 @@ module bv_seq_back
   logic slot_ok;
 
   if (Latency == 1) begin : g_resv_ahead
-    // A step killed or stopped after its reservation still has its announce out. Its write
-    // carries no byte enables, and every reader of it is younger and flushed with it.
+    // A step killed after its reservation still has its announce out. Its write carries no byte
+    // enables, and every reader of it is younger and killed with it. A step of a stopped
+    // instruction is dropped and a step where an abort may stop is converted, so neither
+    // reserves.
     logic    pre_ok_q;
     wr_ann_t pre_ann_q;
     logic    pre_full_q;
 
     assign resv_valid_o = next_ready_i && !kill_i[next_step_i.tag] && next_step_i.wr &&
-        !next_step_i.term;
+        !next_step_i.term && !(drop_valid_q && (drop_tag_q == next_step_i.tag)) &&
+        !(issue_pipe && issue_step.intr && (head_step_i.tag == next_step_i.tag)) &&
+        !(stop_valid_i && (stop_tag_i == next_step_i.tag) && next_step_i.boundary);
     assign resv_eg_o = next_step_i.dst_eg;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,6 +202,7 @@ module bv_seq_back
     end
 
     assign slot_ok   = pre_ok_q;
+    assign slot_held = pre_ok_q;
     assign wr_fix_o  = pre_ann_q;
     assign wr_full_o = pre_ok_q && pre_full_q;
   end else begin : g_resv_issue
@@ -206,6 +215,7 @@ module bv_seq_back
     assign resv_valid_o = head_live && !drop && !iter_step && issue_step.wr && iter_idle;
     assign resv_eg_o = head_step_i.dst_eg;
     assign slot_ok = resv_gnt_i;
+    assign slot_held = 1'b0;
 
     // Announce one cycle before the result leaves the pipeline
     assign ann_step = trk_q[Latency-1].step;
