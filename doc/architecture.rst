@@ -178,11 +178,28 @@ answered in A + 2.
 
 A writer announces each write one cycle ahead, and a bank returns the new data to a read of the
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the
-announce cycle, and the bank arbitration for a chained read happens in that same cycle, so the
-read lands in the write cycle. A consumer therefore reads an EG in the cycle its producer writes
-it, with no extra arbitration cycle per hop. When the producer is the ALU or the multiplier and
-its write covers every byte of the EG, the chained read takes the data from the producer's write
-bus instead of the bank, so it needs no bank read port (see the register file below).
+announce cycle when the announce leaves a register of its writer, and the bank arbitration for
+a chained read happens in that same cycle, so the read lands in the write cycle. A consumer
+therefore reads an EG in the cycle its producer writes it, with no extra arbitration cycle per
+hop. When the producer is the ALU or the multiplier and its write covers every byte of the EG,
+the chained read takes the data from the producer's write bus instead of the bank, so it needs
+no bank read port (see the register file below).
+
+Registered announces are those of the fixed-latency pipelines and the variable writes that won
+their write slot a cycle before (see the register file below). The multiplier and the FMA
+announce from the pipeline stage before their last, and the one-stage ALU reserves its slot and
+registers its announce in the cycle before it issues. A step whose write the ALU has announced
+always issues with that write, so an abort stops the ALU at a later boundary. An announce that is granted in its own
+cycle, which is what the LSU, the mask unit and the permute unit still send, counts as written
+only from the next cycle. It costs a chained reader of such a writer one cycle, but no grant of
+one unit then reaches another unit's answer in the same cycle.
+
+Each sequencer's question leaves a register. The front forms the question of the next cycle from
+the state it takes at the clock edge (the next step, the loaded micro-op, the operands granted so
+far) and asks it whether or not the step can use the answer. A step that is killed, stopped or
+has no room in the operand buffer sends no read request, whatever the answer. The only path
+between units that remains inside one cycle is therefore the question register, the scoreboard
+answer, the unit's read request, the bank read arbiter and the grant register.
 
 Register file
 -------------
@@ -207,18 +224,43 @@ bytes, so its readers go through the bank arbiter as before. FPU writes carry no
 are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
 multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
 
-A fixed-latency unit reserves the write port of the destination bank for the cycle its result
-leaves the pipeline. A variable-latency writer raises an announce in cycle ``N``, is granted if
-no reservation and no older writer holds that bank for cycle ``N + 1``, and presents its data in
-cycle ``N + 1``. Each bank also has a one-entry write buffer. A variable-latency writer that meets
-a reserved write on its bank is still granted when the buffer will be free, and its data waits in
-the buffer until the port is idle. The one-stage ALU reserves in its announce cycle, exactly like
-a variable writer, so it may take the buffer in the same way. It then has priority over the
-variable writers, including the LSU, because its issue cannot wait on their grants without a
-combinational loop through the scoreboard. A bank therefore takes at most two writes per cycle,
-one to the port and one to the buffer. The port drains the buffer first, so writes to one EG
-reach the bank in order, and a read sees the buffered data and both arriving writes, oldest
-first.
+A bank takes at most two writes per cycle, one to its write port and one to a one-entry write
+buffer. The port drains the buffer first, so writes to one EG reach the bank in order, and a read
+sees the buffered data and both arriving writes, oldest first.
+
+The multiplier and the FMA reserve the write port of the destination bank at issue, for the
+cycle their result leaves the pipeline, and always get it. Every other write wins its slot one
+cycle before its announce, so the slot of cycle ``N + 1`` is settled in cycle ``N - 1``:
+
+.. list-table:: Write of EG ``p`` in cycle ``N + 1``
+   :header-rows: 1
+
+   * - Cycle
+     - Writer
+     - Register file
+   * - ``N - 1``
+     - requests bank ``b`` of ``p`` (``wr_req``)
+     - grants the slot (``wr_req_gnt``)
+   * - ``N``
+     - announces ``p`` from a register (``wr_ann``)
+     - places the write on the port or in the buffer, and shows the granted request to the
+       scoreboard from a register (``wr_early``)
+   * - ``N + 1``
+     - presents data and byte enables
+     - writes the port or the buffer
+
+In cycle ``N - 1`` the ALU's reservation for the step it will issue in ``N`` goes first, and then
+the oldest requesting tag of the bank. The first of them takes the port unless the multiplier or
+the FMA holds it. The second takes the buffer if the buffer is sure to be empty in ``N + 1``,
+that is, it holds nothing in ``N`` and nobody was given the buffer of ``N``. A third waits and asks
+again. A writer that is granted never withdraws its announce, and one that is killed meanwhile
+writes with no byte enables. The integer divider and the FP divide and square root write this
+way, one EG at a time, so the request costs them a cycle per EG and nothing else.
+
+An announce that was not requested a cycle before is still granted in its own cycle from what is
+left of the slot, the LSU before the other variable writers. It may not take the buffer of
+``N + 1`` in a cycle where the buffer of ``N + 2`` is given away. The LSU, the mask unit and the
+permute unit write this way until they request their slots ahead.
 
 Commit, traps and interrupts
 ----------------------------
@@ -686,10 +728,12 @@ announce cycle A (the producer writes in A + 1).
      - A + 7
 
 The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
-bypass covers announces of the fixed pipelines and of the LSU. Consumers of mask, permute and
-divider results are granted one cycle later, because those writers are granted in the announce
-cycle itself. The read data of a hop from the ALU or the multiplier comes from the producer's
-write bus when the write is full, and from the bank otherwise, with the same timing.
+bypass covers the registered announces, those of the fixed pipelines and of the divider writes
+granted a cycle ahead. Consumers of LSU, mask and permute results are granted one cycle later,
+because those writers are still granted in the announce cycle itself. A divider EG spends one
+cycle between its write request and its announce. The read data of a hop from the ALU or the
+multiplier comes from the producer's write bus when the write is full, and from the bank
+otherwise, with the same timing.
 
 Kernel A is ``vle32.v v0,(a0)``, ``vmul.vv v8,v0,v4``, ``vadd.vv v16,v16,v8``,
 ``vse32.v v16,(a1)`` at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs), with aligned addresses. From the R
@@ -699,8 +743,8 @@ one write (read through by the ALU), one ALU stage, one write (read through by t
 cycle of store realignment into the write-data buffer and one for the W beat. That is 10 cycles
 against the limit of 12 to the WLAST handshake.
 
-``top:kernel_a`` measures 11 cycles in ``make test``. With the last R handshake in cycle R, the
-chain runs as follows.
+Before the rule at the unit boundaries, ``top:kernel_a`` measured 11 cycles. With the last R
+handshake in cycle R, the chain ran as follows.
 
 .. list-table:: Kernel A, last element group
    :header-rows: 1
@@ -728,6 +772,12 @@ after the beat, as the table shows. Before forwarding, the multiplier's reads of
 to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's writes of ``v16`` met
 the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
 13 cycles.
+
+Under the rule the LSU's announce, which is still granted in its own cycle, counts as written
+only from the next cycle, so the multiplier's read of ``v0`` EG 7 moves a cycle later.
+``top:kernel_a`` then measures 12 cycles, exactly the limit. The multiplier's and the ALU's
+announces leave registers and keep their hops. When the LSU requests its write slot from the R
+handshake of the bypassed beat, its announce is registered and counts in its own cycle again.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed

@@ -363,3 +363,41 @@ pass.
      - requirement missed (96-cycle bound, Kernel A and B targets)
      - None needed for the late ``v0`` read, the only part of the second set in the RTL. On it ``top:kernel_a`` measures 11 cycles (limit 12), ``top:kernel_b`` 0.906 FMA EGs per cycle (target 0.9), and the chain of masked compares in ``top:trev_abort`` drains within 66 cycles. The registered abort and its budget were not run, because that change did not land.
      - ``top:kernel_a``; ``top:kernel_b``; ``top:trev_abort``
+
+Faults found on the registered unit boundaries
+----------------------------------------------
+
+These faults were found while the rule of the architecture document on timing at the unit
+boundaries was built into the scoreboard, the register file and the sequencers, together with
+commit's registered abort, flush, write permission and head tag. ``top:intr_latency`` was run with
+seeds 1 to 30 on a scratch copy of that design with printouts of the multiplier and divider
+sequencer and of commit's abort each cycle. Seeds 2, 10 and 20 hung, seed 6 stopped on an
+assertion of the operand buffer and seed 11 on the forwarding assertion of the register file.
+The printouts were traced cycle by cycle to the first two faults below. Seed 11 stopped with no
+abort or kill in that cycle, and the printouts do not cover the ALU, so its cause was not traced.
+The third fault was found by reasoning about it. No reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-50
+     - An abort stops the oldest uncommitted ``vrem.vv`` (tag 2 in seed 2) in the back end of the multiply and divide sequencer, which reports it interrupted and drops the steps of that tag still queued. The drop record was cleared only when a step of another tag reached the head. The interrupted response rewinds the window, so the ``vrem.vv`` that the core sends again after the trap gets tag 2 again, and every one of its steps was dropped. It never answered, and the younger instructions waiting on its result hung (no progress from cycle 21,733 in seed 2, and the same dropped steps in seeds 10 and 20).
+     - hang
+     - The back end clears the drop record once the front and the operand buffer hold no step, and the front drops the steps of a tag that the back end has stopped instead of waiting for the abort to name it. Before, a front that held such a step with its buffer full saw the abort go away when the tag reported, and then asked for the step normally (cycle 224 of seed 4), so only the flush of the reported tag kept it from waiting on a tag without write permission.
+     - ``top:intr_latency`` with seeds 1 to 30, all passing on the fixed design, worst abort 71 cycles over 4,109 aborts
+   * - DR-51
+     - An abort kills the younger instructions while the front of the multiply and divide sequencer holds a killed step and its three-entry operand buffer is full of steps of the divide being stopped. The front abandons its step and clears the operand-present bits of the buffer's tail entry. With the buffer full the tail is the head, so the divide's queued step lost its operands and could never issue (seed 6, caught by the assertion that the head of the next cycle is ready when it was announced ready).
+     - hang
+     - The front abandons a step only when it has reads granted, which needs buffer room, so the tail entry is free. An assertion checks that an abandoned tail entry is never a queued step.
+     - ``top:intr_latency`` with seeds 1 to 30, all passing on the fixed design
+   * - DR-52
+     - The one-stage ALU reserves its write slot and announces the write a cycle before it issues. An abort that becomes visible in that cycle converted the step into a stop without a write, and a step of an instruction stopped in the cycle before was dropped, so the scoreboard and a forwarded reader saw a write that never came. The readers are younger and flushed, but a forwarded read took a bus without data.
+     - minor
+     - A step whose write is announced always issues with it, so the stop takes the next boundary and the step's EG counts below the reported ``vstart``. A step that will be dropped, or where a visible abort may stop the instruction, reserves no slot.
+     - ``top:intr_latency`` with seeds 1 to 30, ``top:karev_abort`` and ``top:trev_abort``, all passing on the fixed design
