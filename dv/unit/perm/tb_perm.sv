@@ -1000,6 +1000,89 @@ module tb_perm;
     reports.delete();
   endtask
 
+  // Kill the unreported instructions of a batch at a random cycle and send them again at once
+  // with the same tags, as commit does after an abort. No destination is a source of the batch,
+  // so instructions that wrote before the kill give the same result when they run again in
+  // order.
+  task automatic run_kill_resend();
+    vrf_t                     m;
+    bv_uop_t                  batch   [$];
+    bv_uop_t                  again   [$];
+    logic        [      63:0] results [$];
+    logic        [       4:0] flags   [$];
+    logic        [       4:0] fflags;
+    logic        [NumEgs-1:0] dests;
+    logic        [NumEgs-1:0] sources;
+    logic                     ok;
+    logic                     all_ok;
+    int unsigned              count;
+    count = $urandom_range(3, 1);
+    m = random_vrf();
+    do begin
+      batch.delete();
+      dests   = '0;
+      sources = '0;
+      for (int unsigned n = 0; n < count; n++) begin
+        bv_uop_t              u;
+        logic    [NumEgs-1:0] rd;
+        logic    [NumEgs-1:0] wr;
+        u = random_uop();
+        footprint(u, rd, wr);
+        dests |= wr;
+        sources |= rd;
+        batch.push_back(u);
+      end
+    end while ((dests & sources) != '0);
+    foreach (batch[n]) begin
+      batch[n].tag = next_tag;
+      next_tag++;
+      prepare(m, batch[n]);
+    end
+    load_vrf(m);
+    foreach (batch[n]) begin
+      results.push_back(model(m, batch[n], fflags));
+      flags.push_back(fflags);
+    end
+    reports.delete();
+    dispatch_all(batch);
+    repeat ($urandom_range(12)) @(negedge clk);
+    foreach (batch[n]) begin
+      int found[$];
+      found = reports.find_index(r) with (r.tag == batch[n].tag);
+      if (found.size() == 0) begin
+        kill[batch[n].tag] = 1'b1;
+        again.push_back(batch[n]);
+      end
+    end
+    @(negedge clk);
+    kill = '0;
+    dispatch_all(again);
+    wait_reports(count);
+    all_ok = 1'b1;
+    foreach (batch[n]) begin
+      int found[$];
+      found = reports.find_index(r) with (r.tag == batch[n].tag);
+      if (found.size() != 1) begin
+        $display("ERROR: %0d reports for %s after a kill and resend", found.size(), describe(
+                 batch[n]));
+        all_ok = 1'b0;
+      end else begin
+        check_report(batch[n], reports[found[0]], results[n], flags[n], ok);
+        all_ok &= ok;
+      end
+    end
+    check_regs(m, "kill and resend", ok);
+    all_ok &= ok;
+    if (!all_ok) begin
+      foreach (batch[n]) begin
+        $display("  batch uop %0d: %s", n, describe(batch[n]));
+      end
+      failed++;
+    end else begin
+      passed++;
+    end
+  endtask
+
   // Two instructions in flight, the younger killed: the older one must finish unharmed
   task automatic run_kill_younger();
     vrf_t                 m;
@@ -1202,8 +1285,10 @@ module tb_perm;
         run_abort();
       end else if (kind < 94) begin
         run_kill();
-      end else if (kind < 98) begin
+      end else if (kind < 96) begin
         run_kill_younger();
+      end else if (kind < 98) begin
+        run_kill_resend();
       end else begin
         run_reset();
       end
