@@ -281,8 +281,8 @@ CI seed.
    * - DR-40
      - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs.
      - hang
-     - Not fixed. The case went to the designer of the mask and permute units with the stimulus. A directed repeat of that stretch with the abort swept over 0 to 15 cycles after the last issue (32 aborts, 8 interrupted responses) did not hang, so the condition is not isolated. Since the LSU's pre-translation queue moved into its own module the timing differs and seed 6 passes, although no mask, permute or commit RTL changed, so the fault is taken to be still there and ``known_issues.rst`` lists it.
-     - ``top:qrev_units_seed6``; ``top:qrev_abort_ctx``
+     - Not fixed. The case went to the designer of the mask and permute units with the stimulus. A directed repeat of that stretch with the abort swept over 0 to 15 cycles after the last issue (32 aborts, 8 interrupted responses) did not hang, so the condition is not isolated. Since the LSU's pre-translation queue moved into its own module the timing differs and seed 6 passes, although no mask, permute or commit RTL changed, so the fault is taken to be still there and ``known_issues.rst`` lists it. The unit testbenches now kill unreported instructions in flight and send them again at once with the same tags, as commit does after an abort, and the current mask and permute units pass that. No trace of the hang has been taken yet.
+     - ``top:qrev_units_seed6``; ``top:qrev_abort_ctx``; ``unit:mask``; ``unit:perm``
    * - DR-41
      - Slides and mask logic whose window or old destination comes late. ``vslidedown`` and ``vslide1down`` in place at LMUL 2 with ``vl`` 8, 9, 16 and 17 (one or two EGs), slides whose LMUL 2 source is written by an ALU add behind an LMUL 2 ``vdivu``, so its upper EG arrives last, and mask logic with ``vl`` 37 to 51 and ``vstart`` 4 to 10 (bytes cut at both ends) whose old destination a ``vdivu`` writes just before. A slide that skipped a read of its upper EG, or mask logic that did not wait for its old destination, would merge stale bits.
      - data corruption
