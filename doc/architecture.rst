@@ -697,15 +697,35 @@ Synthesis and timing
 
 ``make synth`` elaborates the default build once with Yosys (``read_slang``) and writes one
 RTLIL checkpoint per unit and one for the top, in which the units are black boxes. Every unit is
-then synthesized alone to the ASAP7 RVT cells and the LROB macros, four Yosys runs at a time
-(``SYN_JOBS``), and the four lanes share one module and one run. OpenSTA reads all the netlists,
-links ``bv_vpu`` and times it as one design at the slow corner against the 2,500 ps clock, so a
-path that crosses units is timed whole and is charged to the unit of its endpoint. Inputs and
-outputs carry 750 ps of external delay (50 ps minimum). Before placement only data pins are
-timed, because the reset and clock nets are still unbuffered, so recovery, removal and clock
-skew are left to the layout run. The reports are written to ``build/syn``, and the target fails
-when a unit run is stopped, a check cannot run or any slack is negative. ``make synth
-SYN_TOP=<unit>`` runs one unit alone, grouped by its submodule instances.
+then synthesized alone to the ASAP7 RVT cells and the LROB macros, ``SYN_JOBS`` Yosys runs at a
+time, and the four lanes share one module and one run. A unit named in ``SYN_SPLIT`` is
+synthesized as pieces instead: each of its submodules in a run of its own, and the unit's own
+logic with the submodules as black boxes. ABC did not finish ``bv_perm`` whole in over 80
+minutes, and the lane and the LSU (about 129,000 cells each) are laid out in pieces, so
+``SYN_SPLIT`` is ``bv_perm bv_lane bv_lsu`` by default and every piece gets its own cell count.
+
+OpenSTA reads all the netlists, links ``bv_vpu`` and times it as one design at the slow corner
+against the 2,500 ps clock, so a path that crosses units or pieces is timed whole and is charged
+to the unit of its endpoint, and to its piece as well. Inputs and outputs carry 750 ps of
+external delay (50 ps minimum). Before placement only data pins are timed, because the reset and
+clock nets are still unbuffered, so recovery, removal and clock skew are left to the layout run.
+The report (``build/syn/bv_vpu_timing.rpt``) gives for every unit and piece its endpoints, the
+failing ones, the worst slack, and the worst path with its cell count and the units it passes
+through, followed by the 20 worst paths in full. The target fails when a Yosys run stops, a
+module has no netlist (it would otherwise be linked as a black box and its paths dropped), a
+unit has no timed endpoint, or any slack is negative. ``make synth SYN_TOP=<unit>`` runs one
+unit alone, grouped by its submodule instances.
+
+``make pnr`` takes the design through the stock OpenROAD flow in pieces, from one config
+(``pnr/config.mk``) and one SDC (``pnr/bv_pnr.sdc``), because a layout run of about 60,000 cells
+already needs 18 GB. A unit under that size is taken whole. The lane is taken once for the four,
+as its ALU, multiplier, divider, FMA and FP divider datapaths and one register-file bank, and the
+LSU and the permute unit as their datapath submodules. Each piece is elaborated alone with its
+default parameters, which are those of the default build. The LROB's two ``fakeram7_64x256``
+macros are placed by the flow's macro placer inside ``bv_mem_if``. The logic that the LSU and
+the permute unit keep outside their submodules, and ``bv_vrf``, which is about 139,000 cells
+with no datapath submodule to take apart, are not laid out. Taking them would need the flow's
+hierarchical mode, with the submodules as hardened blocks.
 
 The per-unit results of the whole design are in the README. The table below is from the two
 control units synthesized alone, before the whole design could be timed.

@@ -496,6 +496,20 @@ stimulus is wider than what the neighbouring units send (for example announces o
 not live). The chaining invariant also runs in every top-level test as ``a_no_early_read`` of
 ``bv_sb_check``.
 
+Layout checks
+-------------
+
+``make pnr`` checks each laid-out piece from the flow's own reports with
+``pnr/bv_pnr_check.py``. It prints one row per piece with its cell count, area, worst setup and
+hold slack at the slow (WC) and fast (BC) corners after extraction, and router DRC count, and
+fails when a report is missing, a line of the per-corner slack report does not parse, a slack
+is negative or a DRC violation remains. The per-corner slack comes from
+``pnr/bv_corner_slack.tcl``, which the flow runs after its final report. A piece with a bench
+from X (``pnr/bv_gl_<piece>_tb.v``, so far only ``bv_issue``) is then started from X in Icarus,
+and a piece without one fails the target. No piece has been through the flow with this check,
+so it has read only test copies of the report files, and the per-corner slack script was tried
+in OpenROAD on a two-register design.
+
 CI run
 ------
 
