@@ -124,18 +124,20 @@ replay-plants: spike-ci
 # Synthesis to ASAP7 and slow-corner timing at 400 MHz, outside CI (SYN_TOP=<unit> for one unit).
 # One elaboration writes a checkpoint per unit, the units are synthesized SYN_JOBS at a time,
 # and the netlists are timed together. The units of SYN_SPLIT are synthesized as their
-# submodules and their own logic, because ABC does not finish bv_perm whole and the lane and the
-# LSU are laid out in the same pieces.
+# submodules and their own logic, because ABC does not finish bv_perm whole and the lane is laid
+# out in the same pieces. Adding bv_lsu gives the cell counts of its layout pieces, but its
+# paths then lose the optimization across its submodules.
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_OUT := $(BUILD)/syn
 SYN_TOP ?= bv_vpu
 SYN_JOBS ?= 4
-SYN_SPLIT ?= bv_perm bv_lane bv_lsu
+SYN_SPLIT ?= bv_perm bv_lane
+SYN_NO_SWEEP ?= bv_perm_gather
 SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
 SYN_SEQ := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYN_LIBS = $(foreach c,$(SYN_CELLS),$(SYN_OUT)/lib/asap7sc7p5t_$(c).lib) $(SYN_SEQ)
 SYN_ENV = TMPDIR=/tmp BV_SYN_OUT=$(SYN_OUT) BV_SYN_TOP=$(SYN_TOP) BV_SYN_SPLIT="$(SYN_SPLIT)" \
-  BV_SYN_LIBS="$(SYN_LIBS)" \
+  BV_SYN_NO_SWEEP="$(SYN_NO_SWEEP)" BV_SYN_LIBS="$(SYN_LIBS)" \
   BV_SYN_SEQ_LIB=$(SYN_SEQ) BV_SYN_MACRO_LIB=$(ASAP7_LIB)/fakeram7_64x256.lib
 
 synth:

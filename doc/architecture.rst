@@ -700,9 +700,12 @@ RTLIL checkpoint per unit and one for the top, in which the units are black boxe
 then synthesized alone to the ASAP7 RVT cells and the LROB macros, ``SYN_JOBS`` Yosys runs at a
 time, and the four lanes share one module and one run. A unit named in ``SYN_SPLIT`` is
 synthesized as pieces instead: each of its submodules in a run of its own, and the unit's own
-logic with the submodules as black boxes. ABC did not finish ``bv_perm`` whole in over 80
-minutes, and the lane and the LSU (about 129,000 cells each) are laid out in pieces, so
-``SYN_SPLIT`` is ``bv_perm bv_lane bv_lsu`` by default and every piece gets its own cell count.
+logic with the submodules as black boxes. ABC did not finish ``bv_perm`` whole in 90 minutes,
+and the lane (about 129,000 cells) is laid out in pieces, so ``SYN_SPLIT`` is ``bv_perm bv_lane``
+by default. Adding ``bv_lsu`` gives the cell counts of the LSU's layout pieces, but the paths
+through the LSU then lose the optimization across its submodules, which cost about 360 ps on
+the worst path in one run. ABC's SAT sweep is left out for the modules of ``SYN_NO_SWEEP``
+(``bv_perm_gather``), whose byte crossbars it did not finish in 35 minutes.
 
 OpenSTA reads all the netlists, links ``bv_vpu`` and times it as one design at the slow corner
 against the 2,500 ps clock, so a path that crosses units or pieces is timed whole and is charged

@@ -35,11 +35,16 @@ set constr [open $out/log/$module.abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-# ABC's own delay script without its SAT sweep (&fraig -x). The sweep ran for over half an hour
-# on the byte crossbars of bv_perm_gather, which map in two minutes without it.
-set abc_script "+strash;scorr;dc2;dretime;retime,-o,{D};strash;&get,-n;&dch,-f;&nf,{D};&put;"
-append abc_script "buffer;upsize,{D};dnsize,{D};stime,-p"
-abc -D 2500 -script $abc_script {*}$lib_args {*}$dont_use -constr $out/log/$module.abc.constr
+# ABC's own delay script, or for the modules of BV_SYN_NO_SWEEP the same without its SAT sweep
+# (&fraig -x). The sweep ran for over 35 minutes on the byte crossbars of bv_perm_gather, which map
+# in two minutes without it, but it takes about 110 ps off the ALU stage, so it stays elsewhere.
+if {[lsearch -exact $::env(BV_SYN_NO_SWEEP) $module] >= 0} {
+  set abc_script "+strash;scorr;dc2;dretime;retime,-o,{D};strash;&get,-n;&dch,-f;&nf,{D};&put;"
+  append abc_script "buffer;upsize,{D};dnsize,{D};stime,-p"
+  abc -D 2500 -script $abc_script {*}$lib_args {*}$dont_use -constr $out/log/$module.abc.constr
+} else {
+  abc -D 2500 {*}$lib_args {*}$dont_use -constr $out/log/$module.abc.constr
+}
 
 splitnets
 opt_clean -purge
