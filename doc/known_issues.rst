@@ -134,7 +134,9 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang has not been traced yet, and this version has not run the top-level tests yet.
+     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. This version passes the CI seed of ``top:intr_latency`` but hangs with other seeds (see the row below).
+   * - Hangs of ``top:intr_latency`` with seeds 9, 15, 19, 25, 26 and 29
+     - With the LSU's question register and the store stream change, seeds 1 to 30 of ``top:intr_latency`` were run and these six hang (no progress for 20000 cycles). With seed 9 an abort of tag 8 leaves it the oldest uncommitted tag while the LSU holds no entry, so the tag that stops answering is in another unit. With seed 19 there is no abort: the writeback engine holds a beat of tag 11 and asks every cycle for its write, which the scoreboard refuses because tag 9 is the oldest uncommitted tag and tag 11 has no write permission, while the element path also waits for the question port. The cause is not found, and the same seeds were not run on the RTL before these changes, so it is not known whether they are new.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued. The commit budget still charges mask and permute instructions 3 cycles of read-to-write latency, which is now one cycle short, so a chain of them can drain later than the budget assumes.
    * - Bank conflicts inside a mask or permute step
