@@ -66,9 +66,9 @@ elab:
 	@echo "elab: 2 builds clean"
 
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its test on a copy.
-# Held rows and waivers, with their reasons, are listed in doc/known_issues.rst.
+# Waivers, with their reasons, are listed in doc/known_issues.rst.
 mutants: fpu-vectors fred-vectors
-	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --hold-ids M19 M34 M35 --waive M03 M20
+	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --waive M03 M20
 
 # SymbiYosys jobs of the three invariants at the reduced size, after the same properties run as
 # concurrent assertions under Verilator. A job passes only on PASS, and a job listed as

@@ -87,11 +87,13 @@ partitions and did not decide it).
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
-     - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows are still held in ``make mutants`` until the hold is lifted.
+     - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows run in ``make mutants`` again.
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
-     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. The ``make mutants`` line of the Makefile still holds the row back with ``--hold-ids``.
+     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. The row runs in ``make mutants`` again.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
+   * - M24 (removed)
+     - Its line in ``bv_commit`` (the tail pointer step of a dispatch) is gone since the window's next state is formed in one block for the registered outputs, so the row left the table and M36 (a done report that clears the done flag) was drawn in its place by ``bv_mutants.py draw``. ``unit:ctrl`` kills it.
    * - M05 and M25 (removed)
      - Their lines are gone after later edits of ``bv_commit`` and ``bv_vrf``, so the rows left the table and M32 and M33 were drawn in their place. Both are killed.
 
