@@ -38,9 +38,14 @@ test: fpu-vectors fred-vectors spike-ci
 
 # The same runs built with coverage, then line and branch coverage of rtl/ and the cover points
 # of the test plan; exclusions with their reasons in dv/coverage/bv_cov_exclusions.tsv
+# A failing test still fails the target, but the figures come first from the data that exists.
 coverage: fpu-vectors fred-vectors spike-ci
-	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci --coverage $(COV_OUT)/tests
-	$(PYTHON) dv/coverage/bv_coverage.py --data $(COV_OUT)/tests --out $(COV_OUT)
+	@tests=0; $(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci \
+	  --coverage $(COV_OUT)/tests || tests=1; \
+	figures=0; $(PYTHON) dv/coverage/bv_coverage.py --data $(COV_OUT)/tests --out $(COV_OUT) \
+	  || figures=1; \
+	if [ $$tests = 1 ]; then echo "coverage: FAIL (a test failed, see the list above)"; fi; \
+	[ $$tests = 0 ] && [ $$figures = 0 ]
 
 spike-ci:
 	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_ci.txt --classes $(SPIKE_CI_CLASSES) --out $(BUILD)/spike/ci -j 4
