@@ -32,7 +32,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Not measured. ``make coverage`` now puts counters in the RTL only and compiles the instrumented model at ``-O1`` with split functions, but its top-level build has not been run with these flags, because the shared machine had no room for another top-level build in the time available. The unit testbenches alone give 96.3% of lines and 98.8% of branches of the files they reach (verification plan, Code coverage). No whole-design figure exists, and the target is not part of ``make ci``.
+     - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met after two attempts at the clock. Best figure, from ``make synth`` on this release's RTL before its last two LSU changes, with the timing step run by hand while ``bv_perm`` was still in ABC (so ``bv_perm`` is a black box): worst slack -2,526 ps before placement at the slow corner (``bv_mask``), with ``bv_lsu`` at -2,375 ps, ``bv_alu``, ``bv_mem_if``, ``bv_mdu`` and ``bv_fpu`` at -2,288 to -2,322 ps, the lanes at -1,743 ps, ``bv_vrf`` at -1,707 ps and ``bv_scoreboard`` at -1,439 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+427 ps) meet. The first whole-design run had ``bv_lsu`` at -6,742 ps and every other failing unit 700 to 830 ps worse. The removed ``v0`` forward, the LSU mask check as trees and the registered cross-lane bank requests made the difference. Every worst path now starts at commit's abort tag register and passes the LSU's scoreboard question, its write grant and the scoreboard a second time before the register-file arbiter, in one cycle (114 cells to ``bv_mask``). The cut of that chain did not land (see the weakness below). ``bv_perm`` has no timing figure: its restructured datapaths hand ABC 134,122 generic gates against 251,347 before, but no Yosys run of it has finished on the shared machine (the last was in ABC for over 80 minutes). Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
 
@@ -48,8 +48,16 @@ never hit, fails the target unless it is named here.
 
    * - Name
      - What is missing and why
-   * - ``cover:chained_read``
-     - The six ``c_chained_read_*`` cover properties sit at the end of ``bv_vrf``, but no top-level coverage run has counted them yet, so whether each producing unit's chained read is hit is not known.
+   * - ``cover:c_axi_r_stall``
+     - ``bv_mem_if`` holds ``r_ready`` high out of reset, so R is never stalled and the property cannot be hit. The plan row asks for all five channels stalled.
+   * - ``cover:c_axi_b_stall``
+     - ``bv_mem_if`` holds ``b_ready`` high out of reset, so B is never stalled and the property cannot be hit.
+   * - ``cover:c_chained_read_lsu``
+     - No test has a read of a load's destination EG granted in the cycle the LSU's write of that EG is granted. Whether the scoreboard allows it has not been worked out. A directed test would queue a consumer of each EG of a unit-stride load right behind it.
+   * - ``cover:c_chained_read_mask``
+     - As for the LSU, with a mask instruction as the producer. The ALU, multiplier and FPU chained reads are hit.
+   * - ``cover:c_chained_read_perm``
+     - As for the LSU, with a permute instruction as the producer.
 
 Features not built
 ------------------
@@ -120,8 +128,8 @@ Weaknesses found by reasoning
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface
      - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the commit and memory interface jobs hold only to depth 12. In 12 cycles at most 12 tags are dispatched, so the 16-tag window never wraps, and 12 cycles cover two bursts answered out of order, but neither a full 16-beat burst nor a full LROB. k-induction fails its induction step on the memory interface at depth 4 (``a_write_exact``), because the contents of the write buffer and the LROB banks are not tied to the harness counters by any invariant, and did not decide the commit job (see the verification plan). The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
-   * - ``unit:lsu`` under line coverage
-     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns as ``make coverage`` runs it. Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure may come from when the assertion samples its signals rather than from the LROB, but the cause is not found. It keeps ``make test`` from running on instrumented builds.
+   * - ``unit:lsu`` and ``top:mem_rate_seg`` under coverage
+     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` (at 525 ns in the run on commit 412d024). Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure may come from when the assertion samples its signals rather than from the LROB, but the cause is not found. In the same run ``top:mem_rate_seg`` saw its ``vlseg3e16.v`` send 192 reads in 355 cycles instead of 192, with no data mismatch. It was not run without counters in that measurement. Both keep ``make test`` from running on instrumented builds.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

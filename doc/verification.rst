@@ -297,7 +297,8 @@ the excluded points and takes the figures from the summary of ``verilator_covera
 --annotate``. A line point is a statement block or a case item, and a branch point is one arm of
 an ``if`` or of a ``?:``. The cover properties are those of ``dv/coverage/bv_cov_points.sv`` and
 those in the assertion sections of the RTL. The annotated sources and a per-file list, lowest
-first, are written to ``build/coverage``.
+first, are written to ``build/coverage``. A failing test does not stop the figures. They are taken
+from the data files that the runs wrote, and the target fails after them.
 
 The target fails below 90% of line points, below 90% of branch points, when a cover property
 was never hit, and when a row of the cover-point table has no cover property, unless the
@@ -309,20 +310,55 @@ of the source line and the reason. Only code that no correct run can reach is ex
 assertion actions and assertion-only state, the defaults of full cases, and the like. Code is
 never excluded because no test reaches it.
 
-No full run of ``make coverage`` has finished yet, so there are no figures for the whole design,
-and the target is not part of ``make ci`` until there are. The instrumented top-level build has
-not been run with the flags above. The unit testbenches were built with them under a load near
-35 on the 8 cores, on 3 workers in 26 min 32 s with their runs. The 12 that were not built
-before took 139 to 970 s each, and no process took more than 656 MB. Merged, the 12 that passed (all but ``unit:lsu``, see below) gave 96.3% of 1,536
-line points and 98.8% of 1,248 branch points in the files they reach, with the ``SYNTHESIS``
-exclusion in place. That says nothing about the whole design.
+The whole design was measured once, by ``make coverage`` on commit 412d024 with the Makefile
+change that lets the figures follow a failing test. The run shared the 8 cores with other
+top-level builds and tests (load average 16 to 22) and took 20 min 45 s, with the Spike traces
+already built. The instrumented top-level build took 1,054 s (13 s elaboration, 341 s
+conversion, 651 s C++ compile on 3 jobs, beside the unit builds). Verilator itself peaked at
+1.06 GB, and with its three compiler processes the build peaked at 4.4 GB (sampled every 5 s).
+No single process of the run passed 1.4 GB.
 
-``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 535 ns when it is built with
+.. list-table:: Results of ``make coverage`` on commit 412d024
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Measure
+     - Result
+     - Notes
+   * - Line points of ``rtl/``
+     - 97.4% (1,838 of 1,888)
+     - 42 of the 50 misses are case items of functions that end in ``return`` (below)
+   * - Branch points of ``rtl/``
+     - 98.8% (1,980 of 2,004)
+     - 14 of the 24 misses are in the LSU
+   * - Cover properties
+     - 77 of 82 hit
+     - ``c_axi_b_stall``, ``c_axi_r_stall`` and ``c_chained_read_lsu``, ``_mask`` and ``_perm`` never hit
+   * - Tests
+     - 143 passed, 2 failed, 3 known failures
+     - ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build only
+
+Verilator 5.052 never counts a case item that leaves a function with ``return``. We checked
+this on a small module, in which a function called from an ``assign`` and from an
+``always_comb`` with every selector value showed zero on each of its three items. The rounding
+functions ``round_up`` of the FP units and the operand and latency selects of ``bv_fma_lane``,
+``bv_perm_gather``, ``bv_perm_fred`` and ``bv_vrf`` give 42 such line points. The tests reach
+them, but they are not excluded, because they are reachable code.
+
+``c_axi_r_stall`` and ``c_axi_b_stall`` cannot be hit, because ``bv_mem_if`` holds ``r_ready``
+and ``b_ready`` high out of reset. The chained reads of the three variable-latency writers were
+not hit by any test, and whether the scoreboard lets a read through in the cycle that one of
+those writes is granted has not been worked out. All five are listed in ``known_issues.rst``.
+
+``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 525 ns when it is built with
 ``--coverage-line``, and passes when it is built without counters, with ``--coverage-user``
 alone, or at ``-O1`` alone. A display of the LROB's output at each clock edge shows the data and
 tag unchanged across the cycles before the failure, so the failure may come from when the
-assertion samples its signals rather than from the LROB, but the cause has not been found. Until it is, ``make test`` keeps building without counters, and CI builds
-the top-level testbench twice if ``make coverage`` joins it.
+assertion samples its signals rather than from the LROB, but the cause has not been found.
+``top:mem_rate_seg`` fails its rate check on the instrumented build (192 reads in 355 cycles
+instead of 192), with no data mismatch. It was not run without counters in this measurement.
+Until both are explained, ``make test`` keeps building without counters, and CI builds the
+top-level testbench twice if ``make coverage`` joins it.
 
 Protocol models
 ---------------
