@@ -32,7 +32,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
+     - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met after two attempts at the clock. Best figure, from ``make synth`` on this release's RTL before its last two LSU changes, with the timing step run by hand while ``bv_perm`` was still in ABC (so ``bv_perm`` is a black box): worst slack -2,526 ps before placement at the slow corner (``bv_mask``), with ``bv_lsu`` at -2,375 ps, ``bv_alu``, ``bv_mem_if``, ``bv_mdu`` and ``bv_fpu`` at -2,288 to -2,322 ps, the lanes at -1,743 ps, ``bv_vrf`` at -1,707 ps and ``bv_scoreboard`` at -1,439 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+427 ps) meet. The first whole-design run had ``bv_lsu`` at -6,742 ps and every other failing unit 700 to 830 ps worse. The removed ``v0`` forward, the LSU mask check as trees and the registered cross-lane bank requests made the difference. Every worst path now starts at commit's abort tag register and passes the LSU's scoreboard question, its write grant and the scoreboard a second time before the register-file arbiter, in one cycle (114 cells to ``bv_mask``). The cut of that chain did not land (see the weakness below). ``bv_perm`` has no timing figure: its restructured datapaths hand ABC 134,122 generic gates against 251,347 before, but no Yosys run of it has finished on the shared machine (the last was in ABC for over 80 minutes). Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
 

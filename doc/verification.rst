@@ -327,7 +327,7 @@ No single process of the run passed 1.4 GB.
      - Notes
    * - Line points of ``rtl/``
      - 97.4% (1,838 of 1,888)
-     - 42 of the 50 misses are case items of functions that end in ``return`` (below)
+     - 96.8% (1,838 of 1,899) in the run itself. The figure here is from ``bv_coverage.py`` rerun on the same data after the exclusions of constant functions and full-case defaults were added. 42 of the 50 misses are case items of functions that end in ``return`` (below)
    * - Branch points of ``rtl/``
      - 98.8% (1,980 of 2,004)
      - 14 of the 24 misses are in the LSU
