@@ -266,4 +266,248 @@ class bv_asm;
     return csr(3'd5, num, 5'd0, uimm);
   endfunction
 
+  // Disassembly for the stall and mismatch reports
+  static function string opi_name(bit [5:0] f6, bit [2:0] f3, bit vm, bit [4:0] vs2);
+    case (f6)
+      6'o00: return "vadd";
+      6'o02: return "vsub";
+      6'o03: return "vrsub";
+      6'o04: return "vminu";
+      6'o05: return "vmin";
+      6'o06: return "vmaxu";
+      6'o07: return "vmax";
+      6'o11: return "vand";
+      6'o12: return "vor";
+      6'o13: return "vxor";
+      6'o14: return "vrgather";
+      6'o16: return f3 == F3Ivv ? "vrgatherei16" : "vslideup";
+      6'o17: return "vslidedown";
+      6'o20: return "vadc";
+      6'o21: return "vmadc";
+      6'o22: return "vsbc";
+      6'o23: return "vmsbc";
+      6'o27: return vm && vs2 == 0 ? "vmv.v" : "vmerge";
+      6'o30: return "vmseq";
+      6'o31: return "vmsne";
+      6'o32: return "vmsltu";
+      6'o33: return "vmslt";
+      6'o34: return "vmsleu";
+      6'o35: return "vmsle";
+      6'o36: return "vmsgtu";
+      6'o37: return "vmsgt";
+      6'o40: return "vsaddu";
+      6'o41: return "vsadd";
+      6'o42: return "vssubu";
+      6'o43: return "vssub";
+      6'o45: return "vsll";
+      6'o47: return f3 == F3Ivi ? "vmvr" : "vsmul";
+      6'o50: return "vsrl";
+      6'o51: return "vsra";
+      6'o52: return "vssrl";
+      6'o53: return "vssra";
+      6'o54: return "vnsrl";
+      6'o55: return "vnsra";
+      6'o56: return "vnclipu";
+      6'o57: return "vnclip";
+      6'o60: return "vwredsumu";
+      6'o61: return "vwredsum";
+      default: return $sformatf("opi%02o", f6);
+    endcase
+  endfunction
+
+  static function string opm_name(bit [5:0] f6, bit [2:0] f3, bit [4:0] vs1);
+    string red[8] = '{"vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin",
+                      "vredmaxu", "vredmax"};
+    string mlog[8] = '{"vmandn", "vmand", "vmor", "vmxor", "vmorn", "vmnand", "vmnor", "vmxnor"};
+    string muldiv[8] = '{"vdivu", "vdiv", "vremu", "vrem", "vmulhu", "vmul", "vmulhsu", "vmulh"};
+    string wide[16] = '{"vwaddu", "vwadd", "vwsubu", "vwsub", "vwaddu.w", "vwadd.w", "vwsubu.w",
+                        "vwsub.w", "vwmulu", "opm71", "vwmulsu", "vwmul", "vwmaccu", "vwmacc",
+                        "vwmaccus", "vwmaccsu"};
+    if (f6 < 6'o10 && f3 == F3Mvv) return red[f6[2:0]];
+    if (f6 >= 6'o30 && f6 < 6'o40) return mlog[f6[2:0]];
+    if (f6 >= 6'o40 && f6 < 6'o50) return muldiv[f6[2:0]];
+    if (f6 >= 6'o60) return wide[f6[3:0]];
+    case (f6)
+      6'o10: return "vaaddu";
+      6'o11: return "vaadd";
+      6'o12: return "vasubu";
+      6'o13: return "vasub";
+      6'o16: return "vslide1up";
+      6'o17: return "vslide1down";
+      6'o20: begin
+        if (f3 == F3Mvx) return "vmv.s.x";
+        case (vs1)
+          UnMvXS: return "vmv.x.s";
+          UnCpop: return "vcpop.m";
+          UnFirst: return "vfirst.m";
+          default: return "vwxunary0";
+        endcase
+      end
+      6'o22: begin
+        case (vs1)
+          UnZext8: return "vzext.vf8";
+          UnSext8: return "vsext.vf8";
+          UnZext4: return "vzext.vf4";
+          UnSext4: return "vsext.vf4";
+          UnZext2: return "vzext.vf2";
+          UnSext2: return "vsext.vf2";
+          default: return "vxunary0";
+        endcase
+      end
+      6'o24: begin
+        case (vs1)
+          UnMsbf: return "vmsbf.m";
+          UnMsof: return "vmsof.m";
+          UnMsif: return "vmsif.m";
+          UnIota: return "viota.m";
+          UnId: return "vid.v";
+          default: return "vmunary0";
+        endcase
+      end
+      6'o27: return "vcompress";
+      6'o51: return "vmadd";
+      6'o53: return "vnmsub";
+      6'o55: return "vmacc";
+      6'o57: return "vnmsac";
+      default: return $sformatf("opm%02o", f6);
+    endcase
+  endfunction
+
+  static function string opf_name(bit [5:0] f6, bit [2:0] f3);
+    string fma[8] = '{"vfmadd", "vfnmadd", "vfmsub", "vfnmsub", "vfmacc", "vfnmacc", "vfmsac",
+                      "vfnmsac"};
+    string wide[16] = '{"vfwadd", "vfwredusum", "vfwsub", "vfwredosum", "vfwadd.w", "opf65",
+                        "vfwsub.w", "opf67", "vfwmul", "opf71", "opf72", "opf73", "vfwmacc",
+                        "vfwnmacc", "vfwmsac", "vfwnmsac"};
+    if (f6 >= 6'o50 && f6 < 6'o60) return fma[f6[2:0]];
+    if (f6 >= 6'o60) return wide[f6[3:0]];
+    case (f6)
+      6'o00: return "vfadd";
+      6'o01: return "vfredusum";
+      6'o02: return "vfsub";
+      6'o03: return "vfredosum";
+      6'o04: return "vfmin";
+      6'o05: return "vfredmin";
+      6'o06: return "vfmax";
+      6'o07: return "vfredmax";
+      6'o10: return "vfsgnj";
+      6'o11: return "vfsgnjn";
+      6'o12: return "vfsgnjx";
+      6'o16: return "vfslide1up";
+      6'o17: return "vfslide1down";
+      6'o20: return f3 == F3Fvf ? "vfmv.s.f" : "vfmv.f.s";
+      6'o22: return "vfunary0";
+      6'o23: return "vfunary1";
+      6'o27: return "vfmerge";
+      6'o30: return "vmfeq";
+      6'o31: return "vmfle";
+      6'o33: return "vmflt";
+      6'o34: return "vmfne";
+      6'o35: return "vmfgt";
+      6'o37: return "vmfge";
+      6'o40: return "vfdiv";
+      6'o41: return "vfrdiv";
+      6'o44: return "vfmul";
+      6'o47: return "vfrsub";
+      default: return $sformatf("opf%02o", f6);
+    endcase
+  endfunction
+
+  static function string csr_name(bit [11:0] num);
+    case (num)
+      12'h008: return "vstart";
+      12'h009: return "vxsat";
+      12'h00a: return "vxrm";
+      12'h00f: return "vcsr";
+      12'hc20: return "vl";
+      12'hc21: return "vtype";
+      12'hc22: return "vlenb";
+      12'h5c0: return "vbuserr";
+      default: return $sformatf("0x%03h", num);
+    endcase
+  endfunction
+
+  static function string vtype_text(bit [10:0] vt);
+    string lm[8] = '{"m1", "m2", "m4", "m8", "m?", "mf8", "mf4", "mf2"};
+    return $sformatf("e%0d,%s,%s,%s", 8 << vt[5:3], lm[vt[2:0]], vt[6] ? "ta" : "tu",
+                     vt[7] ? "ma" : "mu");
+  endfunction
+
+  static function string dis(bit [31:0] insn);
+    bit [5:0] f6 = insn[31:26];
+    bit vm = insn[25];
+    bit [4:0] vs2 = insn[24:20];
+    bit [4:0] vs1 = insn[19:15];
+    bit [2:0] f3 = insn[14:12];
+    bit [4:0] vd = insn[11:7];
+    string mask = vm ? "" : ", v0.t";
+    string name;
+    string sfx;
+    int eew;
+    case (insn[6:0])
+      OpcV: begin
+        if (f3 == F3Cfg) begin
+          if (!insn[31])
+            return $sformatf("vsetvli x%0d, x%0d, %s", vd, vs1, vtype_text(insn[30:20]));
+          if (insn[31:30] == 2'b11)
+            return $sformatf("vsetivli x%0d, %0d, %s", vd, vs1, vtype_text({1'b0, insn[29:20]}));
+          return $sformatf("vsetvl x%0d, x%0d, x%0d", vd, vs1, vs2);
+        end
+        case (f3)
+          F3Ivv, F3Ivx, F3Ivi: name = opi_name(f6, f3, vm, vs2);
+          F3Mvv, F3Mvx: name = opm_name(f6, f3, vs1);
+          default: name = opf_name(f6, f3);
+        endcase
+        case (f3)
+          F3Ivv, F3Fvv: sfx = $sformatf(".vv v%0d, v%0d, v%0d", vd, vs2, vs1);
+          F3Mvv: sfx = f6 >= 6'o30 && f6 < 6'o40 ? $sformatf(".mm v%0d, v%0d, v%0d", vd, vs2, vs1)
+              : $sformatf(".vv v%0d, v%0d, v%0d", vd, vs2, vs1);
+          F3Ivi: sfx = $sformatf(".vi v%0d, v%0d, %0d", vd, vs2, $signed(vs1));
+          F3Fvf: sfx = $sformatf(".vf v%0d, v%0d, f%0d", vd, vs2, vs1);
+          default: sfx = $sformatf(".vx v%0d, v%0d, x%0d", vd, vs2, vs1);
+        endcase
+        // names that carry their own form
+        for (int i = 0; i < name.len(); i++)
+        if (name[i] == ".") begin
+          sfx = $sformatf(" v%0d, v%0d", vd, vs2);
+          break;
+        end
+        return {name, sfx, mask};
+      end
+      OpcLoadFp, OpcStoreFp: begin
+        bit store = insn[6:0] == OpcStoreFp;
+        string kind = store ? "vs" : "vl";
+        int nf = int'(insn[31:29]) + 1;
+        string seg = nf > 1 ? $sformatf("seg%0d", nf) : "";
+        case (f3)
+          3'd0: eew = 8;
+          3'd5: eew = 16;
+          3'd6: eew = 32;
+          default: eew = 64;
+        endcase
+        case (insn[27:26])
+          2'd0: begin
+            if (vs2 == LumWhole)
+              return store ? $sformatf("vs%0dr.v v%0d, (x10)", nf, vd) :
+                  $sformatf("vl%0dre%0d.v v%0d, (x10)", nf, eew, vd);
+            if (vs2 == LumMask) return $sformatf("%sm.v v%0d, (x10)", kind, vd);
+            if (vs2 == LumFof && !store)
+              return $sformatf("vl%se%0dff.v v%0d, (x10)%s", seg, eew, vd, mask);
+            return $sformatf("%s%se%0d.v v%0d, (x10)%s", kind, seg, eew, vd, mask);
+          end
+          2'd2: return $sformatf("%ss%se%0d.v v%0d, (x10), x11%s", kind, seg, eew, vd, mask);
+          default:
+          return $sformatf("%s%sx%sei%0d.v v%0d, (x10), v%0d%s", kind, insn[27:26] == 2'd3 ? "o" :
+                               "u", seg, eew, vd, vs2, mask);
+        endcase
+      end
+      OpcSystem: begin
+        string ops[8] = '{"csr?", "csrrw", "csrrs", "csrrc", "csr?", "csrrwi", "csrrsi", "csrrci"};
+        return $sformatf("%s x%0d, %s, %s%0d", ops[f3], vd, csr_name(insn[31:20]),
+                         f3[2] ? "" : "x", vs1);
+      end
+      default: return "not a vector instruction";
+    endcase
+  endfunction
+
 endclass

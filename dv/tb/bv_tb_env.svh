@@ -2,8 +2,9 @@
 
 typedef struct {
   bv_item  item;
-  int      idx;   // program index, -1 for an instruction the core inserted
+  int      idx;          // program index, -1 for an instruction the core inserted
   bv_exp_t exp;
+  longint  issue_cycle;  // issue handshake of this copy
 } bv_flight_t;
 
 typedef struct {
@@ -11,6 +12,9 @@ typedef struct {
   bit       vxsat;
   bit [4:0] fflags;
   bit       fflags_known;
+  int       idx;
+  longint   issue_cycle;
+  longint   commit_cycle;
 } bv_compl_exp_t;
 
 typedef struct {
@@ -50,6 +54,10 @@ class bv_tb_env;
   bit use_shadow;
   longint unsigned dump_base = 64'h7f00_0000;
   bit expect_bus_err;
+  // a read error on a unit-stride load may be answered precisely or as a bus-error interrupt
+  bit us_err_either;
+  // instructions the core sends after each trap response, before it restores vstart
+  bv_item after_trap[$];
   bit trace_on;
   // result regions: base address, size and what wrote them
   longint unsigned region_base[$];
@@ -248,15 +256,47 @@ class bv_tb_env;
                   vif.vst_done_cnt,
                   sent_st
                   ));
+        stall_report();
         break;
       end
       drive();
       #1;
       sample ();
     end
-    if (cycle >= max_cycles)
+    if (cycle >= max_cycles) begin
       log.error($sformatf("cycle watchdog: test not finished after %0d cycles", max_cycles));
+      stall_report();
+    end
   endtask
+
+  // Oldest work the unit still owes, as seen at the ports. The ports carry no tag, so an
+  // instruction is named by its program item, its bits and the cycle of its issue handshake.
+  function string item_text(bv_item it, int idx);
+    return $sformatf("program item %0d%s, insn 0x%08h %s", idx, it.label == "" ? "" : {" (", it.label,
+                     ")"}, it.insn, bv_asm::dis(it.insn));
+  endfunction
+
+  function void stall_report();
+    if (compl_q.size() != 0)
+      $display("stall: oldest without a completion report: %s, issued at cycle %0d, committed at cycle %0d",
+               item_text(compl_q[0].item, compl_q[0].idx), compl_q[0].issue_cycle,
+               compl_q[0].commit_cycle);
+    foreach (inflight[i]) begin
+      if (i == 8) begin
+        $display("stall: %0d more without a commit response", inflight.size() - 8);
+        break;
+      end
+      $display("stall: %s without a commit response: %s, issued at cycle %0d (rs1 0x%0h, rs2 0x%0h)",
+               i == 0 ? "oldest" : "then", item_text(inflight[i].item, inflight[i].idx),
+               inflight[i].issue_cycle, inflight[i].item.rs1, inflight[i].item.rs2);
+    end
+    if (compl_q.size() == 0 && inflight.size() == 0) $display("stall: nothing owed by the unit");
+    if (pres_valid) $display("stall: offered, not accepted: %s", item_text(pres, send_idx));
+    $display("stall: ports at cycle %0d: abort_req_i %0d (since cycle %0d) quiesced_o %0d, issue_ready_o %0d, commit_valid_o %0d, compl_pending_o %0d, AXI reads out %0d writes out %0d, translations pending %0d, last R at cycle %0d, last WLAST at cycle %0d",
+             cycle, vif.abort_req, abort_active ? abort_start : -1, vif.quiesced,
+             vif.issue_ready, vif.commit_valid, vif.compl_pending, axi.reads_out,
+             axi.writes_out, tlb.pending.size(), axi.last_r_cycle, axi.last_wlast_cycle);
+  endfunction
 
   function void idle_drive();
     vif.issue_valid = 0;
@@ -410,6 +450,7 @@ class bv_tb_env;
       f.idx = send_idx;
       send_idx++;
     end
+    f.issue_cycle = cycle;
     if (f.item.send_cycle < 0) f.item.send_cycle = cycle;
     if (trace_on)
       $display(
@@ -465,6 +506,13 @@ class bv_tb_env;
                       it.label == "" ? "" : {", ", it.label});
     ref_model.rd_err = axi.rd_err;
     ref_model.beat_bytes = dbytes;
+    ref_model.us_err_fault = us_err_either && rsp_q.status == RspException &&
+        rsp_q.cause == CauseLoadAccess;
+    if (int'(rsp_q.status) < 3) begin
+      it.rsp_count[rsp_q.status]++;
+      if (it.rsp_first[rsp_q.status] < 0) it.rsp_first[rsp_q.status] = cycle;
+    end
+    it.rsp_res = rsp_q.res;
     e = ref_model.exec(it.insn, it.rs1, it.rs2, it.frm, -1, 1);
     if (f.idx >= 0)
       log.check(f.idx == retire_idx, $sformatf(
@@ -510,6 +558,9 @@ class bv_tb_env;
           c.vxsat = x.vxsat;
           c.fflags = x.fflags;
           c.fflags_known = !x.fp || x.fflags_known;
+          c.idx = f.idx;
+          c.issue_cycle = f.issue_cycle;
+          c.commit_cycle = cycle;
           compl_q.push_back(c);
         end
         if (f.idx >= 0) begin
@@ -599,6 +650,7 @@ class bv_tb_env;
       default:
       log.error($sformatf("%s: commit response with reserved status %0d", where, rsp_q.status));
     endcase
+    ref_model.us_err_fault = 0;
   endfunction
 
   function void check_trap_flags(string where, int k);
@@ -669,6 +721,16 @@ class bv_tb_env;
     send_idx = resend_idx;
     retire_idx = resend_idx;
     barrier_idx = -1;
+    if (resend_vstart_valid)
+      foreach (after_trap[i]) begin
+        bv_item c = new(ItVec);
+        c.insn = after_trap[i].insn;
+        c.rs1 = after_trap[i].rs1;
+        c.rs2 = after_trap[i].rs2;
+        c.injected = 1;
+        c.label = after_trap[i].label;
+        inject_q.push_back(c);
+      end
     if (resend_vstart_valid) begin
       bv_item c = new(ItVec);
       c.insn = bv_asm::csrw(CsrVstart);

@@ -50,12 +50,17 @@ class bv_item;
   longint                 compl_cycle;
   longint                 wait_until;
   int                     interrupts;
+  // responses seen, by status (committed, exception, interrupted)
+  int                     rsp_count   [3];
+  longint                 rsp_first   [3];
+  longint unsigned        rsp_res;
 
   function new(bv_item_kind_e k = ItVec);
     kind = k;
     send_cycle = -1;
     compl_cycle = -1;
     wait_until = -1;
+    rsp_first = '{-1, -1, -1};
   endfunction
 
   function bit is_vload();

@@ -44,6 +44,8 @@ class bv_ref_model;
   bv_tb_mem           mem;
   bv_tb_pages         pages;
   bit                 ignore_faults;
+  // a read error on a unit-stride, whole-register or mask load faults too (precise outcome)
+  bit                 us_err_fault;
   bit                 dry;
   bit                 sat_elem[int];
   int unsigned        dlen_bits;
@@ -1502,7 +1504,7 @@ class bv_ref_model;
     // error. On these paths tval is exactly the first byte of the faulting part of the element,
     // while a unit-stride access may also report the element's own address.
     elem_any = !whole && !maskls && (mop != 0 || nf > 1);
-    elem_path = !store && elem_any;
+    elem_path = !store && (elem_any || us_err_fault);
     fault_elem = -1;
     for (int i = int'(vstart); i < evl && fault_elem < 0; i++) begin
       int act = active(vm, i);
