@@ -8,9 +8,9 @@ and each row names the test or run that covers it. The forwarding of chained rea
 to meet the Kernel A target, had its own review from the requirements and the changed
 specification only, and its cases are in the third table. The write-only scoreboard question and
 the eight instruction contexts of the mask and permute units were reviewed in the same way, and
-their cases are in the fourth table. The last table holds the review of the later changes to the
+their cases are in the fourth table. The fifth table holds the review of the later changes to the
 mask and permute units and of the timing changes to the ``v0`` read, the scoreboard and the
-abort. Test names are those of
+abort, and the last one the review of the timing rule at the unit boundaries. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -363,3 +363,59 @@ pass.
      - requirement missed (96-cycle bound, Kernel A and B targets)
      - None needed for the late ``v0`` read, the only part of the second set in the RTL. On it ``top:kernel_a`` measures 11 cycles (limit 12), ``top:kernel_b`` 0.906 FMA EGs per cycle (target 0.9), and the chain of masked compares in ``top:trev_abort`` drains within 66 cycles. The registered abort and its budget were not run, because that change did not land.
      - ``top:kernel_a``; ``top:kernel_b``; ``top:trev_abort``
+
+Review of the timing rule at the unit boundaries
+------------------------------------------------
+
+The rule in the section Timing at the unit boundaries of ``architecture.rst`` was reviewed in
+the plan before it was written into the RTL, by a reviewer with the requirements and the plan
+only, and its four faults are DR-50 to DR-53. A second pass worked cases through the rule as
+``architecture.rst`` states it, again from the requirements and the specification without the
+RTL, and found DR-54 to DR-56. The tests below state the rule at the ports and run on the
+current design, which does not follow the rule yet (its commit signals, announces and write
+grants are still the ones of the earlier sections).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-50
+     - Kernel A with the load's last beat taken through the LROB bypass. If the LSU may ask for its write port only a cycle after the R handshake, its announce and write slip a cycle, and the banks of ``v0``, ``v8`` and ``v16`` at LMUL 4 (0, 1, 2, 3, 1, 0, 3, 2 against 1, 0, 3, 2, 0, 1, 2, 3 and 2, 3, 0, 1, 3, 2, 1, 0 by EG) make the load writes of ``v0`` EGs 4 to 7 meet the multiplier writes of ``v8`` EGs 0 to 3 in the same cycles, which pushes WLAST to 13 cycles.
+     - requirement missed (Kernel A)
+     - The LSU asks for its write port from the R handshake of a bypassed beat, a path from an input to a grant register. Chained reads of full ALU and multiplier writes take the write bus, and a writer that loses its port parks its data in the bank's write buffer and keeps its announce. Walked with the banks under the rule, the four meetings go to the buffers of banks 1, 0, 3 and 2 in turn, each drained in the next cycle, and the walk stays at 10 cycles.
+     - ``top:kernel_a`` (at most 12 cycles). It was not rerun for this review, and the current design does not follow the rule yet.
+   * - DR-51
+     - An uncommitted ``vle32.v v8`` gets SLVERR on EG 3 in the cycle commit commits it. The LSU sees a registered committed flag that is a cycle old and reports a precise fault for a tag that already has its response, so commit either sends a second response or drops the fault and leaves EGs 3 to 7 unwritten.
+     - data corruption, hang
+     - Only commit classifies a read error, from its own state in the cycle the report arrives: precise while the tag is uncommitted (and then it never commits), imprecise once it is committed. The LSU reports the element with its tag, holds that EG and writes or stops by the answer.
+     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It fails on the current design, which classifies every such error as imprecise: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. ``known_issues.rst`` lists it.
+   * - DR-52
+     - ``vnclip.wv`` at SEW 32 in the one-stage ALU was estimated at 2.3 to 2.5 ns, over the 2,250 ps a stage gets under the rule.
+     - timing
+     - None in the plan. The whole-design timing run decides, and if the ALU stage misses, the per-element shift of ``vnclip`` and ``vssra`` moves to the operand stage.
+     - ``make synth``: ``bv_alu`` at least +250 ps. Not run for this review. The last whole-design run (``known_issues.rst``) has ``bv_alu`` at -2,288 to -2,322 ps, on the cross-unit chain that the rule removes.
+   * - DR-53
+     - ``vle32.v v1`` (tag 5) faults in cycle e while decode dispatches ``vadd.vv v2,v2,v3`` as tag 6 in the same cycle. A registered kill set taken from commit's window in cycle e does not hold tag 6, so the ``vadd`` writes ``v2``, and the re-sent ``vadd`` later gets tag 6 again.
+     - data corruption
+     - Flush by age: the flush leaves a register as the oldest tag it kills, every unit kills every tag at or younger than it by age against the head, micro-ops arriving in that cycle included, and dispatch drops what it sent in the cycle before.
+     - ``top:dr18_flush`` (24 faults, 12 illegal instructions and 20 aborts against the dispatch of seven in-place instructions and a store). It passes on the current design, whose kill is not registered yet: every flushed instruction left the registers, the stored bytes and the responses unchanged, and ``quiesced_o`` came within 10 cycles.
+   * - DR-54
+     - A ``vlse32.v`` (tag 4) page-faults at element 13 after its first 13 reads have gone out, and waits for them before it reports. Behind it the uncommitted ``vle32.v v8`` (tag 5) translates and reads, and one of its beats returns SLVERR close to the cycle f in which the flush of tag 5 leaves commit. The LSU formed its report before it saw the flush, so the report reaches commit in f or later, when tag 5 is no longer in the window. Commit answers precise only for a tag that is still uncommitted and imprecise otherwise, so it latches the syndrome of a load that never ran and raises ``bus_err_irq_o``, and since only the first error is latched, a real error after it is lost.
+     - spurious interrupt, wrong syndrome
+     - Commit answers imprecise only for a committed tag, and drops a report for a tag that is no longer live or that the flush it is sending kills, as ``interface.rst`` already states for a flushed load.
+     - ``top:dr16_rd_err`` (the 16 cases behind the ``vlse32.v``). On the current design the flushed copy's error was dropped in the three cases where it came back before the load was sent again.
+   * - DR-55
+     - A load of ``v17`` (EG 34, bank 0) lands while the multiplier writes ``v5`` and the ALU writes ``v10`` (EGs 10 and 20, also bank 0) every cycle. In cycle W-3 the multiplier reserves bank 0's port for cycle W. In W-2 the R handshake of the load's beat makes the LSU ask for bank 0 for W, and with the port reserved it is granted the write buffer, so its registered announce leaves in W-1 and counts as written. In the same cycle W-2 the ALU, which registers its announce in the stage before and takes a bank ahead of every variable writer, claims bank 0 for W and also takes the buffer. Under the rule neither claim can see the other in the cycle it is made, so three writes reach a bank that takes two, and the load write is lost after it was counted written (a chained reader takes the old bytes through the write-through) unless the fixed-latency ALU stalls.
+     - data corruption
+     - A variable-latency writer that asks two cycles ahead is granted only when both the port and the write buffer of its bank are free in its write cycle, as registered when it asks, so a late ALU claim always finds one of them. In Kernel A this delays the load write of ``v0`` EG 4 by one cycle behind the multiplier's write of ``v8`` EG 0, after which no write meets another, and the walk takes 11 cycles instead of 10.
+     - ``top:tmrev_bank`` (32 rounds). It passes on the current design, which still arbitrates the two claims in one cycle.
+   * - DR-56
+     - A committed ``vle32.v v24`` at the head of the window waits for its data at a 30-cycle memory, and 15 ``vsetvli`` behind it commit in decode, so all 16 tags are live and committed. ``abort_req_i`` rises. With no tag uncommitted the flush kills only what dispatch sent in the cycle before, and it names the next tag to be allocated. In a full window that number equals the head's, so every tag counts as at or younger than it by age against the head, and the committed load is killed with the rest: it never writes ``v24`` or reports completion, and ``quiesced_o`` waits for it or rises with ``v24`` stale.
+     - hang, data corruption
+     - The flush names the oldest killed tag together with its age against the head on one bit more than the tag, so a full window gives age 16 and kills no live tag. Every unit compares ages on that width.
+     - ``top:tmrev_full_abort`` (30 aborts over 11 to 16 ``vsetvli`` behind the load). It passes on the current design, whose kill is not by age: no interrupted response, every completion report came, and ``quiesced_o`` came within 41 cycles.

@@ -18,7 +18,39 @@ Failing tests
    * - ``top:mem_idx_resume_seed19``
      - Seed 19 of ``top:mem_idx_resume``, with the same hang as the row below.
    * - ``top:mem_idx_resume_seed14``
-     - ``top:mem_idx_resume`` with seeds 14, 17, 19 and 20 hangs, out of seeds 1 to 30. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
+     - Of seeds 1 to 100 of ``top:mem_idx_resume`` (each with the same Verilator seed), 11 hang (14, 17, 19, 20, 47, 56, 57, 59, 80, 86 and 93) and two stop on an assertion at time 0 (67 and 96). The rows below give what the watchdog prints for each hang. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
+   * - ``top:mem_idx_resume_seed17``
+     - Seed 17 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 21,665 with ``vluxei16.v v16, (x10), v24`` (program item 54, issued at cycle 1,661) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed20``
+     - Seed 20 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 21,906 with ``vluxei16.v v16, (x10), v24`` (program item 54, issued at cycle 1,902) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed47``
+     - Seed 47 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 20,808 with ``vluxei64.v v16, (x10), v24, v0.t`` (program item 24, issued at cycle 804) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed56``
+     - Seed 56 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 20,701 with ``vluxei64.v v16, (x10), v24, v0.t`` (program item 24, issued at cycle 697) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed57``
+     - Seed 57 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 21,351 with ``vloxei64.v v16, (x10), v24, v0.t`` (program item 46, issued at cycle 1,350) the oldest instruction without a commit response, ``abort_req_i`` high since cycle 1,392 and ``quiesced_o`` low, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed59``
+     - Seed 59 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 20,497 with ``vloxei32.v v16, (x10), v24`` (program item 16, issued at cycle 493) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed80``
+     - Seed 80 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 21,473 with ``vloxei64.v v16, (x10), v24, v0.t`` (program item 46, issued at cycle 1,469) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed86``
+     - Seed 86 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 21,662 with ``vluxei16.v v16, (x10), v24`` (program item 54, issued at cycle 1,658) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed93``
+     - Seed 93 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 20,786 with ``vluxei64.v v16, (x10), v24, v0.t`` (program item 24, issued at cycle 782) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
+   * - ``top:mem_idx_resume_seed67``
+     - Seed 67 of ``top:mem_idx_resume`` stops on the assertion ``a_elem_log_in_range`` of ``bv_mask_dp`` at time 0, before the reset has ended, with the random initial values of Verilator seed 67. Seed 96 does the same. The assertion is evaluated on the initial state.
+   * - ``top:mem_idx_resume_seed96``
+     - Seed 96 of ``top:mem_idx_resume``, with the assertion failure of the row above.
+   * - ``top:intr_latency_seed6``
+     - Seed 6 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 54,571, and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vrem.vv v8, v8, v16`` (program item 296, issued at cycle 54,482), with no AXI transaction or translation outstanding when the watchdog fires at cycle 74,494. The run takes about 75 s.
+   * - ``top:intr_latency_seed10``
+     - Seed 10 of ``top:intr_latency`` hangs with no abort active. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 53, issued at cycle 13,407), with 23 younger instructions sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding when the watchdog fires at cycle 33,431.
+   * - ``top:store_rate``
+     - Streams of sixteen unit-stride stores with AW, W and B never stalled run at 0.35 (1 EG), 0.52 (2 EGs) and 0.68 (4 EGs) W beats per cycle against one per cycle, because each store costs about two cycles beyond its beats (see the weakness on streams of unit-stride stores).
+   * - ``top:mem_elem_gap``
+     - Between two element-path loads in a row the AR port idles 10 (strided), 13 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2, and 18 at a 30-cycle latency, where the 16 read IDs are all in use for part of the gap (see the weakness on the gap between element-path accesses). Between two element-path stores the AW port idles 86 cycles (90 for indexed stores) against the bound of 72 (74) derived from the probe pass and the two translations.
+   * - ``top:dr16_rd_err``
+     - The current design classifies every read error on a unit-stride load as imprecise. In 77 of 144 cases the load was still waiting for its commit response 74 to 1,102 cycles after its failing beat, behind an LMUL 8 ``vdivu.vv`` of ``vl`` 8 or more or an older faulting ``vlse32.v``, and it committed with the bus-error interrupt instead of taking the precise load access fault. The rule that commit classifies the error from its own state is not in the RTL yet. One more case (SLVERR on beat 3 behind the ``vlse32.v``) fails in the test itself: the flushed copy's error came back in the cycle the load was sent again, and the check counted it for the new copy. The correction (``<=`` for ``<`` in that comparison) has not been run yet.
 
 Targets not met
 ---------------

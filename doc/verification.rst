@@ -167,13 +167,21 @@ Test plan
    * - Forwarded chained reads
      - Interrupts swept over the announce cycles of forwarded multiplier and ALU writes with resumed runs (``top:karev_abort``); a fault on an older load that flushes a forwarding chain (``top:karev_fault``); masked, tail-undisturbed, prestart, narrowing, compare, widening and extension results read by chained ALU and multiplier consumers (``top:karev_partial``); ALU, multiplier, FPU and LSU writes on one bank pair under interrupts (``top:karev_bank``); a multiplier and an ALU write of one EG back to back, read by the multiplier, the FPU and a store (``top:karev_waw``); a load that meets a stream of ALU and multiplier writes on its banks and is then overwritten by a younger ALU write, under interrupts (``top:karev_starve``); a load overwritten by a younger ALU or multiplier write while multiplier writes hold its banks (``top:karev_load_waw``); ``v0`` written in full by the ALU ahead of masked readers (``top:karev_v0``). Each runs 440 to 3,900 cycles, about a second
    * - Traps and interrupts
-     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``)
+     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``); an LMUL 8 ``vle32.v`` at a 30-cycle memory with nine dependent one-EG mask and permute instructions behind it, aborted 0 to 47 cycles after the last issue, with ``quiesced_o`` within 96 cycles (``top:intr_mask_chain``)
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset
    * - Performance
-     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``)
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
+   * - Read errors on loads
+     - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``)
+   * - Flush by age
+     - A load that page-faults (on element 0 or 3, TLB answering in 1 to 12 cycles), an illegal instruction behind 0 to 5 others (with and without issue gaps) and an abort 0 to 19 cycles after the last issue over an uncommitted ``vdivu.vv``, each followed by seven in-place ALU, multiplier, mask and permute instructions and a store of their result, so that a younger instruction is dispatched in the cycle of the flush. A flushed instruction that wrote, answered or ran twice changes the registers, the stored bytes or the response order; the resumed run must equal the unbroken run (``top:dr18_flush``). An abort while every tag is committed, with a committed load at the head and 11 to 16 ``vsetvli`` behind it, so that the window is full in some rounds (``top:tmrev_full_abort``)
+   * - Register-file banks
+     - A load of ``v17`` landing at 24 to 39 cycles of memory latency into back-to-back multiplier writes of ``v5`` and ALU writes of ``v10``, in phase and one cycle apart, so that a load write, a reserved multiplier write and an ALU write meet on one bank in one cycle, with chained readers of ``v17`` in the ALU, the multiplier and a store (``top:tmrev_bank``)
+   * - Hangs
+     - Every test has a cycle watchdog (no issue, response or retired item for 20,000 cycles, or the test's cycle limit). When it fires, the testbench prints the oldest instruction without a completion report and every instruction without a commit response, oldest first, with the program item, the instruction bits and their disassembly and the cycle of the issue handshake (the ports carry no tag), then the abort, quiesce, AXI and translation state at the ports
 
 Memory corner tests
 -------------------
@@ -215,6 +223,8 @@ one beat, so each takes exactly one read. They run for 320 to 570 cycles each.
      - An indexed load of 16 elements on 16 pages in shuffled order against a 10-cycle TLB must have four translation requests outstanding at its peak
    * - ``top:mem_elem_overlap``
      - Two strided loads in a row against a 30-cycle memory: the second must send its first AR before the last R beat of the first
+   * - ``top:mem_elem_gap``
+     - The same pair, then pairs of strided, indexed and segment loads and of the same stores (64 single-beat accesses each, TLB answering in 2 cycles) at 8 and 30 cycles of memory latency. Between two loads at most two AR cycles may idle, counted from the older's last AR to the younger's first. A younger store may translate only once the older has sent its last W beat, then probes all 64 fields at one per cycle and translates again at the start of its access pass, so between two stores at most 64 + 2 x (2 + 1) + 2 = 72 AW cycles may idle, and 74 for indexed stores, whose first index read comes first
    * - ``top:mem_axi_err``
      - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element with ``tval`` at the element's first byte in the failing beat, a segment fault-only-first load trims ``vl`` on such an error past segment 0 and traps on one in segment 0, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
 

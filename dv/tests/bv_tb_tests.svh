@@ -1668,6 +1668,7 @@ endclass
 `include "bv_tb_tests_karev.svh"
 `include "bv_tb_tests_qrev.svh"
 `include "bv_tb_tests_trev.svh"
+`include "bv_tb_tests_tmrev.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1704,6 +1705,7 @@ class bv_tb_tests;
     bv_test_karev karev;
     bv_test_qrev qrev;
     bv_test_trev trev;
+    bv_test_tmrev tmrev;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1796,7 +1798,7 @@ class bv_tb_tests;
       end
       "mem_seg_page", "mem_fof", "mem_probe", "mem_idx_resume", "mem_axi_err",
           "mem_rate_stride", "mem_rate_index", "mem_rate_seg", "mem_reads_out", "mem_xlat_out",
-          "mem_elem_overlap": begin
+          "mem_elem_overlap", "mem_elem_gap": begin
         memt = new(name, tif, vlen, dbytes);
         t = memt;
       end
@@ -1831,6 +1833,11 @@ class bv_tb_tests;
           "trev_abort": begin
         trev = new(name, tif, vlen, dbytes);
         t = trev;
+      end
+      "dr16_rd_err", "dr18_flush", "intr_mask_chain", "store_rate", "tmrev_bank",
+          "tmrev_full_abort": begin
+        tmrev = new(name, tif, vlen, dbytes);
+        t = tmrev;
       end
       default: begin
         $display("unknown test %s", name);

@@ -31,7 +31,19 @@ typedef struct {
   longint          r_last;
   int              out;
   int              out_peak;
+  bit              store;         // counted on AW instead of AR
+  int              aw_n;
+  longint          aw_first;
+  longint          aw_last;
 } bv_mem_stream_t;
+
+// Two element-path accesses in a row and the most idle cycles allowed between them
+typedef struct {
+  string label;
+  int    older;
+  int    younger;
+  int    bound;
+} bv_mem_pair_t;
 
 class bv_test_mem extends bv_tb_test;
   bv_mem_case_t   cases[$];
@@ -47,6 +59,8 @@ class bv_test_mem extends bv_tb_test;
   bit             xlat_on_case[$];
   int             xlat_out;
   int             xlat_peak;
+  bv_mem_pair_t   pairs[$];
+  int             mark_rlat[$];   // read latency set at each mark
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
@@ -91,6 +105,10 @@ class bv_test_mem extends bv_tb_test;
     s.r_last   = -1;
     s.out      = 0;
     s.out_peak = 0;
+    s.store    = 0;
+    s.aw_n     = 0;
+    s.aw_first = -1;
+    s.aw_last  = -1;
     streams.push_back(s);
   endfunction
 
@@ -119,6 +137,14 @@ class bv_test_mem extends bv_tb_test;
         streams[s].out++;
         if (streams[s].out > streams[s].out_peak) streams[s].out_peak = streams[s].out;
         read_stream[int'(vif.axi_req.ar.id)] = s;
+      end
+    end
+    if (vif.axi_req.aw_valid && vif.axi_rsp.aw_ready) begin
+      int s = stream_of(vif.axi_req.aw.addr);
+      if (s >= 0) begin
+        if (streams[s].aw_first < 0) streams[s].aw_first = env.cycle;
+        streams[s].aw_last = env.cycle;
+        streams[s].aw_n++;
       end
     end
     if (vif.xlat_rsp_valid && vif.xlat_rsp_ready && xlat_on_case.size() != 0)
@@ -151,6 +177,10 @@ class bv_test_mem extends bv_tb_test;
       if (env.mark_cycle != seen_mark && env.mark_cycle != 0) begin
         seen_mark = env.mark_cycle;
         cur++;
+        if (cur < mark_rlat.size()) begin
+          env.axi.r_lat_min = mark_rlat[cur];
+          env.axi.r_lat_max = mark_rlat[cur];
+        end
         if (cur < cases.size()) cases[cur].start = env.cycle;
       end
       if (cur < 0 || cur >= cases.size()) continue;
@@ -541,7 +571,7 @@ class bv_test_mem extends bv_tb_test;
         void'(p.v(bv_asm::vlx(64, 5'd8, 5'd24), base));
         save(8, 2);
       end
-      "mem_elem_overlap": begin
+      "mem_elem_overlap", "mem_elem_gap": begin
         env.axi.r_lat_min = 30;
         env.axi.r_lat_max = 30;
         p.vset(64, 32, 2);
@@ -552,16 +582,91 @@ class bv_test_mem extends bv_tb_test;
         void'(p.v(bv_asm::vlse(32, 5'd16), base + 2 * 4096 + 4, 36));
         save(8, 4);
         save(16, 4);
+        if (name == "mem_elem_gap") begin
+          mark_rlat.push_back(30);
+          overlap_pairs(base + 4 * 4096);
+        end
       end
       default: env.log.error({"unknown memory test ", name});
     endcase
     env.add_final(p);
   endfunction
 
+  // Pairs of strided, indexed and segment loads and stores at 8 and 30 cycles of memory latency.
+  // A younger load may translate once the older has sent its last read and had its translations
+  // answered, so at most two AR cycles may idle between them. A younger store waits until the
+  // older has sent its last W beat, then probes every field, one per cycle, before its access
+  // pass, and each pass translates its page first (request, TLB latency, answer). Its bound is
+  // therefore the field count plus two translations plus two cycles of hand-over, and two more
+  // for the first index read of an indexed store.
+  function void overlap_pairs(longint unsigned base);
+    longint unsigned offs[];
+    int tlb = env.tlb.lat_max;
+    offs = new[64];
+    foreach (offs[i]) offs[i] = 4 * ((i * 37) % 1000);
+    env.init_words(IdxBase + 4096, 4, offs);
+    void'(p.v(bv_asm::vlr(4, 5'd24, 32), IdxBase + 4096));
+    for (int lat = 0; lat < 2; lat++)
+    for (int kind = 0; kind < 6; kind++) begin
+      bit store = kind >= 3;
+      int fields = 64;
+      string what[6] = '{"vlse32.v", "vluxei32.v", "vlseg2e32.v", "vsse32.v", "vsuxei32.v",
+                         "vsseg2e32.v"};
+      longint unsigned a = base + 4096 * (4 * (6 * lat + kind));
+      string label = $sformatf("%s v8 then v16, %0d-cycle memory", what[kind], lat ? 30 : 8);
+      mark_rlat.push_back(lat ? 30 : 8);
+      if (kind % 3 == 2) p.vset(32, 32, 1);
+      else p.vset(64, 32, 2);
+      p.mark(label);
+      for (int k = 0; k < 2; k++) begin
+        longint unsigned lo = a + 2 * 4096 * k;
+        add_stream({label, k ? " (younger)" : " (older)"}, store ? 0 : fields, lo,
+                   lo + 4095);
+        streams[$].store = store;
+        case (kind % 3)
+          0: void'(p.v(bv_asm::vmem(store, 32, 5'(8 + 8 * k), 2'd2, 5'd11), lo + 4, 36));
+          1: void'(p.v(bv_asm::vmem(store, 32, 5'(8 + 8 * k), 2'd1, 5'd24), lo));
+          default: void'(p.v(bv_asm::vmem(store, 32, 5'(8 + 8 * k), 2'd0, LumUnit, 1, 1), lo + 8));
+        endcase
+      end
+      pairs.push_back('{label, streams.size() - 2, streams.size() - 1,
+                        store ? fields + 2 * (tlb + 1) + 2 + (kind == 4 ? 2 : 0) : 2});
+      if (!store) begin
+        save(8, 4);
+        save(16, 4);
+      end
+    end
+  endfunction
+
+  function void check_pairs();
+    foreach (pairs[i]) begin
+      bv_mem_stream_t o = streams[pairs[i].older];
+      bv_mem_stream_t y = streams[pairs[i].younger];
+      longint last = o.store ? o.aw_last : o.ar_last;
+      longint first = y.store ? y.aw_first : y.ar_first;
+      string ch = o.store ? "AW" : "AR";
+      if (last < 0 || first < 0) begin
+        env.log.error($sformatf("%s: no %s seen on the pages of one of the two", pairs[i].label,
+                                ch));
+        continue;
+      end
+      measured.push_back($sformatf("%s: %0d idle %s cycles between them (at most %0d)",
+                                   pairs[i].label, first - last - 1, ch, pairs[i].bound));
+      env.log.check(first - last - 1 <= pairs[i].bound, $sformatf(
+                    "%s: expected at most %0d idle %s cycles from the older access's last %s (cycle %0d) to the younger's first, seen %0d",
+                    pairs[i].label, pairs[i].bound, ch, ch, last, first - last - 1));
+    end
+  endfunction
+
   function void check_rate();
     foreach (streams[i]) begin
       bv_mem_stream_t s = streams[i];
       longint span = s.ar_last - s.ar_first + 1;
+      if (s.store) begin
+        env.log.check(s.aw_n == 64, $sformatf("%s: expected 64 single-beat writes, seen %0d",
+                                              s.label, s.aw_n));
+        continue;
+      end
       if (s.ar_n == 0) begin
         env.log.error($sformatf("%s: no read seen on its pages", s.label));
         return;
@@ -590,13 +695,14 @@ class bv_test_mem extends bv_tb_test;
                       "%s: expected 4 translations outstanding at the peak, seen %0d",
                       streams[0].label, xlat_peak));
       end
-      "mem_elem_overlap": begin
+      "mem_elem_overlap", "mem_elem_gap": begin
         measured.push_back($sformatf(
                            "two strided loads: first AR of the second at cycle %0d, last R of the first at cycle %0d",
                            streams[1].ar_first, streams[0].r_last));
         env.log.check(streams[1].ar_first < streams[0].r_last, $sformatf(
                       "vlse32.v v8 then vlse32.v v16 at e32 m4 vl 64, 30-cycle memory: expected the second load's first AR before the first load's last R beat (cycle %0d), seen cycle %0d",
                       streams[0].r_last, streams[1].ar_first));
+        check_pairs();
       end
       default: ;
     endcase
