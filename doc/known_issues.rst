@@ -51,6 +51,16 @@ Failing tests
      - Between two element-path loads in a row the AR port idles 10 (strided), 13 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2, and 18 at a 30-cycle latency, where the 16 read IDs are all in use for part of the gap (see the weakness on the gap between element-path accesses). Between two element-path stores the AW port idles 86 cycles (90 for indexed stores) against the bound of 72 (74) derived from the probe pass and the two translations.
    * - ``top:dr16_rd_err``
      - The current design classifies every read error on a unit-stride load as imprecise. In 77 of 144 cases the load was still waiting for its commit response 74 to 1,102 cycles after its failing beat, behind an LMUL 8 ``vdivu.vv`` of ``vl`` 8 or more or an older faulting ``vlse32.v``, and it committed with the bus-error interrupt instead of taking the precise load access fault. The rule that commit classifies the error from its own state is not in the RTL yet. One more case (SLVERR on beat 3 behind the ``vlse32.v``) fails in the test itself: the flushed copy's error came back in the cycle the load was sent again, and the check counted it for the new copy. The correction (``<=`` for ``<`` in that comparison) has not been run yet.
+   * - ``top:intr_latency_seed31``
+     - Seed 31 of ``top:intr_latency`` hangs with no abort active, as seed 10 does. The watchdog fires at cycle 20,532 with ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 508) the oldest instruction without a commit response, 23 younger ones sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding. Seed 39 shows the same at cycle 20,494 (issued at cycle 470).
+   * - ``top:intr_latency_seed39``
+     - Seed 39 of ``top:intr_latency``, with the hang of the row above.
+   * - ``top:intr_latency_seed47``
+     - Seed 47 of ``top:intr_latency`` hangs with no abort active. The watchdog fires at cycle 28,899 with ``vdiv.vv v16, v8, v24`` (program item 37, issued at cycle 8,875) the oldest instruction without a commit response, 23 younger ones behind it and no AXI transaction or translation outstanding.
+   * - ``top:intr_latency_seed53``
+     - Seed 53 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 305 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 282), with no AXI transaction or translation outstanding when the watchdog fires at cycle 20,298.
+   * - ``top:qrev_units_seed12``
+     - Seed 12 of ``top:qrev_units`` hangs with no abort active. The committed ``vmul.vv v30, v10, v27, v0.t`` (program item 112, issued at cycle 497, committed at cycle 501) never reports completion, ``vs1r.v v10`` (program item 123, issued at cycle 508) is the oldest instruction without a commit response, and one AXI write is outstanding with no W beat since cycle 404 when the watchdog fires at cycle 20,550.
 
 Targets not met
 ---------------
