@@ -18,7 +18,7 @@ Failing tests
    * - ``top:mem_idx_resume_seed19``
      - Seed 19 of ``top:mem_idx_resume``, with the same hang as the row below.
    * - ``top:mem_idx_resume_seed14``
-     - Of seeds 1 to 100 of ``top:mem_idx_resume`` (each with the same Verilator seed), 11 hang (14, 17, 19, 20, 47, 56, 57, 59, 80, 86 and 93) and two stop on an assertion at time 0 (67 and 96). The rows below give what the watchdog prints for each hang. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
+     - Of seeds 1 to 100 of ``top:mem_idx_resume`` (each with the same Verilator seed), 11 hang (14, 17, 19, 20, 47, 56, 57, 59, 80, 86 and 93) and two stop on an assertion at time 0 (67 and 96). Verilator seed 67 stops every test on that assertion (``top:intr_latency``, ``top:fault_resume``, ``top:qrev_units``, ``top:random`` and ``top:axi_stress`` with seed 67 did). The rows below give what the watchdog prints for each hang. An indexed load with a page per element never gets its commit response, with no AXI read outstanding and no abort active. In seeds 14, 17 and 20 the load had trapped on a fault and was resumed at its ``vstart`` (seed 14 after a page fault at element 2 and an access fault at element 4), and in seed 19 a masked ``vluxei64.v`` hangs on its first run. An abort came earlier in the test in every case. The cause is not found.
    * - ``top:mem_idx_resume_seed17``
      - Seed 17 of ``top:mem_idx_resume`` hangs. The watchdog fires at cycle 21,665 with ``vluxei16.v v16, (x10), v24`` (program item 54, issued at cycle 1,661) the oldest instruction without a commit response, no abort, and no AXI transaction or translation outstanding.
    * - ``top:mem_idx_resume_seed20``
@@ -61,6 +61,12 @@ Failing tests
      - Seed 53 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 305 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 282), with no AXI transaction or translation outstanding when the watchdog fires at cycle 20,298.
    * - ``top:qrev_units_seed12``
      - Seed 12 of ``top:qrev_units`` hangs with no abort active. The committed ``vmul.vv v30, v10, v27, v0.t`` (program item 112, issued at cycle 497, committed at cycle 501) never reports completion, ``vs1r.v v10`` (program item 123, issued at cycle 508) is the oldest instruction without a commit response, and one AXI write is outstanding with no W beat since cycle 404 when the watchdog fires at cycle 20,550.
+   * - ``top:intr_latency_seed73``
+     - Seed 73 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 13,040 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 53, issued at cycle 13,032), with no AXI transaction or translation outstanding when the watchdog fires at cycle 33,040. Seed 77 shows the same with the abort at cycle 380 and the ``vdiv.vv`` (program item 5) issued at cycle 313.
+   * - ``top:intr_latency_seed77``
+     - Seed 77 of ``top:intr_latency``, with the hang of the row above.
+   * - ``top:intr_latency_seed76``
+     - Seed 76 of ``top:intr_latency`` hangs with no abort active, as seeds 10, 31, 39 and 47 do. The watchdog fires at cycle 54,554 with ``vdiv.vv v16, v8, v24`` (program item 133, issued at cycle 34,530) the oldest instruction without a commit response, 23 younger ones behind it and no AXI transaction or translation outstanding.
 
 Targets not met
 ---------------
