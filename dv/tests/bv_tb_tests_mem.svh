@@ -60,6 +60,8 @@ class bv_test_mem extends bv_tb_test;
   int             xlat_out;
   int             xlat_peak;
   bv_mem_pair_t   pairs[$];
+  int             all_reads_out;
+  bit             reads_full[longint];
   int             mark_rlat[$];   // read latency set at each mark
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
@@ -121,6 +123,10 @@ class bv_test_mem extends bv_tb_test;
   // Reads of the stream pages and translations of the case pages. Only the measured loads touch
   // these pages, so counting starts at reset.
   function void watch_streams();
+    // cycles that start with every read ID in use, in which no AR can go out
+    if (all_reads_out == env.axi.max_reads) reads_full[env.cycle] = 1;
+    if (vif.axi_req.ar_valid && vif.axi_rsp.ar_ready) all_reads_out++;
+    if (vif.axi_rsp.r_valid && vif.axi_req.r_ready && vif.axi_rsp.r.last) all_reads_out--;
     if (vif.axi_rsp.r_valid && vif.axi_req.r_ready && vif.axi_rsp.r.last &&
         read_stream.exists(int'(vif.axi_rsp.r.id))) begin
       int s = read_stream[int'(vif.axi_rsp.r.id)];
@@ -594,7 +600,8 @@ class bv_test_mem extends bv_tb_test;
 
   // Pairs of strided, indexed and segment loads and stores at 8 and 30 cycles of memory latency.
   // A younger load may translate once the older has sent its last read and had its translations
-  // answered, so at most two AR cycles may idle between them. A younger store waits until the
+  // answered, so at most two AR cycles may idle between them, besides the cycles in which all 16
+  // read IDs are in use. A younger store waits until the
   // older has sent its last W beat, then probes every field, one per cycle, before its access
   // pass, and each pass translates its page first (request, TLB latency, answer). Its bound is
   // therefore the field count plus two translations plus two cycles of hand-over, and two more
@@ -645,16 +652,20 @@ class bv_test_mem extends bv_tb_test;
       longint last = o.store ? o.aw_last : o.ar_last;
       longint first = y.store ? y.aw_first : y.ar_first;
       string ch = o.store ? "AW" : "AR";
+      int full = 0;
       if (last < 0 || first < 0) begin
         env.log.error($sformatf("%s: no %s seen on the pages of one of the two", pairs[i].label,
                                 ch));
         continue;
       end
-      measured.push_back($sformatf("%s: %0d idle %s cycles between them (at most %0d)",
-                                   pairs[i].label, first - last - 1, ch, pairs[i].bound));
-      env.log.check(first - last - 1 <= pairs[i].bound, $sformatf(
-                    "%s: expected at most %0d idle %s cycles from the older access's last %s (cycle %0d) to the younger's first, seen %0d",
-                    pairs[i].label, pairs[i].bound, ch, ch, last, first - last - 1));
+      // cycles with 16 reads outstanding are idle by the read limit, not by the hand-over
+      for (longint c = last + 1; c < first; c++) if (!o.store && reads_full.exists(c)) full++;
+      measured.push_back($sformatf(
+                         "%s: %0d idle %s cycles between them, %0d of them with 16 reads outstanding (at most %0d more)",
+                         pairs[i].label, first - last - 1, ch, full, pairs[i].bound));
+      env.log.check(first - last - 1 - full <= pairs[i].bound, $sformatf(
+                    "%s: expected at most %0d idle %s cycles from the older access's last %s (cycle %0d) to the younger's first beyond the %0d with 16 reads outstanding, seen %0d",
+                    pairs[i].label, pairs[i].bound, ch, ch, last, full, first - last - 1 - full));
     end
   endfunction
 

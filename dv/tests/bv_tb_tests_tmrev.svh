@@ -146,7 +146,7 @@ class bv_test_tmrev extends bv_tb_test;
       p.vset(128, 32, 3);
       p.ld(32, 8, va);
       cases[$].load = p.items[$];
-      p.check($sformatf("case %0d", n));
+      // a read of vbuserr waits for every older instruction to complete
       cases[$].syndrome = p.v(bv_asm::csrr(CsrVbuserr));
       p.csrw(CsrVbuserr, 0);
       save(8, 8);
@@ -174,7 +174,7 @@ class bv_test_tmrev extends bv_tb_test;
       end
       foreach (c.err_r[k]) if (c.err_r[k] < first_rsp) last_err = c.err_r[k];
       // the error reached a copy that an older trap flushed: it must be dropped
-      if (c.err_once && c.issues.size() >= 2 && c.err_r.size() != 0 && c.err_r[0] < c.issues[1])
+      if (c.err_once && c.issues.size() >= 2 && c.err_r.size() != 0 && c.err_r[0] <= c.issues[1])
       begin
         flushed++;
         env.log.check(exc == 0 && com == 1 && c.syndrome.rsp_res == 0 && c.irq_cycles == 0,
