@@ -48,9 +48,9 @@ Failing tests
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled run at 0.35 (1 EG), 0.52 (2 EGs) and 0.68 (4 EGs) W beats per cycle against one per cycle, because each store costs about two cycles beyond its beats (see the weakness on streams of unit-stride stores).
    * - ``top:mem_elem_gap``
-     - Between two element-path loads in a row the AR port idles 10 (strided), 13 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2, and 18 at a 30-cycle latency, where the 16 read IDs are all in use for part of the gap (see the weakness on the gap between element-path accesses). Between two element-path stores the AW port idles 86 cycles (90 for indexed stores) against the bound of 72 (74) derived from the probe pass and the two translations.
+     - Between two element-path loads in a row the AR port idles 10 (strided), 13 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2 (see the weakness on the gap between element-path accesses). At a 30-cycle latency the loads meet the bound (18 idle cycles, 16 of them with all read IDs in use). Between two element-path stores the AW port idles 86 cycles (90 for indexed stores) against the bound of 72 (74) derived from the probe pass and the two translations.
    * - ``top:dr16_rd_err``
-     - The current design classifies every read error on a unit-stride load as imprecise. In 77 of 144 cases the load was still waiting for its commit response 74 to 1,102 cycles after its failing beat, behind an LMUL 8 ``vdivu.vv`` of ``vl`` 8 or more or an older faulting ``vlse32.v``, and it committed with the bus-error interrupt instead of taking the precise load access fault. The rule that commit classifies the error from its own state is not in the RTL yet. One more case (SLVERR on beat 3 behind the ``vlse32.v``) fails in the test itself: the flushed copy's error came back in the cycle the load was sent again, and the check counted it for the new copy. The correction (``<=`` for ``<`` in that comparison) has not been run yet.
+     - The current design classifies every read error on a unit-stride load as imprecise. In 76 of 144 cases the load was still waiting for its commit response long after its failing beat (74 to 1,102 cycles in the first run), behind an LMUL 8 ``vdivu.vv`` of ``vl`` 8 or more or an older faulting ``vlse32.v``, and it committed with the bus-error interrupt instead of taking the precise load access fault. The rule that commit classifies the error from its own state is not in the RTL yet. In the four cases where a flushed copy of the load saw the error, it was dropped.
    * - ``top:intr_latency_seed31``
      - Seed 31 of ``top:intr_latency`` hangs with no abort active, as seed 10 does. The watchdog fires at cycle 20,532 with ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 508) the oldest instruction without a commit response, 23 younger ones sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding. Seed 39 shows the same at cycle 20,494 (issued at cycle 470).
    * - ``top:intr_latency_seed39``
