@@ -23,6 +23,32 @@ Failing tests
      - Stops at time 0, before reset, on the immediate assertion ``a_elem_log_in_range`` of ``bv_mask_dp.sv``. With this seed's random initial values the mask datapath's operation and element size inputs hold a ``viota`` or ``vid`` with an element size out of range, and the assertion is not held off during reset. The test itself is never reached.
    * - ``top:mem_idx_resume_seed96``
      - The same assertion at time 0 as seed 67.
+   * - ``top:intr_latency_seed6``
+     - Seed 6 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 54,571, and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vrem.vv v8, v8, v16`` (program item 296, issued at cycle 54,482), with no AXI transaction or translation outstanding when the watchdog fires at cycle 74,494. The run takes about 75 s.
+   * - ``top:intr_latency_seed10``
+     - Seed 10 of ``top:intr_latency`` hangs with no abort active. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 53, issued at cycle 13,407), with 23 younger instructions sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding when the watchdog fires at cycle 33,431.
+   * - ``top:store_rate``
+     - Streams of sixteen unit-stride stores with AW, W and B never stalled run at 0.35 (1 EG), 0.52 (2 EGs) and 0.68 (4 EGs) W beats per cycle against one per cycle, because each store costs about two cycles beyond its beats (see the weakness on streams of unit-stride stores).
+   * - ``top:mem_elem_gap``
+     - Between two element-path loads in a row the AR port idles 10 (strided), 13 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2 (see the weakness on the gap between element-path accesses). At a 30-cycle latency the loads meet the bound (18 idle cycles, 16 of them with all read IDs in use). Between two element-path stores the AW port idles 86 cycles (90 for indexed stores) against the bound of 72 (74) derived from the probe pass and the two translations.
+   * - ``top:dr16_rd_err``
+     - The current design classifies every read error on a unit-stride load as imprecise. In 76 of 144 cases the load was still waiting for its commit response long after its failing beat (74 to 1,102 cycles in the first run), behind an LMUL 8 ``vdivu.vv`` of ``vl`` 8 or more or an older faulting ``vlse32.v``, and it committed with the bus-error interrupt instead of taking the precise load access fault. The rule that commit classifies the error from its own state is not in the RTL yet. In the four cases where a flushed copy of the load saw the error, it was dropped.
+   * - ``top:intr_latency_seed31``
+     - Seed 31 of ``top:intr_latency`` hangs with no abort active, as seed 10 does. The watchdog fires at cycle 20,532 with ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 508) the oldest instruction without a commit response, 23 younger ones sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding. Seed 39 shows the same at cycle 20,494 (issued at cycle 470).
+   * - ``top:intr_latency_seed39``
+     - Seed 39 of ``top:intr_latency``, with the hang of the row above.
+   * - ``top:intr_latency_seed47``
+     - Seed 47 of ``top:intr_latency`` hangs with no abort active. The watchdog fires at cycle 28,899 with ``vdiv.vv v16, v8, v24`` (program item 37, issued at cycle 8,875) the oldest instruction without a commit response, 23 younger ones behind it and no AXI transaction or translation outstanding.
+   * - ``top:intr_latency_seed53``
+     - Seed 53 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 305 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 282), with no AXI transaction or translation outstanding when the watchdog fires at cycle 20,298.
+   * - ``top:qrev_units_seed12``
+     - Seed 12 of ``top:qrev_units`` hangs with no abort active. The committed ``vmul.vv v30, v10, v27, v0.t`` (program item 112, issued at cycle 497, committed at cycle 501) never reports completion, ``vs1r.v v10`` (program item 123, issued at cycle 508) is the oldest instruction without a commit response, and one AXI write is outstanding with no W beat since cycle 404 when the watchdog fires at cycle 20,550.
+   * - ``top:intr_latency_seed73``
+     - Seed 73 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 13,040 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 53, issued at cycle 13,032), with no AXI transaction or translation outstanding when the watchdog fires at cycle 33,040. Seed 77 shows the same with the abort at cycle 380 and the ``vdiv.vv`` (program item 5) issued at cycle 313.
+   * - ``top:intr_latency_seed77``
+     - Seed 77 of ``top:intr_latency``, with the hang of the row above.
+   * - ``top:intr_latency_seed76``
+     - Seed 76 of ``top:intr_latency`` hangs with no abort active, as seeds 10, 31, 39 and 47 do. The watchdog fires at cycle 54,554 with ``vdiv.vv v16, v8, v24`` (program item 133, issued at cycle 34,530) the oldest instruction without a commit response, 23 younger ones behind it and no AXI transaction or translation outstanding.
 
 Targets not met
 ---------------

@@ -488,6 +488,12 @@ module bv_mask
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitMask);
   a_step_context_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> ctx_q[out_info.ctx].valid);
+  // The datapath's element windows cover element sizes down to one EG of DLEN/8 elements. Checked
+  // here on a valid step, because the datapath has no clock and its inputs are random in reset.
+  a_elem_log_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid && ((out_info.op == MskIota) || (out_info.op == MskId)) |->
+      32'(out_info.elem_log) <= $clog2(dlen(Cfg) / 8));
   for (genvar a = 0; a < NumCtx; a++) begin : g_tags
     for (genvar b = a + 1; b < NumCtx; b++) begin : g_pair
       a_distinct_tags :

@@ -306,13 +306,4 @@ module bv_mask_dp
     endcase
   end
 
-`ifndef SYNTHESIS
-  // The element windows above cover element sizes down to one EG of MaxElems elements
-  always_comb begin
-    if ((op_i == MskIota) || (op_i == MskId)) begin
-      a_elem_log_in_range : assert final (32'(elem_log_i) <= ElemLogMax);
-    end
-  end
-`endif
-
 endmodule
