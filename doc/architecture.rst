@@ -881,7 +881,10 @@ Each stage is cut to about 2,250 ps before placement, which leaves a tenth of th
 wires. Where the rule costs a cycle in a chain, the producer announces a cycle earlier instead.
 For example, the LSU may ask for its write port from the R handshake of a beat that bypasses the
 LROB, which is a path from an input to a grant register, and a writer that loses its port parks
-its data in the bank's write buffer and keeps its announce.
+its data in the bank's write buffer and keeps its announce. The dividers follow the rule in this
+release, while the LSU, mask and permute units still take their write grant in the announce
+cycle. The scoreboard counts those announces as written only from the next cycle, which keeps
+the rule at the cost of a cycle in their chains (Kernel A takes 12 cycles instead of 11).
 
 A flush names the oldest tag it kills, and commit sends its decode by age against the window
 head from a register, so every tag at or younger than the flush tag is killed, including a

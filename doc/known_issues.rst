@@ -62,7 +62,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met after two attempts at the clock. Best figure, from ``make synth`` on this release's RTL before its last two LSU changes, with the timing step run by hand while ``bv_perm`` was still in ABC (so ``bv_perm`` is a black box): worst slack -2,526 ps before placement at the slow corner (``bv_mask``), with ``bv_lsu`` at -2,375 ps, ``bv_alu``, ``bv_mem_if``, ``bv_mdu`` and ``bv_fpu`` at -2,288 to -2,322 ps, the lanes at -1,743 ps, ``bv_vrf`` at -1,707 ps and ``bv_scoreboard`` at -1,439 ps, while ``bv_issue`` (+709 ps) and ``bv_commit`` (+427 ps) meet. The first whole-design run had ``bv_lsu`` at -6,742 ps and every other failing unit 700 to 830 ps worse. The removed ``v0`` forward, the LSU mask check as trees and the registered cross-lane bank requests made the difference. Every worst path now starts at commit's abort tag register and passes the LSU's scoreboard question, its write grant and the scoreboard a second time before the register-file arbiter, in one cycle (114 cells to ``bv_mask``). The cut of that chain did not land (see the weakness below). ``bv_perm`` has no timing figure: its restructured datapaths hand ABC 134,122 generic gates against 251,347 before, but no Yosys run of it has finished on the shared machine (the last was in ABC for over 80 minutes). Figures include ABC's buffer chains on high-fanout nets, which the layout flow removes. ``make pnr`` takes ``bv_issue`` alone (see its row under features not built).
+     - Not met after two attempts at the clock, and the registered unit boundaries are not timed yet. Best whole-design figure, from ``make synth`` on commit 113ab30 (before the registered boundaries), with ``bv_perm`` and the lane taken as pieces: worst slack -2,740.6 ps before placement at the slow corner (``bv_perm``), with ``bv_mask`` at -2,505.3 ps, ``bv_alu``, ``bv_lsu``, ``bv_mdu`` and ``bv_fpu`` at -2,267 to -2,302 ps, the lanes at -1,722.6 ps, ``bv_vrf`` at -1,687.0 ps, ``bv_scoreboard`` at -1,414.0 ps and ``bv_mem_if`` at -1,192.9 ps, while ``bv_issue`` (+709.4 ps) and ``bv_commit`` (+417.3 ps) meet. Every failing unit's worst path starts at commit's abort tag register and runs through the LSU, the scoreboard, the LSU again, the register file, the scoreboard again and the arbiter into the unit (117 cells to ``bv_perm``). That run's units came from the ``make synth`` job of that commit, and ``bv_perm`` and the lane pieces from separate runs of the same elaboration checkpoint (byte-identical), because the job's ``bv_perm`` ABC run was stopped after 90 minutes before ``bv_perm_gather`` was synthesized without ABC's SAT sweep. Commit's registered outputs alone moved the start of that chain to the registered kill and left every failing unit 50 to 260 ps worse (a run with ``bv_perm``'s sweep off, so not fully comparable). The scoreboard that counts only registered announces, the registered questions of the sequencers and the LSU, and the grant a cycle ahead for the dividers are the cut of that chain. No whole-design run on the RTL with them had finished when this row was written. ``bv_scoreboard`` (+692 ps into registers, -105 ps port to port) and ``bv_vrf`` (+779 ps, -118 ps port to port) were synthesized alone on it (``make synth SYN_TOP=<unit>``). The LSU, mask and permute units still take their bank write grant in the announce cycle (see the weaknesses). Of the lane pieces the ALU stage misses by 67.0 ps (design review DR-17): the operation select from the operand queue's head mux reaches the lane's operation decode through 523 ps of ABC buffering, while ``vnclip.wv`` at SEW 32 alone has +339.6 ps (a case analysis in OpenSTA on the same netlists, not a ``make synth`` figure). Sending the lane's operation and SEW fields from a register would remove it.
 
 Coverage shortfalls
 -------------------
@@ -99,7 +99,9 @@ Features not built
    * - LSU side of the load error report
      - ``bv_commit`` classifies AXI read errors of loads (``ld_err_i`` and ``ld_err_ans_o``), but ``bv_lsu`` does not send the report or take the answer yet, so ``bv_vpu`` ties the report off. Until it does, a read error on a unit-stride, whole-register or mask load is imprecise even when the load has not committed, and an element-path load raises its own access fault. The commit side runs only in ``unit:ctrl``, whose sweep puts a report in each cycle from a load's dispatch to past its commit and gets both answers.
    * - ``make pnr``
-     - Partly built. ``make pnr`` takes ``bv_issue`` alone through the stock OpenROAD flow. Its first run on this release's RTL (13,660 instances with the clock tree, hold buffers and tap cells) met timing after global routing, with a worst setup slack of +367 ps and a worst hold slack of +10 ps over both corners on estimated parasitics and no slew or capacitance violation, but had not finished detailed routing when this row was written, so routing, router DRC and the slack after extraction are not known yet. No other unit is taken. Every unit but ``bv_issue`` and ``bv_commit`` misses 400 MHz in ``make synth``, so its layout cannot pass, and ``bv_commit`` (22,700 cells) would not have routed in the time left on the shared machine. The Icarus check from X was run on the flow's synthesized ``bv_issue`` netlist, not yet on the routed one, and keeps ``issue_ready_o`` and ``disp_valid_o`` known through reset and after it (a copy of the bench that never asserts reset fails it). The top-level test with that netlist in place of the RTL (``top:smoke`` under Verilator with the PDK's cell models) was started twice and stopped both times during its C++ compile to give memory back to the shared machine, so it has not run.
+     - Set up, not run on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). ``pnr/bv_pnr_check.py`` reads cells, area, setup and hold slack at both corners and the router's DRC count per piece and fails on a missing report or an unparsed line, but was tried on hand-made reports only. Only ``bv_issue`` has a bench from X, so every other piece fails that check until its bench is written. No piece was run through the flow on this release, because a layout cannot share the machine with the top-level builds of the test runs. The last run of ``bv_issue`` (an earlier release) met timing after global routing (+367 ps setup, +10 ps hold) and did not finish detailed routing.
+   * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
+     - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 
 Mutation results
 ----------------
@@ -170,8 +172,10 @@ Weaknesses found by reasoning
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
      - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. This version passes the CI seed of ``top:intr_latency`` but hangs with other seeds (see the row below).
-   * - Hangs of ``top:intr_latency`` with seeds 9, 15, 19, 25, 26 and 29
-     - With the LSU's question register and the store stream change, seeds 1 to 30 of ``top:intr_latency`` were run and these six hang (no progress for 20000 cycles). With seed 9 an abort of tag 8 leaves it the oldest uncommitted tag while the LSU holds no entry, so the tag that stops answering is in another unit. With seed 19 there is no abort: the writeback engine holds a beat of tag 11 and asks every cycle for its write, which the scoreboard refuses because tag 9 is the oldest uncommitted tag and tag 11 has no write permission, while the element path also waits for the question port. The cause is not found, and the same seeds were not run on the RTL before these changes, so it is not known whether they are new.
+   * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
+   * - Hang of ``top:qrev_units`` seed 12 on the previous design
+     - On the design before this release, seed 12 of ``top:qrev_units`` (seeds 1 to 84 were swept) hung with no abort: the committed masked ``vmul.vv v30, v10, v27`` never reported completion, and one AXI write had sent no W beat since cycle 404. The seed passes on the merged design (run outside CI with its tb_top binary) and is a CI test. Its cause was not traced, so the fault is taken to be present and not reproduced.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued.
    * - Bank conflicts inside a mask or permute step

@@ -62,8 +62,8 @@ side, and the mutants follow. Tests listed in `doc/known_issues.rst` are run and
 failures without failing the command. `make coverage` runs the tests of `make test` with
 Verilator's line, branch and cover-point counters built in, and checks line and branch coverage
 of `rtl/` against 90% and every cover point of the test plan (`doc/verification.rst`, Code
-coverage). It has not run to the end on the full test set, so it has no figures and is not part of
-`make ci` (see the known issues).
+coverage). It is not part of `make ci` yet, because `unit:lsu` fails an assertion of the LROB
+only when it is built with line counters (see the known issues).
 `.ci/run`
 installs the packages these use and then runs the same command. `make model` runs the Murphi
 models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
@@ -72,9 +72,11 @@ ASAP7 with Yosys and times it with OpenSTA at the slow corner against 2,500 ps (
 times one unit alone); none of them is part of CI. `make synth` elaborates the design once,
 synthesizes every unit from that checkpoint in its own Yosys run (`SYN_JOBS`, 4 by default) and
 the top's glue with the units as black boxes, and then links all netlists in OpenSTA and times
-them as one design, so paths between units are timed whole. Reports go to `build/syn`.
-`make pnr` lays out single units with the stock OpenROAD flow and checks their netlists (see the
-layout section below), with reports in `build/pnr`.
+them as one design, so paths between units are timed whole. The units of `SYN_SPLIT` (`bv_perm`
+and `bv_lane`) are synthesized as their datapath submodules and their own logic, because ABC does
+not finish `bv_perm` whole, and a unit left without a netlist fails the timing step. Reports go
+to `build/syn`. `make pnr` lays out the design piece by piece with the stock OpenROAD flow and
+checks the netlists (see the layout section below), with reports in `build/pnr`.
 
 Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Verible, Python 3, and for `make synth` and `make pnr` OpenROAD-flow-scripts with its ASAP7 platform (`FLOW_HOME`) and Icarus Verilog. The Spike flow uses
 the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
@@ -89,6 +91,11 @@ Built and tested at the top level:
 - 16-tag commit window with in-order commit responses and completion reports, precise
   exceptions, flush with restore of the committed `vtype`, `vl`, `vxrm` and `vstart`, and
   interrupt abort with `quiesced` (worst case seen in the tests: 70 cycles against the 96 limit).
+  Abort, kill, write permission and head tag leave registers of commit, and the kill is the
+  decode by age of the oldest killed tag, so a micro-op dispatched in the cycle of a fault is
+  killed too.
+- Read errors on loads classified by commit: precise (a load access fault at the element) while
+  the load has not committed, and the imprecise bus-error interrupt once it has.
 - Scoreboard chaining on element groups with RAW, WAR and WAW checks, `v0` as its own source,
   and same-cycle write-through so a consumer reads an EG in its producer's write cycle.
 - Integer ALU (one stage), SEW-partitioned 64 x 64 multiplier (three stages), early-out
@@ -115,21 +122,21 @@ Figures from `make test` on the default build unless stated otherwise.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Kernel A, last R beat to WLAST | at most 12 cycles | 11 cycles | `top:kernel_a` |
-| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 132 aborts), `top:trev_pend` (70 over 36), `top:trev_v0_abort` (68 over 40), `top:trev_abort` (66 over 80), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4`, `top:rev5`, `top:karev_abort` |
+| Kernel A, last R beat to WLAST | at most 12 cycles | 12 cycles | `top:kernel_a` |
+| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.905 (512 EGs in 566 cycles) | `top:kernel_b` |
+| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 132 aborts; 71 worst over seeds 1 to 30, run outside CI), `top:trev_pend` (70 over 36), `top:karev_abort`, `top:rev5`, `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load), `top:trev_v0_abort` (68 over 40), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
-| Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
+| Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 0.54 and 1.00 reads per cycle; the segment rate is a listed failure | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated and stores in order: holds to depth 10 on the memory interface. The last two are bounded (see known issues) | `make formal` |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated, stores in order, and every R beat delivered and every W beat sent within a bound: holds to depth 12 on the memory interface. The last two are bounded (see known issues) | `make formal` |
 | Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included, on the previous release; 32 min 30 s on this one while a layout and a synthesis run shared the machine | `.ci/run`, `doc/verification.rst` |
-| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | not measured: no full run has finished (see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 96.8% (1,838 of 1,899), branches 98.8% (1,980 of 2,004), 77 of 82 cover points, on the RTL of 412d024 before the last merges; two tests fail on the instrumented build only (see the known issues) | `make coverage` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,526 ps (`bv_mask`) before placement, with `bv_perm` not timed (see below and the known issues) | `make synth`; `make pnr` takes only `bv_issue` (see the known issues) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,740.6 ps (`bv_perm`) before placement on commit 113ab30, before this release's cut of the cross-unit chain, which has no whole-design figure yet (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece and was not run on this release |
 
 ### Timing at 400 MHz
 
@@ -137,56 +144,64 @@ Worst setup slack per unit from the netlists of `make synth` on the default buil
 cells at the slow corner against the 2,500 ps clock, before placement, data pins only (the reset
 and clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists
 of all units are linked, so a path is charged to the unit of its endpoint wherever it starts.
-The run took this release's RTL before its last two LSU changes (the store AW sent ahead of its
-first beat's answers, and the overlap of element-path loads). `bv_perm` was still in ABC when the
-timing step (`syn/bv_sta.tcl`) was run by hand with its netlist left out, so it is a black box
-and no path into or through it is timed. The first column is the previous whole-design run.
+The figures are from commit 113ab30, before the registered unit boundaries of this release: the
+units come from the `make synth` job of that commit, and `bv_perm` and the lane pieces from runs
+of the same elaboration checkpoint, because that job's ABC run on `bv_perm` was stopped after 90
+minutes (ABC's SAT sweep stalls on the gather crossbar, which is now mapped without it). The
+previous whole-design run is in the first column.
 
 | Unit | Earlier run | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +709 ps | 1,880 | 0 | +709 ps |
-| `bv_commit` | +462 ps | 2,993 | 0 | +427 ps |
-| `bv_scoreboard` | -2,268 ps | 960 | 112 | -1,439 ps |
-| `bv_vrf` | -2,509 ps | 1,912 | 161 | -1,707 ps |
-| `bv_lane` (each of 4) | -2,549 ps | 8,873 | 69 | -1,743 ps |
-| `bv_fpu` | -3,068 ps | 7,400 | 844 | -2,288 ps |
-| `bv_mdu` | -3,094 ps | 5,860 | 836 | -2,288 ps |
-| `bv_mem_if` | -2,996 ps | 9,075 | 931 | -2,297 ps |
-| `bv_alu` | -3,084 ps | 4,492 | 835 | -2,322 ps |
-| `bv_lsu` | -6,742 ps | 14,798 | 2,634 | -2,375 ps |
-| `bv_mask` | -3,266 ps | 3,759 | 1,708 | -2,526 ps |
-| output ports | +557 ps | 726 | 0 | +556 ps |
-| `bv_perm` | not timed | | | not timed |
+| `bv_issue` | +709 ps | 1,880 | 0 | +709.4 ps |
+| `bv_commit` | +427 ps | 2,993 | 0 | +417.3 ps |
+| `bv_mem_if` | -2,297 ps | 9,075 | 792 | -1,192.9 ps |
+| `bv_scoreboard` | -1,439 ps | 960 | 112 | -1,414.0 ps |
+| `bv_vrf` | -1,707 ps | 1,912 | 166 | -1,687.0 ps |
+| `bv_lane` (each of 4) | -1,743 ps | 8,875 | 64 | -1,722.6 ps |
+| `bv_fpu` | -2,288 ps | 7,400 | 844 | -2,267.2 ps |
+| `bv_mdu` | -2,288 ps | 5,860 | 836 | -2,267.6 ps |
+| `bv_lsu` | -2,375 ps | 14,937 | 2,642 | -2,297.0 ps |
+| `bv_alu` | -2,322 ps | 4,492 | 835 | -2,302.1 ps |
+| `bv_mask` | -2,526 ps | 3,759 | 1,708 | -2,505.3 ps |
+| `bv_perm` | not timed | 9,002 | 4,564 | -2,740.6 ps |
+| output ports | +556 ps | 726 | 0 | +511.6 ps |
 
-The changes between the two runs took 700 to 830 ps off every failing unit and 4.4 ns off the LSU.
-The v0 copy in `bv_vrf` no longer forwards a write in its write cycle (a masked reader starts a
-cycle later instead), the LSU's first-active-element check is a prefix OR and OR trees instead of a
-512-step loop, and the mask and permute units raise their bank requests from a register with a held
-scoreboard answer. What is left is one chain per cycle. Every worst path now starts at commit's
-abort tag register. The worst one (to `bv_mask`) passes the abort compare in commit, the LSU's
-scoreboard question, the LSU's write grant in the register-file arbiter, the scoreboard a second
-time (where the granted LSU announce counts as written for every other unit), the arbiter again and
-the mask unit's context update, 114 cells arriving at 4,992 ps. The cut for it (the scoreboard
-counting only fixed-latency announces in their announce cycle, a registered abort, step EGs and
-grant compares from registers) was written, but it made `top:intr_latency` hang and is not in the
-RTL (see the known issues). The figures include the buffer chains that ABC builds on high-fanout
-nets. The stock layout flow removes those buffers before it buffers the placed design, so paths with
-long buffer chains read worse here than they will after placement.
+Every failing unit's worst path starts at commit's abort tag register and runs through the LSU's
+scoreboard question, the scoreboard, the LSU's write grant, the register file, the scoreboard a
+second time and the read arbiter into the unit (117 cells to `bv_perm`). This release cuts that
+chain: commit's outputs leave registers, the scoreboard counts only announces that leave a
+register as written in their cycle, every sequencer and the LSU ask from a register, and the
+dividers win their write port a cycle ahead. The LSU, mask and permute units still take their
+write grant in the announce cycle, which the scoreboard now counts from the next cycle. No
+whole-design timing of this release's RTL had finished when this was written (see the known
+issues). Alone, `bv_scoreboard` has +692 ps into its registers and `bv_vrf` +779 ps, each with
+-105 and -118 ps on a port-to-port path (`make synth SYN_TOP=<unit>`). The lane pieces alone:
+divider +872.3 ps, FMA +561.1 ps, multiplier +351.4 ps, FP divide +24.2 ps, ALU -67.0 ps, banks
+about -1,710 ps through the arbiter. The figures include the buffer chains that ABC builds on
+high-fanout nets, which the layout flow removes before it buffers the placed design.
 
-### Layout of single units
+### Layout piece by piece
 
 `make pnr` runs the stock OpenROAD flow (`FLOW_HOME`, its own Makefile and `config.mk`
-variables) on ASAP7. The default build is far past 40,000 cells, so the flow takes one unit at a
-time, whole, from one config (`pnr/config.mk`) and one SDC (`pnr/bv_pnr.sdc`). `PNR_UNITS`
-names the units and is `bv_issue` by default, and the flow uses two cores (`PNR_CORES`). The
-SDC sets the 2,500 ps clock and separate minimum and maximum delays on every port (750 ps and
-50 ps on inputs, 750 ps and -50 ps on outputs, each with its reason in the file), with no timing
-exception. Setup is timed at the slow corner (WC) and hold at the fast one (BC).
+variables) on ASAP7. The default build is far past 40,000 cells, so the flow takes it piece by
+piece from one config (`pnr/config.mk`) and one SDC (`pnr/bv_pnr.sdc`), on two cores
+(`PNR_CORES`). A piece is a whole unit (`bv_issue`, `bv_commit`, `bv_scoreboard`, `bv_mask`,
+`bv_mem_if`, `bv_alu`, `bv_mdu`, `bv_fpu`), or, for a unit past what one layout run holds in this
+machine's memory, its datapath submodules: one lane for the four (ALU, multiplier, divider, FMA,
+FP divide and register-file bank pieces), the LSU's queue, mask, translation, AR, write-back,
+element and store pieces, and the FP reduction, gather, reduction and slide datapaths of
+`bv_perm`. `bv_vrf` and the own logic of the LSU and of `bv_perm` are not taken. The LROB's
+`fakeram7_64x256` macros are placed as macros. The SDC sets the 2,500 ps clock and separate
+minimum and maximum delays on every port (750 ps and 50 ps on inputs, 750 ps and -50 ps on
+outputs, each with its reason in the file), with no timing exception. Setup is timed at the slow
+corner (WC) and hold at the fast one (BC).
 
-A unit passes when the flow routes every net, the detailed router leaves no DRC violation, and
-the worst setup and hold slack over both corners after extraction are not negative, all read
-from the flow's own reports by `pnr/bv_pnr_check.py`. Its routed netlist is then started from X
-in Icarus with the PDK's cell models (`pnr/bv_gl_<unit>_tb.v`), with idle control inputs and
-unknown data, and every control output must be known through reset and after it. Last, the
-routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the top-level
-testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
+A piece passes when the flow routes every net, the detailed router leaves no DRC violation, and
+the worst setup and hold slack at both corners after extraction are not negative, all read from
+the flow's own reports by `pnr/bv_pnr_check.py`, which prints cells, area, slack per corner and
+DRC count per piece. Its routed netlist is then started from X in Icarus with the PDK's cell
+models (`pnr/bv_gl_<piece>_tb.v`), with idle control inputs and unknown data, and every control
+output must be known through reset and after it. Last, the routed netlist of `PNR_TEST_UNIT`
+(`bv_issue`) replaces that unit's RTL in the top-level testbench, which must pass `top:smoke`
+(`PNR_TEST`) under Verilator. No piece has been through the flow on this release, and only
+`bv_issue` has a bench from X (see the known issues).
