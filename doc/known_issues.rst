@@ -19,36 +19,12 @@ Failing tests
      - A segment load (``vlseg3e16.v``, 192 single-beat reads) sends 0.54 reads per cycle against one per cycle, where it sent one per cycle before the LSU's scoreboard question left a register. The question register (``bv_lsu_query``) answers the element path's question in the cycle after the path first presents it, and keeps only its last ok answer. A segment access asks about the EG of a different field at every element, so by reasoning each element waits a cycle for its answer. Strided and indexed loads stay on one EG for several elements and keep their rate (``top:mem_rate_stride``, ``top:mem_rate_index``). No trace confirms this. The element path must form its next question a cycle ahead, as the write-back engine and the store sequencer do.
    * - ``unit:lsu_stream``
      - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
-   * - ``top:mem_idx_resume_seed67``
-     - Stops at time 0, before reset, on the immediate assertion ``a_elem_log_in_range`` of ``bv_mask_dp.sv``. With this seed's random initial values the mask datapath's operation and element size inputs hold a ``viota`` or ``vid`` with an element size out of range, and the assertion is not held off during reset. The test itself is never reached.
-   * - ``top:mem_idx_resume_seed96``
-     - The same assertion at time 0 as seed 67.
-   * - ``top:intr_latency_seed6``
-     - Seed 6 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 54,571, and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vrem.vv v8, v8, v16`` (program item 296, issued at cycle 54,482), with no AXI transaction or translation outstanding when the watchdog fires at cycle 74,494. The run takes about 75 s.
-   * - ``top:intr_latency_seed10``
-     - Seed 10 of ``top:intr_latency`` hangs with no abort active. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 53, issued at cycle 13,407), with 23 younger instructions sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding when the watchdog fires at cycle 33,431.
    * - ``top:store_rate``
-     - Streams of sixteen unit-stride stores with AW, W and B never stalled run at 0.35 (1 EG), 0.52 (2 EGs) and 0.68 (4 EGs) W beats per cycle against one per cycle, because each store costs about two cycles beyond its beats (see the weakness on streams of unit-stride stores).
+     - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. A store holds a pre-translation entry from intake to its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so one-EG stores outrun the 8 entries (``unit:lsu_stream`` shows the same limit at 0.83 EG per cycle with its own timing).
    * - ``top:mem_elem_gap``
-     - Between two element-path loads in a row the AR port idles 10 (strided), 13 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2 (see the weakness on the gap between element-path accesses). At a 30-cycle latency the loads meet the bound (18 idle cycles, 16 of them with all read IDs in use). Between two element-path stores the AW port idles 86 cycles (90 for indexed stores) against the bound of 72 (74) derived from the probe pass and the two translations.
+     - Between two element-path loads in a row the AR port idles 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency, and 8 cycles for segment loads at 30 cycles, against at most 2. Between two element-path stores the AW port idles 83 (strided and segment) and 89 (indexed) cycles against 72 and 74 (the probe pass of 64 elements, two translations and two cycles of hand-over). The address generator takes the next access only when the previous one has sent its last read and had its translations answered (see the weakness on the gap between element-path accesses).
    * - ``top:dr16_rd_err``
-     - The current design classifies every read error on a unit-stride load as imprecise. In 76 of 144 cases the load was still waiting for its commit response long after its failing beat (74 to 1,102 cycles in the first run), behind an LMUL 8 ``vdivu.vv`` of ``vl`` 8 or more or an older faulting ``vlse32.v``, and it committed with the bus-error interrupt instead of taking the precise load access fault. The rule that commit classifies the error from its own state is not in the RTL yet. In the four cases where a flushed copy of the load saw the error, it was dropped.
-   * - ``top:intr_latency_seed31``
-     - Seed 31 of ``top:intr_latency`` hangs with no abort active, as seed 10 does. The watchdog fires at cycle 20,532 with ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 508) the oldest instruction without a commit response, 23 younger ones sent behind it, ``issue_ready_o`` low and no AXI transaction or translation outstanding. Seed 39 shows the same at cycle 20,494 (issued at cycle 470).
-   * - ``top:intr_latency_seed39``
-     - Seed 39 of ``top:intr_latency``, with the hang of the row above.
-   * - ``top:intr_latency_seed47``
-     - Seed 47 of ``top:intr_latency`` hangs with no abort active. The watchdog fires at cycle 28,899 with ``vdiv.vv v16, v8, v24`` (program item 37, issued at cycle 8,875) the oldest instruction without a commit response, 23 younger ones behind it and no AXI transaction or translation outstanding.
-   * - ``top:intr_latency_seed53``
-     - Seed 53 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 305 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 5, issued at cycle 282), with no AXI transaction or translation outstanding when the watchdog fires at cycle 20,298.
-   * - ``top:qrev_units_seed12``
-     - Seed 12 of ``top:qrev_units`` hangs with no abort active. The committed ``vmul.vv v30, v10, v27, v0.t`` (program item 112, issued at cycle 497, committed at cycle 501) never reports completion, ``vs1r.v v10`` (program item 123, issued at cycle 508) is the oldest instruction without a commit response, and one AXI write is outstanding with no W beat since cycle 404 when the watchdog fires at cycle 20,550.
-   * - ``top:intr_latency_seed73``
-     - Seed 73 of ``top:intr_latency`` hangs in an interrupt. ``abort_req_i`` rises at cycle 13,040 and ``quiesced_o`` never follows. The oldest instruction without a commit response is ``vdiv.vv v16, v8, v24`` (program item 53, issued at cycle 13,032), with no AXI transaction or translation outstanding when the watchdog fires at cycle 33,040. Seed 77 shows the same with the abort at cycle 380 and the ``vdiv.vv`` (program item 5) issued at cycle 313.
-   * - ``top:intr_latency_seed77``
-     - Seed 77 of ``top:intr_latency``, with the hang of the row above.
-   * - ``top:intr_latency_seed76``
-     - Seed 76 of ``top:intr_latency`` hangs with no abort active, as seeds 10, 31, 39 and 47 do. The watchdog fires at cycle 54,554 with ``vdiv.vv v16, v8, v24`` (program item 133, issued at cycle 34,530) the oldest instruction without a commit response, 23 younger ones behind it and no AXI transaction or translation outstanding.
+     - In every case where an older long instruction (``vdivu.vv`` at LMUL 8) keeps a ``vle32.v`` uncommitted for about 100 cycles after its SLVERR beat, the load gets the bus-error interrupt instead of a precise load access fault. Commit classifies the error from its own state when the LSU's report arrives, as specified, but the LSU reports the errored element only when its write-back reaches that beat, and the write-back waits for write permission, which the load gets only when the divide completes and the load commits. The report must leave when the beat is taken from the LROB, a few cycles after the R beat, as the interface specification says. Every case gets exactly one response, and the data is written as returned.
 
 Targets not met
 ---------------
@@ -96,8 +72,6 @@ Features not built
 
    * - Feature
      - Reason
-   * - LSU side of the load error report
-     - ``bv_commit`` classifies AXI read errors of loads (``ld_err_i`` and ``ld_err_ans_o``), but ``bv_lsu`` does not send the report or take the answer yet, so ``bv_vpu`` ties the report off. Until it does, a read error on a unit-stride, whole-register or mask load is imprecise even when the load has not committed, and an element-path load raises its own access fault. The commit side runs only in ``unit:ctrl``, whose sweep puts a report in each cycle from a load's dispatch to past its commit and gets both answers.
    * - ``make pnr``
      - Set up, not run on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). ``pnr/bv_pnr_check.py`` reads cells, area, setup and hold slack at both corners and the router's DRC count per piece and fails on a missing report or an unparsed line, but was tried on hand-made reports only. Only ``bv_issue`` has a bench from X, so every other piece fails that check until its bench is written. No piece was run through the flow on this release, because a layout cannot share the machine with the top-level builds of the test runs. The last run of ``bv_issue`` (an earlier release) met timing after global routing (+367 ps setup, +10 ps hold) and did not finish detailed routing.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``

@@ -94,8 +94,10 @@ Built and tested at the top level:
   Abort, kill, write permission and head tag leave registers of commit, and the kill is the
   decode by age of the oldest killed tag, so a micro-op dispatched in the cycle of a fault is
   killed too.
-- Read errors on loads classified by commit: precise (a load access fault at the element) while
-  the load has not committed, and the imprecise bus-error interrupt once it has.
+- Read errors on loads classified by commit when the LSU reports them: precise (a load access
+  fault at the element) while the load has not committed, and the imprecise bus-error interrupt
+  once it has. The LSU reports a unit-stride load's error only when its write-back reaches the
+  beat, which is later than specified (see the known issues).
 - Scoreboard chaining on element groups with RAW, WAR and WAW checks, `v0` as its own source,
   and same-cycle write-through so a consumer reads an EG in its producer's write cycle.
 - Integer ALU (one stage), SEW-partitioned 64 x 64 multiplier (three stages), early-out
@@ -129,6 +131,8 @@ Figures from `make test` on the default build unless stated otherwise.
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 0.54 and 1.00 reads per cycle; the segment rate is a listed failure | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
+| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 0.62, 1.00 and 1.00; a listed failure for 1-EG stores | `top:store_rate` |
+| Idle AR cycles between two element-path loads (strided, indexed, segment) at 8-cycle memory | at most 2 | 10, 15 and 10; a listed failure | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
