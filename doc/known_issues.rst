@@ -38,7 +38,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met after two attempts at the clock, and the registered unit boundaries are not timed yet. Best whole-design figure, from ``make synth`` on commit 113ab30 (before the registered boundaries), with ``bv_perm`` and the lane taken as pieces: worst slack -2,740.6 ps before placement at the slow corner (``bv_perm``), with ``bv_mask`` at -2,505.3 ps, ``bv_alu``, ``bv_lsu``, ``bv_mdu`` and ``bv_fpu`` at -2,267 to -2,302 ps, the lanes at -1,722.6 ps, ``bv_vrf`` at -1,687.0 ps, ``bv_scoreboard`` at -1,414.0 ps and ``bv_mem_if`` at -1,192.9 ps, while ``bv_issue`` (+709.4 ps) and ``bv_commit`` (+417.3 ps) meet. Every failing unit's worst path starts at commit's abort tag register and runs through the LSU, the scoreboard, the LSU again, the register file, the scoreboard again and the arbiter into the unit (117 cells to ``bv_perm``). That run's units came from the ``make synth`` job of that commit, and ``bv_perm`` and the lane pieces from separate runs of the same elaboration checkpoint (byte-identical), because the job's ``bv_perm`` ABC run was stopped after 90 minutes before ``bv_perm_gather`` was synthesized without ABC's SAT sweep. Commit's registered outputs alone moved the start of that chain to the registered kill and left every failing unit 50 to 260 ps worse (a run with ``bv_perm``'s sweep off, so not fully comparable). The scoreboard that counts only registered announces, the registered questions of the sequencers and the LSU, and the grant a cycle ahead for the dividers are the cut of that chain. No whole-design run on the RTL with them had finished when this row was written. ``bv_scoreboard`` (+692 ps into registers, -105 ps port to port) and ``bv_vrf`` (+779 ps, -118 ps port to port) were synthesized alone on it (``make synth SYN_TOP=<unit>``). The LSU, mask and permute units still take their bank write grant in the announce cycle (see the weaknesses). Of the lane pieces the ALU stage misses by 67.0 ps (design review DR-17): the operation select from the operand queue's head mux reaches the lane's operation decode through 523 ps of ABC buffering, while ``vnclip.wv`` at SEW 32 alone has +339.6 ps (a case analysis in OpenSTA on the same netlists, not a ``make synth`` figure). Sending the lane's operation and SEW fields from a register would remove it.
+     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane has +74.3 ps against the +250 ps asked of it (design review DR-17), with the operation select from the operand queue's head mux as its worst path. Sending the lane's operation and SEW fields from a register would remove it.
 
 Coverage shortfalls
 -------------------

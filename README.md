@@ -140,49 +140,46 @@ Figures from `make test` on the default build unless stated otherwise.
 | Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 21 min 43 s in a fresh clone on 8 idle cores, installs included, on the previous release; 32 min 30 s on this one while a layout and a synthesis run shared the machine | `.ci/run`, `doc/verification.rst` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 96.8% (1,838 of 1,899), branches 98.8% (1,980 of 2,004), 77 of 82 cover points, on the RTL of 412d024 before the last merges; two tests fail on the instrumented build only (see the known issues) | `make coverage` |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,740.6 ps (`bv_perm`) before placement on commit 113ab30, before this release's cut of the cross-unit chain, which has no whole-design figure yet (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece and was not run on this release |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,153.2 ps (`bv_lsu`) before placement, was -2,740.6 ps before this release (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece and was not run on this release |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from the netlists of `make synth` on the default build: ASAP7 RVT
-cells at the slow corner against the 2,500 ps clock, before placement, data pins only (the reset
-and clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists
-of all units are linked, so a path is charged to the unit of its endpoint wherever it starts.
-The figures are from commit 113ab30, before the registered unit boundaries of this release: the
-units come from the `make synth` job of that commit, and `bv_perm` and the lane pieces from runs
-of the same elaboration checkpoint, because that job's ABC run on `bv_perm` was stopped after 90
-minutes (ABC's SAT sweep stalls on the gather crossbar, which is now mapped without it). The
-previous whole-design run is in the first column.
+Worst setup slack per unit from one `make synth` run of this release's RTL: ASAP7 RVT cells at
+the slow corner against the 2,500 ps clock, before placement, data pins only (the reset and
+clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists of
+all units are linked, so a path is charged to the unit of its endpoint wherever it starts. The
+run took 47 minutes on 3 jobs on checkout 56ffe78, whose RTL differs from 5bebb70 only by one
+assertion moved from `bv_mask_dp` to `bv_mask`, which synthesis does not read. `bv_perm` and the
+lane are synthesized as pieces (`SYN_SPLIT`). The earlier column is commit 113ab30, before the
+registered unit boundaries, with `bv_perm` and the lane pieces taken from separate runs of the
+same elaboration checkpoint.
 
-| Unit | Earlier run | Endpoints | Failing | Worst slack |
+| Unit | Earlier (113ab30) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +709 ps | 1,880 | 0 | +709.4 ps |
-| `bv_commit` | +427 ps | 2,993 | 0 | +417.3 ps |
-| `bv_mem_if` | -2,297 ps | 9,075 | 792 | -1,192.9 ps |
-| `bv_scoreboard` | -1,439 ps | 960 | 112 | -1,414.0 ps |
-| `bv_vrf` | -1,707 ps | 1,912 | 166 | -1,687.0 ps |
-| `bv_lane` (each of 4) | -1,743 ps | 8,875 | 64 | -1,722.6 ps |
-| `bv_fpu` | -2,288 ps | 7,400 | 844 | -2,267.2 ps |
-| `bv_mdu` | -2,288 ps | 5,860 | 836 | -2,267.6 ps |
-| `bv_lsu` | -2,375 ps | 14,937 | 2,642 | -2,297.0 ps |
-| `bv_alu` | -2,322 ps | 4,492 | 835 | -2,302.1 ps |
-| `bv_mask` | -2,526 ps | 3,759 | 1,708 | -2,505.3 ps |
-| `bv_perm` | not timed | 9,002 | 4,564 | -2,740.6 ps |
-| output ports | +556 ps | 726 | 0 | +511.6 ps |
+| `bv_issue` | +709.4 ps | 1,880 | 0 | +693.4 ps |
+| `bv_commit` | +417.3 ps | 3,165 | 0 | +384.8 ps |
+| `bv_vrf` | -1,687.0 ps | 2,000 | 104 | -476.0 ps |
+| lane (each of 4) | -1,722.6 ps | 8,875 | 498 | -612.9 ps |
+| `bv_mem_if` | -1,192.9 ps | 8,103 | 795 | -1,122.3 ps |
+| `bv_mask` | -2,505.3 ps | 3,759 | 1,708 | -1,272.0 ps |
+| `bv_scoreboard` | -1,414.0 ps | 960 | 112 | -1,329.1 ps |
+| `bv_alu` | -2,302.1 ps | 4,536 | 865 | -1,437.4 ps |
+| `bv_fpu` | -2,267.2 ps | 7,432 | 873 | -1,437.7 ps |
+| `bv_mdu` | -2,267.6 ps | 5,892 | 865 | -1,449.5 ps |
+| `bv_perm` | -2,740.6 ps | 9,002 | 4,564 | -1,502.7 ps |
+| `bv_lsu` | -2,297.0 ps | 15,539 | 9,409 | -2,153.2 ps |
+| output ports | +511.6 ps | 726 | 0 | +489.6 ps |
 
-Every failing unit's worst path starts at commit's abort tag register and runs through the LSU's
-scoreboard question, the scoreboard, the LSU's write grant, the register file, the scoreboard a
-second time and the read arbiter into the unit (117 cells to `bv_perm`). This release cuts that
-chain: commit's outputs leave registers, the scoreboard counts only announces that leave a
-register as written in their cycle, every sequencer and the LSU ask from a register, and the
-dividers win their write port a cycle ahead. The LSU, mask and permute units still take their
-write grant in the announce cycle, which the scoreboard now counts from the next cycle. No
-whole-design timing of this release's RTL had finished when this was written (see the known
-issues). Alone, `bv_scoreboard` has +692 ps into its registers and `bv_vrf` +779 ps, each with
--105 and -118 ps on a port-to-port path (`make synth SYN_TOP=<unit>`). The lane pieces alone:
-divider +872.3 ps, FMA +561.1 ps, multiplier +351.4 ps, FP divide +24.2 ps, ALU -67.0 ps, banks
-about -1,710 ps through the arbiter. The figures include the buffer chains that ABC builds on
-high-fanout nets, which the layout flow removes before it buffers the placed design.
+The lane pieces alone: divider +768.8 ps, FMA +551.3 ps, multiplier +324.6 ps, ALU stage +74.3
+ps, FP divide -612.9 ps (from commit's abort tag through the FPU), banks -483 to -512 ps. Every
+other failing unit's worst path now starts at commit's registered kill and passes the multiply
+and divide unit, the scoreboard, the LSU and the register file before it ends in the unit (106
+cells into the LSU's pre-translation queue). The scoreboard no longer counts a write granted in
+its own cycle, but the LSU still asks for its write port in its announce cycle, and its grant
+still feeds its own next state in that cycle. The LSU, mask and permute units must win their
+write port a cycle ahead, as the dividers now do, to cut the rest. The figures include the
+buffer chains that ABC builds on high-fanout nets, which the layout flow removes before it
+buffers the placed design.
 
 ### Layout piece by piece
 
