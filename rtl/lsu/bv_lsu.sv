@@ -201,6 +201,11 @@ module bv_lsu #(
   logic                                       el_wb_go;
   logic                                       el_q_req;
   bv_sb_query_t                               el_query;
+  logic                                       el_wr_q_req;
+  logic           [                 TagW-1:0] el_wr_q_tag;
+  logic           [                  EgW-1:0] el_wr_q_eg;
+  logic                                       el_wr_q_masked;
+  logic                                       el_wr_q_gnt;
   logic                                       el_rd_idx_valid;
   logic                                       el_rd_data_valid;
   logic           [                  EgW-1:0] el_rd_eg;
@@ -466,7 +471,13 @@ module bv_lsu #(
       .q_req_o        (el_q_req),
       .query_o        (el_query),
       .q_gnt_i        (el_q_gnt),
-      .sb_ok_i        (el_ok),
+      .q_ok_i         (el_ok),
+      .wr_q_req_o     (el_wr_q_req),
+      .wr_q_tag_o     (el_wr_q_tag),
+      .wr_q_eg_o      (el_wr_q_eg),
+      .wr_q_masked_o  (el_wr_q_masked),
+      .wr_q_gnt_i     (el_wr_q_gnt),
+      .sb_ok_i        (sb_ok_i),
       .rd_idx_valid_o (el_rd_idx_valid),
       .rd_data_valid_o(el_rd_data_valid),
       .rd_eg_o        (el_rd_eg),
@@ -634,6 +645,11 @@ module bv_lsu #(
       .prep_req_i (prep_q_req),
       .prep_tag_i (prep_q_tag),
       .prep_ok_o  (prep_ok),
+      .el_wr_req_i(el_wr_q_req),
+      .el_wr_tag_i(el_wr_q_tag),
+      .el_wr_eg_i (el_wr_q_eg),
+      .el_wr_v0_i (el_wr_q_masked),
+      .el_wr_gnt_o(el_wr_q_gnt),
       .el_req_i   (el_q_req),
       .el_query_i (el_query),
       .el_gnt_o   (el_q_gnt),

@@ -42,12 +42,13 @@ module bv_lsu_eld #(
     input  logic                         r_err_i,
     output logic                         r_ready_o,
 
-    // Register writes through the scoreboard
+    // Register writes: next cycle's scoreboard question, and the answer to this cycle's
     output logic                           q_req_o,
     output logic [    bv_lsu_pkg::EgW-1:0] q_eg_o,
     input  logic                           q_gnt_i,
     input  logic                           sb_ok_i,
     output logic                           wr_ann_valid_o,
+    output logic [    bv_lsu_pkg::EgW-1:0] wr_ann_eg_o,
     input  logic                           wr_gnt_i,
     output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
@@ -182,6 +183,17 @@ module bv_lsu_eld #(
   logic   [    DataW-1:0] wdata_q;
   logic   [BeatBytes-1:0] wbe_q;
 
+  // Write permission of the drain, and the drain of the next cycle
+  logic                   perm_q;  // this drain write was answered ok
+  logic                   answer_ok;
+  logic                   permitted;
+  logic                   nx_vld;
+  logic                   nx_seg_mode;
+  logic   [      EgW-1:0] nx_eg;
+  logic   [    ElemW-1:0] nx_seg;
+  logic   [   FieldW-1:0] nx_field;
+  logic                   nx_same;
+
   // Slots. A flush always takes the youngest loads, so a flushed head takes the other slot with
   // it, and a slot flushed behind a live head is dropped once the head has finished.
   assign hd = sl_q[head_q];
@@ -288,6 +300,17 @@ module bv_lsu_eld #(
   assign dr_load = (take && (col_flush || seg_done)) || (col_flush && !take && dr_free)
                    || col_final;
 
+  // Register EG of a drain write: a field of a segment, or the collected EG
+  function automatic logic [EgW-1:0] drain_eg(slot_t s, logic seg_drain, logic [EgW-1:0] eg,
+                                              logic [ElemW-1:0] seg, logic [FieldW-1:0] field);
+    logic [ElemW+3:0] byte_pos;
+    byte_pos = (ElemW + 4)'(seg) << s.deew;
+    if (seg_drain) begin
+      return s.vd_eg0 + (EgW'(field) << s.field_log) + EgW'(byte_pos >> BeatShift);
+    end
+    return eg;
+  endfunction
+
   // Drain writes. A segment drain reads one field of the buffer, an EG drain its low beat.
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
@@ -297,27 +320,58 @@ module bv_lsu_eld #(
     byte_pos   = (ElemW + 4)'(dr_seg_q) << hd.deew;
     field_data = dr_data_q >> {(SegByteW'(dr_field_q) << hd.deew), 3'b000};
     value      = field_data[63:0];
+    wr_eg      = drain_eg(hd, dr_seg_mode_q, dr_eg_q, dr_seg_q, dr_field_q);
     if (dr_seg_mode_q) begin
-      wr_eg = hd.vd_eg0 + (EgW'(dr_field_q) << hd.field_log) + EgW'(byte_pos >> BeatShift);
       for (int x = 0; x < BeatBytes; x++) begin
         wr_data[x*8+:8] = value[(x&((1<<hd.deew)-1))*8+:8];
         wr_be[x] = (x >= int'(byte_pos[BeatShift-1:0]))
                    && (x < int'(byte_pos[BeatShift-1:0]) + int'(elem_bytes));
       end
     end else begin
-      wr_eg   = dr_eg_q;
       wr_data = dr_data_q[DataW-1:0];
       wr_be   = dr_be_q;
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign q_req_o        = dr_vld_q && !flush_all;
-  assign q_eg_o         = wr_eg;
-  assign wr_ann_valid_o = q_req_o && q_gnt_i && sb_ok_i;
+  // A drain write may announce once its question was answered ok, in this cycle or before. The
+  // question of the next cycle's drain write is asked now, so a segment writes a field per
+  // cycle although every field lies in another EG.
+  assign answer_ok      = dr_vld_q && q_gnt_i && sb_ok_i;
+  assign permitted      = perm_q || answer_ok;
+  assign wr_ann_valid_o = dr_vld_q && !flush_all && permitted;
+  assign wr_ann_eg_o    = wr_eg;
   assign go             = wr_ann_valid_o && wr_gnt_i;
-  assign pop            = take || (wb_go_i && ri_valid_h && r_valid_i && drop_q);
-  assign r_ready_o      = pop;
+
+  // Drain of the next cycle, as the register updates below leave it
+  always_comb begin
+    nx_vld      = dr_vld_q;
+    nx_seg_mode = dr_seg_mode_q;
+    nx_eg       = dr_eg_q;
+    nx_seg      = dr_seg_q;
+    nx_field    = dr_field_q;
+    nx_same     = 1'b1;
+    if (go) begin
+      nx_field = dr_field_q + 1'b1;
+      nx_same  = 1'b0;
+      if (!dr_seg_mode_q || (dr_field_q == hd.nf)) begin
+        nx_vld = 1'b0;
+      end
+    end
+    if (dr_load) begin
+      nx_vld      = 1'b1;
+      nx_seg_mode = seg_mode;
+      nx_eg       = col_eg_q;
+      nx_seg      = seg_done ? ri_head.seg : col_seg_q;
+      nx_field    = '0;
+      nx_same     = 1'b0;
+    end
+  end
+
+  assign q_req_o   = nx_vld && !flush_all && !(nx_same && permitted);
+  assign q_eg_o    = drain_eg(hd, nx_seg_mode, nx_eg, nx_seg, nx_field);
+  assign pop       = take || (wb_go_i && ri_valid_h && r_valid_i && drop_q);
+  assign r_ready_o = pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,6 +397,7 @@ module bv_lsu_eld #(
       dr_eg_q       <= '0;
       dr_seg_q      <= '0;
       dr_field_q    <= '0;
+      perm_q        <= 1'b0;
     end else if (flush_all) begin
       sl_vld_q   <= '0;
       sl_dead_q  <= '0;
@@ -351,6 +406,7 @@ module bv_lsu_eld #(
       col_tent_q <= '0;
       drop_q     <= 1'b0;
       dr_vld_q   <= 1'b0;
+      perm_q     <= 1'b0;
     end else begin
       // New load in the free slot
       if (start_i) begin
@@ -446,7 +502,8 @@ module bv_lsu_eld #(
         end
       end
 
-      // Drain
+      // Drain, whose permission holds while the write port is lost
+      perm_q <= nx_same && permitted;
       if (go) begin
         dr_field_q <= dr_field_q + 1'b1;
         if (!dr_seg_mode_q || (dr_field_q == hd.nf)) begin
@@ -508,6 +565,19 @@ module bv_lsu_eld #(
   end
 
 `ifndef SYNTHESIS
+  logic           asked_q;
+  logic [EgW-1:0] asked_eg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asked_q    <= 1'b0;
+      asked_eg_q <= '0;
+    end else begin
+      asked_q    <= q_req_o;
+      asked_eg_q <= q_eg_o;
+    end
+  end
+
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_start_ready :
@@ -530,6 +600,12 @@ module bv_lsu_eld #(
     go && (hd.fault || hd.intr) && dr_seg_mode_q |-> dr_seg_q < hd.stop_seg);
   a_drain_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dr_load |-> dr_free);
+  a_answer_of_this_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    q_gnt_i && dr_vld_q && !flush_all |-> asked_q && (asked_eg_q == wr_eg));
+  a_drain_asks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_vld_q && !flush_all && !permitted |-> q_req_o);
   a_open_element_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_end |=> col_tent_q == '0);
   /* verilator lint_on SYNCASYNCNET */

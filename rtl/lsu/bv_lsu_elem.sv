@@ -2,8 +2,9 @@
 // a store runs address generation twice, first as a probe pass that only translates and then as
 // the access pass that writes the segments below the first fault, with the probe's translations
 // when they all fit. Once a load has sent its last read the engine takes the next access, while
-// the load path still writes the older load's beats. The engine shares one scoreboard query
-// between its register writes, its store data reads and its v0 and index reads.
+// the load path still writes the older load's beats. The load path's register writes ask the
+// scoreboard a cycle ahead on their own question, and the store data, v0 and index reads share
+// the other.
 module bv_lsu_elem #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -20,11 +21,17 @@ module bv_lsu_elem #(
 
     input logic [Cfg.Vlen-1:0] v0_i,
 
-    // Scoreboard query through the unit arbiter
-    output logic                 q_req_o,
-    output bv_pkg::bv_sb_query_t query_o,
-    input  logic                 q_gnt_i,
-    input  logic                 sb_ok_i,
+    // Scoreboard questions through the unit arbiter: reads now, register writes a cycle ahead
+    output logic                                          q_req_o,
+    output bv_pkg::bv_sb_query_t                          query_o,
+    input  logic                                          q_gnt_i,
+    input  logic                                          q_ok_i,
+    output logic                                          wr_q_req_o,
+    output logic                 [bv_pkg::tag_w(Cfg)-1:0] wr_q_tag_o,
+    output logic                 [   bv_lsu_pkg::EgW-1:0] wr_q_eg_o,
+    output logic                                          wr_q_masked_o,
+    input  logic                                          wr_q_gnt_i,
+    input  logic                                          sb_ok_i,
 
     // Register reads: index EGs on the vs2 slot, store data on the vd slot
     output logic                                           rd_idx_valid_o,
@@ -160,8 +167,7 @@ module bv_lsu_elem #(
   logic          [        5:0] st_cause;
   logic          [       63:0] st_tval;
 
-  // Query selection: register writes, then store data, then v0 and index reads
-  logic                        gnt_ld;
+  // Read question selection
   logic                        gnt_st;
   logic                        gnt_ag;
   logic                        kill;
@@ -200,7 +206,7 @@ module bv_lsu_elem #(
       .q_v0_only_o  (ag_q_v0),
       .q_eg_o       (ag_q_eg),
       .q_gnt_i      (gnt_ag),
-      .sb_ok_i      (sb_ok_i),
+      .sb_ok_i      (q_ok_i),
       .rd_valid_o   (ag_rd_valid),
       .rd_gnt_i     (rd_idx_gnt_i),
       .rd_data_i    (rd_idx_i),
@@ -244,9 +250,10 @@ module bv_lsu_elem #(
       .r_ready_o     (r_ready_o),
       .q_req_o       (ld_q_req),
       .q_eg_o        (ld_q_eg),
-      .q_gnt_i       (gnt_ld),
+      .q_gnt_i       (wr_q_gnt_i),
       .sb_ok_i       (sb_ok_i),
       .wr_ann_valid_o(wr_ann_valid_o),
+      .wr_ann_eg_o   (wr_ann_eg_o),
       .wr_gnt_i      (wr_gnt_i),
       .wr_data_o     (wr_data_o),
       .wr_be_o       (wr_be_o),
@@ -284,7 +291,7 @@ module bv_lsu_elem #(
       .q_req_o      (st_q_req),
       .q_eg_o       (st_q_eg),
       .q_gnt_i      (gnt_st),
-      .sb_ok_i      (sb_ok_i),
+      .sb_ok_i      (q_ok_i),
       .rd_valid_o   (st_rd_valid),
       .rd_gnt_i     (rd_data_gnt_i),
       .rd_data_i    (rd_data_i),
@@ -304,22 +311,21 @@ module bv_lsu_elem #(
       .tval_o       (st_tval)
   );
 
-  // Scoreboard query
-  assign gnt_ld  = q_gnt_i && ld_q_req;
-  assign gnt_st  = q_gnt_i && !ld_q_req && st_q_req;
-  assign gnt_ag  = q_gnt_i && !ld_q_req && !st_q_req && ag_q_req;
-  assign q_req_o = ld_q_req || st_q_req || ag_q_req;
+  // Scoreboard questions: register writes of the oldest load on their own, then store data,
+  // then v0 and index reads
+  assign wr_q_req_o    = ld_q_req;
+  assign wr_q_tag_o    = ld_wb_tag;
+  assign wr_q_eg_o     = ld_q_eg;
+  assign wr_q_masked_o = ld_wb_masked;
+  assign gnt_st        = q_gnt_i && st_q_req;
+  assign gnt_ag        = q_gnt_i && !st_q_req && ag_q_req;
+  assign q_req_o       = st_q_req || ag_q_req;
 
   always_comb begin
     query_o       = '0;
     query_o.valid = q_req_o;
     query_o.tag   = inst_q.tag;
-    if (ld_q_req) begin
-      query_o.tag    = ld_wb_tag;
-      query_o.rd_use = {ld_wb_masked, 3'b000};
-      query_o.wr_use = 1'b1;
-      query_o.eg_wr  = ld_q_eg;
-    end else if (st_q_req) begin
+    if (st_q_req) begin
       query_o.rd_use   = {inst_q.masked, 3'b100};
       query_o.eg_vd_rd = st_q_eg;
     end else if (ag_q_v0) begin
@@ -333,7 +339,6 @@ module bv_lsu_elem #(
   assign rd_idx_valid_o  = ag_rd_valid;
   assign rd_data_valid_o = st_rd_valid;
   assign rd_eg_o         = st_rd_valid ? st_q_eg : ag_q_eg;
-  assign wr_ann_eg_o     = ld_q_eg;
 
   // Read progress of ordered reads; segment stores release their source at the end
   always_comb begin

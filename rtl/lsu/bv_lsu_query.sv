@@ -1,9 +1,10 @@
 // Scoreboard question of the load-store unit. The oldest querier's question for the next cycle
 // is picked in this cycle and leaves a register, and the answer goes back to that querier in the
-// next cycle. The writeback engine and the store sequencer form their next question themselves.
-// The translation pointer and the element path present the question they wait on, which is
-// answered a cycle later if it is still the same, and an ok of the element path is kept while it
-// repeats that question.
+// next cycle. The writeback engine, the store sequencer and the element load path's register
+// writes form their next question themselves. The translation pointer and the element path's
+// index, v0 and store data reads present the question they wait on, which is answered a cycle
+// later if it is still the same, and an ok of those element-path reads is kept while they
+// repeat that question.
 module bv_lsu_query #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -15,7 +16,7 @@ module bv_lsu_query #(
     input logic                          abort_i,
     input logic                          retire_i,    // an LSU tag finished or completed
 
-    // Next questions of the writeback engine and the store sequencer
+    // Next questions of the writeback engine, the store sequencer and the element load path
     input  logic                          wb_req_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] wb_tag_i,
     input  logic [   bv_lsu_pkg::EgW-1:0] wb_eg_i,
@@ -26,6 +27,11 @@ module bv_lsu_query #(
     input  logic [   bv_lsu_pkg::EgW-1:0] st_eg_i,
     input  logic                          st_masked_i,
     output logic                          st_gnt_o,
+    input  logic                          el_wr_req_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] el_wr_tag_i,
+    input  logic [   bv_lsu_pkg::EgW-1:0] el_wr_eg_i,
+    input  logic                          el_wr_v0_i,
+    output logic                          el_wr_gnt_o,
 
     // Current questions of the translation pointer and the element path
     input  logic                                          prep_req_i,
@@ -48,7 +54,8 @@ module bv_lsu_query #(
   localparam int unsigned SrcStore = 1;
   localparam int unsigned SrcPrep = 2;
   localparam int unsigned SrcElem = 3;
-  localparam int unsigned Queriers = 4;
+  localparam int unsigned SrcElemWr = 4;
+  localparam int unsigned Queriers = 5;
 
   logic         [Queriers-1:0]           req;
   logic         [Queriers-1:0][TagW-1:0] tag;
@@ -80,11 +87,17 @@ module bv_lsu_query #(
     question[SrcPrep].rd_use    = 4'b1000;
     question[SrcElem]           = el_query_i;
     question[SrcElem].valid     = 1'b1;
+    question[SrcElemWr].valid   = 1'b1;
+    question[SrcElemWr].tag     = el_wr_tag_i;
+    question[SrcElemWr].rd_use  = {el_wr_v0_i, 3'b000};
+    question[SrcElemWr].wr_use  = 1'b1;
+    question[SrcElemWr].eg_wr   = el_wr_eg_i;
   end
 
   // Answers of this cycle
   assign wb_gnt_o = src_q[SrcWb];
   assign st_gnt_o = src_q[SrcStore];
+  assign el_wr_gnt_o = src_q[SrcElemWr];
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
   assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
@@ -98,10 +111,12 @@ module bv_lsu_query #(
   assign req[SrcStore] = st_req_i;
   assign req[SrcPrep] = prep_req_i && !prep_ok_o;
   assign req[SrcElem] = el_req_i && !el_ok_o;
+  assign req[SrcElemWr] = el_wr_req_i;
   assign tag[SrcWb] = wb_tag_i;
   assign tag[SrcStore] = st_tag_i;
   assign tag[SrcPrep] = prep_tag_i;
   assign tag[SrcElem] = el_query_i.tag;
+  assign tag[SrcElemWr] = el_wr_tag_i;
 
   bv_age_arb #(
       .N   (Queriers),
