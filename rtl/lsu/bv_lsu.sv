@@ -209,6 +209,7 @@ module bv_lsu #(
   logic                                       el_rd_idx_valid;
   logic                                       el_rd_data_valid;
   logic           [                  EgW-1:0] el_rd_eg;
+  logic           [                 TagW-1:0] el_rd_tag;
   bv_sb_rd_prog_t                             el_prog;
   logic                                       el_ann_valid;
   logic           [                  EgW-1:0] el_ann_eg;
@@ -216,6 +217,9 @@ module bv_lsu #(
   logic           [            BeatBytes-1:0] el_wr_be;
   logic                                       el_xreq_valid;
   logic           [                 VpnW-1:0] el_xreq_vpn;
+  idx_t                                       el_xreq_idx;
+  logic           [                 TagW-1:0] el_xreq_tag;
+  logic                                       el_xreq_store;
   logic                                       el_xrsp_valid;
   bv_lsu_page_t                               el_xrsp;
   logic                                       el_ar_valid;
@@ -363,8 +367,9 @@ module bv_lsu #(
       .el_xreq_valid_i    (el_xreq_valid),
       .el_xreq_vpn_i      (el_xreq_vpn),
       .el_idx_i           (el_idx),
-      .el_tag_i           (el_tag),
-      .el_store_i         (el_store),
+      .el_xreq_idx_i      (el_xreq_idx),
+      .el_tag_i           (el_xreq_tag),
+      .el_store_i         (el_xreq_store),
       .xreq_ready_o       (xreq_ready),
       .xrsp_valid_o       (xrsp_valid),
       .xrsp_idx_o         (xrsp_idx),
@@ -467,6 +472,9 @@ module bv_lsu #(
       .abort_all_i    (abort_i),
       .kill_i         (kill_i),
       .wb_go_i        (el_wb_go),
+      .entries_i      (entries),
+      .valid_i        (entry_valid),
+      .head_tag_i     (head_tag_i),
       .v0_i           (v0_i),
       .q_req_o        (el_q_req),
       .query_o        (el_query),
@@ -481,6 +489,7 @@ module bv_lsu #(
       .rd_idx_valid_o (el_rd_idx_valid),
       .rd_data_valid_o(el_rd_data_valid),
       .rd_eg_o        (el_rd_eg),
+      .rd_tag_o       (el_rd_tag),
       .rd_idx_gnt_i   (vrf_rd_gnt_i[OpndVs2]),
       .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd]),
       .rd_idx_i       (vrf_rd_data_i[OpndVs2]),
@@ -494,7 +503,12 @@ module bv_lsu #(
       .xreq_valid_o   (el_xreq_valid),
       .xreq_ready_i   (xreq_ready),
       .xreq_vpn_o     (el_xreq_vpn),
-      .xrsp_valid_i   (el_xrsp_valid),
+      .xreq_idx_o     (el_xreq_idx),
+      .xreq_tag_o     (el_xreq_tag),
+      .xreq_store_o   (el_xreq_store),
+      .xrsp_valid_i   (xrsp_valid),
+      .xrsp_idx_i     (xrsp_idx),
+      .xrsp_mine_o    (el_xrsp_valid),
       .xrsp_i         (el_xrsp),
       .ar_valid_o     (el_ar_valid),
       .ar_ready_i     (mem2lsu_i.ar_ready),
@@ -528,7 +542,6 @@ module bv_lsu #(
   );
 
   assign el_abort = entries[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
-  assign el_xrsp_valid = el_busy && xrsp_valid && (xrsp_idx == el_idx);
   assign el_xrsp = '{ppn: xrsp_ppn, page_fault: xrsp_pf, access_fault: xrsp_af};
 
   // Memory requests of the burst paths and the element path never overlap
@@ -617,9 +630,9 @@ module bv_lsu #(
     vrf_rd_req_o = '0;
     vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg};
     if (el_rd_data_valid) begin
-      vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_tag, eg: el_rd_eg};
+      vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_rd_tag, eg: el_rd_eg};
     end
-    vrf_rd_req_o[OpndVs2] = '{valid: el_rd_idx_valid, tag: el_tag, eg: el_rd_eg};
+    vrf_rd_req_o[OpndVs2] = '{valid: el_rd_idx_valid, tag: el_rd_tag, eg: el_rd_eg};
   end
 
   // Scoreboard question, from a register

@@ -45,7 +45,8 @@ module bv_lsu_eagen #(
     output bv_lsu_pkg::bv_lsu_page_t  page_o,
     input  logic                      piece_ready_i,
     output logic                      done_o,         // every piece has been taken
-    output logic                      quiet_o         // no translation outstanding
+    output logic                      quiet_o,        // no translation outstanding
+    output logic                      busy_o
 );
 
   import bv_lsu_pkg::*;
@@ -295,6 +296,7 @@ module bv_lsu_eagen #(
   assign done_o        = busy_q && !setup_q && (!inst_q.masked || v0_ok_q)
                          && (seg_q >= inst_q.evl) && !fld_vld_q && !pq_valid;
   assign quiet_o = (inflight_q == '0);
+  assign busy_o = busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

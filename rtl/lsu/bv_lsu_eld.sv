@@ -55,6 +55,7 @@ module bv_lsu_eld #(
 
     // Loads in the path
     output logic                            ready_o,     // a new load may start
+    output logic                            end_o,       // the issuing load sent its last read
     output logic                            empty_o,
     output logic                            issued_o,    // no more reads, translations quiet
     output logic                            wb_busy_o,
@@ -203,7 +204,8 @@ module bv_lsu_eld #(
   assign sl_kill[1] = sl_vld_q[1] && kill_i[sl_q[1].tag];
   assign flush_all = sl_kill[head_q] || (sl_vld_q[head_q] && sl_dead_q[head_q]);
   assign new_slot = sl_vld_q[head_q] ? !head_q : head_q;
-  assign ready_o = !issuing_q && !sl_vld_q[new_slot] && !flush_all && !(sl_dead_q[!head_q] && sl_vld_q[!head_q]);
+  assign ready_o = (!issuing_q || end_now) && !sl_vld_q[new_slot] && !flush_all
+                   && !(sl_dead_q[!head_q] && sl_vld_q[!head_q]);
   assign empty_o = (sl_vld_q == '0);
   assign head_issuing = issuing_q && (iss_q == head_q);
   assign head_last = (iss_q == head_q);
@@ -225,6 +227,7 @@ module bv_lsu_eld #(
   assign err_stop = issuing_q && iss_drop;
   assign gen_stop_o = stop_now || fault_now || end_now || err_stop;
   assign issued_o = !issuing_q && gen_quiet_i;
+  assign end_o = end_now;
 
   assign ri_in = '{
           slot: iss_q,
@@ -301,12 +304,12 @@ module bv_lsu_eld #(
                    || col_final;
 
   // Register EG of a drain write: a field of a segment, or the collected EG
-  function automatic logic [EgW-1:0] drain_eg(slot_t s, logic seg_drain, logic [EgW-1:0] eg,
+  function automatic logic [EgW-1:0] drain_eg(logic seg_drain, logic [EgW-1:0] eg,
                                               logic [ElemW-1:0] seg, logic [FieldW-1:0] field);
     logic [ElemW+3:0] byte_pos;
-    byte_pos = (ElemW + 4)'(seg) << s.deew;
+    byte_pos = (ElemW + 4)'(seg) << hd.deew;
     if (seg_drain) begin
-      return s.vd_eg0 + (EgW'(field) << s.field_log) + EgW'(byte_pos >> BeatShift);
+      return hd.vd_eg0 + (EgW'(field) << hd.field_log) + EgW'(byte_pos >> BeatShift);
     end
     return eg;
   endfunction
@@ -320,7 +323,7 @@ module bv_lsu_eld #(
     byte_pos   = (ElemW + 4)'(dr_seg_q) << hd.deew;
     field_data = dr_data_q >> {(SegByteW'(dr_field_q) << hd.deew), 3'b000};
     value      = field_data[63:0];
-    wr_eg      = drain_eg(hd, dr_seg_mode_q, dr_eg_q, dr_seg_q, dr_field_q);
+    wr_eg      = drain_eg(dr_seg_mode_q, dr_eg_q, dr_seg_q, dr_field_q);
     if (dr_seg_mode_q) begin
       for (int x = 0; x < BeatBytes; x++) begin
         wr_data[x*8+:8] = value[(x&((1<<hd.deew)-1))*8+:8];
@@ -369,7 +372,7 @@ module bv_lsu_eld #(
   end
 
   assign q_req_o   = nx_vld && !flush_all && !(nx_same && permitted);
-  assign q_eg_o    = drain_eg(hd, nx_seg_mode, nx_eg, nx_seg, nx_field);
+  assign q_eg_o    = drain_eg(nx_seg_mode, nx_eg, nx_seg, nx_field);
   assign pop       = take || (wb_go_i && ri_valid_h && r_valid_i && drop_q);
   assign r_ready_o = pop;
 
@@ -457,7 +460,7 @@ module bv_lsu_eld #(
         sl_q[iss_q].stop_seg <= piece_i.seg;
         sl_q[iss_q].cause    <= fault_cause(1'b0, page_i.page_fault);
         sl_q[iss_q].tval     <= piece_i.va;
-      end else if (end_now) begin
+      end else if (end_now && !start_i) begin
         issuing_q <= 1'b0;
       end
 

@@ -2,9 +2,11 @@
 // a store runs address generation twice, first as a probe pass that only translates and then as
 // the access pass that writes the segments below the first fault, with the probe's translations
 // when they all fit. Once a load has sent its last read the engine takes the next access, while
-// the load path still writes the older load's beats. The load path's register writes ask the
-// scoreboard a cycle ahead on their own question, and the store data, v0 and index reads share
-// the other.
+// the load path still writes the older load's beats. There are two address generators, and while
+// a load sends its reads the other one walks and translates the next queue entry if that is an
+// element-path load, which then takes over the load path in the cycle the older load ends. The
+// load path's register writes ask the scoreboard a cycle ahead on their own question, and the
+// store data, v0 and index reads share the other.
 module bv_lsu_elem #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -18,6 +20,11 @@ module bv_lsu_elem #(
     input logic abort_all_i,  // translations are dropped
     input logic [Cfg.Window-1:0] kill_i,  // tags flushed this cycle
     input logic wb_go_i,  // older loads have the beats of theirs
+
+    // Queue entries, for the load behind the one in work
+    input bv_lsu_pkg::bv_lsu_entry_t [Cfg.PtqDepth-1:0] entries_i,
+    input logic [Cfg.PtqDepth-1:0] valid_i,
+    input logic [bv_pkg::UopTagW-1:0] head_tag_i,
 
     input logic [Cfg.Vlen-1:0] v0_i,
 
@@ -37,6 +44,7 @@ module bv_lsu_elem #(
     output logic                                           rd_idx_valid_o,
     output logic                                           rd_data_valid_o,
     output logic                   [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
+    output logic                   [  bv_pkg::UopTagW-1:0] rd_tag_o,
     input  logic                                           rd_idx_gnt_i,
     input  logic                                           rd_data_gnt_i,
     input  logic                   [bv_pkg::dlen(Cfg)-1:0] rd_idx_i,
@@ -50,12 +58,17 @@ module bv_lsu_elem #(
     output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
 
-    // Translation
-    output logic                                            xreq_valid_o,
-    input  logic                                            xreq_ready_i,
-    output logic                     [bv_lsu_pkg::VpnW-1:0] xreq_vpn_o,
-    input  logic                                            xrsp_valid_i,
-    input  bv_lsu_pkg::bv_lsu_page_t                        xrsp_i,
+    // Translation, and the responses for the entries of the generators
+    output logic                                                xreq_valid_o,
+    input  logic                                                xreq_ready_i,
+    output logic                     [    bv_lsu_pkg::VpnW-1:0] xreq_vpn_o,
+    output logic                     [$clog2(Cfg.PtqDepth)-1:0] xreq_idx_o,
+    output logic                     [     bv_pkg::UopTagW-1:0] xreq_tag_o,
+    output logic                                                xreq_store_o,
+    input  logic                                                xrsp_valid_i,
+    input  logic                     [$clog2(Cfg.PtqDepth)-1:0] xrsp_idx_i,
+    output logic                                                xrsp_mine_o,
+    input  bv_lsu_pkg::bv_lsu_page_t                            xrsp_i,
 
     // Memory interface
     output logic                           ar_valid_o,
@@ -116,20 +129,63 @@ module bv_lsu_elem #(
   logic          [        5:0] pcause_q;
   logic          [       63:0] ptval_q;
 
-  // Address generation
+  // Address generation of the access in work
   logic                        ag_start;
   bv_lsu_einst_t               ag_inst;
   logic                        ag_stop;
-  logic                        ag_q_req;
-  logic                        ag_q_v0;
-  logic          [    EgW-1:0] ag_q_eg;
-  logic                        ag_rd_valid;
   logic                        piece_valid;
   bv_lsu_piece_t               piece;
   bv_lsu_page_t                page;
   logic                        piece_ready;
   logic                        gen_done;
   logic                        gen_quiet;
+
+  // The two generators, of which cur_q serves the access in work
+  logic                        cur_q;
+  logic          [        1:0] g_start;
+  bv_lsu_einst_t               g_inst                                                  [2];
+  logic          [        1:0] g_keep;
+  logic          [        1:0] g_reuse;
+  logic          [        1:0] g_stop;
+  logic          [        1:0] g_kill;
+  logic          [        1:0] g_q_req;
+  logic          [        1:0] g_q_v0;
+  logic          [    EgW-1:0] g_q_eg                                                  [2];
+  logic          [        1:0] g_q_gnt;
+  logic          [        1:0] g_rd_valid;
+  logic          [        1:0] g_xreq_valid;
+  logic          [        1:0] g_xreq_ready;
+  logic          [   VpnW-1:0] g_xreq_vpn                                              [2];
+  logic          [        1:0] g_xrsp_valid;
+  logic          [        1:0] g_piece_valid;
+  bv_lsu_piece_t               g_piece                                                 [2];
+  bv_lsu_page_t                g_page                                                  [2];
+  logic          [        1:0] g_piece_ready;
+  logic          [        1:0] g_done;
+  logic          [        1:0] g_quiet;
+  logic          [        1:0] g_busy;
+  logic          [        1:0] g_own;
+  logic          [   IdxW-1:0] g_idx_q                                                 [2];
+  logic          [UopTagW-1:0] g_tag_q                                                 [2];
+  logic          [        1:0] g_store_q;
+  logic          [        1:0] g_masked_q;
+  logic                        ag_sel;  // generator whose read question goes out
+  logic                        xl_sel;  // generator whose translation request goes out
+
+  // Next load, walked and translated ahead by the other generator
+  logic                        la_q;
+  logic          [   IdxW-1:0] la_idx_q;
+  bv_lsu_einst_t               la_inst_q;
+  logic          [   IdxW-1:0] next_idx;
+  bv_lsu_entry_t               next_e;
+  logic                        next_ok;
+  logic                        la_start;
+  logic                        la_kill;
+  logic                        la_ready;
+  logic                        la_aborting;
+  logic                        la_go;
+  logic                        promote;
+  logic                        ld_end;
 
   // Load path
   logic                        ld_start;
@@ -169,7 +225,6 @@ module bv_lsu_elem #(
 
   // Read question selection
   logic                        gnt_st;
-  logic                        gnt_ag;
   logic                        kill;
 
   assign kill = (state_q != StIdle) && kill_i[inst_q.tag];
@@ -183,45 +238,122 @@ module bv_lsu_elem #(
   end
 
   assign ag_start = (start_i && (state_q == StIdle)) || (state_q == StAccessStart);
-  assign ld_start = start_i && !inst_i.store;
+  assign ld_start = (start_i && !inst_i.store) || promote;
   assign st_start = (start_i && inst_i.store) || (state_q == StAccessStart);
   assign st_probe = (state_q == StIdle);
   assign ag_stop = (state_q == StLoad) ? ld_stop : st_stop;
   assign piece_ready = (state_q == StLoad) ? ld_piece_ready : st_piece_ready;
 
-  bv_lsu_eagen #(
-      .Cfg(Cfg)
-  ) u_eagen (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (ag_start),
-      .inst_i       (ag_inst),
-      .keep_i       (st_start && st_probe),
-      .reuse_i      (state_q == StAccessStart),
-      .stop_i       (ag_stop),
-      .abort_i      (abort_all_i),
-      .kill_i       (kill),
-      .v0_i         (v0_i),
-      .q_req_o      (ag_q_req),
-      .q_v0_only_o  (ag_q_v0),
-      .q_eg_o       (ag_q_eg),
-      .q_gnt_i      (gnt_ag),
-      .sb_ok_i      (q_ok_i),
-      .rd_valid_o   (ag_rd_valid),
-      .rd_gnt_i     (rd_idx_gnt_i),
-      .rd_data_i    (rd_idx_i),
-      .xreq_valid_o (xreq_valid_o),
-      .xreq_ready_i (xreq_ready_i),
-      .xreq_vpn_o   (xreq_vpn_o),
-      .xrsp_valid_i (xrsp_valid_i),
-      .xrsp_i       (xrsp_i),
-      .piece_valid_o(piece_valid),
-      .piece_o      (piece),
-      .page_o       (page),
-      .piece_ready_i(piece_ready),
-      .done_o       (gen_done),
-      .quiet_o      (gen_quiet)
-  );
+  // Next load in the queue: an element-path load younger than the one in work, not yet begun
+  assign next_idx = idx_q + 1'b1;
+  assign next_e = entries_i[next_idx];
+  assign next_ok = valid_i[next_idx] && !kill_i[next_e.tag] && next_e.elem && !next_e.store
+                   && !next_e.empty && !next_e.issued && !next_e.finished && !next_e.aborting
+                   && (UopTagW'(next_e.tag - head_tag_i) > UopTagW'(inst_q.tag - head_tag_i));
+  assign la_start = (state_q == StLoad) && !kill && !la_q && !g_busy[!cur_q] && g_quiet[!cur_q]
+                    && next_ok && !abort_all_i;
+
+  // It takes over once the load in work has sent its last read and reported that, and once it
+  // may read or must stop. While an abort is on, a load that is not the aborted one waits for
+  // its kill.
+  assign la_kill = la_q && kill_i[la_inst_q.tag];
+  assign la_ready = entries_i[la_idx_q].ready;
+  assign la_aborting = entries_i[la_idx_q].aborting;
+  assign la_go = la_q && !la_kill && (la_aborting || (la_ready && !abort_all_i));
+  assign promote = la_go && ld_ready && (((state_q == StLoad) && issued_o) || (state_q == StIdle));
+
+  // Generators
+  always_comb begin
+    g_start              = '0;
+    g_inst[0]            = ag_inst;
+    g_inst[1]            = ag_inst;
+    g_keep               = '0;
+    g_reuse              = '0;
+    g_stop               = '0;
+    g_kill               = '0;
+    g_piece_ready        = '0;
+    g_start[cur_q]       = ag_start;
+    g_keep[cur_q]        = st_start && st_probe;
+    g_reuse[cur_q]       = (state_q == StAccessStart);
+    g_stop[cur_q]        = ag_stop;
+    g_kill[cur_q]        = kill;
+    g_piece_ready[cur_q] = piece_ready;
+    g_start[!cur_q]      = la_start;
+    g_inst[!cur_q]       = make_einst(next_e);
+    g_kill[!cur_q]       = la_kill;
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_gen
+    bv_lsu_eagen #(
+        .Cfg(Cfg)
+    ) u_eagen (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (g_start[c]),
+        .inst_i       (g_inst[c]),
+        .keep_i       (g_keep[c]),
+        .reuse_i      (g_reuse[c]),
+        .stop_i       (g_stop[c]),
+        .abort_i      (abort_all_i),
+        .kill_i       (g_kill[c]),
+        .v0_i         (v0_i),
+        .q_req_o      (g_q_req[c]),
+        .q_v0_only_o  (g_q_v0[c]),
+        .q_eg_o       (g_q_eg[c]),
+        .q_gnt_i      (g_q_gnt[c]),
+        .sb_ok_i      (q_ok_i),
+        .rd_valid_o   (g_rd_valid[c]),
+        .rd_gnt_i     (rd_idx_gnt_i),
+        .rd_data_i    (rd_idx_i),
+        .xreq_valid_o (g_xreq_valid[c]),
+        .xreq_ready_i (g_xreq_ready[c]),
+        .xreq_vpn_o   (g_xreq_vpn[c]),
+        .xrsp_valid_i (g_xrsp_valid[c]),
+        .xrsp_i       (xrsp_i),
+        .piece_valid_o(g_piece_valid[c]),
+        .piece_o      (g_piece[c]),
+        .page_o       (g_page[c]),
+        .piece_ready_i(g_piece_ready[c]),
+        .done_o       (g_done[c]),
+        .quiet_o      (g_quiet[c]),
+        .busy_o       (g_busy[c])
+    );
+
+    // A generator owns its entry's translation responses until it has stopped and is quiet
+    assign g_own[c] = g_busy[c] || !g_quiet[c];
+    assign g_xrsp_valid[c] = xrsp_valid_i && g_own[c] && (g_idx_q[c] == xrsp_idx_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        g_idx_q[c]    <= '0;
+        g_tag_q[c]    <= '0;
+        g_store_q[c]  <= 1'b0;
+        g_masked_q[c] <= 1'b0;
+      end else if (g_start[c]) begin
+        g_idx_q[c]    <= (c == int'(cur_q)) ? (start_i ? start_idx_i : idx_q) : next_idx;
+        g_tag_q[c]    <= g_inst[c].tag;
+        g_store_q[c]  <= g_inst[c].store;
+        g_masked_q[c] <= g_inst[c].masked;
+      end
+    end
+  end
+
+  assign piece_valid = g_piece_valid[cur_q];
+  assign piece = g_piece[cur_q];
+  assign page = g_page[cur_q];
+  assign gen_done = g_done[cur_q];
+  assign gen_quiet = g_quiet[cur_q];
+  assign xrsp_mine_o = xrsp_valid_i && (g_xrsp_valid != '0);
+
+  // Translation requests, the access in work first
+  assign xl_sel = g_xreq_valid[cur_q] ? cur_q : !cur_q;
+  assign g_xreq_ready[cur_q] = xreq_ready_i;
+  assign g_xreq_ready[!cur_q] = xreq_ready_i && !g_xreq_valid[cur_q];
+  assign xreq_valid_o = (g_xreq_valid != '0);
+  assign xreq_vpn_o = g_xreq_vpn[xl_sel];
+  assign xreq_idx_o = g_idx_q[xl_sel];
+  assign xreq_tag_o = g_tag_q[xl_sel];
+  assign xreq_store_o = g_store_q[xl_sel];
 
   bv_lsu_eld #(
       .Cfg(Cfg)
@@ -229,8 +361,8 @@ module bv_lsu_elem #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (ld_start),
-      .start_idx_i   (start_idx_i),
-      .inst_i        (inst_i),
+      .start_idx_i   (promote ? la_idx_q : start_idx_i),
+      .inst_i        (promote ? la_inst_q : inst_i),
       .abort_i       (abort_i && (state_q == StLoad)),
       .kill_i        (kill_i),
       .piece_valid_i (piece_valid && (state_q == StLoad)),
@@ -258,6 +390,7 @@ module bv_lsu_elem #(
       .wr_data_o     (wr_data_o),
       .wr_be_o       (wr_be_o),
       .ready_o       (ld_ready),
+      .end_o         (ld_end),
       .empty_o       (ld_empty),
       .issued_o      (ld_issued),
       .wb_busy_o     (ld_wb_busy),
@@ -318,8 +451,10 @@ module bv_lsu_elem #(
   assign wr_q_eg_o     = ld_q_eg;
   assign wr_q_masked_o = ld_wb_masked;
   assign gnt_st        = q_gnt_i && st_q_req;
-  assign gnt_ag        = q_gnt_i && !st_q_req && ag_q_req;
-  assign q_req_o       = st_q_req || ag_q_req;
+  assign ag_sel        = g_q_req[cur_q] ? cur_q : !cur_q;
+  assign g_q_gnt[0]    = q_gnt_i && !st_q_req && g_q_req[0] && (ag_sel == 1'b0);
+  assign g_q_gnt[1]    = q_gnt_i && !st_q_req && g_q_req[1] && (ag_sel == 1'b1);
+  assign q_req_o       = st_q_req || (g_q_req != '0);
 
   always_comb begin
     query_o       = '0;
@@ -328,26 +463,29 @@ module bv_lsu_elem #(
     if (st_q_req) begin
       query_o.rd_use   = {inst_q.masked, 3'b100};
       query_o.eg_vd_rd = st_q_eg;
-    end else if (ag_q_v0) begin
+    end else if (g_q_v0[ag_sel]) begin
+      query_o.tag    = g_tag_q[ag_sel];
       query_o.rd_use = 4'b1000;
     end else begin
-      query_o.rd_use = {inst_q.masked, 3'b010};
-      query_o.eg_vs2 = ag_q_eg;
+      query_o.tag    = g_tag_q[ag_sel];
+      query_o.rd_use = {g_masked_q[ag_sel], 3'b010};
+      query_o.eg_vs2 = g_q_eg[ag_sel];
     end
   end
 
-  assign rd_idx_valid_o  = ag_rd_valid;
+  assign rd_idx_valid_o  = (g_rd_valid != '0);
   assign rd_data_valid_o = st_rd_valid;
-  assign rd_eg_o         = st_rd_valid ? st_q_eg : ag_q_eg;
+  assign rd_eg_o         = st_rd_valid ? st_q_eg : g_q_eg[ag_sel];
+  assign rd_tag_o        = st_rd_valid ? inst_q.tag : g_tag_q[ag_sel];
 
   // Read progress of ordered reads; segment stores release their source at the end
   always_comb begin
     rd_prog_o = '0;
-    if (ag_rd_valid && rd_idx_gnt_i) begin
+    if ((g_rd_valid != '0) && rd_idx_gnt_i) begin
       rd_prog_o.valid   = 1'b1;
-      rd_prog_o.tag     = inst_q.tag;
+      rd_prog_o.tag     = g_tag_q[ag_sel];
       rd_prog_o.opnd    = OpndVs2;
-      rd_prog_o.next_eg = ag_q_eg + 1'b1;
+      rd_prog_o.next_eg = g_q_eg[ag_sel] + 1'b1;
     end else if (st_rd_valid && rd_data_gnt_i && st_rd_prog) begin
       rd_prog_o.valid   = 1'b1;
       rd_prog_o.tag     = inst_q.tag;
@@ -368,6 +506,10 @@ module bv_lsu_elem #(
       ptval_q  <= '0;
     end else if (kill) begin
       state_q <= StIdle;
+    end else if (promote) begin
+      state_q <= StLoad;
+      inst_q  <= la_inst_q;
+      idx_q   <= la_idx_q;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -400,6 +542,27 @@ module bv_lsu_elem #(
         end
         default: state_q <= StIdle;
       endcase
+    end
+  end
+
+  // Look-ahead generator. A kill of the access in work also takes every younger one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q     <= 1'b0;
+      la_q      <= 1'b0;
+      la_idx_q  <= '0;
+      la_inst_q <= '0;
+    end else begin
+      if (promote) begin
+        cur_q <= !cur_q;
+      end
+      if (kill || la_kill || promote) begin
+        la_q <= 1'b0;
+      end else if (la_start) begin
+        la_q      <= 1'b1;
+        la_idx_q  <= next_idx;
+        la_inst_q <= make_einst(next_e);
+      end
     end
   end
 
@@ -446,16 +609,18 @@ module bv_lsu_elem #(
   end
 
   // The issued report waits a cycle when an older load finishes, because both share the queue's
-  // index port
-  assign ready_o   = (state_q == StIdle) && ld_ready;
-  assign busy_o    = (state_q != StIdle);
-  assign idx_o     = idx_q;
-  assign tag_o     = inst_q.tag;
-  assign store_o   = inst_q.store && !ld_fin;
-  assign issued_o  = (state_q == StLoad) && ld_issued && !ld_fin && !kill;
+  // index port. It goes out in the cycle the load ends when its translations are quiet, so the
+  // next load can take over then. A load waiting in the look-ahead generator is the access in
+  // work for the pointers of the queue.
+  assign ready_o = (state_q == StIdle) && !la_q && ld_ready;
+  assign busy_o = (state_q != StIdle) || la_q;
+  assign idx_o = ((state_q == StIdle) && la_q) ? la_idx_q : idx_q;
+  assign tag_o = ((state_q == StIdle) && la_q) ? la_inst_q.tag : inst_q.tag;
+  assign store_o = inst_q.store && !ld_fin;
+  assign issued_o = (state_q == StLoad) && (ld_issued || (ld_end && gen_quiet)) && !ld_fin && !kill;
   assign wb_busy_o = ld_wb_busy;
-  assign wb_idx_o  = ld_wb_idx;
-  assign wb_tag_o  = ld_wb_tag;
+  assign wb_idx_o = ld_wb_idx;
+  assign wb_tag_o = ld_wb_tag;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
@@ -466,6 +631,15 @@ module bv_lsu_elem #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && inst_i.store |-> ld_empty);
   a_one_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(issued_o && fin_o));
+  a_look_ahead_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) la_q |-> !la_inst_q.store);
+  a_look_ahead_behind_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    la_q |-> (state_q == StIdle) || (state_q == StLoad));
+  a_promote_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) promote |-> gen_quiet);
+  a_look_ahead_no_piece_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !g_piece_ready[!cur_q]);
   a_one_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_q_req && st_q_req));
   a_no_store_data_in_load :
