@@ -179,12 +179,28 @@ module bv_lsu_elem #(
   logic          [   IdxW-1:0] next_idx;
   bv_lsu_entry_t               next_e;
   logic                        next_ok;
+  logic                        next_fits;
   logic                        la_start;
   logic                        la_kill;
   logic                        la_ready;
   logic                        la_aborting;
   logic                        la_go;
   logic                        promote;
+
+  // Probe pass of a store walked ahead, and its result
+  logic                        la_probing_q;
+  logic                        la_pfault_q;
+  logic          [  ElemW-1:0] la_pseg_q;
+  logic          [        5:0] la_pcause_q;
+  logic          [       63:0] la_ptval_q;
+  logic                        la_fault;
+  logic                        la_take;
+  logic                        la_fault_now;
+  logic                        la_end_now;
+  logic                        la_stop;
+  logic                        la_probed;
+  logic                        la_gone;
+  logic                        adopt;
   logic                        ld_end;
 
   // Load path
@@ -237,50 +253,71 @@ module bv_lsu_elem #(
     end
   end
 
-  assign ag_start = (start_i && (state_q == StIdle)) || (state_q == StAccessStart);
+  assign ag_start = (start_i && (state_q == StIdle) && !adopt) || (state_q == StAccessStart);
   assign ld_start = (start_i && !inst_i.store) || promote;
-  assign st_start = (start_i && inst_i.store) || (state_q == StAccessStart);
+  assign st_start = (start_i && inst_i.store && !adopt) || (state_q == StAccessStart);
   assign st_probe = (state_q == StIdle);
   assign ag_stop = (state_q == StLoad) ? ld_stop : st_stop;
   assign piece_ready = (state_q == StLoad) ? ld_piece_ready : st_piece_ready;
 
-  // Next load in the queue: an element-path load younger than the one in work, not yet begun
+  // Next entry in the queue: an element-path access younger than the one in work, not yet
+  // begun. A load is walked ahead of a load that sends its reads, and the probe pass of a store
+  // runs while the access pass of the store before it writes.
   assign next_idx = idx_q + 1'b1;
   assign next_e = entries_i[next_idx];
-  assign next_ok = valid_i[next_idx] && !kill_i[next_e.tag] && next_e.elem && !next_e.store
-                   && !next_e.empty && !next_e.issued && !next_e.finished && !next_e.aborting
+  assign next_ok = valid_i[next_idx] && !kill_i[next_e.tag] && next_e.elem && !next_e.empty
+                   && !next_e.issued && !next_e.finished && !next_e.aborting
                    && (UopTagW'(next_e.tag - head_tag_i) > UopTagW'(inst_q.tag - head_tag_i));
-  assign la_start = (state_q == StLoad) && !kill && !la_q && !g_busy[!cur_q] && g_quiet[!cur_q]
-                    && next_ok && !abort_all_i;
+  assign next_fits = ((state_q == StLoad) && !next_e.store)
+                     || ((state_q == StAccess) && next_e.store);
+  assign la_start = !kill && !la_q && !g_busy[!cur_q] && g_quiet[!cur_q] && next_ok && next_fits
+                    && !abort_all_i;
 
-  // It takes over once the load in work has sent its last read and reported that, and once it
-  // may read or must stop. While an abort is on, a load that is not the aborted one waits for
-  // its kill.
+  // A load takes over once the load in work has sent its last read and reported that, and once
+  // it may read or must stop. While an abort is on, a load that is not the aborted one waits
+  // for its kill.
   assign la_kill = la_q && kill_i[la_inst_q.tag];
   assign la_ready = entries_i[la_idx_q].ready;
   assign la_aborting = entries_i[la_idx_q].aborting;
-  assign la_go = la_q && !la_kill && (la_aborting || (la_ready && !abort_all_i));
+  assign la_go = la_q && !la_inst_q.store && !la_kill
+                 && (la_aborting || (la_ready && !abort_all_i));
   assign promote = la_go && ld_ready && (((state_q == StLoad) && issued_o) || (state_q == StIdle));
+
+  // The probe pass of a store takes every piece up to the first fault. An abort of the store
+  // stops it, and the store sequencer then ends the store without the engine. Once the probe is
+  // over the store sequencer starts the store as usual, and the engine goes straight to the
+  // access pass with the translations kept by the probe.
+  assign la_fault = g_page[!cur_q].page_fault || g_page[!cur_q].access_fault;
+  assign la_stop = la_probing_q && la_aborting;
+  assign la_take = la_probing_q && !la_stop && g_piece_valid[!cur_q] && !la_fault;
+  assign la_fault_now = la_probing_q && !la_stop && g_piece_valid[!cur_q] && la_fault;
+  assign la_end_now = la_probing_q && !la_stop && g_done[!cur_q] && !g_piece_valid[!cur_q];
+  assign la_probed = la_q && la_inst_q.store && !la_probing_q && !g_busy[!cur_q] && g_quiet[!cur_q];
+  assign la_gone = la_q && (entries_i[la_idx_q].finished || entries_i[la_idx_q].issued);
+  assign adopt = start_i && la_probed && (start_idx_i == la_idx_q);
 
   // Generators
   always_comb begin
-    g_start              = '0;
-    g_inst[0]            = ag_inst;
-    g_inst[1]            = ag_inst;
-    g_keep               = '0;
-    g_reuse              = '0;
-    g_stop               = '0;
-    g_kill               = '0;
-    g_piece_ready        = '0;
-    g_start[cur_q]       = ag_start;
-    g_keep[cur_q]        = st_start && st_probe;
-    g_reuse[cur_q]       = (state_q == StAccessStart);
-    g_stop[cur_q]        = ag_stop;
-    g_kill[cur_q]        = kill;
-    g_piece_ready[cur_q] = piece_ready;
-    g_start[!cur_q]      = la_start;
-    g_inst[!cur_q]       = make_einst(next_e);
-    g_kill[!cur_q]       = la_kill;
+    g_start               = '0;
+    g_inst[0]             = ag_inst;
+    g_inst[1]             = ag_inst;
+    g_keep                = '0;
+    g_reuse               = '0;
+    g_stop                = '0;
+    g_kill                = '0;
+    g_piece_ready         = '0;
+    g_start[cur_q]        = ag_start;
+    g_keep[cur_q]         = st_start && st_probe;
+    g_reuse[cur_q]        = (state_q == StAccessStart);
+    g_stop[cur_q]         = ag_stop;
+    g_kill[cur_q]         = kill;
+    g_piece_ready[cur_q]  = piece_ready;
+    g_start[!cur_q]       = la_start;
+    g_inst[!cur_q]        = make_einst(next_e);
+    g_keep[!cur_q]        = next_e.store;
+    g_kill[!cur_q]        = la_kill;
+    g_stop[!cur_q]        = la_stop || la_fault_now || la_end_now;
+    g_piece_ready[!cur_q] = la_take;
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_gen
@@ -510,6 +547,14 @@ module bv_lsu_elem #(
       state_q <= StLoad;
       inst_q  <= la_inst_q;
       idx_q   <= la_idx_q;
+    end else if (adopt) begin
+      state_q  <= StAccessStart;
+      inst_q   <= inst_i;
+      idx_q    <= start_idx_i;
+      pfault_q <= la_pfault_q;
+      pseg_q   <= la_pseg_q;
+      pcause_q <= la_pcause_q;
+      ptval_q  <= la_ptval_q;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -548,20 +593,38 @@ module bv_lsu_elem #(
   // Look-ahead generator. A kill of the access in work also takes every younger one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q     <= 1'b0;
-      la_q      <= 1'b0;
-      la_idx_q  <= '0;
-      la_inst_q <= '0;
+      cur_q        <= 1'b0;
+      la_q         <= 1'b0;
+      la_idx_q     <= '0;
+      la_inst_q    <= '0;
+      la_probing_q <= 1'b0;
+      la_pfault_q  <= 1'b0;
+      la_pseg_q    <= '0;
+      la_pcause_q  <= '0;
+      la_ptval_q   <= '0;
     end else begin
-      if (promote) begin
+      if (promote || adopt) begin
         cur_q <= !cur_q;
       end
-      if (kill || la_kill || promote) begin
-        la_q <= 1'b0;
+      if (kill || la_kill || promote || start_i || (la_gone && !la_probing_q)) begin
+        la_q         <= 1'b0;
+        la_probing_q <= 1'b0;
       end else if (la_start) begin
-        la_q      <= 1'b1;
-        la_idx_q  <= next_idx;
-        la_inst_q <= make_einst(next_e);
+        la_q         <= 1'b1;
+        la_idx_q     <= next_idx;
+        la_inst_q    <= make_einst(next_e);
+        la_probing_q <= next_e.store;
+        la_pfault_q  <= 1'b0;
+      end else begin
+        if (la_stop || la_fault_now || la_end_now) begin
+          la_probing_q <= 1'b0;
+        end
+        if (la_fault_now) begin
+          la_pfault_q <= 1'b1;
+          la_pseg_q   <= g_piece[!cur_q].seg;
+          la_pcause_q <= fault_cause(1'b1, g_page[!cur_q].page_fault);
+          la_ptval_q  <= g_piece[!cur_q].va;
+        end
       end
     end
   end
@@ -612,8 +675,8 @@ module bv_lsu_elem #(
   // index port. It goes out in the cycle the load ends when its translations are quiet, so the
   // next load can take over then. A load waiting in the look-ahead generator is the access in
   // work for the pointers of the queue.
-  assign ready_o = (state_q == StIdle) && !la_q && ld_ready;
-  assign busy_o = (state_q != StIdle) || la_q;
+  assign ready_o = (state_q == StIdle) && ld_ready && (!la_q || la_probed);
+  assign busy_o = (state_q != StIdle) || (la_q && !la_probed);
   assign idx_o = ((state_q == StIdle) && la_q) ? la_idx_q : idx_q;
   assign tag_o = ((state_q == StIdle) && la_q) ? la_inst_q.tag : inst_q.tag;
   assign store_o = inst_q.store && !ld_fin;
@@ -632,14 +695,22 @@ module bv_lsu_elem #(
   a_one_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(issued_o && fin_o));
   a_look_ahead_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) la_q |-> !la_inst_q.store);
-  a_look_ahead_behind_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    la_q |-> (state_q == StIdle) || (state_q == StLoad));
+    la_q && !la_inst_q.store |-> (state_q == StIdle) || (state_q == StLoad));
+  a_look_ahead_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    la_q && la_inst_q.store |-> (state_q == StIdle) || (state_q == StAccess));
+  a_adopt_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    adopt |-> inst_i.store && (inst_i.tag == la_inst_q.tag));
+  a_start_is_look_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i && la_probed |-> start_idx_i == la_idx_q);
   a_promote_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) promote |-> gen_quiet);
   a_look_ahead_no_piece_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !g_piece_ready[!cur_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    la_q && !la_inst_q.store |-> !g_piece_ready[!cur_q]);
   a_one_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_q_req && st_q_req));
   a_no_store_data_in_load :

@@ -263,6 +263,12 @@ module tb_lsu #(
   int unsigned gap_max;
   time t_first_ar;
   time t_last_ar;
+  bit aw_gap_on;  // measure the AW gaps between element-path stores
+  bit aw_gap_seen;
+  int unsigned aw_gap_run;
+  int unsigned aw_gap_max;
+  int unsigned ahead_loads;  // element-path loads taken over from the look-ahead generator
+  int unsigned ahead_stores;  // element-path stores started with a look-ahead probe
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -1413,6 +1419,21 @@ module tb_lsu #(
     end
   end
 
+  // Idle cycles of the AW request between element-path stores, and accesses begun ahead
+  always @(posedge clk) begin
+    if (rst_n && aw_gap_on) begin
+      if (lsu2mem.aw_valid && mem2lsu.aw_ready) begin
+        if (aw_gap_seen && aw_gap_run > aw_gap_max) aw_gap_max = aw_gap_run;
+        aw_gap_seen = 1'b1;
+        aw_gap_run  = 0;
+      end else if (aw_gap_seen) begin
+        aw_gap_run++;
+      end
+    end
+    if (rst_n && u_lsu.u_elem.promote) ahead_loads++;
+    if (rst_n && u_lsu.u_elem.adopt) ahead_stores++;
+  end
+
   // Run one program
   task automatic run_program(int n, bit perf);
     if (ElemPath && page_walk) begin
@@ -1804,15 +1825,17 @@ module tb_lsu #(
 
 `ifndef BV_TB_STREAM_ONLY
     // Element-path load streams: eight strided loads with a 40-byte stride, then eight indexed
-    // loads with 64-bit offsets 40 bytes apart, all on one page, SEW 32 and LMUL 4. The rate is
-    // single-beat reads per cycle from the first AR to the last, at a read latency of 8 cycles
-    // and then of 30, where 16 reads outstanding allow about half a read per cycle.
+    // loads with 64-bit offsets 40 bytes apart, all on one page, SEW 32 and LMUL 4, and eight
+    // vlseg3e16.v of 64 segments. The rate is single-beat reads per cycle from the first AR to
+    // the last, at a read latency of 8 cycles and then of 30, where 16 reads outstanding allow
+    // about half a read per cycle. Every load must follow the one before it with at most two AR
+    // cycles idle while a read ID is free.
     if (ElemPath) begin
       p_axi_ready = 100;
       fault_map.delete();
       err_beats.delete();
-      for (int k = 0; k < 4; k++) begin
-        mem_lat_min = (k < 2) ? 8 : 30;
+      for (int k = 0; k < 5; k++) begin
+        mem_lat_min = (k < 2 || k == 4) ? 8 : 30;
         prog.delete();
         aborted_once.delete();
         for (int e = 24 * EgsPerReg; e < 32 * EgsPerReg; e++) begin
@@ -1834,6 +1857,14 @@ module tb_lsu #(
           in.stride = 40;
           in.base   = Region + 64'h1000;
           in.st_cnt = scalar_stores;
+          if (k == 4) begin
+            in.mop  = MopUnit;
+            in.nf   = 2;
+            in.sew  = 1;
+            in.lmul = 1;
+            in.eew  = 1;
+            in.vl   = 64;
+          end
           prog.push_back(in);
         end
         next_disp   = 0;
@@ -1848,8 +1879,51 @@ module tb_lsu #(
         compare_state("element-path streams");
         t0 = (t_last_ar - t_first_ar) / 10 + 1;
         $display("streaming %s loads at a %0d-cycle latency: %0d reads in %0d cycles, %0.2f reads per cycle, largest AR gap between loads %0d cycles",
-                 (k % 2 == 0) ? "strided" : "indexed", mem_lat_min, ar_beats, t0,
-                 real'(ar_beats) / real'(t0), gap_max);
+                 (k == 4) ? "segment" : ((k % 2 == 0) ? "strided" : "indexed"), mem_lat_min,
+                 ar_beats, t0, real'(ar_beats) / real'(t0), gap_max);
+        check(gap_max <= 2, $sformatf(
+              "stimulus eight element-path loads in a row (stream %0d) at a %0d-cycle latency, expected at most 2 idle AR cycles with a read ID free between loads, seen %0d",
+              k, mem_lat_min, gap_max));
+      end
+    end
+
+    // Element-path store streams: four vsse32.v and four vsoxei32.v of 64 elements on one page.
+    // The probe pass of each store runs while the store before it writes, so the AW port idles
+    // far less than the 64 cycles of a probe pass between two stores.
+    if (ElemPath) begin
+      p_axi_ready = 100;
+      mem_lat_min = 8;
+      for (int k = 0; k < 2; k++) begin
+        prog.delete();
+        aborted_once.delete();
+        for (int i = 0; i < 4; i++) begin
+          insn_t in;
+          in        = plain_insn(1'b1, i);
+          in.mop    = (k == 0) ? MopStrided : MopIdxOrd;
+          in.sew    = 2;
+          in.lmul   = 2;
+          in.eew    = (k == 0) ? 2 : 3;
+          in.vl     = 4 * VlenBytes / 4;
+          in.vd     = 8 + 8 * (i % 2);
+          in.vs2    = 24;
+          in.stride = 40;
+          in.base   = Region + 64'h1000 * (i % 2);
+          in.st_cnt = scalar_stores;
+          prog.push_back(in);
+        end
+        next_disp   = 0;
+        next_vstart = -1;
+        aw_gap_seen = 1'b0;
+        aw_gap_max  = 0;
+        aw_gap_on   = 1'b1;
+        wait_program();
+        aw_gap_on = 1'b0;
+        compare_state("element-path store streams");
+        $display("streaming %s stores: largest AW gap between stores %0d cycles",
+                 (k == 0) ? "strided" : "indexed", aw_gap_max);
+        check(aw_gap_max < VlenBytes, $sformatf(
+              "stimulus four element-path stores of %0d elements in a row (stream %0d), expected the AW port to idle less than a probe pass between them, seen %0d cycles",
+              VlenBytes, k, aw_gap_max));
       end
     end
 
@@ -1889,6 +1963,10 @@ module tb_lsu #(
     $display("bus errors injected %0d, reported %0d, loads issued past an older store %0d",
              injected_errors, reported_errors, cov_pass);
     $display("stale translation responses %0d", stale_rsps);
+    $display("element-path loads taken over from the look-ahead %0d, stores probed ahead %0d",
+             ahead_loads, ahead_stores);
+    check(!ElemPath || (ahead_loads > 0 && ahead_stores > 0),
+          "element-path accesses begun in the look-ahead generator");
     $display("load read errors answered precise %0d, imprecise %0d", precise_errors,
              imprecise_errors);
     check(reported_errors > 0 && reported_errors <= injected_errors, "bus error reports");
