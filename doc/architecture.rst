@@ -447,10 +447,15 @@ querier's question for the next cycle. The writeback engine and the store sequen
 question themselves: the first EG of an access that starts, else the next EG not yet cleared, at
 most one ahead of the next write or read. An ok answer stays true for its tag, because only older
 tags can block it and they only move on, so each of them keeps a permission pointer and needs one
-question per EG, and a stream still moves one EG per cycle. The translation pointer and the
-element path present the question they wait on. It is asked in the next cycle and answered if it
-is still the same, so their first answer comes a cycle later than it would from the same cycle,
-and the element path keeps its last ok answer while it repeats that question.
+question per EG, and a stream still moves one EG per cycle. The element load path forms the
+question of its next register write in the same way, from the drain register as it will be in
+the next cycle: the next field of the segment being drained, the first field of a segment or the
+EG loaded into it, or the same write again if it was not answered ok. It keeps an ok answer while
+it waits for the write port, so a segment load writes a field per cycle although each field of a
+segment lies in another register group. The translation pointer and the element path's index,
+``v0`` and store data reads present the question they wait on. It is asked in the next cycle and
+answered if it is still the same, so their first answer comes a cycle later than it would from
+the same cycle, and those reads keep their last ok answer while they repeat that question.
 
 A unit-stride store ends with the step of its last beat, and the store pointer steps past it in
 that cycle, so the next store starts then and back-to-back stores of n beats start n cycles apart.
@@ -488,23 +493,47 @@ translation request, with up to four outstanding. Pieces wait in an 8-entry queu
 translation returns.
 
 The engine holds up to two loads. Once a load has sent its last read and its translations have
-all returned, the address generator is free for the next strided, indexed or segment access,
-while the load path still collects and writes the older load's beats. The younger load's reads
-queue behind the older load's in the same 16-entry read list, so the 16 reads outstanding are
-shared by both. Its beats are taken only after the older load has finished, and it writes its
-registers only then, because it has no write permission while the older load is uncommitted. A
-store starts only when no load is left in the engine, which the ordering rules already demand
-(a store waits for the last beat of every older strided or indexed load). A flush takes the
-youngest tags, so a flushed older load takes the younger one with it, and a younger load flushed
-alone is dropped from the read list once the older one has finished.
+all returned, the load path takes the next strided, indexed or segment load, while it still
+collects and writes the older load's beats. The younger load's reads queue behind the older load's
+in the same 16-entry read list, so the 16 reads outstanding are shared by both. Its beats are
+taken only after the older load has finished, and it writes its registers only then, because it
+has no write permission while the older load is uncommitted. A store starts only when no load is
+left in the engine, which the ordering rules already demand (a store waits for the last beat of
+every older strided or indexed load). A flush takes the youngest tags, so a flushed older load
+takes the younger one with it, and a younger load flushed alone is dropped from the read list once
+the older one has finished.
 
-Between two strided loads in a row the AR port is idle for 10 cycles, with the TLB answering in
-2 cycles. The gap holds the issued report, the queue's pointers moving on, the first walk step
-and the first translation. Indexed loads add the first index read and idle for 13 cycles.
-``unit:lsu`` prints the rate of eight such loads in a row (SEW 32, LMUL 4, 64 elements on one
-page, 64-bit offsets for the indexed ones) as reads per cycle from the first AR to the last. At
-the 30-cycle latency of the kernel targets, 16 reads in flight cover only about half of the
-round trip.
+The engine has two address generators, so the next access is walked and translated while the
+current one still sends. While a load sends its reads, the other generator takes the queue entry
+right behind it if that is an element-path load that has not begun, and walks it, reads its
+indices and translates its pages. Its pieces wait in its own piece queue, and its translation
+requests go out only in cycles when the current load sends none. The load takes over the load path
+in the cycle the current load's last piece has left and its issued report goes out, if it is
+ready (its ordering waits are met) or aborting, and its first read leaves in the next cycle. The
+queue's pointers still see one access in the engine: the current one, or the load waiting in the
+other generator once the current one has been reported issued, so the load issue pointer waits at
+that load and never starts it a second time. Translation requests name the entry of the
+generator that sent them, and a response goes to the generator that owns its entry. While an abort
+is on, a waiting load takes over only if it is the aborted one, and then stops at once. A load
+behind an aborted or faulting one is killed with the other younger tags.
+
+Stores overlap in the same way. While a store runs its access pass, the other generator runs the
+probe pass of the entry behind it if that is an element-path store, and keeps its translations as
+a probe pass always does. The engine reports that store as busy until its probe pass is over, so
+the store issue pointer waits for it. The store sequencer then starts it as usual once it has write
+permission, and the engine goes straight to its access pass, limited by the probe's first fault.
+A store that becomes aborting during its probe pass stops it, and the store sequencer ends it as
+interrupted at its own ``vstart`` without the engine, as before it starts.
+
+Between two strided loads in a row the AR port is idle for one cycle, with the TLB answering in 2
+cycles, and indexed and segment loads the same. ``unit:lsu`` prints the rate of eight such loads
+in a row (SEW 32, LMUL 4, 64 elements on one page, 64-bit offsets for the indexed ones, and
+``vlseg3e16.v`` of 64 segments) as reads per cycle from the first AR to the last, and fails when
+the AR port idles more than two cycles between two loads while a read ID is free. At the 30-cycle
+latency of the kernel targets, 16 reads in flight cover only about half of the round trip. The
+table gives the rates of the design steps in turn. The segment stream joined the testbench with
+the last step, and its figure for the step before was taken once with a scratch copy of the
+testbench.
 
 .. list-table:: Element-path load streams in ``unit:lsu`` (reads per cycle)
    :header-rows: 1
@@ -513,22 +542,38 @@ round trip.
      - One load at a time
      - Index prefetch
      - Two loads in the engine
+     - Next write question and look-ahead walk
    * - Strided, 8-cycle latency
      - 0.78
      - 0.78
      - 0.88
+     - 0.96
    * - Indexed, 8-cycle latency
      - 0.58
      - 0.76
      - 0.85
+     - 0.96
+   * - Segment, 8-cycle latency
+     - not measured
+     - not measured
+     - 0.50
+     - 0.98
    * - Strided, 30-cycle latency
      - 0.41
      - 0.41
+     - 0.48
      - 0.48
    * - Indexed, 30-cycle latency
      - 0.40
      - 0.41
      - 0.48
+     - 0.48
+
+Between stores in a row the AW port idles 10 cycles for strided stores and 21 for indexed ones of
+64 elements, and 10 for ``vsseg3e16.v`` of 64 segments, in ``unit:lsu``, which checks that the gap
+stays below the length of a probe pass.
+The gap is the completion of the older store, its commit and the write permission of the younger,
+the first walk step of the access pass and the first data read.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next

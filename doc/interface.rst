@@ -433,12 +433,20 @@ A load reads ahead of its register writes with up to 16 reads outstanding. Its e
 written to the registers in element order, and each element, or each whole segment, is written
 only after all of its beats have returned without error.
 
-Once a load has sent its last read and all of its translations have returned, the next strided,
-indexed or segment load may translate and send its reads while the first one's reads are still
-outstanding. The 16 reads outstanding count both loads. At most two element-path loads are in
-flight this way. The younger one's R beats are taken, and its registers written, only after the
-older one has finished. Element-path stores run alone, because the ordering rules below make a
-store wait for the last R beat of every older strided or indexed load.
+While a strided, indexed or segment load sends its reads, the next vector memory instruction, if
+it is also an element-path load, may read its indices and translate its pages. When its
+ordering waits are met and its first translation has returned by then, its first read follows the
+older load's last read with at most two AR cycles idle while a read ID is free, and it sends its
+reads while the older one's are still outstanding. The 16 reads
+outstanding count both loads. At most two element-path loads are in flight this way. The younger
+one's R beats are taken, and its registers written, only after the older one has finished.
+
+While a strided, indexed or segment store writes, the next vector memory instruction, if it is
+also an element-path store, may run its probe pass. It writes only after the older store has
+finished and it has become the oldest uncommitted instruction. Element-path stores and loads do
+not overlap, because the ordering rules below make a store wait for the last R beat of every
+older strided or indexed load, and a load for the B responses of every older strided or indexed
+store.
 
 A store first runs a probe pass that translates every beat it will write, in element order,
 without sending anything on AXI. Its access pass then writes the segments below the first fault
@@ -448,7 +456,10 @@ A store that faults in its probe pass therefore writes every active segment belo
 then reports the fault.
 
 Younger vector memory instructions do not translate until an element-path access has sent its
-last read and had all of its translations answered (for a load) or finished (for a store).
+last read and had all of its translations answered (for a load) or finished (for a store), except
+the one element-path access of the same kind right behind it, as described above. Translation
+requests of the two can alternate on the translation port, and each response belongs to the
+request it answers in order.
 Element-path accesses commit only when they finish, so younger instructions never commit before
 them. When the older of two element-path loads in flight traps or is interrupted, the younger one
 is flushed with the other younger tags and its outstanding reads are dropped.

@@ -686,6 +686,9 @@ module bv_lsu_elem #(
   assign wb_tag_o = ld_wb_tag;
 
 `ifndef SYNTHESIS
+  // The entry behind the one in work is the next slot
+  initial assert ((Cfg.PtqDepth & (Cfg.PtqDepth - 1)) == 0);
+
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_start_idle :

@@ -1887,13 +1887,13 @@ module tb_lsu #(
       end
     end
 
-    // Element-path store streams: four vsse32.v and four vsoxei32.v of 64 elements on one page.
-    // The probe pass of each store runs while the store before it writes, so the AW port idles
-    // far less than the 64 cycles of a probe pass between two stores.
+    // Element-path store streams: four vsse32.v, four vsoxei32.v of 64 elements on one page and
+    // four vsseg3e16.v of 64 segments. The probe pass of each store runs while the store before it
+    // writes, so the AW port idles far less than a probe pass between two stores.
     if (ElemPath) begin
       p_axi_ready = 100;
       mem_lat_min = 8;
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < 3; k++) begin
         prog.delete();
         aborted_once.delete();
         for (int i = 0; i < 4; i++) begin
@@ -1909,6 +1909,13 @@ module tb_lsu #(
           in.stride = 40;
           in.base   = Region + 64'h1000 * (i % 2);
           in.st_cnt = scalar_stores;
+          if (k == 2) begin
+            in.mop  = MopUnit;
+            in.nf   = 2;
+            in.sew  = 1;
+            in.lmul = 1;
+            in.eew  = 1;
+          end
           prog.push_back(in);
         end
         next_disp   = 0;
@@ -1920,10 +1927,10 @@ module tb_lsu #(
         aw_gap_on = 1'b0;
         compare_state("element-path store streams");
         $display("streaming %s stores: largest AW gap between stores %0d cycles",
-                 (k == 0) ? "strided" : "indexed", aw_gap_max);
-        check(aw_gap_max < VlenBytes, $sformatf(
-              "stimulus four element-path stores of %0d elements in a row (stream %0d), expected the AW port to idle less than a probe pass between them, seen %0d cycles",
-              VlenBytes, k, aw_gap_max));
+                 (k == 0) ? "strided" : ((k == 1) ? "indexed" : "segment"), aw_gap_max);
+        check(aw_gap_max < ((k == 2) ? 3 : 1) * int'(VlenBytes), $sformatf(
+              "stimulus four element-path stores in a row (stream %0d), expected the AW port to idle less than a probe pass between them, seen %0d cycles",
+              k, aw_gap_max));
       end
     end
 
