@@ -455,7 +455,10 @@ it waits for the write port, so a segment load writes a field per cycle although
 segment lies in another register group. The translation pointer and the element path's index,
 ``v0`` and store data reads present the question they wait on. It is asked in the next cycle and
 answered if it is still the same, so their first answer comes a cycle later than it would from
-the same cycle, and those reads keep their last ok answer while they repeat that question.
+the same cycle. The last eight ok answers to those reads are kept and answer a repeated question
+at once, so a segment store, which reads a field of another register group at every piece, asks
+about each group only once (``unit:lsu`` measures 0.91 W beats per cycle for four
+``vsseg3e16.v`` in a row, against 0.49 with only the last answer kept).
 
 A unit-stride store ends with the step of its last beat, and the store pointer steps past it in
 that cycle, so the next store starts then and back-to-back stores of n beats start n cycles apart.

@@ -15,14 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_rate_seg``
-     - A segment load (``vlseg3e16.v``, 192 single-beat reads) sends 0.54 reads per cycle against one per cycle, where it sent one per cycle before the LSU's scoreboard question left a register. The question register (``bv_lsu_query``) answers the element path's question in the cycle after the path first presents it, and keeps only its last ok answer. A segment access asks about the EG of a different field at every element, so by reasoning each element waits a cycle for its answer. Strided and indexed loads stay on one EG for several elements and keep their rate (``top:mem_rate_stride``, ``top:mem_rate_index``). No trace confirms this. The element path must form its next question a cycle ahead, as the write-back engine and the store sequencer do.
    * - ``unit:lsu_stream``
      - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. A store holds a pre-translation entry from intake to its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so one-EG stores outrun the 8 entries (``unit:lsu_stream`` shows the same limit at 0.83 EG per cycle with its own timing).
-   * - ``top:mem_elem_gap``
-     - Between two element-path loads in a row the AR port idles 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency, and 8 cycles for segment loads at 30 cycles, against at most 2. Between two element-path stores the AW port idles 83 (strided and segment) and 89 (indexed) cycles against 72 and 74 (the probe pass of 64 elements, two translations and two cycles of hand-over). The address generator takes the next access only when the previous one has sent its last read and had its translations answered (see the weakness on the gap between element-path accesses).
    * - ``top:dr16_rd_err``
      - In every case where an older long instruction (``vdivu.vv`` at LMUL 8) keeps a ``vle32.v`` uncommitted for about 100 cycles after its SLVERR beat, the load gets the bus-error interrupt instead of a precise load access fault. Commit classifies the error from its own state when the LSU's report arrives, as specified, but the LSU reports the errored element only when its write-back reaches that beat, and the write-back waits for write permission, which the load gets only when the divide completes and the load commits. The report must leave when the beat is taken from the LROB, a few cycles after the R beat, as the interface specification says. Every case gets exactly one response, and the data is written as returned.
 
@@ -36,7 +32,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
+     - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` fails on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane has +74.3 ps against the +250 ps asked of it (design review DR-17), with the operation select from the operand queue's head mux as its worst path. Sending the lane's operation and SEW fields from a register would remove it.
 
@@ -118,8 +114,10 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Gap between element-path accesses
-     - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency instead of one element per cycle. ``unit:lsu`` prints these rates and the largest AR gap between two loads of each stream, counting only cycles with a read ID free: 10 and 13 cycles at an 8-cycle read latency, 2 and 2 at a 30-cycle latency, against the aim of at most 2 at any latency. The gap is printed, not checked, because the aim is not met. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
+   * - Look-ahead generator of the element path without a design review
+     - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 7, and the top-level tests named in the design review), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
+   * - Element-path reads ask their question in the cycle they need it
+     - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Element-path stores with more than eight new pages translate every page twice
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
@@ -134,8 +132,8 @@ Weaknesses found by reasoning
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface
      - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the commit and memory interface jobs hold only to depth 12. In 12 cycles at most 12 tags are dispatched, so the 16-tag window never wraps, and 12 cycles cover two bursts answered out of order, but neither a full 16-beat burst nor a full LROB. k-induction fails its induction step on the memory interface at depth 4 (``a_write_exact``), because the contents of the write buffer and the LROB banks are not tied to the harness counters by any invariant, and did not decide the commit job (see the verification plan). The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
-   * - ``unit:lsu`` and ``top:mem_rate_seg`` under coverage
-     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` (at 525 ns in the run on commit 412d024). Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure may come from when the assertion samples its signals rather than from the LROB, but the cause is not found. In the same run ``top:mem_rate_seg`` saw its ``vlseg3e16.v`` send 192 reads in 355 cycles instead of 192, with no data mismatch. It was not run without counters in that measurement. Both keep ``make test`` from running on instrumented builds.
+   * - ``unit:lsu`` under coverage
+     - Built with ``--coverage-line``, ``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` (at 525 ns in the run on commit 412d024). Built without counters, with ``--coverage-user`` alone or at ``-O1`` alone it passes. The LROB's output, displayed at each clock edge, is unchanged across the stalled cycles, so the failure may come from when the assertion samples its signals rather than from the LROB, but the cause is not found. In the same run ``top:mem_rate_seg`` saw its ``vlseg3e16.v`` send 192 reads in 355 cycles instead of 192, with no data mismatch, which is the rate of the fault in design review DR-61, fixed since. Neither has been run under coverage since then, and ``unit:lsu`` keeps ``make test`` from running on instrumented builds.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

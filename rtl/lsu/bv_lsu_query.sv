@@ -3,8 +3,9 @@
 // next cycle. The writeback engine, the store sequencer and the element load path's register
 // writes form their next question themselves. The translation pointer and the element path's
 // index, v0 and store data reads present the question they wait on, which is answered a cycle
-// later if it is still the same, and an ok of those element-path reads is kept while they
-// repeat that question.
+// later if it is still the same. The last eight ok answers of those element-path reads are kept
+// and answer a repeated question at once, so a segment store that reads a field of another
+// register group at every piece asks about each group only once.
 module bv_lsu_query #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -56,19 +57,22 @@ module bv_lsu_query #(
   localparam int unsigned SrcElem = 3;
   localparam int unsigned SrcElemWr = 4;
   localparam int unsigned Queriers = 5;
+  localparam int unsigned Kept = 8;
 
-  logic         [Queriers-1:0]           req;
-  logic         [Queriers-1:0][TagW-1:0] tag;
-  logic         [Queriers-1:0]           gnt;
-  bv_sb_query_t [Queriers-1:0]           question;
-  bv_sb_query_t                          next_q;
-  bv_sb_query_t                          query_q;
-  logic         [Queriers-1:0]           src_q;
-  bv_sb_query_t                          kept_q;
-  logic                                  kept_valid_q;
-  logic                                  prep_now;
-  logic                                  el_now;
-  logic                                  el_kept;
+  logic         [    Queriers-1:0]           req;
+  logic         [    Queriers-1:0][TagW-1:0] tag;
+  logic         [    Queriers-1:0]           gnt;
+  bv_sb_query_t [    Queriers-1:0]           question;
+  bv_sb_query_t                              next_q;
+  bv_sb_query_t                              query_q;
+  logic         [    Queriers-1:0]           src_q;
+  bv_sb_query_t [        Kept-1:0]           kept_q;
+  logic         [        Kept-1:0]           kept_valid_q;
+  logic         [$clog2(Kept)-1:0]           kept_next_q;
+  logic         [        Kept-1:0]           kept_hit;
+  logic                                      prep_now;
+  logic                                      el_now;
+  logic                                      el_kept;
 
   // Questions in the scoreboard's form
   always_comb begin
@@ -101,7 +105,11 @@ module bv_lsu_query #(
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
   assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
-  assign el_kept = kept_valid_q && el_req_i && (kept_q == question[SrcElem]);
+  for (genvar k = 0; k < Kept; k++) begin : g_kept
+    assign kept_hit[k] = kept_valid_q[k] && (kept_q[k] == question[SrcElem]);
+  end
+
+  assign el_kept = el_req_i && (kept_hit != '0);
   assign el_gnt_o = el_now || el_kept;
   assign el_ok_o = el_kept || (el_now && sb_ok_i);
 
@@ -138,21 +146,23 @@ module bv_lsu_query #(
   end
 
   // An ok stays true for a tag until the tag is killed or retires, because only older tags
-  // can block it and they only move on
+  // can block it and they only move on. A new ok answer replaces the oldest kept one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       query_q      <= '0;
       src_q        <= '0;
       kept_q       <= '0;
-      kept_valid_q <= 1'b0;
+      kept_valid_q <= '0;
+      kept_next_q  <= '0;
     end else begin
       query_q <= next_q;
       src_q   <= gnt;
       if ((kill_i != '0) || abort_i || retire_i) begin
-        kept_valid_q <= 1'b0;
-      end else if (el_now && sb_ok_i) begin
-        kept_q       <= query_q;
-        kept_valid_q <= 1'b1;
+        kept_valid_q <= '0;
+      end else if (el_now && sb_ok_i && !el_kept) begin
+        kept_q[kept_next_q]       <= query_q;
+        kept_valid_q[kept_next_q] <= 1'b1;
+        kept_next_q               <= kept_next_q + 1'b1;
       end
     end
   end
@@ -164,6 +174,8 @@ module bv_lsu_query #(
   /* verilator lint_off SYNCASYNCNET */
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_q));
+  a_kept_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(kept_hit));
   a_asked_with_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) query_q.valid == (src_q != '0));
   /* verilator lint_on SYNCASYNCNET */

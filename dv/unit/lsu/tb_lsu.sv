@@ -1888,11 +1888,13 @@ module tb_lsu #(
     end
 
     // Element-path store streams: four vsse32.v, four vsoxei32.v of 64 elements on one page and
-    // four vsseg3e16.v of 64 segments. The probe pass of each store runs while the store before it
+    // four vsseg3e16.v of 64 segments, with B answering in 2 cycles so that the 8 writes
+    // outstanding do not set the rate. The probe pass of each store runs while the store before it
     // writes, so the AW port idles far less than a probe pass between two stores.
     if (ElemPath) begin
-      p_axi_ready = 100;
-      mem_lat_min = 8;
+      p_axi_ready  = 100;
+      mem_lat_min  = 2;
+      mem_lat_span = 0;
       for (int k = 0; k < 3; k++) begin
         prog.delete();
         aborted_once.delete();
@@ -1923,11 +1925,15 @@ module tb_lsu #(
         aw_gap_seen = 1'b0;
         aw_gap_max  = 0;
         aw_gap_on   = 1'b1;
+        w_beats     = 0;
+        t_first_w   = 0;
         wait_program();
         aw_gap_on = 1'b0;
         compare_state("element-path store streams");
-        $display("streaming %s stores: largest AW gap between stores %0d cycles",
-                 (k == 0) ? "strided" : ((k == 1) ? "indexed" : "segment"), aw_gap_max);
+        t0 = (t_last_w - t_first_w) / 10 + 1;
+        $display("streaming %s stores: %0d W beats in %0d cycles, %0.2f per cycle, largest AW gap between stores %0d cycles",
+                 (k == 0) ? "strided" : ((k == 1) ? "indexed" : "segment"), w_beats, t0,
+                 real'(w_beats) / real'(t0), aw_gap_max);
         check(aw_gap_max < ((k == 2) ? 3 : 1) * int'(VlenBytes), $sformatf(
               "stimulus four element-path stores in a row (stream %0d), expected the AW port to idle less than a probe pass between them, seen %0d cycles",
               k, aw_gap_max));
