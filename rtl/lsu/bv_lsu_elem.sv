@@ -709,6 +709,8 @@ module bv_lsu_elem #(
   a_start_is_look_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i && la_probed |-> start_idx_i == la_idx_q);
+  a_kill_takes_look_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill && la_q |-> la_kill);
   a_promote_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) promote |-> gen_quiet);
   a_look_ahead_no_piece_taken :
