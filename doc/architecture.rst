@@ -572,11 +572,13 @@ testbench.
      - 0.48
      - 0.48
 
-Between stores in a row the AW port idles 10 cycles for strided stores and 21 for indexed ones of
-64 elements, and 10 for ``vsseg3e16.v`` of 64 segments, in ``unit:lsu``, which checks that the gap
-stays below the length of a probe pass.
+Between four stores in a row, with B answering in 2 cycles, the AW port idles at most 10 cycles
+for ``vsse32.v`` of 64 elements, 43 for ``vsoxei32.v`` of 64 elements and 10 for ``vsseg3e16.v``
+of 64 segments in ``unit:lsu``, which checks that the gap stays below the length of a probe pass.
 The gap is the completion of the older store, its commit and the write permission of the younger,
-the first walk step of the access pass and the first data read.
+the first walk step of the access pass and the first data read. The probe pass of an indexed store
+shares the index reads and the translation port with the older store's access pass, which goes
+first, so it can still be running when the older store finishes.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next
