@@ -578,7 +578,7 @@ of 64 segments in ``unit:lsu``, which checks that the gap stays below the length
 The gap is the completion of the older store, its commit and the write permission of the younger,
 the first walk step of the access pass and the first data read. The probe pass of an indexed store
 shares the index reads and the translation port with the older store's access pass, which goes
-first, so it can still be running when the older store finishes.
+first, so by reasoning it can still be running when the older store finishes.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next
