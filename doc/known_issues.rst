@@ -15,6 +15,10 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top:mem_rate_seg``
+     - A segment load (``vlseg3e16.v``, 192 single-beat reads) sent 0.54 reads per cycle against one per cycle, because the element load path asked about each drain write in the cycle it needed the answer (design review DR-61). The load path now asks a cycle ahead, and the segment stream of ``unit:lsu`` sends 1,536 reads in 1,567 cycles, but this test has not been run on that design yet.
+   * - ``top:mem_elem_gap``
+     - Between two element-path loads in a row the AR port idled 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2, and between two element-path stores the AW port idled 83 and 89 cycles against 72 and 74 (design review DR-62). A second address generator now walks and translates the next access while the current one sends, and ``unit:lsu`` sees one idle AR cycle between loads and at most 43 idle AW cycles between stores, but this test has not been run on that design yet.
    * - ``unit:lsu_stream``
      - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
    * - ``top:store_rate``
