@@ -384,12 +384,16 @@ module bv_lsu_elem #(
 
   // Translation requests, the access in work first
   assign xl_sel = g_xreq_valid[cur_q] ? cur_q : !cur_q;
-  assign g_xreq_ready[cur_q] = xreq_ready_i;
-  assign g_xreq_ready[!cur_q] = xreq_ready_i && !g_xreq_valid[cur_q];
+  always_comb begin
+    g_xreq_ready         = '0;
+    g_xreq_ready[cur_q]  = xreq_ready_i;
+    g_xreq_ready[!cur_q] = xreq_ready_i && !g_xreq_valid[cur_q];
+  end
+
   assign xreq_valid_o = (g_xreq_valid != '0);
-  assign xreq_vpn_o = g_xreq_vpn[xl_sel];
-  assign xreq_idx_o = g_idx_q[xl_sel];
-  assign xreq_tag_o = g_tag_q[xl_sel];
+  assign xreq_vpn_o   = g_xreq_vpn[xl_sel];
+  assign xreq_idx_o   = g_idx_q[xl_sel];
+  assign xreq_tag_o   = g_tag_q[xl_sel];
   assign xreq_store_o = g_store_q[xl_sel];
 
   bv_lsu_eld #(
