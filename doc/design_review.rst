@@ -389,12 +389,12 @@ that found it stays in CI.
      - A ``vlseg3e16.v`` of 64 segments at SEW 16 and LMUL 2, whose three fields lie in three register groups. The element load path presented the question of each drain write in the cycle it needed the answer, and the LSU's question register answers a question a cycle after it is first presented and keeps only its last ok answer. Every field is in another EG than the field before it, so each field waited a cycle for its answer, the drain wrote a field every second cycle and the reads backed up behind it. A scratch copy of ``unit:lsu`` that printed the drain each cycle showed the question presented in one cycle, answered and written in the next, and the next field presented in the cycle after: eight such loads sent 1,536 reads in 3,082 cycles, and ``top:mem_rate_seg`` saw 0.54 reads per cycle.
      - requirement missed (one element field per cycle)
      - The load path forms the question of the next cycle's drain write on a querier of its own in ``bv_lsu_query``, as the writeback engine does, and keeps an ok answer while it waits for the write port. Assertions check that an answer always belongs to the write in the drain and that an unanswered write always asks.
-     - ``top:mem_rate_seg`` (one read per cycle); ``unit:lsu`` (the segment load stream)
+     - ``top:mem_rate_seg`` (192 reads on 192 cycles on the fixed design); ``unit:lsu`` (the segment load stream, 1,536 reads in 1,567 cycles)
    * - DR-62
      - Two ``vlse32.v``, ``vluxei32.v`` or ``vlseg2e32.v`` in a row at an 8-cycle memory latency. The address generator took the second load only once the first had sent its last read and had its translations answered, reported issued and the queue's pointers had moved on, and then needed a walk step, for an indexed load an index read, and a translation before the first read. The AR port idled 10, 15 and 10 cycles between the two. Two element-path stores in a row waited for the older to finish and commit before the younger's probe pass began, so the AW port idled 83 and 89 cycles, against the 72 and 74 of the probe pass, two translations and two cycles of hand-over.
      - requirement missed (at most two idle AR cycles between element-path loads)
      - A second address generator walks and translates the entry behind a load that sends its reads, or runs the probe pass of the entry behind a store that writes, when that is an element-path access of the same kind. The load takes over the load path in the cycle the older load's last piece has left, and the store starts its access pass when the store sequencer starts it. Translation requests carry the entry of their generator.
-     - ``top:mem_elem_gap`` (at most 2 idle AR cycles, and the store bounds); ``unit:lsu`` (load and store streams, and accesses begun ahead in its random programs)
+     - ``top:mem_elem_gap`` (on the fixed design 1 idle AR cycle between the loads at an 8-cycle memory, and 11, 14 and 11 idle AW cycles between the stores); ``unit:lsu`` (load and store streams, and accesses begun ahead in its random programs)
 
 Faults found on the registered unit boundaries
 ----------------------------------------------

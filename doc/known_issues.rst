@@ -15,10 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:mem_rate_seg``
-     - A segment load (``vlseg3e16.v``, 192 single-beat reads) sent 0.54 reads per cycle against one per cycle, because the element load path asked about each drain write in the cycle it needed the answer (design review DR-61). The load path now asks a cycle ahead, and the segment stream of ``unit:lsu`` sends 1,536 reads in 1,567 cycles, but this test has not been run on that design yet.
-   * - ``top:mem_elem_gap``
-     - Between two element-path loads in a row the AR port idled 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency against at most 2, and between two element-path stores the AW port idled 83 and 89 cycles against 72 and 74 (design review DR-62). A second address generator now walks and translates the next access while the current one sends, and ``unit:lsu`` sees one idle AR cycle between loads and at most 43 idle AW cycles between stores, but this test has not been run on that design yet.
    * - ``unit:lsu_stream``
      - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
    * - ``top:store_rate``
@@ -119,7 +115,7 @@ Weaknesses found by reasoning
    * - Weakness
      - Reason
    * - Look-ahead generator of the element path without a design review
-     - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 7, and the top-level tests named in the design review), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
+     - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Element-path stores with more than eight new pages translate every page twice

@@ -128,11 +128,11 @@ Figures from `make test` on the default build unless stated otherwise.
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.905 (512 EGs in 566 cycles) | `top:kernel_b` |
 | Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 132 aborts; 71 worst over seeds 1 to 30, run outside CI), `top:trev_pend` (70 over 36), `top:karev_abort`, `top:rev5`, `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load), `top:trev_v0_abort` (68 over 40), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
-| Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 0.54 and 1.00 reads per cycle; the segment rate is a listed failure | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
+| Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
 | Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 0.62, 1.00 and 1.00; a listed failure for 1-EG stores | `top:store_rate` |
-| Idle AR cycles between two element-path loads (strided, indexed, segment) at 8-cycle memory | at most 2 | 10, 15 and 10; a listed failure | `top:mem_elem_gap` |
+| Idle AR cycles between two element-path loads (strided, indexed, segment) at 8-cycle memory | at most 2 | 1, 1 and 1 (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); idle AW cycles between two element-path stores 11, 14 and 11 | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
