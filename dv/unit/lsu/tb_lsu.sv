@@ -222,6 +222,7 @@ module tb_lsu #(
   int next_disp;
   int next_vstart;  // vstart of the next dispatch when it resumes
   win_t win[$];
+  win_t win_seen[$];  // win as the DUT's inputs see it
   logic [3:0] next_tag;
   int scalar_stores;
   int drained;
@@ -700,13 +701,13 @@ module tb_lsu #(
   function automatic bit sb_model_ok(bv_sb_query_t q);
     int pos;
     pos = -1;
-    foreach (win[w]) if (win[w].tag == q.tag && !win[w].done) pos = w;
+    foreach (win_seen[w]) if (win_seen[w].tag == q.tag && !win_seen[w].done) pos = w;
     if (pos < 0) return 1'b0;
     if (q.wr_use && !wr_perm[q.tag]) return 1'b0;
     for (int w = 0; w < pos; w++) begin
       insn_t o;
-      if (win[w].done) continue;
-      o = prog[win[w].insn];
+      if (win_seen[w].done) continue;
+      o = prog[win_seen[w].insn];
       if (!o.store) begin
         if (q.wr_use && group_has(o, q.eg_wr)) return 1'b0;
         if (q.rd_use[2] && group_has(o, q.eg_vd_rd)) return 1'b0;
@@ -734,7 +735,11 @@ module tb_lsu #(
   assign vrf_rd_data[OpndVs2] = rd_data2_q;
   assign vrf_rd_data[OpndVd]  = rd_data_q;
 
-  always_comb begin
+  // The checker blocks change win and vrf with blocking assignments at the rising edge, so the
+  // DUT's combinational inputs read copies taken at the falling edge. Read directly, they would
+  // race with the DUT's registers, and the order would depend on the build's options.
+  always @(negedge clk) begin
+    win_seen = win;
     for (int e = 0; e < EgsPerReg; e++) v0[e*DataW+:DataW] = vrf[e];
   end
 
