@@ -65,7 +65,9 @@ def top_build_lock(cache):
 
 
 def build(name, filelist, top, extra, cache):
-    mdir = BUILD / "unit" / name if name != "tb" else BUILD / "tb_ci"
+    # Instrumented models get their own folders, so a plain rerun does not rebuild them in full
+    base = BUILD / "cov" if extra else BUILD
+    mdir = base / "unit" / name if name != "tb" else base / "tb_ci"
     log = mdir.with_suffix(".build.log")
     mdir.parent.mkdir(parents=True, exist_ok=True)
     jobs = TOP_BUILD_JOBS if name == "tb" else UNIT_BUILD_JOBS
@@ -157,6 +159,8 @@ def main():
     parser.add_argument("--target", type=float, help="required match rate of the replays, percent")
     parser.add_argument("--coverage", help="build with line, branch and cover-point coverage and "
                         "write one data file per test into this folder, emptied first")
+    parser.add_argument("--top-binary", help="run the top-level tests on this tb_top binary "
+                        "instead of building one")
     args = parser.parse_args()
 
     expected_fail = known_failing()
@@ -181,7 +185,14 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # top-level build first, unit testbenches beside it
         top_future = None
-        if not args.no_top:
+        if not args.no_top and args.top_binary:
+            binary = Path(args.top_binary).resolve()
+            top_future = concurrent.futures.Future()
+            top_future.set_result((0 if binary.is_file() else 1, binary,
+                                   BUILD / "tb_ci.build.log"))
+            print(f"top-level binary {binary}" + ("" if binary.is_file() else " not found"),
+                  flush=True)
+        elif not args.no_top:
             top_future = pool.submit(build, "tb", ROOT / "dv" / "tb" / "files.f", "tb_top",
                                      extra, cache)
         futures = []
