@@ -11,10 +11,12 @@ VENV := $(BUILD)/venv
 
 all: ci
 
-# Lint, elab and formal run beside the tests, each printed whole when it ends. Mutants follow
-# alone, because their builds beside the test builds would pass the machine's 23 GB.
+# The tests run once, on builds with coverage counters, and give both the pass and fail list and
+# the coverage figures. Lint, elab and formal run beside them, each printed whole when it ends.
+# Mutants follow alone, because their builds beside the test builds would pass the machine's
+# 23 GB.
 ci:
-	$(MAKE) --no-print-directory -j4 --output-sync=target lint test elab formal
+	$(MAKE) --no-print-directory -j4 --output-sync=target lint coverage elab formal
 	$(MAKE) --no-print-directory mutants
 
 # Verilator -Wall and slang on each shipped build; waivers with reasons in rtl/bv_lint.vlt

@@ -360,15 +360,22 @@ and ``b_ready`` high out of reset. The chained reads of the three variable-laten
 not hit by any test, and whether the scoreboard lets a read through in the cycle that one of
 those writes is granted has not been worked out. All five are listed in ``known_issues.rst``.
 
-``unit:lsu`` fails ``a_out_stable`` of ``bv_lrob`` at 525 ns when it is built with
-``--coverage-line``, and passes when it is built without counters, with ``--coverage-user``
-alone, or at ``-O1`` alone. A display of the LROB's output at each clock edge shows the data and
-tag unchanged across the cycles before the failure, so the failure may come from when the
-assertion samples its signals rather than from the LROB, but the cause has not been found.
-``top:mem_rate_seg`` fails its rate check on the instrumented build (192 reads in 355 cycles
-instead of 192), with no data mismatch. It was not run without counters in this measurement.
-Until both are explained, ``make test`` keeps building without counters, and CI builds the
-top-level testbench twice if ``make coverage`` joins it.
+``unit:lsu`` used to fail ``a_out_stable`` of ``bv_lrob`` at 525 ns when it was built with
+``--coverage-line``. The cause was a race in the testbench, not in the LROB. The testbench's
+checker updates its instruction window and its register file model with blocking assignments at
+the rising edge, and the scoreboard answer (``sb_ok``, which reads the window) and ``v0``, which
+reads the register file, fed the LSU combinationally. When the checker ran before the LSU's
+registers in that time step, the write-back saw a new answer, took a beat and raised
+``r_ready``, while the assertion had sampled ``r_ready`` low before the edge. A display at both
+clock edges showed ``r_ready`` low at the falling edge and high in the rising edge's active
+region. The counters only changed the order in which Verilator runs those processes. The
+testbench now feeds the LSU from copies of the window and of ``v0`` taken at the falling edge,
+and the build with counters, the build without them and the build before the change print the
+same lines (105,755 checks, with the same rates).
+
+``top:mem_rate_seg`` sent 192 reads in 355 cycles on the instrumented build of that run. That is
+the 0.54 reads per cycle that the uninstrumented build gives, for which the test is a listed
+failure, so the counters did not change it.
 
 Protocol models
 ---------------
@@ -609,8 +616,12 @@ in OpenROAD on a two-register design.
 CI run
 ------
 
-``make ci`` starts lint, test, elab and formal side by side (``make -j4
---output-sync=target``), and each stage prints its output whole when it ends. The mutants follow
+``make ci`` starts lint, coverage, elab and formal side by side (``make -j4
+--output-sync=target``), and each stage prints its output whole when it ends. The tests run only
+once, on the builds with coverage counters, which go to ``build/cov`` so that a plain ``make
+test`` keeps its own builds. The runner's list of passes, failures and known failures comes
+first, then the coverage figures and the cover points. A test that fails fails the command after
+the figures, and so does a shortfall that ``known_issues.rst`` does not name. The mutants follow
 alone, because their builds beside those of the tests would pass the 23 GB of the build machine. The longest single
 step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
 it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches

@@ -52,20 +52,18 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on both builds), `make test` (unit
+which runs `make lint` (Verilator `-Wall` and slang on both builds), `make coverage` (unit
 testbenches, top-level tests and a CI subset of Spike replays under Verilator with assertions
-on), `make elab` (Yosys elaboration of both builds with no latch, loop, undriven or multiply
-driven net), `make formal` (SymbiYosys proofs of the three invariants at the reduced size, with
-the same properties run under Verilator) and `make mutants` (the one-line faults of
-`dv/mutants/mutants.tsv`, each run against its test). Lint, test, elab and formal run side by
-side, and the mutants follow. Tests listed in `doc/known_issues.rst` are run and reported as known
-failures without failing the command. `make coverage` runs the tests of `make test` with
-Verilator's line, branch and cover-point counters built in, and checks line and branch coverage
-of `rtl/` against 90% and every cover point of the test plan (`doc/verification.rst`, Code
-coverage). It is not part of `make ci` yet, because `unit:lsu` fails an assertion of the LROB
-only when it is built with line counters (see the known issues).
-`.ci/run`
-installs the packages these use and then runs the same command. `make model` runs the Murphi
+on, built once with Verilator's line, branch and cover-point counters, then line and branch
+coverage of `rtl/` against 90% and every cover point of the test plan, `doc/verification.rst`,
+Code coverage), `make elab` (Yosys elaboration of both builds with no latch, loop, undriven or
+multiply driven net), `make formal` (SymbiYosys proofs of the three invariants at the reduced
+size, with the same properties run under Verilator) and `make mutants` (the one-line faults of
+`dv/mutants/mutants.tsv`, each run against its test). Lint, coverage, elab and formal run side by
+side, and the mutants follow. The tests run only once, on the instrumented builds, and give both
+the pass and fail list and the coverage figures. Tests listed in `doc/known_issues.rst` are run
+and reported as known failures without failing the command. `make test` runs the same tests
+without counters, which builds faster for work on one change. `.ci/run` installs the packages these use and then runs the same command. `make model` runs the Murphi
 models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
 the replay reports deliberately wrong traces, and `make synth` synthesizes the default build to
 ASAP7 with Yosys and times it with OpenSTA at the slow corner against 2,500 ps (`SYN_TOP=<unit>`
