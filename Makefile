@@ -78,9 +78,10 @@ mutants: fpu-vectors fred-vectors
 	$(PYTHON) dv/mutants/bv_mutants.py run --jobs 4 --waive M03 M20
 
 # SymbiYosys jobs of the three invariants at the reduced size, after the same properties run as
-# concurrent assertions under Verilator. A job passes only on PASS, and a job listed as
-# formal:<job> in doc/known_issues.rst is reported as a known failure.
-FORMAL_JOBS := sb commit memif
+# concurrent assertions under Verilator. The jobs run side by side, one solver each. A job passes
+# only on PASS, and a job listed as formal:<job> in doc/known_issues.rst is reported as a known
+# failure.
+FORMAL_JOBS := sb commit memif_write memif_read
 FORMAL_OUT := $(BUILD)/formal
 
 formal:
@@ -93,13 +94,16 @@ formal:
 	  --top-module bv_fv_tb -Mdir $(FORMAL_OUT)/sim -o bv_fv_tb > $(FORMAL_OUT)/sim_build.log 2>&1 \
 	  || { tail -n 20 $(FORMAL_OUT)/sim_build.log; exit 1; }
 	$(FORMAL_OUT)/sim/bv_fv_tb
+	@for job in $(FORMAL_JOBS); do \
+	  (cd formal && sby -f bv_fv_$$job.sby -d ../$(FORMAL_OUT)/$$job) > $(FORMAL_OUT)/$$job.log 2>&1 & \
+	done; wait
 	@fail=0; for job in $(FORMAL_JOBS); do \
 	  sby_file=formal/bv_fv_$$job.sby; \
 	  mode=$$(sed -n 's/^mode //p' $$sby_file); depth=$$(sed -n 's/^depth //p' $$sby_file); \
-	  (cd formal && sby -f bv_fv_$$job.sby -d ../$(FORMAL_OUT)/$$job) > $(FORMAL_OUT)/$$job.log 2>&1; \
 	  status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_OUT)/$$job.log); \
 	  time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_OUT)/$$job.log); \
-	  if [ "$$mode" = bmc ]; then scope="bounded, depth $$depth"; else scope="unbounded"; fi; \
+	  if [ "$$mode" = bmc ]; then scope="bounded, depth $$depth"; \
+	  else scope="unbounded, k-induction depth $$depth"; fi; \
 	  echo "formal: $$job $${status:-ERROR} ($$mode, $$scope, $${time:-?} s)"; \
 	  if [ "$$status" != PASS ]; then \
 	    grep -E "failed assertion|summary" $(FORMAL_OUT)/$$job.log | tail -n 5; \

@@ -132,8 +132,8 @@ Weaknesses found by reasoning
      - The register file grants a variable writer its slot a cycle before its announce, and the scoreboard counts in the announce cycle only registered announces (the fixed pipelines and the requested writes). The dividers request ahead. The LSU, the mask unit and the permute unit still announce unrequested, so their writes count as written from the next cycle, which costs each of their chained readers a cycle and leaves ``top:kernel_a`` at 12 cycles, exactly its limit. The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the arbiter, not from EG compares beside it. No whole-design timing has been run on this design. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
-   * - Bounded proofs of commit and the memory interface
-     - ``make formal`` proves the chaining invariant on the scoreboard for every trace, but the commit and memory interface jobs hold only to depth 12. In 12 cycles at most 12 tags are dispatched, so the 16-tag window never wraps, and 12 cycles cover two bursts answered out of order, but neither a full 16-beat burst nor a full LROB. k-induction fails its induction step on the memory interface at depth 4 (``a_write_exact``), because the contents of the write buffer and the LROB banks are not tied to the harness counters by any invariant, and did not decide the commit job (see the verification plan). The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
+   * - Bounded proof of the memory interface's read path
+     - ``make formal`` proves the chaining invariant on the scoreboard, the commit invariant and the write path of the memory interface for every trace (k-induction), but the read path (``memif_read``) holds only to depth 12. In 12 cycles no 16-beat burst completes and the 64-slot LROB never turns over. The AR queue and the LROB's run table are tied to the harness counters (``a_read_state``), but k-induction on the AR order and ID properties with them did not decide the induction step, and the contents of the LROB banks, staging registers and output queue are not tied to the beat marks, which ``a_read_exact`` and ``a_read_progress`` would need. The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

@@ -483,22 +483,25 @@ is picked by a free input at any accepted request, so a proof holds for every on
        tag safe) or trims ``vl`` (fault-only-first only), an interrupt stop names the tag being
        aborted, and only the mask and permute units return scalars. The writer's restraint
        between its stop and the kill is the LSU's own rule and is assumed here.
-   * - ``memif``
+   * - ``memif_write``
+     - ``bv_mem_if``
+     - W beats and AW bursts leave in the order they were pushed, and a beat never leads its AW.
+       R and B are always taken and every B is passed on once. Progress: a pushed W beat whose
+       AW has gone leaves in the first cycle W is ready, and a pushed AW leaves in the first
+       cycle AW is ready while fewer than 8 writes are outstanding.
+     - B only for a burst whose AW and last W have gone. W beats pushed only with ``w_ready``.
+       Every W beat and AW carries its sequence number.
+   * - ``memif_read``
      - ``bv_mem_if``
      - The watched read request leaves on AR with its length and address, in request order. An
-       ID is never reused while its burst is open. R and B are always taken and every B is passed
-       on once. The watched burst reaches the LSU beat by beat in order, once, with its tag, and
-       no beat of a later burst overtakes it. W beats and AW bursts leave in the order they were
-       pushed, and a beat never leads its AW. Progress: on a trace without kills, beats reach the
-       LSU in allocation order, and the oldest undelivered beat, once it has arrived, waits at
-       most 2 of the cycles in which the LSU takes beats and no R beat arrives. A pushed W beat
-       whose AW has gone leaves in the first cycle W is ready, and a pushed AW leaves in the
-       first cycle AW is ready while fewer than 8 writes are outstanding.
-     - R beats only for open bursts, with ``last`` on the last beat, in any ID order. B only for
-       a burst whose AW and last W have gone. W beats pushed only with ``w_ready``. The watched
-       burst's tag is not killed while it is pending. Every R beat carries its index and marks in
-       its low data bits (with its number in allocation order), and every W beat and AW its
-       sequence number.
+       ID is never reused while its burst is open. The watched burst reaches the LSU beat by
+       beat in order, once, with its tag, and no beat of a later burst overtakes it. Progress: on
+       a trace without kills, beats reach the LSU in allocation order, and the oldest
+       undelivered beat, once it has arrived, waits at most 2 of the cycles in which the LSU
+       takes beats and no R beat arrives.
+     - R beats only for open bursts, with ``last`` on the last beat, in any ID order. The
+       watched burst's tag is not killed while it is pending. Every R beat carries its index and
+       marks in its low data bits (with its number in allocation order).
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -513,37 +516,54 @@ is picked by a free input at any accepted request, so a proof holds for every on
        of the scoreboard is valid and holds the watched EG at or past its write pointer while the
        shadow bit is set.
    * - ``commit``
-     - ``abc bmc3``, depth 12
-     - Bounded: no failure in the first 12 cycles after reset. In 12 cycles at most 12 tags are
-       dispatched, so the 16-tag window never wraps. The harness also asserts the invariants
-       that an induction would need (the window holds exactly the tags from head to tail,
-       committed tags end at the commit pointer, tags after the watched one sit after it, a
-       stopped tag stays uncommitted with its stop recorded, a fresh stop response belongs to
-       the tag its kill took, and a killed stopped tag has left the window). They hold to the
-       same depth and in the Verilator run, but k-induction with them under ``smtbmc
-       bitwuzla`` at depth 4 passed its base case and did not decide the induction step in 25
-       minutes, and ``abc pdr`` without them timed out after 15 minutes.
-   * - ``memif``
+     - ``smtbmc bitwuzla``, k-induction, depth 2
+     - Proved, unbounded, so every wrap of the 16-tag window is covered. The harness asserts
+       the invariants that the induction needs: the window holds exactly the tags from head to
+       tail, committed tags end at the commit pointer, tags after the watched one sit after it,
+       a stopped tag stays uncommitted with its stop recorded, a fresh stop response belongs to
+       the tag its kill took, and a killed stopped tag has left the window. Three more tie the
+       registered outputs to the window they were formed from: the abort names the tag at the
+       commit pointer, is raised only in the abort unit's waiting state and only while that tag
+       is valid and not done, and the write permission is exactly the valid committed tags and
+       the oldest uncommitted one. The load error path holds nothing, because the harness ties
+       its report off. Without those three, the induction step failed at depth 2 on states
+       where a registered abort named a committed tag or a recorded load error overwrote the
+       watched tag's ``vstart``. Depth 1 does not decide it.
+   * - ``memif_write``
+     - ``smtbmc bitwuzla``, k-induction, depth 2
+     - Proved, unbounded. The harness ties the write buffer and the AW queue to its counters:
+       the buffer holds exactly the beats pushed and not sent, each with its sequence number at
+       its place from the read pointer, the AW queue holds the bursts pushed and not sent with
+       their numbers, both write pointers sit at read pointer plus count, and the burst table's
+       AW, WLAST and B counts are the low bits of the harness counts, with at most 8 writes
+       outstanding.
+   * - ``memif_read``
      - ``smtbmc bitwuzla``, depth 12
-     - Bounded: no failure in the first 12 cycles after reset, enough for two bursts to be
-       requested and answered out of order and for a stored beat of the later one to be held
-       past the progress bound, but not for a full 16-beat burst or a full LROB.
-       k-induction under ``smtbmc bitwuzla`` at depth 4 fails its induction step on
-       ``a_write_exact``, because no invariant ties the contents of the write buffer and the
-       LROB banks to the harness counters. ``abc pdr`` timed out after 15 minutes, and after
-       five on the write path alone. ``abc bmc3`` reached only step 9 of 12 in three minutes
-       and was replaced by ``smtbmc bitwuzla``, which found the LROB fault below at step 11.
+     - Bounded: no failure in the first 12 cycles after reset. That is enough for two bursts to
+       be requested and answered out of order and for a stored beat of the later one to be held
+       past the progress bound, but a 16-beat burst needs 16 R beats, so no burst of the
+       largest length completes, and the 64 slots of the LROB never turn over inside the bound.
+       The harness also asserts the invariants that tie the AR queue and the LROB's run table
+       to its counters (``a_read_state``): the queue holds the accepted and unsent requests with
+       the watched one at its place, the oldest live runs are on AXI and the youngest wait in
+       the queue, a burst is open exactly while its run has beats to come, runs lie back to
+       back from the launch pointer, and a slot is marked present only while its beat has
+       arrived and is not launched. They hold in the Verilator run and in the base case of an
+       induction of depth 2, but k-induction on the AR properties with them did not decide the
+       induction step in 15 minutes (see the known issues). They are left out of the bounded
+       run, which they slowed by a factor of ten. The contents of the LROB banks, the staging registers and the output
+       queue are not tied to the beat marks, so ``a_read_exact`` and ``a_read_progress`` have no
+       induction invariant.
 
-The bounds of ``commit`` and ``memif`` are what fit in a few minutes each on the shared
-machine. The last whole ``make formal`` took 7 min 13 s under a load near 6 on the 8 cores
-(``sb`` 29 s, ``commit`` 25 s, ``memif`` 334 s), the Verilator build and run of the harnesses
-included. Under a load near 35 ``sb`` took 249 s, ``commit`` 187 s and ``memif`` 582 s. The
-progress bound of ``memif`` is the smallest that holds: a bound of 0 fails at step 6, and a bound
-of 1 holds to depth 10 but fails in a 400,000-cycle Verilator run of the harness. The bound of 2
-held in that run. The element-write property of
-``commit`` covers what commit controls, which is the permission of the stopped tag from its
-kill on. That the LSU writes no element at or past the fault before the kill is assumed here and
-checked at the top level by ``top:mem_probe``.
+The jobs run side by side, one solver each. On the shared machine under a load near 20 to 25,
+``commit`` took 18 min of wall time (330 s of CPU time) and ``memif_write`` 103 s (35 s of CPU
+time). The earlier bounded ``commit`` job took 25 s and the earlier ``memif`` job 334 s under a
+load near 6, with the write path in it. The progress bound of the read job is the smallest that
+holds: a bound of 0 fails at step 6, and a bound of 1 holds to depth 10 but fails in a
+400,000-cycle Verilator run of the harness. The bound of 2 held in that run. The element-write
+property of ``commit`` covers what commit controls, which is the permission of the stopped tag
+from its kill on. That the LSU writes no element at or past the fault before the kill is assumed
+here and checked at the top level by ``top:mem_probe``.
 
 Without the strengthening assertion ``abc pdr`` did not converge on ``sb`` in nine minutes, and
 with it k-induction under ``smtbmc yices`` did not finish in five.
@@ -551,7 +571,12 @@ with it k-induction under ``smtbmc yices`` did not finish in five.
 Each job was also run once by hand on a copy of its unit with one of the deliberate test bugs
 below, to show that the properties depend on the logic they guard, and the rows for the progress
 and element-write properties also with the Verilator harness built on that copy. These runs are
-not part of ``make formal``.
+not part of ``make formal``. The steps given are those of the earlier bounded ``commit`` and
+``memif`` jobs, whose properties ``memif_write`` and ``memif_read`` now share between them. Of the
+proof jobs, ``memif_write`` with the write pointer bug and ``commit`` with permission for every
+valid tag were run again: neither passes, because the induction step fails (on
+``a_write_exact`` and on ``a_regs``), while their base case of depth 2 is too short for a trace
+from reset.
 
 .. list-table:: Deliberate test bugs, each in a copy of the unit
    :header-rows: 1
@@ -569,19 +594,19 @@ not part of ``make formal``.
    * - ``commit``
      - The stop response takes the dispatched ``vstart`` instead of the reported one
      - Fails ``a_stop_vstart`` and the strengthening assertion on fresh stop responses
-   * - ``memif``
+   * - ``memif_read``
      - The LROB treats every beat as the last of its burst
      - Fails ``a_read_exact``
-   * - ``memif``
+   * - ``memif_write``
      - The write buffer presents the entry at its write pointer
      - Fails ``a_write_exact``
-   * - ``memif``
+   * - ``memif_write``
      - AXI W waits for two open write bursts instead of one (``wr_open > 1``)
      - Fails ``a_write_progress`` at step 4, and in the Verilator run
-   * - ``memif``
+   * - ``memif_read``
      - The LROB never reads a stored beat from its banks (``launch_ram`` held low)
      - Fails ``a_read_progress`` at step 11, and in the Verilator run
-   * - ``memif``
+   * - ``memif_read``
      - The LROB forgets a beat it stores (``slot_vld_q`` not set)
      - Fails ``a_read_progress`` in the Verilator run
    * - ``commit``
@@ -621,7 +646,10 @@ CI run
 once, on the builds with coverage counters, which go to ``build/cov`` so that a plain ``make
 test`` keeps its own builds. The runner's list of passes, failures and known failures comes
 first, then the coverage figures and the cover points. A test that fails fails the command after
-the figures, and so does a shortfall that ``known_issues.rst`` does not name. The mutants follow
+the figures, and so does a shortfall that ``known_issues.rst`` does not name. The instrumented
+top-level build took 1,054 s on 3 jobs in the one whole coverage run (Code coverage), against 8
+to 11 minutes for the plain build in earlier CI runs, and ``.ci/run`` has not been timed with
+``make coverage`` in it. The mutants follow
 alone, because their builds beside those of the tests would pass the 23 GB of the build machine. The longest single
 step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
 it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches

@@ -1,11 +1,11 @@
-# No architectural write happens at or past a faulting vstart (bv_commit), bounded at depth 12
+# No architectural write happens at or past a faulting vstart (bv_commit), unbounded
 [options]
-mode bmc
-depth 12
-timeout 300
+mode prove
+depth 2
+timeout 900
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_ctrl_pkg.sv bv_commit.sv bv_commit_abort.sv bv_commit_csr.sv bv_commit_ld_err.sv bv_fv_commit.sv --top bv_fv_commit

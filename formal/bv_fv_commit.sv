@@ -249,6 +249,7 @@ module bv_fv_commit
   logic          order_ok;
   logic          stop_ok;
   logic          rsp_ok;
+  logic          regs_ok;
 
   always_comb begin
     used = u_commit.tail_q - u_commit.head_q;
@@ -323,6 +324,21 @@ module bv_fv_commit
       end
     end
 
+    // The registered abort and write permission match the window they were formed from, an
+    // abort is in its waiting state, and the load error path, whose report is tied off, holds
+    // nothing
+    regs_ok = (u_commit.abort_tag_q == tag_t'(u_commit.cm_q)) && !u_commit.u_ld_err.record_q &&
+        !u_commit.u_ld_err.report_q.valid && !u_commit.u_ld_err.ans_q.valid &&
+        (u_commit.err_q == '0) && (3'(u_commit.u_abort.state_q) <= 3'd4) &&
+        (!abort || (3'(u_commit.u_abort.state_q) == 3'd1)) &&
+        (!abort || ((u_commit.cm_q != u_commit.tail_q) && !u_commit.done_q[abort_tag]));
+    for (int t = 0; t < Window; t++) begin
+      if (wr_perm[t] != (u_commit.valid_q[t] && (u_commit.committed_q[t] ||
+          ((u_commit.cm_q != u_commit.tail_q) && (tag_t'(t) == tag_t'(u_commit.cm_q)))))) begin
+        regs_ok = 1'b0;
+      end
+    end
+
     // Stopped watched tag
     if ((watch_stop_q || live_q[watch_tag_i]) && !watch_live_q) begin
       stop_ok = 1'b0;
@@ -374,6 +390,8 @@ module bv_fv_commit
   assert property (@(posedge clk_i) !rst_ni || stop_ok);
   a_rsp :
   assert property (@(posedge clk_i) !rst_ni || rsp_ok);
+  a_regs :
+  assert property (@(posedge clk_i) !rst_ni || regs_ok);
 `else
   a_no_write_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !younger_write);
@@ -389,6 +407,8 @@ module bv_fv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_ok);
   a_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ok);
+  a_regs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) regs_ok);
 `endif
 
   // Element writes of the stopped tag itself. An abstract writer stands for the watched tag's

@@ -343,6 +343,165 @@ module bv_fv_memif
       (!out_fire || !quiet_q || (out_mark.number == due_q));
   assign write_progress = (!w_due || !w_ready_i || w_fire) && (!aw_due || !aw_ready_i || aw_fire);
 
+  // Induction strengthening of the write path. The buffer holds exactly the beats pushed and not
+  // sent, in push order, the AW queue holds the bursts pushed and not sent, and the burst table
+  // counts the AWs, last beats and responses that left or arrived.
+  localparam int unsigned WbufDepth = 16;
+  localparam int unsigned AwqDepth = 2;
+  localparam int unsigned WrPtrW = $clog2(Writes);
+
+  logic write_state_ok;
+
+  always_comb begin
+    seq_t beats;
+    seq_t bursts;
+    beats = w_push_q - w_sent_q;
+    bursts = aw_push_q - aw_sent_q;
+    write_state_ok = (beats <= SeqW'(WbufDepth)) && (bursts <= SeqW'(AwqDepth)) &&
+        (SeqW'(u_mem_if.u_wbuf.cnt_q) == beats) && (SeqW'(u_mem_if.u_awq.count_q) == bursts) &&
+        ((aw_sent_q - b_q) <= SeqW'(Writes)) && ((w_last_q - b_q) <= (aw_sent_q - b_q)) &&
+        (u_mem_if.wt_aw_q == aw_sent_q[WrPtrW:0]) && (u_mem_if.wt_w_q == w_last_q[WrPtrW:0]) &&
+        (u_mem_if.wt_b_q == b_q[WrPtrW:0]) &&
+        (u_mem_if.u_wbuf.wr_q == u_mem_if.u_wbuf.rd_q + 4'(beats)) &&
+        (u_mem_if.u_awq.wr_ptr_q == u_mem_if.u_awq.rd_ptr_q + 1'(bursts));
+    for (int i = 0; i < WbufDepth; i++) begin
+      if ((SeqW'(i) < beats) &&
+          (u_mem_if.u_wbuf.data_q[4'(u_mem_if.u_wbuf.rd_q + 4'(i))][SeqW-1:0] != w_sent_q + SeqW'(i)))
+      begin
+        write_state_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < AwqDepth; i++) begin
+      if ((SeqW'(i) < bursts) &&
+          (u_mem_if.u_awq.mem_q[1'(u_mem_if.u_awq.rd_ptr_q + 1'(i))].addr[12+:SeqW] !=
+           aw_sent_q + SeqW'(i))) begin
+        write_state_ok = 1'b0;
+      end
+    end
+  end
+
+  // Induction strengthening of the read requests. The AR queue holds the requests accepted and
+  // not sent, the watched one at its place, and the read IDs follow the LROB's runs: the oldest
+  // live runs are on AXI, the youngest wait in the queue, and a burst is open exactly while its
+  // run has beats to come. Runs lie back to back from the launch pointer, and a slot is marked
+  // present only once its beat has arrived and until it is launched.
+  localparam int unsigned ArqDepth = 2;
+  localparam int unsigned LenW = MemBurstW;
+
+  logic read_state_ok;
+
+  always_comb begin
+    seq_t         queued;
+    logic [IdW:0] runs;
+    logic [IdW:0] sent_runs;
+    logic [  9:0] held;
+    id_t          oldest;
+    id_t          youngest;
+    queued = rd_acc_q - rd_sent_q;
+    runs = u_mem_if.u_lrob.run_wr_q - u_mem_if.u_lrob.run_rd_q;
+    sent_runs = runs - (IdW + 1)'(queued);
+    oldest = u_mem_if.u_lrob.run_rd_q[IdW-1:0];
+    youngest = u_mem_if.u_lrob.run_wr_q[IdW-1:0] - 1'b1;
+    read_state_ok = (queued <= SeqW'(ArqDepth)) && (SeqW'(u_mem_if.u_arq.count_q) == queued) &&
+        (u_mem_if.u_arq.wr_ptr_q == u_mem_if.u_arq.rd_ptr_q + 1'(queued)) &&
+        (runs <= (IdW + 1)'(Ids)) && ((IdW + 1)'(queued) <= runs) &&
+        (!watch_sent_q || watch_armed_q);
+    if (watch_armed_q && !watch_sent_q) begin
+      if (!((watch_seq_q - rd_sent_q) < queued) ||
+          (u_mem_if.u_arq.mem_q[1'(u_mem_if.u_arq.rd_ptr_q + 1'(watch_seq_q - rd_sent_q))].len !=
+           watch_len_q) ||
+          (u_mem_if.u_arq.mem_q[1'(u_mem_if.u_arq.rd_ptr_q + 1'(watch_seq_q - rd_sent_q))].addr !=
+           watch_addr_q)) begin
+        read_state_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < ArqDepth; i++) begin
+      id_t queued_id;
+      queued_id = id_t'(u_mem_if.u_lrob.run_wr_q[IdW-1:0] - id_t'(queued) + id_t'(i));
+      if ((SeqW'(i) < queued) &&
+          ((u_mem_if.u_arq.mem_q[1'(u_mem_if.u_arq.rd_ptr_q + 1'(i))].id != queued_id) ||
+           (u_mem_if.u_arq.mem_q[1'(u_mem_if.u_arq.rd_ptr_q + 1'(i))].len !=
+            u_mem_if.u_lrob.run_len_q[queued_id]))) begin
+        read_state_ok = 1'b0;
+      end
+    end
+
+    // Runs and their bursts
+    held = '0;
+    for (int r = 0; r < Ids; r++) begin
+      id_t  age;
+      logic live;
+      logic sent;
+      age  = id_t'(r) - oldest;
+      live = {1'b0, age} < runs;
+      sent = {1'b0, age} < sent_runs;
+      if (open_q[r] != (sent && (u_mem_if.u_lrob.run_cnt_q[r] <=
+                                 {1'b0, u_mem_if.u_lrob.run_len_q[r]}))) begin
+        read_state_ok = 1'b0;
+      end
+      if (sent && ((cnt_q[r] != u_mem_if.u_lrob.run_cnt_q[r]) ||
+                   (len_q[r] != u_mem_if.u_lrob.run_len_q[r]) ||
+                   (u_mem_if.u_lrob.run_cnt_q[r] > {1'b0, u_mem_if.u_lrob.run_len_q[r]} + 1'b1)))
+      begin
+        read_state_ok = 1'b0;
+      end
+      if (live && !sent && (u_mem_if.u_lrob.run_cnt_q[r] != '0)) begin
+        read_state_ok = 1'b0;
+      end
+      if (live && (id_t'(r) != youngest) &&
+          (u_mem_if.u_lrob.run_base_q[id_t'(r+1)] != u_mem_if.u_lrob.run_base_q[r] +
+           SlotW'(u_mem_if.u_lrob.run_len_q[r]) + 1'b1)) begin
+        read_state_ok = 1'b0;
+      end
+      if (live) begin
+        held = held + 10'(u_mem_if.u_lrob.run_len_q[r]) + 1'b1;
+      end
+    end
+    if (runs == '0) begin
+      if ((u_mem_if.u_lrob.slot_alloc_q != u_mem_if.u_lrob.slot_launch_q) ||
+          (u_mem_if.u_lrob.launch_idx_q != '0)) begin
+        read_state_ok = 1'b0;
+      end
+    end else begin
+      if ((u_mem_if.u_lrob.slot_launch_q[SlotW-1:0] != u_mem_if.u_lrob.run_base_q[oldest] +
+           SlotW'(u_mem_if.u_lrob.launch_idx_q)) ||
+          (u_mem_if.u_lrob.slot_alloc_q[SlotW-1:0] != u_mem_if.u_lrob.run_base_q[youngest] +
+           SlotW'(u_mem_if.u_lrob.run_len_q[youngest]) + 1'b1) ||
+          (u_mem_if.u_lrob.launch_idx_q > u_mem_if.u_lrob.run_len_q[oldest]) ||
+          ({1'b0, u_mem_if.u_lrob.launch_idx_q} > u_mem_if.u_lrob.run_cnt_q[oldest]) ||
+          (10'(u_mem_if.u_lrob.slot_used) != held - 10'(u_mem_if.u_lrob.launch_idx_q))) begin
+        read_state_ok = 1'b0;
+      end
+    end
+    if (u_mem_if.u_lrob.slot_used > (SlotW + 1)'(Slots)) begin
+      read_state_ok = 1'b0;
+    end
+
+    // Present slots: in a run only below its arrived count, and none outside the runs. The
+    // launched slots of the oldest run may already hold beats of the youngest.
+    for (int r = 0; r < Ids; r++) begin
+      id_t age;
+      age = id_t'(r) - oldest;
+      for (int o = 0; o <= 2 ** LenW - 1; o++) begin
+        if (({1'b0, age} < runs) && (LenW'(o) <= u_mem_if.u_lrob.run_len_q[r]) &&
+            !((id_t'(r) == oldest) && (LenW'(o) < u_mem_if.u_lrob.launch_idx_q)) &&
+            u_mem_if.u_lrob.slot_vld_q[SlotW'(u_mem_if.u_lrob.run_base_q[r] + SlotW'(o))] &&
+            ((LenW + 1)'(o) >= u_mem_if.u_lrob.run_cnt_q[r])) begin
+          read_state_ok = 1'b0;
+        end
+      end
+    end
+    for (int t = 0; t < Slots; t++) begin
+      if (u_mem_if.u_lrob.slot_vld_q[t] && ((SlotW + 1)'(SlotW'(SlotW'(t) -
+          u_mem_if.u_lrob.slot_launch_q[SlotW-1:0])) >= u_mem_if.u_lrob.slot_used)) begin
+        read_state_ok = 1'b0;
+      end
+    end
+  end
+
+  // FV_MEMIF_WRITE selects the properties of the memif_write job and FV_MEMIF_READ those of
+  // memif_read. The Verilator run checks them all. a_read_state is left out of memif_read,
+  // because it made the bounded run slower by a factor of ten.
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -353,22 +512,28 @@ module bv_fv_memif
   a_reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
-  a_ar_exact :
-  assert property (@(posedge clk_i) !rst_ni || ar_exact);
-  a_ar_id_free :
-  assert property (@(posedge clk_i) !rst_ni || ar_id_free);
+`ifdef FV_MEMIF_WRITE
   a_r_taken :
   assert property (@(posedge clk_i) !rst_ni || r_taken);
-  a_read_exact :
-  assert property (@(posedge clk_i) !rst_ni || read_exact);
   a_b_once :
   assert property (@(posedge clk_i) !rst_ni || b_once);
   a_write_exact :
   assert property (@(posedge clk_i) !rst_ni || write_exact);
-  a_read_progress :
-  assert property (@(posedge clk_i) !rst_ni || read_progress);
   a_write_progress :
   assert property (@(posedge clk_i) !rst_ni || write_progress);
+  a_write_state :
+  assert property (@(posedge clk_i) !rst_ni || write_state_ok);
+`endif
+`ifdef FV_MEMIF_READ
+  a_ar_exact :
+  assert property (@(posedge clk_i) !rst_ni || ar_exact);
+  a_ar_id_free :
+  assert property (@(posedge clk_i) !rst_ni || ar_id_free);
+  a_read_exact :
+  assert property (@(posedge clk_i) !rst_ni || read_exact);
+  a_read_progress :
+  assert property (@(posedge clk_i) !rst_ni || read_progress);
+`endif
 `else
   a_ar_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_exact);
@@ -386,6 +551,10 @@ module bv_fv_memif
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_progress);
   a_write_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_progress);
+  a_write_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_state_ok);
+  a_read_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_state_ok);
 `endif
 
 endmodule

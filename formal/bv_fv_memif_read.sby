@@ -1,5 +1,5 @@
-# No AXI response is lost or duplicated, stores leave in program order, and no beat waits past
-# its bound (bv_mem_if), bounded at depth 12
+# Read IDs and AR order, and every R beat reaching the LSU once, in order, with its tag and
+# within its bound (bv_mem_if), bounded at depth 12
 [options]
 mode bmc
 depth 12
@@ -9,7 +9,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_fifo.sv bv_ram_1rw.sv bv_wbuf.sv bv_lrob.sv bv_mem_if.sv bv_fv_memif.sv --top bv_fv_memif
+read_slang -D SYNTHESIS -D FORMAL -D FV_MEMIF_READ bv_pkg.sv bv_mem_pkg.sv bv_fifo.sv bv_ram_1rw.sv bv_wbuf.sv bv_lrob.sv bv_mem_if.sv bv_fv_memif.sv --top bv_fv_memif
 prep -top bv_fv_memif
 
 [files]
