@@ -556,8 +556,9 @@ is picked by a free input at any accepted request, so a proof holds for every on
        induction invariant.
 
 The jobs run side by side, one solver each. On the shared machine under a load near 20 to 25,
-``commit`` took 18 min of wall time (330 s of CPU time) and ``memif_write`` 103 s (35 s of CPU
-time). The earlier bounded ``commit`` job took 25 s and the earlier ``memif`` job 334 s under a
+``commit`` took 18 min of wall time (330 s of CPU time), ``memif_write`` 103 s (35 s of CPU
+time) and ``memif_read`` 567 s (444 s of CPU time), each run alone with ``sby`` and not yet
+together in one ``make formal``. ``sb`` is unchanged and was not run again. The earlier bounded ``commit`` job took 25 s and the earlier ``memif`` job 334 s under a
 load near 6, with the write path in it. The progress bound of the read job is the smallest that
 holds: a bound of 0 fails at step 6, and a bound of 1 holds to depth 10 but fails in a
 400,000-cycle Verilator run of the harness. The bound of 2 held in that run. The element-write
