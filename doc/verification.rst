@@ -348,7 +348,7 @@ No single process of the run passed 1.4 GB.
      - ``c_axi_b_stall``, ``c_axi_r_stall`` and ``c_chained_read_lsu``, ``_mask`` and ``_perm`` never hit
    * - Tests
      - 143 passed, 2 failed, 3 known failures
-     - ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build only
+     - ``unit:lsu`` (a testbench race, since fixed) and ``top:mem_rate_seg`` (listed as a known failure after the run)
 
 Verilator 5.052 never counts a case item that leaves a function with ``return``. We checked
 this on a small module, in which a function called from an ``assign`` and from an
@@ -376,8 +376,10 @@ and the build with counters, the build without them and the build before the cha
 same lines (105,755 checks, with the same rates).
 
 ``top:mem_rate_seg`` sent 192 reads in 355 cycles on the instrumented build of that run. That is
-the 0.54 reads per cycle that the uninstrumented build gives, for which the test is a listed
-failure, so the counters did not change it.
+the 0.54 reads per cycle that the uninstrumented build gave when the test was listed as a known
+failure shortly after that run, with the LSU's question register (already in 412d024) as the
+cause, so the counters are not taken to have changed it. The two builds of one commit were not
+compared on this test.
 
 Protocol models
 ---------------
