@@ -555,15 +555,16 @@ is picked by a free input at any accepted request, so a proof holds for every on
        arrived and is not launched. They hold in the Verilator run and in the base case of an
        induction of depth 2, but k-induction on the AR properties with them did not decide the
        induction step in 15 minutes (see the known issues). They are left out of the bounded
-       run, which they slowed by a factor of ten. The contents of the LROB banks, the staging registers and the output
-       queue are not tied to the beat marks, so ``a_read_exact`` and ``a_read_progress`` have no
-       induction invariant.
+       run, which they slowed by a factor of ten. The contents of the LROB banks, the staging
+       registers and the output queue are not tied to the beat marks, so ``a_read_exact`` and
+       ``a_read_progress`` have no induction invariant.
 
 The jobs run side by side, one solver each. On the shared machine under a load near 20 to 25,
 ``commit`` took 18 min of wall time (330 s of CPU time), ``memif_write`` 103 s (35 s of CPU
 time) and ``memif_read`` 567 s (444 s of CPU time), each run alone with ``sby`` and not yet
-together in one ``make formal``. ``sb`` is unchanged and was not run again. The earlier bounded ``commit`` job took 25 s and the earlier ``memif`` job 334 s under a
-load near 6, with the write path in it. The progress bound of the read job is the smallest that
+together in one ``make formal``. ``sb`` is unchanged and was not run again. The earlier
+bounded ``commit`` job took 25 s and the earlier ``memif`` job 334 s under a load near 6, with
+the write path in it. The progress bound of the read job is the smallest that
 holds: a bound of 0 fails at step 6, and a bound of 1 holds to depth 10 but fails in a
 400,000-cycle Verilator run of the harness. The bound of 2 held in that run. The element-write
 property of ``commit`` covers what commit controls, which is the permission of the stopped tag
