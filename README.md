@@ -52,20 +52,18 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on both builds), `make test` (unit
+which runs `make lint` (Verilator `-Wall` and slang on both builds), `make coverage` (unit
 testbenches, top-level tests and a CI subset of Spike replays under Verilator with assertions
-on), `make elab` (Yosys elaboration of both builds with no latch, loop, undriven or multiply
-driven net), `make formal` (SymbiYosys proofs of the three invariants at the reduced size, with
-the same properties run under Verilator) and `make mutants` (the one-line faults of
-`dv/mutants/mutants.tsv`, each run against its test). Lint, test, elab and formal run side by
-side, and the mutants follow. Tests listed in `doc/known_issues.rst` are run and reported as known
-failures without failing the command. `make coverage` runs the tests of `make test` with
-Verilator's line, branch and cover-point counters built in, and checks line and branch coverage
-of `rtl/` against 90% and every cover point of the test plan (`doc/verification.rst`, Code
-coverage). It is not part of `make ci` yet, because `unit:lsu` fails an assertion of the LROB
-only when it is built with line counters (see the known issues).
-`.ci/run`
-installs the packages these use and then runs the same command. `make model` runs the Murphi
+on, built once with Verilator's line, branch and cover-point counters, then line and branch
+coverage of `rtl/` against 90% and every cover point of the test plan, `doc/verification.rst`,
+Code coverage), `make elab` (Yosys elaboration of both builds with no latch, loop, undriven or
+multiply driven net), `make formal` (SymbiYosys proofs of the three invariants at the reduced
+size, with the same properties run under Verilator) and `make mutants` (the one-line faults of
+`dv/mutants/mutants.tsv`, each run against its test). Lint, coverage, elab and formal run side by
+side, and the mutants follow. The tests run only once, on the instrumented builds, and give both
+the pass and fail list and the coverage figures. Tests listed in `doc/known_issues.rst` are run
+and reported as known failures without failing the command. `make test` runs the same tests
+without counters, which builds faster for work on one change. `.ci/run` installs the packages these use and then runs the same command. `make model` runs the Murphi
 models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
 the replay reports deliberately wrong traces, and `make synth` synthesizes the default build to
 ASAP7 with Yosys and times it with OpenSTA at the slow corner against 2,500 ps (`SYN_TOP=<unit>`
@@ -136,10 +134,10 @@ Figures from `make test` on the default build unless stated otherwise.
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction); no write at or past a faulting `vstart`: holds to depth 12 on the commit unit; no AXI response lost or duplicated, stores in order, and every R beat delivered and every W beat sent within a bound: holds to depth 12 on the memory interface. The last two are bounded (see known issues) | `make formal` |
-| Length of `.ci/run` (lint, test, elab, formal, mutants) | about half an hour | 29 min 40 s in a fresh clone with an empty HOME on 5bebb70, installs included, while one `make synth` shared the 8-core machine (21 min 43 s on an idle machine two releases ago) | `.ci/run`, `doc/verification.rst` |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 12 on the memory interface, where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` |
+| Length of `.ci/run` (lint, tests, elab, formal, mutants) | about half an hour | 29 min 40 s in a fresh clone with an empty HOME on 5bebb70, installs included, while one `make synth` shared the 8-core machine (21 min 43 s on an idle machine two releases ago). Measured with `make test` in CI, not yet with `make coverage` in its place | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
-| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 96.8% (1,838 of 1,899), branches 98.8% (1,980 of 2,004), 77 of 82 cover points, on the RTL of 412d024 before the last merges; two tests fail on the instrumented build only (see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 96.8% (1,838 of 1,899), branches 98.8% (1,980 of 2,004), 77 of 82 cover points, on the RTL of 412d024 before the last merges; the five points missed are listed in the known issues. Not measured again on this release. The testbench race that failed `unit:lsu` on that build is fixed, and `unit:lsu` now passes with and without counters | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,153.2 ps (`bv_lsu`) before placement, was -2,740.6 ps before this release (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece and was not run on this release |
 
