@@ -147,6 +147,7 @@ module bv_vpu
 
   // Lane datapath control, the same for every lane
   bv_lane_ctl_t                                             alu_ctl;
+  bv_lane_ctl_t                                             alu_ctl_next;
   bv_lane_opnd_t  [   Lanes-1:0]                            alu_opnd;
   bv_lane_res_t   [   Lanes-1:0]                            alu_res;
   bv_lane_ctl_t                                             mul_ctl;
@@ -466,6 +467,7 @@ module bv_vpu
       .resv_gnt_i      (vrf_resv_gnt[UnitAlu]),
       .v0_i            (v0),
       .lane_ctl_o      (alu_ctl),
+      .lane_ctl_next_o (alu_ctl_next),
       .lane_opnd_o     (alu_opnd),
       .lane_res_i      (alu_res),
       .done_o          (done[UnitAlu]),
@@ -568,6 +570,7 @@ module bv_vpu
         .bank_wr_be_i  (bank_wr_be[j]),
         .bank_wr_data_i(bank_wr_data[j]),
         .alu_ctl_i     (alu_ctl),
+        .alu_ctl_next_i(alu_ctl_next),
         .alu_opnd_i    (alu_opnd[j]),
         .alu_res_o     (alu_res[j]),
         .mul_ctl_i     (mul_ctl),

@@ -49,6 +49,7 @@ module bv_alu
     input  logic    [   Cfg.Vlen-1:0]           v0_i,
     // Lane datapaths
     output ctl_t                                lane_ctl_o,
+    output ctl_t                                lane_ctl_next_o,
     output opnd_t   [      Lanes-1:0]           lane_opnd_o,
     input  res_t    [      Lanes-1:0]           lane_res_i,
     // Commit
@@ -119,6 +120,7 @@ module bv_alu
       .resv_gnt_i      (resv_gnt_i),
       .v0_i            (v0_i),
       .pipe_ctl_o      (lane_ctl_o),
+      .pipe_ctl_next_o (lane_ctl_next_o),
       .pipe_opnd_o     (lane_opnd_o),
       .pipe_res_i      (lane_res_i),
       .iter_ctl_o      (unused_iter_ctl),

@@ -4,6 +4,8 @@
 // operands are extended to the working width. One partitioned adder then serves add, subtract,
 // carry, compare, min/max, averaging and saturating ops, and the shared rounding shifter serves
 // every right shift, including vssrl/vssra, vnsrl/vnsra and vnclip(u). The result is registered.
+// The operation is decoded a cycle early from the step the sequencer will issue next, so the
+// stage starts from registered controls.
 module bv_alu_lane #(
     parameter type ctl_t  = bv_pkg::bv_lane_ctl_t,
     parameter type opnd_t = bv_pkg::bv_lane_opnd_t,
@@ -12,6 +14,7 @@ module bv_alu_lane #(
     input  logic  clk_i,
     input  logic  rst_ni,
     input  ctl_t  ctl_i,
+    input  ctl_t  ctl_next_i,
     input  opnd_t opnd_i,
     output res_t  res_o
 );
@@ -37,6 +40,28 @@ module bv_alu_lane #(
     ResMask
   } res_sel_e;
 
+  // Controls of one step, decoded in the cycle before it issues
+  typedef struct packed {
+    bv_alu_op_e op;
+    logic [1:0] sew;
+    logic [1:0] wsize;
+    logic [1:0] ext_size;
+    logic       widening;
+    logic       narrowing;
+    logic       sign_ext;
+    logic       subtract;
+    logic       reverse;
+    logic       carry_from_v0;
+    logic       signed_op;
+    logic       use_scalar;
+    logic       vs2_wide;
+    logic       shift_saturate;
+    logic [1:0] shift_vxrm;
+    logic [1:0] vxrm;
+    res_sel_e   res_sel;
+  } dec_t;
+
+  dec_t             dec_q;
   bv_alu_op_e       op;
   logic       [1:0] sew;
   logic       [1:0] wsize;
@@ -173,142 +198,165 @@ module bv_alu_lane #(
     return out;
   endfunction
 
-  // Decode
-  assign op  = ctl_i.op.alu;
-  assign sew = ctl_i.sew;
-
-  always_comb begin
-    widening      = 1'b0;
-    narrowing     = 1'b0;
-    sign_ext      = 1'b0;
-    subtract      = 1'b0;
-    reverse       = 1'b0;
-    carry_from_v0 = 1'b0;
-    signed_op     = 1'b0;
-    res_sel       = ResSum;
-    unique case (op)
-      AluAdd:                res_sel = ResSum;
-      AluSub:                subtract = 1'b1;
+  // Decode, from the operation and shape fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dec_t decode(ctl_t ctl);
+    dec_t d;
+    d            = '0;
+    d.op         = ctl.op.alu;
+    d.sew        = ctl.sew;
+    d.use_scalar = ctl.use_scalar;
+    d.vs2_wide   = ctl.vs2_wide;
+    d.vxrm       = ctl.vxrm;
+    d.res_sel    = ResSum;
+    unique case (d.op)
+      AluAdd:                d.res_sel = ResSum;
+      AluSub:                d.subtract = 1'b1;
       AluRsub: begin
-        subtract = 1'b1;
-        reverse  = 1'b1;
+        d.subtract = 1'b1;
+        d.reverse  = 1'b1;
       end
-      AluAnd, AluOr, AluXor: res_sel = ResLogic;
-      AluSll:                res_sel = ResShiftLeft;
-      AluSrl:                res_sel = ResShiftRight;
+      AluAnd, AluOr, AluXor: d.res_sel = ResLogic;
+      AluSll:                d.res_sel = ResShiftLeft;
+      AluSrl:                d.res_sel = ResShiftRight;
       AluSra: begin
-        res_sel   = ResShiftRight;
-        signed_op = 1'b1;
+        d.res_sel   = ResShiftRight;
+        d.signed_op = 1'b1;
       end
       AluMinu, AluMaxu: begin
-        res_sel  = ResMinMax;
-        subtract = 1'b1;
+        d.res_sel  = ResMinMax;
+        d.subtract = 1'b1;
       end
       AluMin, AluMax: begin
-        res_sel   = ResMinMax;
-        subtract  = 1'b1;
-        signed_op = 1'b1;
+        d.res_sel   = ResMinMax;
+        d.subtract  = 1'b1;
+        d.signed_op = 1'b1;
       end
-      AluMerge:              res_sel = ResMerge;
-      AluMv:                 res_sel = ResMove;
-      AluAdc:                carry_from_v0 = 1'b1;
+      AluMerge:              d.res_sel = ResMerge;
+      AluMv:                 d.res_sel = ResMove;
+      AluAdc:                d.carry_from_v0 = 1'b1;
       AluSbc: begin
-        subtract      = 1'b1;
-        carry_from_v0 = 1'b1;
+        d.subtract      = 1'b1;
+        d.carry_from_v0 = 1'b1;
       end
       AluMadc: begin
-        res_sel       = ResMask;
-        carry_from_v0 = 1'b1;
+        d.res_sel       = ResMask;
+        d.carry_from_v0 = 1'b1;
       end
       AluMsbc: begin
-        res_sel       = ResMask;
-        subtract      = 1'b1;
-        carry_from_v0 = 1'b1;
+        d.res_sel       = ResMask;
+        d.subtract      = 1'b1;
+        d.carry_from_v0 = 1'b1;
       end
       AluMseq, AluMsne, AluMsltu, AluMsleu, AluMsgtu: begin
-        res_sel  = ResMask;
-        subtract = 1'b1;
+        d.res_sel  = ResMask;
+        d.subtract = 1'b1;
       end
       AluMslt, AluMsle, AluMsgt: begin
-        res_sel  = ResMask;
-        subtract = 1'b1;
+        d.res_sel  = ResMask;
+        d.subtract = 1'b1;
       end
-      AluZext:               res_sel = ResExtend;
+      AluZext:               d.res_sel = ResExtend;
       AluSext: begin
-        res_sel  = ResExtend;
-        sign_ext = 1'b1;
+        d.res_sel  = ResExtend;
+        d.sign_ext = 1'b1;
       end
-      AluWaddu:              widening = 1'b1;
+      AluWaddu:              d.widening = 1'b1;
       AluWadd: begin
-        widening = 1'b1;
-        sign_ext = 1'b1;
+        d.widening = 1'b1;
+        d.sign_ext = 1'b1;
       end
       AluWsubu: begin
-        widening = 1'b1;
-        subtract = 1'b1;
+        d.widening = 1'b1;
+        d.subtract = 1'b1;
       end
       AluWsub: begin
-        widening = 1'b1;
-        subtract = 1'b1;
-        sign_ext = 1'b1;
+        d.widening = 1'b1;
+        d.subtract = 1'b1;
+        d.sign_ext = 1'b1;
       end
       AluNsrl: begin
-        res_sel   = ResNarrow;
-        narrowing = 1'b1;
+        d.res_sel   = ResNarrow;
+        d.narrowing = 1'b1;
       end
       AluNsra, AluNclip: begin
-        res_sel   = ResNarrow;
-        narrowing = 1'b1;
-        signed_op = 1'b1;
+        d.res_sel   = ResNarrow;
+        d.narrowing = 1'b1;
+        d.signed_op = 1'b1;
       end
       AluNclipu: begin
-        res_sel   = ResNarrow;
-        narrowing = 1'b1;
+        d.res_sel   = ResNarrow;
+        d.narrowing = 1'b1;
       end
-      AluAaddu:              res_sel = ResAverage;
+      AluAaddu:              d.res_sel = ResAverage;
       AluAadd: begin
-        res_sel   = ResAverage;
-        signed_op = 1'b1;
+        d.res_sel   = ResAverage;
+        d.signed_op = 1'b1;
       end
       AluAsubu: begin
-        res_sel  = ResAverage;
-        subtract = 1'b1;
+        d.res_sel  = ResAverage;
+        d.subtract = 1'b1;
       end
       AluAsub: begin
-        res_sel   = ResAverage;
-        subtract  = 1'b1;
-        signed_op = 1'b1;
+        d.res_sel   = ResAverage;
+        d.subtract  = 1'b1;
+        d.signed_op = 1'b1;
       end
-      AluSaddu:              res_sel = ResSaturate;
+      AluSaddu:              d.res_sel = ResSaturate;
       AluSadd: begin
-        res_sel   = ResSaturate;
-        signed_op = 1'b1;
+        d.res_sel   = ResSaturate;
+        d.signed_op = 1'b1;
       end
       AluSsubu: begin
-        res_sel  = ResSaturate;
-        subtract = 1'b1;
+        d.res_sel  = ResSaturate;
+        d.subtract = 1'b1;
       end
       AluSsub: begin
-        res_sel   = ResSaturate;
-        subtract  = 1'b1;
-        signed_op = 1'b1;
+        d.res_sel   = ResSaturate;
+        d.subtract  = 1'b1;
+        d.signed_op = 1'b1;
       end
-      AluSsrl:               res_sel = ResShiftRight;
+      AluSsrl:               d.res_sel = ResShiftRight;
       AluSsra: begin
-        res_sel   = ResShiftRight;
-        signed_op = 1'b1;
+        d.res_sel   = ResShiftRight;
+        d.signed_op = 1'b1;
       end
-      default:               res_sel = ResSum;
+      default:               d.res_sel = ResSum;
     endcase
+
+    // Working element size: 2 * SEW for widening and narrowing ops
+    d.wsize          = ctl.sew + {1'b0, d.widening | d.narrowing};
+    d.ext_size       = ctl.sew - ctl.ext;
+    d.shift_saturate = (d.op == AluNclip) || (d.op == AluNclipu);
+    d.shift_vxrm     = (d.op inside {AluSsrl, AluSsra, AluNclip, AluNclipu}) ? ctl.vxrm : VxrmRdn;
+    return d;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_q <= '0;
+    end else begin
+      dec_q <= decode(ctl_next_i);
+    end
   end
 
-  // Working element size: 2 * SEW for widening and narrowing ops
-  assign wsize = sew + {1'b0, widening | narrowing};
-  assign elems = elem_mask(wsize);
+  assign op            = dec_q.op;
+  assign sew           = dec_q.sew;
+  assign wsize         = dec_q.wsize;
+  assign widening      = dec_q.widening;
+  assign narrowing     = dec_q.narrowing;
+  assign sign_ext      = dec_q.sign_ext;
+  assign subtract      = dec_q.subtract;
+  assign reverse       = dec_q.reverse;
+  assign carry_from_v0 = dec_q.carry_from_v0;
+  assign signed_op     = dec_q.signed_op;
+  assign res_sel       = dec_q.res_sel;
+  assign elems         = elem_mask(wsize);
 
   // Operand preparation
-  assign scalar_word = broadcast(ctl_i.scalar, sew);
-  assign src1 = ctl_i.use_scalar ? scalar_word : opnd_i.vs1;
+  assign scalar_word   = broadcast(ctl_i.scalar, sew);
+  assign src1          = dec_q.use_scalar ? scalar_word : opnd_i.vs1;
 
   always_comb begin
     opb = src1;
@@ -319,10 +367,10 @@ module bv_alu_lane #(
     end
 
     opa = opnd_i.vs2;
-    if (widening && !ctl_i.vs2_wide) begin
+    if (widening && !dec_q.vs2_wide) begin
       opa = extend_packed(opnd_i.vs2, sew, wsize, sign_ext);
     end else if (res_sel == ResExtend) begin
-      opa = extend_packed(opnd_i.vs2, sew - ctl_i.ext, sew, sign_ext);
+      opa = extend_packed(opnd_i.vs2, dec_q.ext_size, sew, sign_ext);
     end
   end
 
@@ -394,12 +442,12 @@ module bv_alu_lane #(
     endcase
   end
 
-  assign shift_left = shift_left_simd(opa, opb, wsize);
+  assign shift_left     = shift_left_simd(opa, opb, wsize);
 
   // Right shifts, rounding shifts and clips
-  assign shift_signed = signed_op;
-  assign shift_saturate = (op == AluNclip) || (op == AluNclipu);
-  assign shift_vxrm = (op inside {AluSsrl, AluSsra, AluNclip, AluNclipu}) ? ctl_i.vxrm : VxrmRdn;
+  assign shift_signed   = signed_op;
+  assign shift_saturate = dec_q.shift_saturate;
+  assign shift_vxrm     = dec_q.shift_vxrm;
 
   bv_fxp_round #(
       .Width(LaneW)
@@ -425,7 +473,7 @@ module bv_alu_lane #(
     elem_bits_t bit1;
     bit0 = low_bits(sum, wsize, 0);
     bit1 = low_bits(sum, wsize, 1);
-    unique case (ctl_i.vxrm)
+    unique case (dec_q.vxrm)
       2'd0: avg_round = bit0;
       2'd1: avg_round = bit0 & bit1;
       2'd2: avg_round = '0;
@@ -515,7 +563,18 @@ module bv_alu_lane #(
     res_o.fflags = '0;
   end
 
-  assign unused_ctl = ^{ctl_i.tag, ctl_i.narrow_hi, ctl_i.frm, opnd_i.vd};
+  assign unused_ctl = ^{
+    ctl_i.tag,
+    ctl_i.narrow_hi,
+    ctl_i.frm,
+    ctl_next_i.valid,
+    ctl_next_i.tag,
+    ctl_next_i.dst_wide,
+    ctl_next_i.narrow_hi,
+    ctl_next_i.scalar,
+    ctl_next_i.frm,
+    opnd_i.vd
+  };
 
 `ifndef SYNTHESIS
   logic ctl_known;
@@ -532,6 +591,9 @@ module bv_alu_lane #(
     ctl_i.valid && res_sel == ResExtend |-> ctl_i.ext != 2'd0 && ctl_i.ext <= ctl_i.sew);
   a_known_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_i.valid |-> ctl_known);
+  // The step that issues is the one decoded a cycle ahead
+  a_decoded_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_i.valid |-> dec_q == decode(ctl_i));
   a_result_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_i.valid |=> res_o.valid);
   a_no_flags :

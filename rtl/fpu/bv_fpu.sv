@@ -82,6 +82,11 @@ module bv_fpu
   logic seq_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Only a one-stage pipeline decodes its next step ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctl_t seq_ctl_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bv_seq #(
       .Cfg       (Cfg),
       .uop_t     (uop_t),
@@ -128,6 +133,7 @@ module bv_fpu
       .resv_gnt_i      (resv_gnt_i),
       .v0_i            (v0_i),
       .pipe_ctl_o      (fma_ctl_o),
+      .pipe_ctl_next_o (seq_ctl_next),
       .pipe_opnd_o     (fma_opnd_o),
       .pipe_res_i      (fma_res_i),
       .iter_ctl_o      (fdiv_ctl_o),

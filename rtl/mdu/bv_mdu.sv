@@ -82,6 +82,11 @@ module bv_mdu
   logic seq_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Only a one-stage pipeline decodes its next step ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctl_t seq_ctl_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bv_seq #(
       .Cfg     (Cfg),
       .uop_t   (uop_t),
@@ -126,6 +131,7 @@ module bv_mdu
       .resv_gnt_i      (resv_gnt_i),
       .v0_i            (v0_i),
       .pipe_ctl_o      (mul_ctl_o),
+      .pipe_ctl_next_o (seq_ctl_next),
       .pipe_opnd_o     (mul_opnd_o),
       .pipe_res_i      (mul_res_i),
       .iter_ctl_o      (div_ctl_o),

@@ -22,6 +22,7 @@ module bv_lane
     input  logic  [NumBanks-1:0][     63:0] bank_wr_data_i,
     // Integer ALU
     input  ctl_t                            alu_ctl_i,
+    input  ctl_t                            alu_ctl_next_i,
     input  opnd_t                           alu_opnd_i,
     output res_t                            alu_res_o,
     // Multiplier
@@ -70,11 +71,12 @@ module bv_lane
       .opnd_t(opnd_t),
       .res_t (res_t)
   ) u_alu_lane (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .ctl_i (alu_ctl_i),
-      .opnd_i(alu_opnd_i),
-      .res_o (alu_res_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ctl_i     (alu_ctl_i),
+      .ctl_next_i(alu_ctl_next_i),
+      .opnd_i    (alu_opnd_i),
+      .res_o     (alu_res_o)
   );
 
   bv_mul_lane #(

@@ -57,6 +57,7 @@ module bv_seq
     input  logic         [   Cfg.Vlen-1:0]           v0_i,
     // Lanes
     output ctl_t                                     pipe_ctl_o,
+    output ctl_t                                     pipe_ctl_next_o,
     output opnd_t        [      Lanes-1:0]           pipe_opnd_o,
     input  res_t         [      Lanes-1:0]           pipe_res_i,
     output ctl_t                                     iter_ctl_o,
@@ -219,6 +220,7 @@ module bv_seq
       .resv_eg_o      (resv_eg_o),
       .resv_gnt_i     (resv_gnt_i),
       .pipe_ctl_o     (pipe_ctl_o),
+      .pipe_ctl_next_o(pipe_ctl_next_o),
       .pipe_opnd_o    (pipe_opnd_o),
       .pipe_res_i     (pipe_res_i),
       .iter_ctl_o     (iter_ctl_o),

@@ -52,6 +52,7 @@ module bv_seq_back
     input  logic                     resv_gnt_i,
     // Pipelined lanes
     output ctl_t                     pipe_ctl_o,
+    output ctl_t                     pipe_ctl_next_o,
     output opnd_t   [     Lanes-1:0] pipe_opnd_o,
     input  res_t    [     Lanes-1:0] pipe_res_i,
     // Iterative lanes
@@ -268,6 +269,14 @@ module bv_seq_back
     iter_ctl_o.valid = issue_iter;
     iter_ctl_o.tag   = head_step_i.tag;
     iter_opnd_o      = head_opnd_i;
+  end
+
+  // Control of the step at the head in the next cycle, which a one-stage lane decodes ahead. A
+  // step pushed in this cycle cannot issue in the next, so the stale entry it replaces is harmless.
+  always_comb begin
+    pipe_ctl_next_o       = next_step_i.ctl;
+    pipe_ctl_next_o.valid = next_ready_i;
+    pipe_ctl_next_o.tag   = next_step_i.tag;
   end
 
   // Pipeline tracking, stage i holds the step issued i cycles ago

@@ -18,21 +18,35 @@ module tb_alu;
   logic          clk;
   logic          rst_n;
   bv_lane_ctl_t  ctl;
+  bv_lane_ctl_t  ctl_next;
   bv_lane_opnd_t opnd;
   bv_lane_res_t  res;
 
   int unsigned   passed;
   int unsigned   failed;
   int unsigned   cycles;
-  expect_t       pending[$];
+  expect_t       pending  [$];
 
   bv_alu_lane dut (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .ctl_i (ctl),
-      .opnd_i(opnd),
-      .res_o (res)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .ctl_i     (ctl),
+      .ctl_next_i(ctl_next),
+      .opnd_i    (opnd),
+      .res_o     (res)
   );
+
+  // The lane decodes its control a cycle ahead, as the sequencer presents the next head step
+  bv_lane_opnd_t opnd_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl.valid <= 1'b0;
+    end else begin
+      ctl  <= ctl_next;
+      opnd <= opnd_next;
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -245,8 +259,8 @@ module tb_alu;
   endfunction
 
   task automatic drive(bv_lane_ctl_t c, bv_lane_opnd_t o);
-    ctl  <= c;
-    opnd <= o;
+    ctl_next  <= c;
+    opnd_next <= o;
     @(posedge clk);
   endtask
 
@@ -286,7 +300,9 @@ module tb_alu;
     drive(c, o);
     if ($urandom_range(0, 7) == 0) begin
       bv_lane_ctl_t idle;
-      idle = c;
+      // An idle cycle presents an unrelated step, which the lane decodes and then drops
+      idle = make_ctl(bv_alu_op_e'($urandom_range(0, int'(AluNclip))), $urandom_range(0, 2),
+                      2'($urandom()));
       idle.valid = 1'b0;
       drive(idle, o);
     end
@@ -346,7 +362,9 @@ module tb_alu;
 
   initial begin
     ctl = '0;
+    ctl_next = '0;
     opnd = '0;
+    opnd_next = '0;
     rst_n = 1'b0;
     passed = 0;
     failed = 0;
@@ -414,8 +432,8 @@ module tb_alu;
     end
 
     // Drain
-    ctl.valid <= 1'b0;
-    repeat (4) @(posedge clk);
+    ctl_next.valid <= 1'b0;
+    repeat (5) @(posedge clk);
     if (pending.size() != 0) begin
       $display("FAIL: %0d results missing", pending.size());
       failed += pending.size();
