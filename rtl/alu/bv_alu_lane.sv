@@ -5,7 +5,7 @@
 // carry, compare, min/max, averaging and saturating ops, and the shared rounding shifter serves
 // every right shift, including vssrl/vssra, vnsrl/vnsra and vnclip(u). The result is registered.
 // The operation is decoded a cycle early from the step the sequencer will issue next, so the
-// stage starts from registered controls.
+// stage starts from registered controls and a registered scalar.
 module bv_alu_lane #(
     parameter type ctl_t  = bv_pkg::bv_lane_ctl_t,
     parameter type opnd_t = bv_pkg::bv_lane_opnd_t,
@@ -62,6 +62,7 @@ module bv_alu_lane #(
   } dec_t;
 
   dec_t             dec_q;
+  word_t            scalar_q;
   bv_alu_op_e       op;
   logic       [1:0] sew;
   logic       [1:0] wsize;
@@ -341,6 +342,10 @@ module bv_alu_lane #(
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    scalar_q <= broadcast(ctl_next_i.scalar, ctl_next_i.sew);
+  end
+
   assign op            = dec_q.op;
   assign sew           = dec_q.sew;
   assign wsize         = dec_q.wsize;
@@ -355,7 +360,7 @@ module bv_alu_lane #(
   assign elems         = elem_mask(wsize);
 
   // Operand preparation
-  assign scalar_word   = broadcast(ctl_i.scalar, sew);
+  assign scalar_word   = scalar_q;
   assign src1          = dec_q.use_scalar ? scalar_word : opnd_i.vs1;
 
   always_comb begin
@@ -567,11 +572,11 @@ module bv_alu_lane #(
     ctl_i.tag,
     ctl_i.narrow_hi,
     ctl_i.frm,
+    ctl_i.scalar,
     ctl_next_i.valid,
     ctl_next_i.tag,
     ctl_next_i.dst_wide,
     ctl_next_i.narrow_hi,
-    ctl_next_i.scalar,
     ctl_next_i.frm,
     opnd_i.vd
   };
@@ -594,6 +599,11 @@ module bv_alu_lane #(
   // The step that issues is the one decoded a cycle ahead
   a_decoded_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_i.valid |-> dec_q == decode(ctl_i));
+  a_scalar_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctl_i.valid && dec_q.use_scalar |-> scalar_q == broadcast(
+      ctl_i.scalar, ctl_i.sew
+  ));
   a_result_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_i.valid |=> res_o.valid);
   a_no_flags :
