@@ -1,7 +1,9 @@
 // One lane of FP divide and square root: one binary64 unit, or two binary32 units side by
 // side for the two elements of a SEW 32 lane word. The lane takes an operation when ready_o is
 // high, starts a unit for every active element and pulses res_o.valid once all of them have
-// finished. kill_i drops the operation in flight, including one presented in the same cycle.
+// finished. kill_i drops the operation in flight, including one presented in the same cycle. The
+// kill reaches only the control state, which it clears ahead of a start, and the result register
+// loads in every idle cycle, to keep the late issue valid off the data registers.
 module bv_fdiv_lane #(
     parameter bv_pkg::bv_cfg_t Cfg    = bv_pkg::BvDefaultCfg,
     parameter type             ctl_t  = bv_pkg::bv_lane_ctl_t,
@@ -47,7 +49,7 @@ module bv_fdiv_lane #(
   logic [63:0] dividend;
   logic [63:0] divisor;
 
-  assign accept = ctl_i.valid && ready_o && !kill_i;
+  assign accept = ctl_i.valid && ready_o;
   assign sew64 = (ctl_i.sew == 2'd3);
   assign is_sqrt = (ctl_i.op.fpu == FpuSqrt);
   assign reverse = (ctl_i.op.fpu == FpuRdiv);
@@ -153,7 +155,7 @@ module bv_fdiv_lane #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == LaneIdle && accept) begin
+    if (state_q == LaneIdle) begin
       data_q <= '0;
     end else if (state_q == LaneBusy) begin
       if (word_done) begin
@@ -179,7 +181,7 @@ module bv_fdiv_lane #(
 
 `ifndef SYNTHESIS
   // Handshake: an operation is taken only when ready
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> !ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !kill_i |=> !ready_o);
 
   // A result pulses for one cycle and never while idle
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_o.valid |=> !res_o.valid);

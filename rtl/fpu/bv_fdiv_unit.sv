@@ -245,8 +245,10 @@ module bv_fdiv_unit #(
 
   assign take = ~difference[RemW];
 
+  // The operand registers load in every idle cycle and hold from the start on, so the start
+  // (late in the cycle behind the sequencer's issue) drives only the control state.
   always_ff @(posedge clk_i) begin
-    if (state_q == StIdle && start_i) begin
+    if (state_q == StIdle) begin
       sqrt_q <= sqrt_i;
       sign_q <= res_sign;
       rm_q   <= rm_i;
@@ -399,7 +401,7 @@ module bv_fdiv_unit #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
-    end else if (state_q == StIdle && start_i) begin
+    end else if (state_q == StIdle) begin
       flags_q <= {special_nv, special_dz, 3'd0};
     end else if (state_q == StRound) begin
       flags_q <= round_flags;
@@ -407,7 +409,7 @@ module bv_fdiv_unit #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == StIdle && start_i) begin
+    if (state_q == StIdle) begin
       res_q <= special_res;
     end else if (state_q == StRound) begin
       res_q <= round_res;

@@ -92,6 +92,40 @@ module tb_fdiv;
     ctl.valid <= 1'b0;
   endtask
 
+  // Presents vector index in the cycle of a kill, which drops it: the lane stays ready and
+  // nothing comes back
+  task automatic issue_killed(int index);
+    vector_t v;
+    v = vectors[index];
+    while (!ready) @(posedge clk);
+    ctl            <= '0;
+    ctl.valid      <= 1'b1;
+    ctl.op.raw     <= 7'(v.op);
+    ctl.sew        <= 2'(v.sew);
+    ctl.use_scalar <= v.use_scalar[0];
+    ctl.scalar     <= v.scalar;
+    ctl.frm        <= 3'(v.frm);
+    opnd           <= '0;
+    opnd.vs1       <= v.vs1;
+    opnd.vs2       <= v.vs2;
+    opnd.active    <= v.active;
+    kill           <= 1'b1;
+    @(posedge clk);
+    ctl.valid <= 1'b0;
+    kill      <= 1'b0;
+    @(posedge clk);
+    #1;
+    if (!ready) begin
+      $display("vector %0d: lane not ready after a kill in its issue cycle", index);
+      failed++;
+    end
+    repeat (MaxOpCycles) begin
+      @(posedge clk);
+      if (res.valid) stray++;
+    end
+    killed++;
+  endtask
+
   // Waits for the result; returns 0 when the operation was killed instead
   task automatic finish(int index, bit do_kill, int kill_after);
     vector_t v;
@@ -169,7 +203,11 @@ module tb_fdiv;
         rst_n <= 1'b1;
         $display("reset during operation %0d", i);
       end
-      // One operation in twenty is killed part way and then issued again
+      // One operation in forty is presented with a kill, and one in twenty is killed part way,
+      // and then each is issued again
+      if ($urandom_range(0, 39) == 0) begin
+        issue_killed(i);
+      end
       if ($urandom_range(0, 19) == 0) begin
         issue(i);
         finish(i, 1'b1, $urandom_range(0, 40));
