@@ -116,42 +116,54 @@ module bv_seq_front
     return egs;
   endfunction
 
-  // Question of a step in a given front state. After a refused question for several operands we
-  // ask for one of them alone (without the write check), so an operand that does not wait on a
-  // producer is read ahead and the chained one needs a single bank when its producer announces.
-  function automatic query_t form_query(uop_t uop, step_idx_t step, step_idx_t first_step,
-                                        step_idx_t last_step, logic [NumOperands-1:0] granted,
-                                        logic partial_flag, logic [1:0] rotate);
-    query_t                      q;
-    step_egs_t                   step_egs;
-    logic      [            3:0] step_elems_log;
+  // Shape of a step: its EGs, the operands it reads and whether it writes. It depends on the
+  // micro-op and the step alone, so the front forms it for every candidate next step from its
+  // registers and picks one late in the cycle.
+  typedef struct packed {
+    step_egs_t              egs;
+    logic [NumOperands-1:0] need;
+    logic                   writes;
+  } shape_t;
+
+  function automatic shape_t step_shape(uop_t uop, step_idx_t step, step_idx_t first_step,
+                                        step_idx_t last_step);
+    shape_t       shape;
+    logic   [3:0] step_elems_log;
     /* verilator lint_off UNUSEDSIGNAL */
-    elem_t                       step_elem0;  // offsets inside an EG only
-    elem_t                       step_elem_next;
+    elem_t        step_elem0;  // offsets inside an EG only
+    elem_t        step_elem_next;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic                        step_mask_first;
-    logic                        step_writes;
-    logic      [NumOperands-1:0] step_need;
-    logic      [NumOperands-1:0] step_missing;
-    logic      [NumOperands-1:0] step_single;
-    logic                        step_partial;
-    logic      [NumOperands-1:0] step_ask;
+    logic         step_mask_first;
     step_elems_log = 4'(DlenLog) - work_log_of(uop);
-    step_egs = egs_of(uop, step, step_elems_log);
+    shape.egs = egs_of(uop, step, step_elems_log);
     step_elem0 = elem_t'(step) << step_elems_log;
     step_elem_next = (elem_t'(step) + 1'b1) << step_elems_log;
     step_mask_first = uop.dst_mask && ((step == first_step) || (step_elem0[DlenLog-1:0] == '0));
-    step_writes = 1'b1;
+    shape.writes = 1'b1;
     if (uop.dst_mask) begin
-      step_writes = (step == last_step) || (step_elem_next[DlenLog-1:0] == '0);
+      shape.writes = (step == last_step) || (step_elem_next[DlenLog-1:0] == '0);
     end else if (uop.vs2_wide && !uop.dst_wide) begin
-      step_writes = (step == last_step) || step[0];
+      shape.writes = (step == last_step) || step[0];
     end
-    step_need[OpndVs1] = uop.use_vs1;
-    step_need[OpndVs2] = uop.use_vs2;
-    step_need[OpndVd] = uop.use_vd && (!uop.dst_mask || step_mask_first);
-    step_missing = step_need & ~granted;
-    step_single = '0;
+    shape.need[OpndVs1] = uop.use_vs1;
+    shape.need[OpndVs2] = uop.use_vs2;
+    shape.need[OpndVd]  = uop.use_vd && (!uop.dst_mask || step_mask_first);
+    return shape;
+  endfunction
+
+  // Question of a step from its shape. After a refused question for several operands we ask for
+  // one of them alone (without the write check), so an operand that does not wait on a producer
+  // is read ahead and the chained one needs a single bank when its producer announces.
+  function automatic query_t form_query(logic [TagW-1:0] tag, logic use_v0, shape_t shape,
+                                        logic [NumOperands-1:0] granted, logic partial_flag,
+                                        logic [1:0] rotate);
+    query_t                   q;
+    logic   [NumOperands-1:0] step_missing;
+    logic   [NumOperands-1:0] step_single;
+    logic                     step_partial;
+    logic   [NumOperands-1:0] step_ask;
+    step_missing = shape.need & ~granted;
+    step_single  = '0;
     for (int k = NumOperands - 1; k >= 0; k--) begin
       logic [2:0] slot;
       slot = 3'(rotate) + 3'(k);
@@ -166,13 +178,13 @@ module bv_seq_front
     step_partial = partial_flag && ((step_missing & (step_missing - 1'b1)) != '0);
     step_ask = step_partial ? step_single : step_missing;
     q = '0;
-    q.tag = uop.tag;
-    q.rd_use = {uop.use_v0 && !step_partial, step_ask};
-    q.eg_vs1 = step_egs.vs1;
-    q.eg_vs2 = step_egs.vs2;
-    q.eg_vd_rd = step_egs.vd;
-    q.wr_use = step_writes && !step_partial;
-    q.eg_wr = step_egs.vd;
+    q.tag = tag;
+    q.rd_use = {use_v0 && !step_partial, step_ask};
+    q.eg_vs1 = shape.egs.vs1;
+    q.eg_vs2 = shape.egs.vs2;
+    q.eg_vd_rd = shape.egs.vd;
+    q.wr_use = shape.writes && !step_partial;
+    q.eg_wr = shape.egs.vd;
     return q;
   endfunction
 
@@ -393,25 +405,33 @@ module bv_seq_front
     end
   end
 
-  // Question of the next cycle, from the state the front takes at this edge
-  logic                        next_valid;
-  uop_t                        next_uop;
-  step_idx_t                   next_step;
-  step_idx_t                   next_first;
-  step_idx_t                   next_last;
-  logic                        next_empty;
-  logic      [NumOperands-1:0] next_granted;
-  logic                        next_partial;
-  logic      [            1:0] next_rotate;
-  query_t                      next_query;
+  // Question of the next cycle, from the state the front takes at this edge. The shapes of the
+  // three candidate steps (this one again, the next one, the first of the next micro-op) come
+  // from registers, and the answer and the read grants of this cycle only pick one and mark the
+  // operands already granted. A grant then reaches the question register through a few gates.
+  logic                     next_valid;
+  logic                     next_empty;
+  logic   [NumOperands-1:0] next_granted;
+  logic                     next_partial;
+  logic   [            1:0] next_rotate;
+  logic   [       TagW-1:0] next_tag;
+  logic                     next_use_v0;
+  shape_t                   shape_stay;
+  shape_t                   shape_advance;
+  shape_t                   shape_new;
+  shape_t                   next_shape;
+  query_t                   next_query;
+
+  assign shape_stay    = step_shape(cur_uop_q, step_q, first_step_q, last_step_q);
+  assign shape_advance = step_shape(cur_uop_q, step_q + 1'b1, first_step_q, last_step_q);
+  assign shape_new     = step_shape(uop_i, new_first, new_first, new_last);
 
   always_comb begin
     next_valid   = cur_valid_q && !finish;
-    next_uop     = cur_uop_q;
-    next_step    = (step_done && !finish) ? step_q + 1'b1 : step_q;
-    next_first   = first_step_q;
-    next_last    = last_step_q;
     next_empty   = empty_q;
+    next_tag     = cur_uop_q.tag;
+    next_use_v0  = cur_uop_q.use_v0;
+    next_shape   = (step_done && !finish) ? shape_advance : shape_stay;
     next_granted = '0;
     if (!step_done && !finish && asking && sb_ok_i) begin
       next_granted = granted_q | (rd_gnt_i & ask_rd);
@@ -420,11 +440,10 @@ module bv_seq_front
     end
     if (load) begin
       next_valid   = 1'b1;
-      next_uop     = uop_i;
-      next_step    = new_first;
-      next_first   = new_first;
-      next_last    = new_last;
       next_empty   = new_empty;
+      next_tag     = uop_i.tag;
+      next_use_v0  = uop_i.use_v0;
+      next_shape   = shape_new;
       next_granted = '0;
     end
     next_partial = asking && !partial && !sb_ok_i;
@@ -432,8 +451,8 @@ module bv_seq_front
     if (partial) begin
       next_rotate = (rotate_q == 2'(NumOperands - 1)) ? '0 : rotate_q + 1'b1;
     end
-    next_query = form_query(next_uop, next_step, next_first, next_last, next_granted, next_partial,
-                            next_rotate);
+    next_query =
+        form_query(next_tag, next_use_v0, next_shape, next_granted, next_partial, next_rotate);
     next_query.valid = next_valid && !next_empty;
   end
 
