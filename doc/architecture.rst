@@ -664,6 +664,15 @@ SIMD add or compare with its result multiplexer, or the ``vnclip`` shift, round 
 ``vnclip`` at SEW 32 is estimated at 2.3 to 2.5 ns, so the widening and narrowing shuffles sit in
 the operand stage, not in the ALU stage.
 
+The ALU stage does not decode its operation either. Besides the control of the step it issues,
+the ALU sequencer presents the control of the step that will be at the head of its operand buffer
+in the next cycle, and each lane registers that step's decoded controls (result select, adder,
+shifter and rounding settings, working width) and its scalar broadcast at SEW. The stage then
+starts from those flops and from the buffer's head, and the read-to-write latency stays one
+cycle. A step pushed into the buffer cannot issue in the next cycle, so a stale entry decoded in
+its place is never used, and an assertion in the lane checks every issued step against what was
+decoded.
+
 The pipeline registers of the multiplier and the FMA are placed where the fewest bits are live
 within each stage's delay budget, the method of the study of packed-SIMD functional unit
 synthesis (section 3.2.3). The same study's extend, arithmetic, shift and extract-with-saturation

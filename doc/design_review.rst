@@ -10,8 +10,8 @@ only, and its cases are in the third table. The write-only scoreboard question a
 instruction contexts of the mask and permute units were reviewed in the same way, and their cases
 are in the fourth table. The fifth table holds the review of the later changes to the mask and
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
-that tests found after the reviews follow, and the review of the timing rule at the unit
-boundaries closes the document. Test names are those of
+that tests found after the reviews follow, then the review of the timing rule at the unit
+boundaries, and the timing faults of the lane units close the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -478,3 +478,38 @@ first run on the design before the rule was built into it, and they run in CI on
      - hang, data corruption
      - The flush names the oldest killed tag together with its age against the head on one bit more than the tag, so a full window gives age 16 and kills no live tag. Every unit compares ages on that width.
      - ``top:tmrev_full_abort`` (30 aborts over 11 to 16 ``vsetvli`` behind the load). It passes on the current design, whose kill is not by age: no interrupted response, every completion report came, and ``quiesced_o`` came within 41 cycles.
+
+Timing faults of the lane units
+-------------------------------
+
+The last whole-design ``make synth`` charged the ALU stage, the FP divide piece and the end of
+the chain across units to the units below. These faults were found by reading their worst paths and the
+RTL behind them. No reviewer worked them. The figures come from ``make synth SYN_TOP=<unit>``
+on the fixed RTL, where every port carries 750 ps of external delay. No whole-design run has
+been made on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-61
+     - ``vnclip.wv`` at SEW 32 issued by the ALU sequencer. The operation and SEW left the operand buffer's three-entry head multiplexer, were buffered out to four lanes and were decoded inside the one ALU stage, so the stage ended at +74.3 ps against the +250 ps of DR-56.
+     - timing
+     - The sequencer also presents the control of the step that will be at the head in the next cycle. Each lane registers that step's decoded controls and its scalar broadcast at SEW, so the stage starts from flops and keeps its one-cycle latency. An assertion checks every issued step against what was decoded.
+     - ``unit:alu`` (idle cycles present unrelated steps), ``top:alu``, ``top:fixpt``, ``top:kernel_a`` (12 cycles). ``make synth SYN_TOP=bv_alu_lane``: the worst path (-6.3 ps) starts at an operand port with its 750 ps of external delay, and the paths that start at the lane's own registers have +615.8 ps.
+   * - DR-63
+     - An abort names a ``vfdiv.vv`` while its sequencer is about to issue an EG. The abort tag decides the issue, and the issue valid, gated again by the kill, started the FP divide units, whose operand and result registers all loaded on the start. The path ended at -612.9 ps in the FP divide piece.
+     - timing
+     - The operand and result registers load in every idle cycle and hold from the start on, and the start and the kill drive only the control state. A kill still drops an operation presented in its cycle.
+     - ``unit:fdiv`` (now also presents operations in the cycle of a kill), ``top:dr3``, ``top:intr_latency``. ``make synth SYN_TOP=bv_fdiv_lane``: +403.8 ps, and +1,348.2 ps from the issue valid.
+   * - DR-64
+     - A ``vadd.vv`` step whose last source is granted in the cycle the LSU's read request wins a bank. The grant picked the next step, and the next question was formed after it, through the step adders and the EG arithmetic of every operand, so another unit's read request reached the ALU's question register through about 800 ps of the ALU's own logic (``bv_alu``, ``bv_mdu`` and ``bv_fpu`` at -1,437 to -1,450 ps at the end of the chain across units).
+     - timing
+     - The front forms the shapes of the current step, the next step and the first step of the next micro-op from its registers, and the answer and the grants only pick one and mark the operands already granted.
+     - Yosys ``equiv_simple`` proves the new front equivalent to the old one (1,142 points). ``make synth SYN_TOP=bv_alu``: +833.2 ps on the question register, from +682.8 ps.
+

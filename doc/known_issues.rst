@@ -38,7 +38,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane has +74.3 ps against the +250 ps asked of it (design review DR-17), with the operation select from the operand queue's head mux as its worst path. Sending the lane's operation and SEW fields from a register would remove it.
+     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane had +74.3 ps against the +250 ps asked of it (design review DR-56), with the operation select from the operand queue's head mux as its worst path. The lane now decodes its next step into registers (DR-61), the FP divide issue no longer reaches its data registers (DR-63) and the sequencers form their next question from registered step shapes (DR-64), but the whole design has not been timed since. The multiplier and FMA announces still carry commit's kill, which puts the kill at the start of the chain across units. Alone, ``make synth SYN_TOP=bv_alu_lane`` gives -6.3 ps on a path from an operand port with 750 ps of external delay and +615.8 ps from its own registers.
 
 Coverage shortfalls
 -------------------
@@ -118,6 +118,8 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - Scoreboard answer against a 1,000 ps budget
+     - ``make synth SYN_TOP=bv_scoreboard`` gives +692.3 ps on the scoreboard's own registers, but -104.6 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). In the design the answer sits at the start of the one path between units that stays inside a cycle. A version that compares the question's EGs with this cycle's announces directly, instead of waiting for the moved write pointer, gave +25.9 ps and passed ``unit:sb``, but its ``formal:sb`` induction did not finish in the job's 300 s where the current scoreboard is proved in 92 s, so it was not kept.
    * - Gap between element-path accesses
      - The address generator takes the next strided, indexed or segment access only once the previous load has sent its last read and had its translations answered, and then needs a walk step and a translation before the first read. The AR port idles 10 cycles between two strided loads and 13 between two indexed loads (TLB answering in 2 cycles), so eight 64-element loads in a row run at 0.88 and 0.85 reads per cycle at an 8-cycle read latency instead of one element per cycle. ``unit:lsu`` prints these rates and the largest AR gap between two loads of each stream, counting only cycles with a read ID free: 10 and 13 cycles at an 8-cycle read latency, 2 and 2 at a 30-cycle latency, against the aim of at most 2 at any latency. The gap is printed, not checked, because the aim is not met. Element-path stores still run one at a time, as the ordering rules require of a store behind an element-path load, but also behind an element-path store.
    * - Element-path stores with more than eight new pages translate every page twice
