@@ -506,7 +506,7 @@ been made on it.
      - An abort names a ``vfdiv.vv`` while its sequencer is about to issue an EG. The abort tag decides the issue, and the issue valid, gated again by the kill, started the FP divide units, whose operand and result registers all loaded on the start. The path ended at -612.9 ps in the FP divide piece.
      - timing
      - The operand and result registers load in every idle cycle and hold from the start on, and the start and the kill drive only the control state. A kill still drops an operation presented in its cycle.
-     - ``unit:fdiv`` (now also presents operations in the cycle of a kill), ``top:dr3``, ``top:intr_latency``. ``make synth SYN_TOP=bv_fdiv_lane``: +403.8 ps, and +1,348.2 ps from the issue valid.
+     - ``unit:fdiv`` (now also presents operations in the cycle of a kill). ``make synth SYN_TOP=bv_fdiv_lane``: +403.8 ps, and +1,348.2 ps from the issue valid. The top-level abort tests (``top:dr3``, ``top:intr_latency``) have not been run on it yet.
    * - DR-64
      - A ``vadd.vv`` step whose last source is granted in the cycle the LSU's read request wins a bank. The grant picked the next step, and the next question was formed after it, through the step adders and the EG arithmetic of every operand, so another unit's read request reached the ALU's question register through about 800 ps of the ALU's own logic (``bv_alu``, ``bv_mdu`` and ``bv_fpu`` at -1,437 to -1,450 ps at the end of the chain across units).
      - timing
