@@ -452,13 +452,28 @@ element path present the question they wait on. It is asked in the next cycle an
 is still the same, so their first answer comes a cycle later than it would from the same cycle,
 and the element path keeps its last ok answer while it repeats that question.
 
-A unit-stride store ends with the step of its last beat, and the store pointer steps past it in
-that cycle, so the next store starts then and back-to-back stores of n beats start n cycles apart.
-The last beat is still in the data stage when the next store starts, so the data stage keeps its
-own copy of the byte offset, and the first step of a store never takes the held-back group of the
-store before it. ``unit:lsu`` checks one W beat per cycle for streams of 2 and 4-EG stores.
-Streams of one-EG stores reach 0.83 EG per cycle, because each store holds a pre-translation entry
-from intake to its last beat (see the known issues).
+A unit-stride store leaves its pre-translation entry as soon as it is translated and its ordering
+waits are met. The store issue pointer then moves it into a 4-entry store queue in
+``bv_lsu_st_ctrl``, which keeps what the store still needs: its tag, the page numbers, the byte
+geometry and limits, ``vstart``, the fault found by translation and the byte range for the
+ordering checks. The store pointer may take a store in the cycle the ready pointer clears it, and
+the entry leaves the head in that cycle, so a stream of one-EG stores frees an entry every cycle.
+The sequencer starts the store at the queue head once the store has write permission. Younger
+loads check their range against the store queue as well as the completion queue, so the
+overlap rule holds while the store waits there. Commit may kill stores still in the queue (they
+are the youngest) and abort the oldest uncommitted one, which then ends without a beat and
+reports ``vstart`` unchanged. Element-path stores, and stores with nothing to write, wait at the
+store pointer until the queue and the sequencer are empty, so stores still leave in program
+order.
+
+A unit-stride store ends with the step of its last beat, and the next store starts in that cycle,
+so back-to-back stores of n beats start n cycles apart. The last beat is still in the data stage
+when the next store starts, so the data stage keeps its own copy of the byte offset, and the first
+step of a store never takes the held-back group of the store before it. The end of the store
+(normal, interrupted with the first element whose W beat was not sent, or a translation fault
+past the first element) is reported from a register of the store path, and the queue's completion
+register takes it ahead of a report from the queue head. ``unit:lsu`` and ``unit:lsu_stream``
+check one W beat per cycle for streams of 1, 2 and 4-EG stores.
 
 A read error on a unit-stride, whole-register or mask load travels with its beat, and only commit
 classifies it. The writeback engine holds the load's first failing beat that holds an active

@@ -17,8 +17,6 @@ Failing tests
      - Reason
    * - ``top:mem_rate_seg``
      - A segment load (``vlseg3e16.v``, 192 single-beat reads) sends 0.54 reads per cycle against one per cycle, where it sent one per cycle before the LSU's scoreboard question left a register. The question register (``bv_lsu_query``) answers the element path's question in the cycle after the path first presents it, and keeps only its last ok answer. A segment access asks about the EG of a different field at every element, so by reasoning each element waits a cycle for its answer. Strided and indexed loads stay on one EG for several elements and keep their rate (``top:mem_rate_stride``, ``top:mem_rate_index``). No trace confirms this. The element path must form its next question a cycle ahead, as the write-back engine and the store sequencer do.
-   * - ``unit:lsu_stream``
-     - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. A store holds a pre-translation entry from intake to its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so one-EG stores outrun the 8 entries (``unit:lsu_stream`` shows the same limit at 0.83 EG per cycle with its own timing).
    * - ``top:mem_elem_gap``
@@ -101,7 +99,7 @@ partitions and did not decide it).
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
      - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows run in ``make mutants`` again.
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
-     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. The row runs in ``make mutants`` again.
+     - The store pointer steps past a unit-stride store in the cycle it moves the store into the store queue, so the next store can move in the next cycle. The mutant leaves the pointer on the moved store for a cycle, so a stream of stores moves into the queue every other cycle, and ``unit:lsu`` fails when a stream of 1-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``, and so by that stream check, since the 1-EG stream is checked in ``unit:lsu`` as well. The row runs in ``make mutants``.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M24 (removed)
@@ -155,4 +153,4 @@ Weaknesses found by reasoning
    * - Bank conflicts inside a mask or permute step
      - The cross-lane port takes the next step into its request register only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
    * - Reduced build streaming
-     - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
+     - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip. Unit-stride stores leave their entry once they are translated and their ordering waits are met, but loads keep it until their last beat is written, so the store queue does not help loads.

@@ -231,9 +231,8 @@ one beat, so each takes exactly one read. They run for 320 to 570 cycles each.
 The LSU testbench also runs stores that send nothing (``vl`` 0, ``vstart`` at ``vl``, every
 element masked off, empty mask stores) between plain stores and loads, and a store that must send
 its W beats before the data of an older load of other bytes returns from a 200-cycle memory. It
-prints the rate of streams of 1, 2 and 4-EG unit-stride stores, for which no target is stated,
-and checks that stores of n beats start n + 1 cycles apart at best, as the architecture document
-gives. It also
+checks that streams of 48 unit-stride stores of 1, 2 and 4 EGs, with B responses after 2 cycles,
+move one W beat per cycle, and ``unit:lsu_stream`` runs only its streaming phases. It also
 draws strided, indexed and segment accesses and checks them against its element-path reference
 (addresses and register layout, faults per segment, precise read errors on beats that always
 fail), which is on through ``ElemPath`` in its file list. Its commit model aborts the oldest

@@ -99,6 +99,8 @@ module bv_lsu #(
   idx_t                                       rewind_idx;
   idx_t                                       sf_idx;
   bv_lsu_entry_t                              sf_e;
+  logic                                       sf_ready;
+  bv_lsu_limit_t                              sf_lim;
   idx_t                                       ld_idx;
   logic                                       ld_live;
   logic                                       ld_at_xl;
@@ -108,7 +110,6 @@ module bv_lsu #(
   idx_t                                       st_idx_q;
   logic                                       st_live;
   logic                                       st_at_xl;
-  idx_t                                       st_held_idx;
   logic                                       st_adv;
   logic                                       st_step;
   logic                                       st_none;
@@ -175,12 +176,10 @@ module bv_lsu #(
   logic           [                DataW-1:0] st_w_data;
   logic           [            BeatBytes-1:0] st_w_strb;
   logic                                       st_w_last;
-  logic                                       st_busy;
   logic           [                 TagW-1:0] st_tag;
-  idx_t                                       st_idx;
-  logic                                       st_fin;
-  logic                                       st_stopped;
-  logic           [                ByteW-1:0] st_stop_byte;
+  done_t                                      st_rep;
+  logic           [                   IdxW:0] st_open;
+  logic           [                   IdxW:0] st_handed;
   logic                                       bq_hit;
 
   // Scoreboard question
@@ -262,6 +261,8 @@ module bv_lsu #(
       .rewind_i           (rewind),
       .rewind_idx_i       (rewind_idx),
       .sf_idx_o           (sf_idx),
+      .sf_ready_o         (sf_ready),
+      .sf_lim_o           (sf_lim),
       .st_drained_cnt_i   (st_drained_cnt_i),
       .bq_hit_i           (bq_hit),
       .safe_valid_o       (safe_valid_o),
@@ -275,7 +276,6 @@ module bv_lsu #(
       .st_idx_o           (st_idx_q),
       .st_live_o          (st_live),
       .st_at_xl_o         (st_at_xl),
-      .st_held_idx_o      (st_held_idx),
       .st_adv_i           (st_adv),
       .st_step_i          (st_step),
       .st_none_i          (st_none),
@@ -312,10 +312,9 @@ module bv_lsu #(
       .wb_err_i           (wb_err),
       .wb_err_elem_i      (wb_err_elem),
       .wb_err_tval_i      (wb_err_tval),
-      .st_fin_i           (st_fin),
-      .st_eng_idx_i       (st_idx),
-      .st_stopped_i       (st_stopped),
-      .st_stop_byte_i     (st_stop_byte),
+      .st_rep_i           (st_rep),
+      .st_open_i          (st_open),
+      .st_handed_o        (st_handed),
       .el_issued_i        (el_issued),
       .el_fin_i           (el_fin),
       .el_idx_i           (el_fin ? el_fin_idx : el_idx),
@@ -529,7 +528,8 @@ module bv_lsu #(
 
   // Store issue, store data and store completion
   bv_lsu_st_ctrl #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .done_t(done_t)
   ) u_st_ctrl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -537,11 +537,13 @@ module bv_lsu #(
       .st_idx_i       (st_idx_q),
       .st_live_i      (st_live),
       .st_at_xl_i     (st_at_xl),
-      .st_held_idx_i  (st_held_idx),
       .st_adv_o       (st_adv),
       .st_step_o      (st_step),
       .st_none_o      (st_none),
       .st_skip_abort_o(st_skip_abort),
+      .sf_idx_i       (sf_idx),
+      .sf_ready_i     (sf_ready),
+      .sf_lim_i       (sf_lim),
       .kill_i         (kill_i),
       .wr_perm_i      (wr_perm_i),
       .abort_i        (abort_i),
@@ -575,12 +577,10 @@ module bv_lsu #(
       .w_strb_o       (st_w_strb),
       .w_last_o       (st_w_last),
       .b_done_i       (mem2lsu_i.b_done),
-      .busy_o         (st_busy),
+      .rep_o          (st_rep),
+      .open_o         (st_open),
+      .handed_i       (st_handed),
       .tag_o          (st_tag),
-      .idx_o          (st_idx),
-      .fin_o          (st_fin),
-      .stopped_o      (st_stopped),
-      .stop_byte_o    (st_stop_byte),
       .chk_lo_i       (sf_e.lo),
       .chk_hi_i       (sf_e.hi),
       .chk_hit_o      (bq_hit),

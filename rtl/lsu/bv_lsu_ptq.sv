@@ -1,7 +1,9 @@
 // Pre-translation queue. Memory uops enter in order and complete from the head. Five pointers
 // walk the entries in program order (translation, ready, load issue, store issue, writeback) and
 // are pulled back into the survivors when commit kills the youngest entries. The ready pointer
-// applies the ordering rules here, and the engines report their progress to the entries.
+// applies the ordering rules here, and the engines report their progress to the entries. A
+// unit-stride store leaves its entry once the store path has taken it, and the store path
+// reports its end through the completion register here.
 module bv_lsu_ptq #(
     parameter bv_pkg::bv_cfg_t Cfg    = bv_pkg::BvDefaultCfg,
     parameter type             uop_t  = bv_pkg::bv_uop_t,
@@ -34,12 +36,15 @@ module bv_lsu_ptq #(
 
     // Ready pointer and the safe report
     output logic [$clog2(Cfg.PtqDepth)-1:0] sf_idx_o,
+    output logic sf_ready_o,
+    output bv_lsu_pkg::bv_lsu_limit_t sf_lim_o,
     input logic [Cfg.CntW-1:0] st_drained_cnt_i,
     input logic bq_hit_i,  // a load meets a store still completing
     output logic safe_valid_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] safe_tag_o,
 
-    // Issue pointers, of which the store pointer steps past a finished store in the same cycle
+    // Issue pointers. The store pointer steps past a unit-stride store as the store path takes
+    // it (st_adv_i), or past any other store it is done with (st_step_i).
     output logic [$clog2(Cfg.PtqDepth)-1:0] ld_idx_o,
     output logic                            ld_live_o,
     output logic                            ld_at_xl_o,
@@ -47,7 +52,6 @@ module bv_lsu_ptq #(
     input  logic                            ld_none_i,
     input  logic                            ld_skip_abort_i,
     output logic [$clog2(Cfg.PtqDepth)-1:0] st_idx_o,
-    output logic [$clog2(Cfg.PtqDepth)-1:0] st_held_idx_o,
     output logic                            st_live_o,
     output logic                            st_at_xl_o,
     input  logic                            st_adv_i,
@@ -99,11 +103,11 @@ module bv_lsu_ptq #(
     input logic [   bv_lsu_pkg::ElemW-1:0] wb_err_elem_i,
     input logic [                    63:0] wb_err_tval_i,
 
-    // Store sequencer
-    input logic                            st_fin_i,
-    input logic [$clog2(Cfg.PtqDepth)-1:0] st_eng_idx_i,
-    input logic                            st_stopped_i,
-    input logic [   bv_lsu_pkg::ByteW-1:0] st_stop_byte_i,
+    // End reports of unit-stride stores, the stores in the store path not yet reported, and
+    // how many of those are still in the queue
+    input  done_t                          st_rep_i,
+    input  logic  [$clog2(Cfg.PtqDepth):0] st_open_i,
+    output logic  [$clog2(Cfg.PtqDepth):0] st_handed_o,
 
     // Element path
     input logic                                               el_issued_i,
@@ -141,7 +145,6 @@ module bv_lsu_ptq #(
   bv_lsu_entry_t ld_e;
   bv_lsu_entry_t st_e;
   bv_lsu_entry_t wb_eng_e;
-  bv_lsu_entry_t st_eng_e;
   bv_lsu_entry_t head_e;
   bv_lsu_limit_t st_lim;
   bv_lsu_limit_t wb_eng_lim;
@@ -167,13 +170,11 @@ module bv_lsu_ptq #(
   idx_t sf_idx;
   idx_t ld_idx;
   idx_t st_idx_q;
-  ptr_t st_cand;
   idx_t wb_idx;
   idx_t head_idx;
 
   // Engine slots
   idx_t ar_idx;
-  idx_t st_idx;
   idx_t wb_eng_idx;
   idx_t el_idx;
 
@@ -190,7 +191,10 @@ module bv_lsu_ptq #(
   logic [TagW-1:0] safe_tag_q;
 
   // Completion
+  logic [Depth-1:0] handed;
+  ptr_t handed_cnt;
   logic pop;
+  logic pop_report;
   done_t done_q;
   bv_sb_fin_t fin_q;
   logic [Cfg.CntW-1:0] vld_cnt_q;
@@ -325,27 +329,24 @@ module bv_lsu_ptq #(
   assign xl_idx = idx_t'(xl_q);
   assign sf_idx = idx_t'(sf_q);
   assign ld_idx = idx_t'(ld_q);
-  assign st_cand = st_q + ptr_t'(st_adv_i);
-  assign st_idx_q = idx_t'(st_cand);
+  assign st_idx_q = idx_t'(st_q);
   assign wb_cand = wb_q + ptr_t'(wb_fin_i);
   assign head_idx = idx_t'(head_q);
   assign xl_live_o = (rel(xl_q, head_q) < count) && vld_q[xl_idx] && !killed[xl_idx];
   assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
   assign ld_live_o = (rel(ld_q, head_q) < count) && vld_q[ld_idx] && !killed[ld_idx];
-  assign st_live_o = (rel(st_cand, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
+  assign st_live_o = (rel(st_q, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
   assign wb_idx = idx_t'(wb_cand);
   assign wb_live_o = (rel(wb_cand, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
   assign ld_at_xl_o = (xl_q == ld_q);
-  assign st_at_xl_o = (xl_q == st_cand);
+  assign st_at_xl_o = (xl_q == st_q);
   assign xl_idx_o = xl_idx;
   assign sf_idx_o = sf_idx;
   assign ld_idx_o = ld_idx;
   assign st_idx_o = st_idx_q;
-  assign st_held_idx_o = idx_t'(st_q);
   assign wb_idx_o = wb_idx;
 
   assign ar_idx = ar_idx_i;
-  assign st_idx = st_eng_idx_i;
   assign wb_eng_idx = wb_eng_idx_i;
   assign el_idx = el_idx_i;
   assign sf_e = ptq_q[sf_idx];
@@ -354,13 +355,24 @@ module bv_lsu_ptq #(
   assign st_lim = st_e.lim;
   assign wb_eng_e = ptq_q[wb_eng_idx];
   assign wb_eng_lim = wb_eng_e.lim;
-  assign st_eng_e = ptq_q[st_idx];
 
   // Ready pointer: translation complete and ordering waits met, in program order
   assign sf_lim = entry_limit(sf_e);
   assign st_gap = sf_e.st_cnt - st_drained_cnt_i;
   assign sf_st_ok = (st_gap == '0) || st_gap[Cfg.CntW-1];
   assign sf_trans_done = sf_e.prepped && (!sf_e.act_a || sf_e.got[0]) && (!sf_e.act_b || sf_e.got[1]);
+
+  // A unit-stride store marked issued but not finished has left for the store path, which
+  // checks it against younger loads from then on
+  always_comb begin
+    handed_cnt = '0;
+    for (int i = 0; i < Depth; i++) begin
+      handed[i] = ptq_q[i].store && !ptq_q[i].elem && ptq_q[i].issued && !ptq_q[i].finished;
+      if (vld_q[i] && handed[i]) begin
+        handed_cnt = handed_cnt + 1'b1;
+      end
+    end
+  end
 
   // A load waits for older overlapping stores, a store for older overlapping loads
   always_comb begin
@@ -370,7 +382,7 @@ module bv_lsu_ptq #(
       logic other_kind;
       logic hit;
       older      = vld_q[i] && (slot_rel(idx_t'(i), idx_t'(head_q)) < rel(sf_q, head_q));
-      other_kind = !ptq_q[i].finished && (ptq_q[i].store != sf_e.store);
+      other_kind = !ptq_q[i].finished && !handed[i] && (ptq_q[i].store != sf_e.store);
       hit        = overlap(ptq_q[i].lo, ptq_q[i].hi, sf_e.lo, sf_e.hi);
       if (older && other_kind && hit) begin
         sf_order_ok = 1'b0;
@@ -415,11 +427,16 @@ module bv_lsu_ptq #(
   end
 
   // Completion from the head, only with write permission, so a reported tag is never flushed
-  // and the counts never include flushed work
+  // and the counts never include flushed work. A store taken by the store path leaves without a
+  // report, in the cycle it is taken if it is at the head, and the store path reports it once
+  // it has left. Reports stay in program order, so the head reports only when every store that
+  // left before it has been reported.
   assign head_e = ptq_q[head_idx];
   assign head_lim = head_e.lim;
-  assign pop = (count != '0) && vld_q[head_idx] && !killed[head_idx] && head_e.finished
-               && wr_perm_i[head_e.tag];
+  assign pop_report = (count != '0) && vld_q[head_idx] && !killed[head_idx] && head_e.finished
+                      && wr_perm_i[head_e.tag] && (st_open_i == handed_cnt);
+  assign pop = pop_report || ((count != '0) && vld_q[head_idx] && !killed[head_idx]
+               && (handed[head_idx] || (st_adv_i && (st_idx_q == head_idx))));
 
   // Queue state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -444,7 +461,7 @@ module bv_lsu_ptq #(
       end
       sf_q <= clamp(sf_q + ptr_t'(sf_adv), head_q, survivors, pop);
       ld_q <= clamp(ld_q + ptr_t'(ld_adv_i), head_q, survivors, pop);
-      st_q <= clamp(st_cand + ptr_t'(st_step_i), head_q, survivors, pop);
+      st_q <= clamp(st_q + ptr_t'(st_adv_i || st_step_i), head_q, survivors, pop);
       wb_q <= clamp(wb_cand + ptr_t'(wb_skip_i), head_q, survivors, pop);
 
       for (int i = 0; i < Depth; i++) begin
@@ -523,6 +540,9 @@ module bv_lsu_ptq #(
           ptq_q[ld_idx].vstart_out <= ld_e.vstart;
         end
       end
+      if (st_adv_i) begin
+        ptq_q[st_idx_q].issued <= 1'b1;
+      end
       if (st_skip_abort_i) begin
         ptq_q[st_idx_q].issued     <= 1'b1;
         ptq_q[st_idx_q].stopped    <= 1'b1;
@@ -577,25 +597,6 @@ module bv_lsu_ptq #(
           ptq_q[wb_eng_idx].vstart_out <= wb_eng_e.vstart;
         end
       end
-      if (st_fin_i) begin
-        ptq_q[st_idx].issued   <= 1'b1;
-        ptq_q[st_idx].finished <= 1'b1;
-        if (st_stopped_i) begin
-          ptq_q[st_idx].stopped    <= 1'b1;
-          ptq_q[st_idx].result     <= EndIntr;
-          ptq_q[st_idx].vstart_out <= st_eng_e.vstart;
-          if (ElemW'(st_stop_byte_i >> st_eng_e.eew) > st_eng_e.vstart) begin
-            ptq_q[st_idx].vstart_out <= ElemW'(st_stop_byte_i >> st_eng_e.eew);
-          end
-        end else if (st_eng_e.lim.fault) begin
-          ptq_q[st_idx].result     <= EndExc;
-          ptq_q[st_idx].vstart_out <= st_eng_e.lim.fault_elem;
-        end else begin
-          ptq_q[st_idx].result     <= EndNormal;
-          ptq_q[st_idx].vstart_out <= st_eng_e.vstart;
-        end
-      end
-
       // New entry
       if (intake) begin
         ptq_q[idx_t'(head_q+survivors)] <= in_entry;
@@ -617,7 +618,11 @@ module bv_lsu_ptq #(
     end else begin
       done_q <= '0;
       fin_q  <= '0;
-      if (pop) begin
+      if (st_rep_i.valid) begin
+        done_q      <= st_rep_i;
+        fin_q.valid <= 1'b1;
+        fin_q.tag   <= st_rep_i.tag;
+      end else if (pop_report) begin
         done_q.valid  <= 1'b1;
         done_q.tag    <= head_e.tag;
         done_q.vstart <= head_e.vstart_out;
@@ -650,9 +655,12 @@ module bv_lsu_ptq #(
   assign done_o         = done_q;
   assign sb_fin_o       = fin_q;
   assign vld_done_cnt_o = vld_cnt_q;
-  assign idle_o         = (count == '0) && !done_q.valid;
+  assign idle_o         = (count == '0) && !done_q.valid && (st_open_i == '0);
   assign safe_valid_o   = safe_q && !kill_i[safe_tag_q];
   assign safe_tag_o     = safe_tag_q;
+  assign sf_ready_o     = sf_ready;
+  assign sf_lim_o       = sf_lim;
+  assign st_handed_o    = handed_cnt;
   assign land_valid_o   = land_q && !kill_i[land_tag_q];
   assign land_tag_o     = land_tag_q;
 
@@ -692,6 +700,8 @@ module bv_lsu_ptq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count <= ptr_t'(Depth));
   a_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ptrs_in_range);
+  a_one_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(st_rep_i.valid && pop_report));
   a_one_land_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_hit));
   a_land_after_issue :

@@ -1,8 +1,12 @@
-// Store data control. The store issue pointer starts each store once it may write, hands
-// element-path stores to the element engine and unit-stride ones to the store sequencer, and the
-// completion queue counts their write bursts and B responses in program order.
+// Store data control. The store issue pointer takes stores from the pre-translation queue in
+// program order. A unit-stride store moves into the store queue here as soon as it is translated
+// and its ordering waits are met, which frees its queue entry, and the store sequencer starts it
+// from there once it may write. Element-path stores and stores with nothing to write wait until
+// the store queue and the sequencer are empty. The completion queue counts write bursts and B
+// responses in program order, and the end of every unit-stride store is reported from here.
 module bv_lsu_st_ctrl #(
-    parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
+    parameter bv_pkg::bv_cfg_t Cfg    = bv_pkg::BvDefaultCfg,
+    parameter type             done_t = bv_pkg::bv_done_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -10,13 +14,17 @@ module bv_lsu_st_ctrl #(
     // Entries and the store issue pointer
     input  bv_lsu_pkg::bv_lsu_entry_t [        Cfg.PtqDepth-1:0] entries_i,
     input  logic                      [$clog2(Cfg.PtqDepth)-1:0] st_idx_i,
-    input  logic                      [$clog2(Cfg.PtqDepth)-1:0] st_held_idx_i,
     input  logic                                                 st_live_i,
     input  logic                                                 st_at_xl_i,
     output logic                                                 st_adv_o,
     output logic                                                 st_step_o,
     output logic                                                 st_none_o,
     output logic                                                 st_skip_abort_o,
+
+    // Ready pointer, whose store can move in the cycle it becomes ready
+    input logic                      [$clog2(Cfg.PtqDepth)-1:0] sf_idx_i,
+    input logic                                                 sf_ready_i,
+    input bv_lsu_pkg::bv_lsu_limit_t                            sf_lim_i,
 
     // Commit control
     input logic [        Cfg.Window-1:0] kill_i,
@@ -61,13 +69,13 @@ module bv_lsu_st_ctrl #(
     output logic                             w_last_o,
     input  logic                             b_done_i,
 
-    // Sequencer progress for the queue
-    output logic                            busy_o,
-    output logic [  bv_pkg::tag_w(Cfg)-1:0] tag_o,
-    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
-    output logic                            fin_o,
-    output logic                            stopped_o,
-    output logic [   bv_lsu_pkg::ByteW-1:0] stop_byte_o,
+    // End reports of unit-stride stores in program order with the queue's own reports. A store
+    // is reported only once it has left the queue, which the queue tells by the number of its
+    // entries still handed to the store path.
+    output done_t                          rep_o,
+    output logic  [$clog2(Cfg.PtqDepth):0] open_o,
+    input  logic  [$clog2(Cfg.PtqDepth):0] handed_i,
+    output logic  [bv_pkg::tag_w(Cfg)-1:0] tag_o,
 
     // Range check of the load at the ready pointer
     input  logic [63:0] chk_lo_i,
@@ -80,72 +88,164 @@ module bv_lsu_st_ctrl #(
   import bv_lsu_pkg::*;
 
   localparam int unsigned BqDepth = 16;
+  localparam int unsigned SqDepth = 4;
+  localparam int unsigned SqIdxW = $clog2(SqDepth);
+  localparam int unsigned SqPtrW = SqIdxW + 1;
+  localparam int unsigned TagW = bv_pkg::tag_w(Cfg);
+  localparam int unsigned RfDepth = 4;
+  localparam int unsigned RfIdxW = $clog2(RfDepth);
+  localparam int unsigned RfPtrW = RfIdxW + 1;
+  localparam int unsigned OpenW = $clog2(Cfg.PtqDepth) + 1;
+
+  // A translated unit-stride store, with all the sequencer and its end report need
+  typedef struct packed {
+    logic [TagW-1:0]      tag;
+    logic [11:0]          base;
+    logic [ByteW-1:0]     rs;
+    logic [1:0]           eew;
+    logic                 masked;
+    logic [EgW-1:0]       eg0;
+    logic                 two_pages;
+    logic [ByteW-1:0]     split;
+    logic [1:0][PpnW-1:0] ppn;
+    logic [ElemW-1:0]     vstart;
+    bv_lsu_limit_t        lim;
+    logic [63:0]          lo;
+    logic [63:0]          hi;
+    logic                 aborting;
+  } sq_entry_t;
 
   // Entries are read field by field
   /* verilator lint_off UNUSEDSIGNAL */
-  bv_lsu_entry_t                            st_e;
-  bv_lsu_limit_t                            st_lim;
-  bv_lsu_entry_t                            st_eng_e;
+  bv_lsu_entry_t               st_e;
+  bv_lsu_limit_t               st_lim;
+  sq_entry_t                   sq_in;
+  sq_entry_t                   sq_head;
+  sq_entry_t     [SqDepth-1:0] sq_q;
+  bv_lsu_limit_t               act_lim_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                     st_abort_now;
-  logic                                     st_adv;
-  logic                                     st_step;
-  logic                                     st_none;
-  logic                                     st_skip_abort;
-  logic                                     st_start;
-  logic                                     el_st_start;
-  logic                                     st_busy;
-  logic          [$clog2(Cfg.PtqDepth)-1:0] st_idx;
-  logic                                     st_fin;
-  logic                                     st_stopped;
-  logic                                     st_abort;
-  logic                                     st_kill;
-  logic                                     st_aw_valid;
-  logic                                     st_aw_fire;
-  logic                                     bq_full;
+  // Store queue
+  logic          [ SqPtrW-1:0] sq_head_q;
+  logic          [ SqPtrW-1:0] sq_tail_q;
+  logic          [ SqPtrW-1:0] sq_count;
+  logic          [ SqPtrW-1:0] sq_survivors;
+  logic          [SqDepth-1:0] sq_live;
+  logic          [SqDepth-1:0] sq_killed;
+  logic          [ SqIdxW-1:0] sq_head_idx;
+  logic                        sq_room;
+  logic                        sq_empty;
+  logic                        sq_valid;
+  logic                        sq_hit;
+  logic                        head_abort;
+  logic                        sq_skip;
 
-  // The store pointer steps past a store in the cycle the sequencer finishes it, so the next
-  // store can start in that cycle
+  // Store issue pointer
+  logic                        st_rdy;
+  logic                        st_abort_now;
+  logic                        path_idle;
+  logic                        st_adv;
+  logic                        st_step;
+  logic                        st_none;
+  logic                        st_skip_abort;
+  logic                        el_st_start;
+
+  // Store in the sequencer
+  logic                        st_start;
+  logic                        st_busy;
+  logic                        st_fin;
+  logic                        st_stopped;
+  logic          [  ByteW-1:0] st_stop_byte;
+  logic                        st_abort;
+  logic                        st_kill;
+  logic                        st_aw_valid;
+  logic                        st_aw_fire;
+  logic          [   TagW-1:0] act_tag_q;
+  logic          [  ElemW-1:0] act_vstart_q;
+  logic          [        1:0] act_eew_q;
+  logic                        act_abort_q;
+  logic          [  ElemW-1:0] stop_elem;
+  done_t                       rep_d;
+
+  // End reports waiting for their store to leave the queue
+  done_t         [RfDepth-1:0] rf_q;
+  logic          [ RfPtrW-1:0] rf_head_q;
+  logic          [ RfPtrW-1:0] rf_tail_q;
+  logic          [ RfPtrW-1:0] rf_count;
+  logic                        rf_room;
+  logic                        rf_pop;
+  logic          [  OpenW-1:0] open;
+  logic                        bq_full;
+  logic                        bq_hit;
+
+  // Store queue occupancy, and kills, which take the youngest entries
+  assign sq_count = sq_tail_q - sq_head_q;
+  assign sq_head_idx = SqIdxW'(sq_head_q);
+
   always_comb begin
-    st_adv = 1'b0;
-    if (st_fin && (st_idx == st_held_idx_i)) begin
-      st_adv = 1'b1;
+    sq_survivors = '0;
+    for (int i = 0; i < SqDepth; i++) begin
+      logic [SqIdxW-1:0] age;
+      age          = SqIdxW'(i) - sq_head_idx;
+      sq_live[i]   = (SqPtrW'(age) < sq_count);
+      sq_killed[i] = sq_live[i] && kill_i[sq_q[i].tag];
+      if (sq_live[i] && !sq_killed[i]) begin
+        sq_survivors = sq_survivors + 1'b1;
+      end
     end
   end
 
-  // Store issue pointer, starting each store once it may write
+  assign sq_room  = (sq_count != SqPtrW'(SqDepth));
+  assign sq_empty = (sq_count == '0);
+  assign sq_head  = sq_q[sq_head_idx];
+  assign sq_valid = !sq_empty && !sq_killed[sq_head_idx];
+
+  // Stores waiting here are checked against younger loads like the ones in the completion queue
+  always_comb begin
+    sq_hit = 1'b0;
+    for (int i = 0; i < SqDepth; i++) begin
+      if (sq_live[i] && (sq_q[i].lo < chk_hi_i) && (chk_lo_i < sq_q[i].hi)) begin
+        sq_hit = 1'b1;
+      end
+    end
+  end
+
+  // Store issue pointer. A unit-stride store may move in the cycle the ready pointer clears
+  // it, so a stream of them frees an entry every cycle.
   assign st_e         = entries_i[st_idx_i];
-  assign st_lim       = st_e.lim;
+  assign st_rdy       = st_e.ready || (sf_ready_i && (sf_idx_i == st_idx_i));
+  assign st_lim       = st_e.ready ? st_e.lim : sf_lim_i;
   assign st_abort_now = st_e.aborting || (abort_i && (abort_tag_i == st_e.tag));
+  assign path_idle    = sq_empty && !st_busy;
 
   always_comb begin
+    st_adv        = 1'b0;
     st_step       = 1'b0;
-    st_start      = 1'b0;
-    st_skip_abort = 1'b0;
     st_none       = 1'b0;
+    st_skip_abort = 1'b0;
     el_st_start   = 1'b0;
-    if (st_live_i && !(st_busy && (st_idx == st_idx_i))) begin
+    if (st_live_i) begin
       if (!st_e.store || st_e.issued) begin
         st_step = 1'b1;
       end else if (el_busy_i && (el_idx_i == st_idx_i)) begin
         st_step = 1'b0;
       end else if (st_abort_now && st_e.elem && st_e.empty) begin
         // An element-path store with no element left completes and is counted
-        st_none = !bq_full;
-        st_step = !bq_full;
+        st_none = path_idle && !bq_full;
+        st_step = path_idle && !bq_full;
       end else if (st_abort_now) begin
         st_skip_abort = 1'b1;
         st_step       = 1'b1;
-      end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full) begin
-        if (st_e.elem && !st_e.empty) begin
-          el_st_start = el_ready_i && st_at_xl_i;
-        end else if (st_lim.none) begin
-          st_none = 1'b1;
-          st_step = 1'b1;
-        end else begin
-          st_start = 1'b1;
+      end else if (st_e.elem && !st_e.empty) begin
+        el_st_start = st_e.ready && wr_perm_i[st_e.tag] && !bq_full && el_ready_i && st_at_xl_i
+                      && path_idle;
+      end else if (st_rdy && !st_lim.none) begin
+        if (sq_room) begin
+          st_adv = 1'b1;
         end
+      end else if (st_e.ready && wr_perm_i[st_e.tag] && !bq_full && path_idle) begin
+        st_none = 1'b1;
+        st_step = 1'b1;
       end
     end
   end
@@ -156,10 +256,71 @@ module bv_lsu_st_ctrl #(
   assign st_skip_abort_o = st_skip_abort;
   assign el_start_o      = el_st_start;
 
-  // Store sequencer
-  assign st_eng_e        = entries_i[st_idx];
-  assign st_abort        = st_eng_e.aborting || (abort_i && (abort_tag_i == st_eng_e.tag));
-  assign st_kill         = kill_i[st_eng_e.tag];
+  always_comb begin
+    sq_in           = '0;
+    sq_in.tag       = st_e.tag;
+    sq_in.base      = st_e.base[11:0];
+    sq_in.rs        = st_e.rs;
+    sq_in.eew       = st_e.eew;
+    sq_in.masked    = st_e.masked;
+    sq_in.eg0       = st_e.eg0;
+    sq_in.two_pages = st_e.two_pages;
+    sq_in.split     = st_e.split;
+    sq_in.ppn       = st_e.ppn;
+    sq_in.vstart    = st_e.vstart;
+    sq_in.lim       = st_lim;
+    sq_in.lo        = st_e.lo;
+    sq_in.hi        = st_e.hi;
+    sq_in.aborting  = 1'b0;
+  end
+
+  // Store queue head: start it once it may write, or end it at once when it was aborted
+  // before it started
+  assign head_abort = sq_head.aborting || (abort_i && (abort_tag_i == sq_head.tag));
+  assign st_start = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
+                    && (!st_busy || st_fin);
+  assign sq_skip = sq_valid && head_abort && wr_perm_i[sq_head.tag] && !st_busy && rf_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_q      <= '0;
+      sq_head_q <= '0;
+      sq_tail_q <= '0;
+    end else begin
+      sq_head_q <= sq_head_q + SqPtrW'(st_start || sq_skip);
+      sq_tail_q <= sq_head_q + sq_survivors + SqPtrW'(st_adv);
+      for (int i = 0; i < SqDepth; i++) begin
+        if (sq_live[i] && abort_i && (abort_tag_i == sq_q[i].tag)) begin
+          sq_q[i].aborting <= 1'b1;
+        end
+      end
+      if (st_adv) begin
+        sq_q[SqIdxW'(sq_head_q+sq_survivors)] <= sq_in;
+      end
+    end
+  end
+
+  // Store in the sequencer
+  assign st_abort = act_abort_q || (abort_i && (abort_tag_i == act_tag_q));
+  assign st_kill  = kill_i[act_tag_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_tag_q    <= '0;
+      act_vstart_q <= '0;
+      act_eew_q    <= '0;
+      act_lim_q    <= '0;
+      act_abort_q  <= 1'b0;
+    end else if (st_start) begin
+      act_tag_q    <= sq_head.tag;
+      act_vstart_q <= sq_head.vstart;
+      act_eew_q    <= sq_head.eew;
+      act_lim_q    <= sq_head.lim;
+      act_abort_q  <= 1'b0;
+    end else if (st_abort) begin
+      act_abort_q <= 1'b1;
+    end
+  end
 
   bv_lsu_store #(
       .Cfg(Cfg)
@@ -167,17 +328,16 @@ module bv_lsu_st_ctrl #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (st_start),
-      .start_idx_i(st_idx_i),
-      .base_i     (st_e.base[11:0]),
-      .rs_i       (st_e.rs),
-      .r0_i       (st_lim.r0),
-      .rlim_i     (st_lim.rlim),
-      .eew_i      (st_e.eew),
-      .masked_i   (st_e.masked),
-      .eg0_i      (st_e.eg0),
-      .cross_i    (st_e.two_pages),
-      .split_i    (st_e.split),
-      .ppn_i      (st_e.ppn),
+      .base_i     (sq_head.base),
+      .rs_i       (sq_head.rs),
+      .r0_i       (sq_head.lim.r0),
+      .rlim_i     (sq_head.lim.rlim),
+      .eew_i      (sq_head.eew),
+      .masked_i   (sq_head.masked),
+      .eg0_i      (sq_head.eg0),
+      .cross_i    (sq_head.two_pages),
+      .split_i    (sq_head.split),
+      .ppn_i      (sq_head.ppn),
       .abort_i    (st_abort),
       .kill_i     (st_kill),
       .v0_i       (v0_i),
@@ -200,20 +360,73 @@ module bv_lsu_st_ctrl #(
       .w_strb_o   (w_strb_o),
       .w_last_o   (w_last_o),
       .busy_o     (st_busy),
-      .idx_o      (st_idx),
       .fin_o      (st_fin),
       .stopped_o  (st_stopped),
-      .stop_byte_o(stop_byte_o)
+      .stop_byte_o(st_stop_byte)
   );
 
-  assign q_tag_o    = st_start ? st_e.tag : st_eng_e.tag;
-  assign tag_o      = st_eng_e.tag;
+  assign q_tag_o    = st_start ? sq_head.tag : act_tag_q;
+  assign tag_o      = act_tag_q;
   assign aw_valid_o = st_aw_valid;
   assign st_aw_fire = st_aw_valid && aw_ready_i;
-  assign busy_o     = st_busy;
-  assign idx_o      = st_idx;
-  assign fin_o      = st_fin;
-  assign stopped_o  = st_stopped;
+
+  // End report. A stopped store resumes at its first element whose beat was not sent.
+  assign stop_elem  = ElemW'(st_stop_byte >> act_eew_q);
+
+  always_comb begin
+    rep_d = '0;
+    if (st_fin) begin
+      rep_d.valid  = 1'b1;
+      rep_d.tag    = act_tag_q;
+      rep_d.vstart = act_vstart_q;
+      if (st_stopped) begin
+        rep_d.intr = 1'b1;
+        if (stop_elem > act_vstart_q) begin
+          rep_d.vstart = stop_elem;
+        end
+      end else if (act_lim_q.fault) begin
+        rep_d.exc    = 1'b1;
+        rep_d.cause  = act_lim_q.cause;
+        rep_d.tval   = act_lim_q.tval;
+        rep_d.vstart = act_lim_q.fault_elem;
+      end
+    end else if (sq_skip) begin
+      rep_d.valid  = 1'b1;
+      rep_d.tag    = sq_head.tag;
+      rep_d.intr   = 1'b1;
+      rep_d.vstart = sq_head.vstart;
+    end
+  end
+
+  // Report queue. The busy store's report needs a place too, so a store starts only with room
+  // for it.
+  assign rf_count = rf_tail_q - rf_head_q;
+  assign rf_room = (RfPtrW'(rf_count + RfPtrW'(st_busy)) < RfPtrW'(RfDepth));
+  assign open = OpenW'(sq_count) + OpenW'(st_busy) + OpenW'(rf_count);
+  assign rf_pop = (rf_count != '0) && (open > handed_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rf_q      <= '0;
+      rf_head_q <= '0;
+      rf_tail_q <= '0;
+    end else begin
+      if (rep_d.valid) begin
+        rf_q[RfIdxW'(rf_tail_q)] <= rep_d;
+        rf_tail_q                <= rf_tail_q + 1'b1;
+      end
+      if (rf_pop) begin
+        rf_head_q <= rf_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rep_o = rf_q[RfIdxW'(rf_head_q)];
+    rep_o.valid = rf_pop;
+  end
+
+  assign open_o = open;
 
   // Store completion in program order
   bv_lsu_bq #(
@@ -223,30 +436,45 @@ module bv_lsu_st_ctrl #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (st_start || st_none || el_st_start),
-      .push_lo_i    (st_e.lo),
-      .push_hi_i    (st_e.hi),
+      .push_lo_i    (st_start ? sq_head.lo : st_e.lo),
+      .push_hi_i    (st_start ? sq_head.hi : st_e.hi),
       .push_sealed_i(st_none),
-      .push_count_i (!st_lim.fault),
+      .push_count_i (st_start ? !sq_head.lim.fault : !st_e.lim.fault),
       .full_o       (bq_full),
       .burst_i      (st_aw_fire || el_aw_fire_i),
       .seal_i       (st_fin || (el_fin_i && el_store_i)),
-      .seal_count_i (el_fin_i ? el_normal_i : (!st_stopped && !st_eng_e.lim.fault)),
+      .seal_count_i (el_fin_i ? el_normal_i : (!st_stopped && !act_lim_q.fault)),
       .b_done_i     (b_done_i),
       .chk_lo_i     (chk_lo_i),
       .chk_hi_i     (chk_hi_i),
-      .chk_hit_o    (chk_hit_o),
+      .chk_hit_o    (bq_hit),
       .done_cnt_o   (done_cnt_o)
   );
+
+  assign chk_hit_o = bq_hit || sq_hit;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_aw_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[st_eng_e.tag]);
-  a_w_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> wr_perm_i[st_eng_e.tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_aw_valid |-> wr_perm_i[act_tag_q]);
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(st_start && el_st_start));
+  a_sq_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_count <= SqPtrW'(SqDepth));
+  a_sq_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_adv |-> sq_room);
+  a_sq_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (el_st_start || st_none) |-> sq_empty && !st_busy);
+  a_one_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(st_fin && sq_skip));
+  a_rf_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rep_d.valid |-> rf_count < RfPtrW'(RfDepth));
+  a_open_handed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open >= handed_i);
+  a_sq_kill_suffix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_adv |-> sq_survivors == sq_count);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -11,7 +11,6 @@ module bv_lsu_store #(
     input logic rst_ni,
 
     input logic start_i,
-    input logic [$clog2(Cfg.PtqDepth)-1:0] start_idx_i,
     input logic [11:0] base_i,  // page offset of the base
     input logic [bv_lsu_pkg::ByteW-1:0] rs_i,
     input logic [bv_lsu_pkg::ByteW-1:0] r0_i,
@@ -51,11 +50,10 @@ module bv_lsu_store #(
     output logic [  bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
     output logic                             w_last_o,
 
-    output logic                            busy_o,
-    output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
-    output logic                            fin_o,
-    output logic                            stopped_o,
-    output logic [   bv_lsu_pkg::ByteW-1:0] stop_byte_o
+    output logic                         busy_o,
+    output logic                         fin_o,
+    output logic                         stopped_o,
+    output logic [bv_lsu_pkg::ByteW-1:0] stop_byte_o
 );
 
   import bv_lsu_pkg::*;
@@ -65,73 +63,72 @@ module bv_lsu_store #(
   localparam int unsigned BeatShift = $clog2(BeatBytes);
 
   // Geometry of the store in work
-  logic                                      busy_q;
-  logic [$clog2(Cfg.PtqDepth)-1:0]           idx_q;
-  logic [           BeatShift-1:0]           offset_q;
-  logic [           BeatShift-1:0]           d_offset_q;
-  logic [               ByteW-1:0]           rs_q;
-  logic [               ByteW-1:0]           rlim_q;
-  logic [                     1:0]           eew_q;
-  logic                                      masked_q;
-  logic [     bv_lsu_pkg::EgW-1:0]           eg0_q;
-  logic [               BeatW-1:0]           k0_q;
-  logic [               BeatW-1:0]           k1_q;
-  logic [               BeatW-1:0]           j1_q;
-  logic [               BeatW-1:0]           page_q;
-  logic                                      cross_q;
-  logic [                    11:0]           beat0_q;
-  logic [                     1:0][PpnW-1:0] ppn_q;
+  logic                                 busy_q;
+  logic [      BeatShift-1:0]           offset_q;
+  logic [      BeatShift-1:0]           d_offset_q;
+  logic [          ByteW-1:0]           rs_q;
+  logic [          ByteW-1:0]           rlim_q;
+  logic [                1:0]           eew_q;
+  logic                                 masked_q;
+  logic [bv_lsu_pkg::EgW-1:0]           eg0_q;
+  logic [          BeatW-1:0]           k0_q;
+  logic [          BeatW-1:0]           k1_q;
+  logic [          BeatW-1:0]           j1_q;
+  logic [          BeatW-1:0]           page_q;
+  logic                                 cross_q;
+  logic [               11:0]           beat0_q;
+  logic [                1:0][PpnW-1:0] ppn_q;
 
   // Sequence state
-  logic                                      pre_q;  // EG k0 still to read before the first beat
-  logic [               BeatW-1:0]           beat_q;  // next beat to send
-  logic                                      in_burst_q;
-  logic [               BeatW-1:0]           bend_q;
-  logic                                      sent_q;  // a beat with data has been sent
-  logic                                      aw_sent_q;  // AW of the next burst is out
-  logic [               BeatW-1:0]           perm_q;  // first EG not yet cleared by the scoreboard
+  logic                                 pre_q;  // EG k0 still to read before the first beat
+  logic [          BeatW-1:0]           beat_q;  // next beat to send
+  logic                                 in_burst_q;
+  logic [          BeatW-1:0]           bend_q;
+  logic                                 sent_q;  // a beat with data has been sent
+  logic                                 aw_sent_q;  // AW of the next burst is out
+  logic [          BeatW-1:0]           perm_q;  // first EG not yet cleared by the scoreboard
 
   // Data stage
-  logic                                      d_valid_q;
-  logic                                      d_first_q;  // first step of its store
-  logic                                      d_read_q;
-  logic                                      d_emit_q;
-  logic                                      d_last_q;
-  logic [           BeatBytes-1:0]           d_be_q;
-  logic [               DataW-1:0]           prev_q;
-  logic [           BeatBytes-1:0]           prev_be_q;
+  logic                                 d_valid_q;
+  logic                                 d_first_q;  // first step of its store
+  logic                                 d_read_q;
+  logic                                 d_emit_q;
+  logic                                 d_last_q;
+  logic [      BeatBytes-1:0]           d_be_q;
+  logic [          DataW-1:0]           prev_q;
+  logic [      BeatBytes-1:0]           prev_be_q;
 
-  logic                                      emit;
-  logic                                      pad_now;
-  logic                                      pad;
-  logic                                      pad_q;
-  logic [               BeatW-1:0]           stop_beat_q;
-  logic                                      d_pad_q;
-  logic                                      read;
-  logic                                      bstart;
-  logic                                      unannounced;  // burst start with its AW not out
-  logic                                      stop;
-  logic                                      finish;
-  logic                                      last_go;
-  logic                                      first_q;
-  logic                                      go;
-  logic                                      read_ok;
-  logic                                      room_ok;
-  logic [               BeatW-1:0]           k;
-  logic [               BeatW-1:0]           burst_end;
-  logic [               BeatW-1:0]           cap;
-  logic [               BeatW-1:0]           cur_end;
-  logic [                    11:0]           beat_va;
-  logic [           BeatBytes-1:0]           be;
-  logic [               DataW-1:0]           cur_rot;
-  logic [           BeatBytes-1:0]           cur_be_rot;
-  logic [               ByteW-1:0]           start_first;
-  logic [               ByteW-1:0]           start_last;
-  logic [               BeatW-1:0]           start_j0;
-  logic [               BeatW-1:0]           start_k0;
-  logic                                      answer_ok;
-  logic                                      permitted;
-  logic [               BeatW-1:0]           perm_next;
+  logic                                 emit;
+  logic                                 pad_now;
+  logic                                 pad;
+  logic                                 pad_q;
+  logic [          BeatW-1:0]           stop_beat_q;
+  logic                                 d_pad_q;
+  logic                                 read;
+  logic                                 bstart;
+  logic                                 unannounced;  // burst start with its AW not out
+  logic                                 stop;
+  logic                                 finish;
+  logic                                 last_go;
+  logic                                 first_q;
+  logic                                 go;
+  logic                                 read_ok;
+  logic                                 room_ok;
+  logic [          BeatW-1:0]           k;
+  logic [          BeatW-1:0]           burst_end;
+  logic [          BeatW-1:0]           cap;
+  logic [          BeatW-1:0]           cur_end;
+  logic [               11:0]           beat_va;
+  logic [      BeatBytes-1:0]           be;
+  logic [          DataW-1:0]           cur_rot;
+  logic [      BeatBytes-1:0]           cur_be_rot;
+  logic [          ByteW-1:0]           start_first;
+  logic [          ByteW-1:0]           start_last;
+  logic [          BeatW-1:0]           start_j0;
+  logic [          BeatW-1:0]           start_k0;
+  logic                                 answer_ok;
+  logic                                 permitted;
+  logic [          BeatW-1:0]           perm_next;
 
   assign start_first = ByteW'(base_i[BeatShift-1:0]) + r0_i;
   assign start_last  = ByteW'(base_i[BeatShift-1:0]) + rlim_i - 1'b1;
@@ -204,7 +201,6 @@ module bv_lsu_store #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q      <= 1'b0;
-      idx_q       <= '0;
       offset_q    <= '0;
       rs_q        <= '0;
       rlim_q      <= '0;
@@ -247,7 +243,6 @@ module bv_lsu_store #(
 
       if (start_i) begin
         busy_q     <= 1'b1;
-        idx_q      <= start_idx_i;
         offset_q   <= base_i[BeatShift-1:0];
         rs_q       <= rs_i;
         rlim_q     <= rlim_i;
@@ -332,7 +327,6 @@ module bv_lsu_store #(
   assign w_last_o  = d_last_q;
 
   assign busy_o    = busy_q;
-  assign idx_o     = idx_q;
   assign fin_o     = (finish || last_go) && !kill_i;
   assign stopped_o = stop;
   // First byte not written: the first padded beat, or the first beat not started

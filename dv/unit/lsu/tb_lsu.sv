@@ -1459,9 +1459,9 @@ module tb_lsu #(
           in.base, win[w].committed, win[w].safe, win[w].done);
     end
     $display(
-        "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
+        "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d store queue %0d wb_busy %0d",
         u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.u_access.ar_busy,
-        u_lsu.st_busy, u_lsu.wb_busy);
+        u_lsu.u_st_ctrl.st_busy, u_lsu.u_st_ctrl.sq_count, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
           "  entry %0d vld %0d tag %0d prepped %0d act %0d%0d sent %b got %b ready %0d issued %0d any_req %0d last %0d fin %0d",
@@ -1793,13 +1793,8 @@ module tb_lsu #(
       t0 = (t_last_w - t_first_w) / 10 + 1;
       $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
                store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
-      // A stream of one-EG stores is held back by the pre-translation queue, so only the
-      // stream build checks it and unit:lsu checks the longer stores
-`ifndef BV_TB_STREAM_ONLY
-      if (store_egs[k] > 1)
-`endif
-        check(w_beats == 48 * store_egs[k] && t0 == w_beats,
-              $sformatf("streaming stores of %0d EGs below one W beat per cycle", store_egs[k]));
+      check(w_beats == 48 * store_egs[k] && t0 == w_beats,
+            $sformatf("streaming stores of %0d EGs below one W beat per cycle", store_egs[k]));
     end
 
 `ifndef BV_TB_STREAM_ONLY
