@@ -1376,7 +1376,11 @@ module tb_lsu #(
   int unsigned cov_pad;
   int unsigned cov_pass;
   int unsigned cov_split_fault;
+  int unsigned cov_sq_abort;
+  int unsigned cov_sq_kill;
   always @(posedge clk) begin
+    if (rst_n && u_lsu.u_st_ctrl.sq_skip) cov_sq_abort++;
+    if (rst_n && ((u_lsu.u_st_ctrl.sq_killed & u_lsu.u_st_ctrl.sq_live) != '0)) cov_sq_kill++;
     if (rst_n && u_lsu.u_st_ctrl.u_store.pad_now && u_lsu.u_st_ctrl.u_store.go) cov_pad++;
     if (rst_n && u_lsu.u_access.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
@@ -1884,6 +1888,9 @@ module tb_lsu #(
     $display("bus errors injected %0d, reported %0d, loads issued past an older store %0d",
              injected_errors, reported_errors, cov_pass);
     $display("stale translation responses %0d", stale_rsps);
+    $display("stores aborted in the store queue %0d, cycles with stores killed there %0d",
+             cov_sq_abort, cov_sq_kill);
+    check(cov_sq_abort > 0 && cov_sq_kill > 0, "stores aborted and killed in the store queue");
     $display("load read errors answered precise %0d, imprecise %0d", precise_errors,
              imprecise_errors);
     check(reported_errors > 0 && reported_errors <= injected_errors, "bus error reports");
