@@ -18,7 +18,7 @@ Failing tests
    * - ``top:mem_rate_seg``
      - A segment load (``vlseg3e16.v``, 192 single-beat reads) sends 0.54 reads per cycle against one per cycle, where it sent one per cycle before the LSU's scoreboard question left a register. The question register (``bv_lsu_query``) answers the element path's question in the cycle after the path first presents it, and keeps only its last ok answer. A segment access asks about the EG of a different field at every element, so by reasoning each element waits a cycle for its answer. Strided and indexed loads stay on one EG for several elements and keep their rate (``top:mem_rate_stride``, ``top:mem_rate_index``). No trace confirms this. The element path must form its next question a cycle ahead, as the write-back engine and the store sequencer do.
    * - ``top:store_rate``
-     - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. A store holds a pre-translation entry from intake to its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so one-EG stores outrun the 8 entries (``unit:lsu_stream`` shows the same limit at 0.83 EG per cycle with its own timing).
+     - Streams of sixteen unit-stride stores with AW, W and B never stalled moved one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores took 26 cycles (0.62 EG per cycle) against 16, because every store held a pre-translation entry from intake to its last beat. A translated unit-stride store now leaves its entry for the store queue, and ``unit:lsu_stream`` and ``unit:lsu`` move 48 one-EG stores in 48 cycles, but this test has not been run on the design with the store queue, so it stays listed until it passes.
    * - ``top:mem_elem_gap``
      - Between two element-path loads in a row the AR port idles 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency, and 8 cycles for segment loads at 30 cycles, against at most 2. Between two element-path stores the AW port idles 83 (strided and segment) and 89 (indexed) cycles against 72 and 74 (the probe pass of 64 elements, two translations and two cycles of hand-over). The address generator takes the next access only when the previous one has sent its last read and had its translations answered (see the weakness on the gap between element-path accesses).
    * - ``top:dr16_rd_err``
@@ -143,7 +143,9 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. This version passes the CI seed of ``top:intr_latency`` but hangs with other seeds (see the row below).
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles). The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before and has not been timed (``make synth`` was not run on this design).
+   * - Hang of ``top:intr_latency`` at cycle 66772 after commit a91d87a
+     - Commit a91d87a ended a unit-stride store with the step of its last beat, and ``top:intr_latency`` with its CI seed (4) then hung at cycle 66772 with stores and loads in flight. It was reverted, and the store queue design does not contain that change in the same form, but the hang has not been traced, so its cause is not known and it is not known whether the design still has it. The top-level testbench of a91d87a has not been rebuilt to reproduce it. The LSU testbench of a91d87a runs seeds 1 to 40 without a hang, so the hang needs more of the design than the LSU and the memory interface.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
      - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
    * - Hang of ``top:qrev_units`` seed 12 on the previous design

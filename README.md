@@ -131,7 +131,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 0.54 and 1.00 reads per cycle; the segment rate is a listed failure | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
-| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 0.62, 1.00 and 1.00; a listed failure for 1-EG stores | `top:store_rate` |
+| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 1.00, 1.00 and 1.00 (48 stores each, B after 2 cycles) with the store queue; `top:store_rate` measured 0.62, 1.00 and 1.00 before the store queue and has not been run since, so it stays a listed failure | `unit:lsu_stream`, `top:store_rate` |
 | Idle AR cycles between two element-path loads (strided, indexed, segment) at 8-cycle memory | at most 2 | 10, 15 and 10; a listed failure | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
