@@ -15,10 +15,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit:lsu_stream``
-     - The store stream build of the LSU testbench checks that streams of 1, 2 and 4-EG unit-stride stores move one W beat per cycle. Stores of 2 and 4 EGs do (1.00 EG per cycle), but 48 stores of one EG take 58 cycles (0.83). Every store holds a pre-translation entry from intake until its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so 8 entries start 8 stores in 10 cycles.
    * - ``top:store_rate``
-     - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. A store holds a pre-translation entry from intake to its last beat, and with the TLB answering in 2 cycles an entry is reused only every 10 cycles, so one-EG stores outrun the 8 entries (``unit:lsu_stream`` shows the same limit at 0.83 EG per cycle with its own timing).
+     - Streams of sixteen unit-stride stores with AW, W and B never stalled moved one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores took 26 cycles (0.62 EG per cycle) against 16, because every store held a pre-translation entry from intake to its last beat. A translated unit-stride store now leaves its entry for the store queue, and ``unit:lsu_stream`` and ``unit:lsu`` move 48 one-EG stores in 48 cycles, but this test has not been run on the design with the store queue, so it stays listed until it passes.
    * - ``top:dr16_rd_err``
      - In every case where an older long instruction (``vdivu.vv`` at LMUL 8) keeps a ``vle32.v`` uncommitted for about 100 cycles after its SLVERR beat, the load gets the bus-error interrupt instead of a precise load access fault. Commit classifies the error from its own state when the LSU's report arrives, as specified, but the LSU reports the errored element only when its write-back reaches that beat, and the write-back waits for write permission, which the load gets only when the divide completes and the load commits. The report must leave when the beat is taken from the LROB, a few cycles after the R beat, as the interface specification says. Every case gets exactly one response, and the data is written as returned.
 
@@ -97,7 +95,7 @@ partitions and did not decide it).
    * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
      - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows run in ``make mutants`` again.
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
-     - The store pointer now steps past a store in the cycle the sequencer finishes it, so the next store starts in that cycle. The mutant keeps the pointer on the finished store, which costs two cycles per store, and ``unit:lsu`` fails when a stream of 2 or 4-EG stores moves less than one W beat per cycle. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The line moved from ``bv_lsu.sv`` into ``bv_lsu_st_ctrl.sv`` with the split of ``bv_lsu``. The row runs in ``make mutants`` again.
+     - ``st_adv`` moves a unit-stride store from the store pointer into the store queue and steps the pointer past it. The mutant never moves a store, so no unit-stride store starts, and ``unit:lsu`` reports its first random program hung (its cycle watchdog) and register groups that differ. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The store-rate checks of ``unit:lsu`` and ``unit:lsu_stream`` are not what kills it. The row runs in ``make mutants``.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M24 (removed)
@@ -145,7 +143,9 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. This version passes the CI seed of ``top:intr_latency`` but hangs with other seeds (see the row below).
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles). The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before and has not been timed (``make synth`` was not run on this design).
+   * - Hang of ``top:intr_latency`` at cycle 66772 after commit a91d87a
+     - Commit a91d87a ended a unit-stride store with the step of its last beat, and ``top:intr_latency`` with its CI seed (4) then hung at cycle 66772 with stores and loads in flight. It was reverted, and the store queue design does not contain that change in the same form, but the hang has not been traced, so its cause is not known and it is not known whether the design still has it. The top-level testbench of a91d87a has not been rebuilt to reproduce it. The LSU testbench of a91d87a runs seeds 1 to 40 without a hang, so the hang needs more of the design than the LSU and the memory interface.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
      - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
    * - Hang of ``top:qrev_units`` seed 12 on the previous design
@@ -155,4 +155,4 @@ Weaknesses found by reasoning
    * - Bank conflicts inside a mask or permute step
      - The cross-lane port takes the next step into its request register only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
    * - Reduced build streaming
-     - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip.
+     - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip. Unit-stride stores leave their entry once they are translated and their ordering waits are met, but loads keep it until their last beat is written, so the store queue does not help loads.

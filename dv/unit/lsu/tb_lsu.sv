@@ -1387,7 +1387,11 @@ module tb_lsu #(
   int unsigned cov_pad;
   int unsigned cov_pass;
   int unsigned cov_split_fault;
+  int unsigned cov_sq_abort;
+  int unsigned cov_sq_kill;
   always @(posedge clk) begin
+    if (rst_n && u_lsu.u_st_ctrl.sq_skip) cov_sq_abort++;
+    if (rst_n && ((u_lsu.u_st_ctrl.sq_killed & u_lsu.u_st_ctrl.sq_live) != '0)) cov_sq_kill++;
     if (rst_n && u_lsu.u_st_ctrl.u_store.pad_now && u_lsu.u_st_ctrl.u_store.go) cov_pad++;
     if (rst_n && u_lsu.u_access.ar_start && u_lsu.st_live && (u_lsu.u_ptq.st_pos < u_lsu.u_ptq.ld_pos)) cov_pass++;
     if (rst_n && done.valid && done.exc && (done.cause != CauseIllegal)
@@ -1485,9 +1489,9 @@ module tb_lsu #(
           in.base, win[w].committed, win[w].safe, win[w].done);
     end
     $display(
-        "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d wb_busy %0d",
+        "lsu: head %0d tail %0d xl %0d sf %0d is %0d wb %0d ar_busy %0d st_busy %0d store queue %0d wb_busy %0d",
         u_lsu.u_ptq.head_q, u_lsu.u_ptq.tail_q, u_lsu.u_ptq.xl_q, u_lsu.u_ptq.sf_q, u_lsu.u_ptq.ld_q, u_lsu.u_ptq.wb_q, u_lsu.u_access.ar_busy,
-        u_lsu.st_busy, u_lsu.wb_busy);
+        u_lsu.u_st_ctrl.st_busy, u_lsu.u_st_ctrl.sq_count, u_lsu.wb_busy);
     for (int i = 0; i < 8; i++) begin
       $display(
           "  entry %0d vld %0d tag %0d prepped %0d act %0d%0d sent %b got %b ready %0d issued %0d any_req %0d last %0d fin %0d",
@@ -1819,13 +1823,8 @@ module tb_lsu #(
       t0 = (t_last_w - t_first_w) / 10 + 1;
       $display("streaming stores of %0d EGs: %0d W beats in %0d cycles, %0.2f EG per cycle",
                store_egs[k], w_beats, t0, real'(w_beats) / real'(t0));
-      // A stream of one-EG stores is held back by the pre-translation queue, so only the
-      // stream build checks it and unit:lsu checks the longer stores
-`ifndef BV_TB_STREAM_ONLY
-      if (store_egs[k] > 1)
-`endif
-        check(w_beats == 48 * store_egs[k] && t0 == w_beats,
-              $sformatf("streaming stores of %0d EGs below one W beat per cycle", store_egs[k]));
+      check(w_beats == 48 * store_egs[k] && t0 == w_beats,
+            $sformatf("streaming stores of %0d EGs below one W beat per cycle", store_egs[k]));
     end
 
 `ifndef BV_TB_STREAM_ONLY
@@ -1985,6 +1984,9 @@ module tb_lsu #(
              ahead_loads, ahead_stores);
     check(!ElemPath || (ahead_loads > 0 && ahead_stores > 0),
           "element-path accesses begun in the look-ahead generator");
+    $display("stores aborted in the store queue %0d, cycles with stores killed there %0d",
+             cov_sq_abort, cov_sq_kill);
+    check(cov_sq_abort > 0 && cov_sq_kill > 0, "stores aborted and killed in the store queue");
     $display("load read errors answered precise %0d, imprecise %0d", precise_errors,
              imprecise_errors);
     check(reported_errors > 0 && reported_errors <= injected_errors, "bus error reports");
