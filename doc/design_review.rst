@@ -10,8 +10,8 @@ only, and its cases are in the third table. The write-only scoreboard question a
 instruction contexts of the mask and permute units were reviewed in the same way, and their cases
 are in the fourth table. The fifth table holds the review of the later changes to the mask and
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
-that tests found after the reviews follow, and the review of the timing rule at the unit
-boundaries closes the document. Test names are those of
+that tests found after the reviews follow, then hangs of earlier designs traced later, and the
+review of the timing rule at the unit boundaries closes the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -277,13 +277,13 @@ CI seed.
    * - DR-39
      - Mask, permute, ALU, multiplier, FPU and memory instructions at random on ``v5``, ``v10``, ``v15``, ``v17``, ``v20``, ``v27``, ``v30`` (EG 0 of each in bank 0), ``v1`` to ``v3`` as masks and ``v0``, with random SEW and ``vl``, policies and interrupts.
      - data corruption
-     - None needed with the CI seed (8 aborts, worst 22 cycles). Seed 6 hung on the design before the LSU's pre-translation queue was split out (DR-40). On the current design seeds 1 to 110 pass, and the worst abort over them took 70 cycles.
+     - None needed with the CI seed (8 aborts, worst 22 cycles). Seed 6 hung on the design before the LSU's pre-translation queue was split out, and was traced to DR-51 (DR-40). On the current design seeds 1 to 110 pass, and the worst abort over them took 70 cycles.
      - ``top:qrev_units``
    * - DR-40
-     - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs.
+     - An abort while a masked ``vcpop.m`` and a ``vfirst.m`` of a mask just written by the ALU (``vmsltu.vx v3``) wait in the mask unit behind an uncommitted ``vmul.vv``, with slides and a ``vmv.x.s`` in the permute unit, at SEW 16 and ``vl`` 24 (``top:qrev_units`` with seed 6, program items 71 to 85). The interrupted ``vmul.vv`` and everything after it are sent again, items 77 to 80 commit, and the re-sent ``vcpop.m`` gets no commit response for 20,000 cycles, so the unit hangs. Traced on that design, the cause is DR-51 and not the mask unit. The abort stops ``vmul.vv v20,v20,v5`` (item 77, tag 15) in the back end of the multiply and divide sequencer (interrupted report in cycle 478), which records tag 15 for dropping. The re-sent ``vmul.vv`` gets tag 15 again and commits in cycle 499, and the back end drops both of its steps in cycles 501 and 502, so ``v20`` is never written. The committed ``vsub.vv v15,v27,v20`` (item 78) waits in the ALU for EG 40 of ``v20``, the ``vmsltu.vx v3,v20`` behind it (item 79) never issues, and the ``vcpop.m`` (item 81, tag 3) waits for ``v3``. A ``vcpop.m`` commits only with its value, so it never gets a response.
      - hang
-     - Not fixed. The case went to the designer of the mask and permute units with the stimulus. A directed repeat of that stretch with the abort swept over 0 to 15 cycles after the last issue (32 aborts, 8 interrupted responses) did not hang, so the condition is not isolated. Since the LSU's pre-translation queue moved into its own module the timing differs and seed 6 passes, although no mask, permute or commit RTL changed, so the fault is taken to be still there and ``known_issues.rst`` lists it. The unit testbenches now kill unreported instructions in flight and send them again at once with the same tags, as commit does after an abort, and the current mask and permute units pass that. No trace of the hang has been taken yet.
-     - ``top:qrev_units_seed6``; ``top:qrev_abort_ctx``; ``unit:mask``; ``unit:perm``
+     - DR-51's fix, in the sequencer shared by the ALU, the multiplier and divider and the FPU. The drop record of a stopped tag is cleared once the front and the operand buffer hold no step, so the re-sent instruction is not dropped.
+     - ``top:qrev_units_seed6``, which hangs on that design as above; ``top:intr_latency`` and its seed rows (DR-51)
    * - DR-41
      - Slides and mask logic whose window or old destination comes late. ``vslidedown`` and ``vslide1down`` in place at LMUL 2 with ``vl`` 8, 9, 16 and 17 (one or two EGs), slides whose LMUL 2 source is written by an ALU add behind an LMUL 2 ``vdivu``, so its upper EG arrives last, and mask logic with ``vl`` 37 to 51 and ``vstart`` 4 to 10 (bytes cut at both ends) whose old destination a ``vdivu`` writes just before. A slide that skipped a read of its upper EG, or mask logic that did not wait for its old destination, would merge stale bits.
      - data corruption
@@ -423,6 +423,29 @@ The third fault was found by reasoning about it. No reviewer worked these cases.
      - minor
      - A step whose write is announced always issues with it, so the stop takes the next boundary and the step's EG counts below the reported ``vstart``. A step that will be dropped, or where a visible abort may stop the instruction, reserves no slot.
      - ``top:intr_latency`` with seeds 1 to 30, ``top:karev_abort`` and ``top:trev_abort``, all passing on the fixed design
+
+Hangs traced on earlier designs
+-------------------------------
+
+Hangs that were seen on earlier commits and never traced were traced later on a copy of the
+commit that hung, with printouts of the commit window, dispatch, every unit's scoreboard
+questions, reports and writes, and the multiply and divide sequencer's front and back end in
+each cycle. No reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-61
+     - ``top:intr_latency`` with seeds 9, 15, 19, 25, 26 and 29 on the design with the LSU's question register and store stream change but without the sequencer fixes. In each seed an abort stops the oldest uncommitted ``vdiv.vv v16,v8,v24`` (tag 8 in seed 9, tag 4 in seed 15) in the back end of the multiply and divide sequencer, which reports it interrupted and records its tag for dropping. No step of another tag reaches the back end's head afterwards, so the record stays. The core sends the divide again, it gets the same tag, and the back end drops every one of its 16 steps (cycles 33,831 to 33,846 in seed 15), so it never reports. In seed 9 a second abort then names it while the LSU holds no entry, and in the other seeds the full window waits behind it. This is DR-51. The LSU only waits for write permission behind the divide. On that design the LSU's read-error answer port was not yet connected, so with assertions on seeds 9, 15, 25, 26 and 29 stop earlier on ``a_answer_awaited`` of ``bv_lsu_ldwb``, and the hangs were reproduced with assertions off.
+     - hang
+     - DR-51's fix. The back end now forgets the stopped tag once the front and the operand buffer hold no step, and the front drops the stopped tag's steps at once, so the record is gone a few cycles after the stop. The re-sent divide cannot come sooner, because its interrupted response must reach the core and the core must send it again through the queue and decode.
+     - ``top:intr_latency`` with seeds 9 and 15, which hang on that design (no progress from cycles 33,767 and 33,849). On the merged design they are among seeds 1 to 31, which pass in the sweep the known issues give. They were not rerun on the current design and are not CI rows.
 
 Review of the timing rule at the unit boundaries
 ------------------------------------------------

@@ -124,8 +124,6 @@ Weaknesses found by reasoning
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
-   * - Hang of a re-sent ``vcpop.m`` after an abort (design review row DR-40)
-     - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. The fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` passed before the cross-lane port got its request register, and they have not been run since. The mask unit, its port and the dispatch intake were read for a mechanism and none was found. In that stretch the unit sees no abort, because the abort names the oldest uncommitted tag (the ``vmul.vv``) and every younger tag is killed. A kill clears every place that holds the tag: both pending slots, the contexts, the port's request register, its operand stages, its write-queue entries and its pending read-progress reports, so a re-sent instruction that reuses the tag finds nothing left behind. ``unit:mask`` and ``unit:perm`` now test that directly: they kill the unreported instructions of a batch of one to three at a random cycle and send them again in the next cycle with the same tags, and seeds 1 to 20 of ``unit:mask`` and 1 to 16 of ``unit:perm`` pass. The hang was seen on the design of that time, whose mask unit still had its own pending slot and asked the scoreboard in the cycle a step was offered. No trace of seed 6 on that design has been taken, so the tag that stops answering and the check it waits on are not known, and the scoreboard, the ALU's mask writes and the commit unit were not read for this case.
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
    * - Write grants of the LSU, mask and permute units in their announce cycle
@@ -145,9 +143,9 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. This version passes the CI seed of ``top:intr_latency`` but hangs with other seeds (see the row below).
+     - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. That version passed the CI seed of ``top:intr_latency`` and hung with six others, which were traced to the multiply and divide sequencer (design review DR-61), not to the store stream.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
-     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-61). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
    * - Hang of ``top:qrev_units`` seed 12 on the previous design
      - On the design before this release, seed 12 of ``top:qrev_units`` (seeds 1 to 84 were swept) hung with no abort: the committed masked ``vmul.vv v30, v10, v27`` never reported completion, and one AXI write had sent no W beat since cycle 404. The seed passes on the merged design (run outside CI with its tb_top binary) and is a CI test. Its cause was not traced, so the fault is taken to be present and not reproduced.
    * - One more cycle before a mask or permute step reads
