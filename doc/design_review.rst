@@ -446,6 +446,11 @@ each cycle. No reviewer worked these cases.
      - hang
      - DR-51's fix. The back end now forgets the stopped tag once the front and the operand buffer hold no step, and the front drops the stopped tag's steps at once, so the record is gone a few cycles after the stop. The re-sent divide cannot come sooner, because its interrupted response must reach the core and the core must send it again through the queue and decode.
      - ``top:intr_latency`` with seeds 9 and 15, which hang on that design (no progress from cycles 33,767 and 33,849). On the merged design they are among seeds 1 to 31, which pass in the sweep the known issues give. They were not rerun on the current design and are not CI rows.
+   * - DR-62
+     - ``top:qrev_units`` with seed 12 on the design before the merged release, which hung with no abort in progress: the committed masked ``vmul.vv v30,v10,v27`` (item 112) never reported completion, and an AXI write sent its AW and no W beat. Traced on that design, the cause is DR-51. An earlier abort stops that ``vmul.vv`` as tag 0 in the back end of the multiply and divide sequencer (interrupted report in cycle 482), which records tag 0 for dropping. The re-sent ``vmul.vv`` gets tag 0 again, commits in cycle 501 and has its one step dropped in cycle 504, so EG 60 of ``v30`` is never written and the tag never finishes. The ``vfsgnjn.vv v5,v30,v5`` behind it (tag 1) waits for that EG in the FPU front, and the ``vse32.v v5`` (item 122, tag 10) sends its AW in cycle 520 and then waits for ``v5`` in its scoreboard question, so no W beat follows.
+     - hang
+     - DR-51's fix, as for DR-40.
+     - ``top:qrev_units_seed12``, which hangs on that design as above
 
 Review of the timing rule at the unit boundaries
 ------------------------------------------------

@@ -146,8 +146,6 @@ Weaknesses found by reasoning
      - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. That version passed the CI seed of ``top:intr_latency`` and hung with six others, which were traced to the multiply and divide sequencer (design review DR-61), not to the store stream.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
      - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-61). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
-   * - Hang of ``top:qrev_units`` seed 12 on the previous design
-     - On the design before this release, seed 12 of ``top:qrev_units`` (seeds 1 to 84 were swept) hung with no abort: the committed masked ``vmul.vv v30, v10, v27`` never reported completion, and one AXI write had sent no W beat since cycle 404. The seed passes on the merged design (run outside CI with its tb_top binary) and is a CI test. Its cause was not traced, so the fault is taken to be present and not reproduced.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued.
    * - Bank conflicts inside a mask or permute step
