@@ -32,7 +32,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane had +74.3 ps against the +250 ps asked of it (design review DR-56), with the operation select from the operand queue's head mux as its worst path. The lane now decodes its next step into registers (DR-61), the FP divide issue no longer reaches its data registers (DR-63) and the sequencers form their next question from registered step shapes (DR-64), but the whole design has not been timed since. The multiplier and FMA announces still carry commit's kill, which puts the kill at the start of the chain across units. Alone, ``make synth SYN_TOP=bv_alu_lane`` gives -6.3 ps on a path from an operand port with 750 ps of external delay and +615.8 ps from its own registers.
+     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane had +74.3 ps against the +250 ps asked of it (design review DR-56), with the operation select from the operand queue's head mux as its worst path. The lane now decodes its next step into registers (DR-65), the FP divide issue no longer reaches its data registers (DR-66) and the sequencers form their next question from registered step shapes (DR-67), but the whole design has not been timed since. The multiplier and FMA announces still carry commit's kill, which puts the kill at the start of the chain across units. Alone, ``make synth SYN_TOP=bv_alu_lane`` gives -6.3 ps on a path from an operand port with 750 ps of external delay and +615.8 ps from its own registers.
 
 Coverage shortfalls
 -------------------
@@ -122,8 +122,6 @@ Weaknesses found by reasoning
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
-   * - Hang of a re-sent ``vcpop.m`` after an abort (design review row DR-40)
-     - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. The fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` passed before the cross-lane port got its request register, and they have not been run since. The mask unit, its port and the dispatch intake were read for a mechanism and none was found. In that stretch the unit sees no abort, because the abort names the oldest uncommitted tag (the ``vmul.vv``) and every younger tag is killed. A kill clears every place that holds the tag: both pending slots, the contexts, the port's request register, its operand stages, its write-queue entries and its pending read-progress reports, so a re-sent instruction that reuses the tag finds nothing left behind. ``unit:mask`` and ``unit:perm`` now test that directly: they kill the unreported instructions of a batch of one to three at a random cycle and send them again in the next cycle with the same tags, and seeds 1 to 20 of ``unit:mask`` and 1 to 16 of ``unit:perm`` pass. The hang was seen on the design of that time, whose mask unit still had its own pending slot and asked the scoreboard in the cycle a step was offered. No trace of seed 6 on that design has been taken, so the tag that stops answering and the check it waits on are not known, and the scoreboard, the ALU's mask writes and the commit unit were not read for this case.
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
    * - Write grants of the LSU, mask and permute units in their announce cycle
@@ -147,9 +145,7 @@ Weaknesses found by reasoning
    * - Hang of ``top:intr_latency`` at cycle 66772 after commit a91d87a
      - Commit a91d87a ended a unit-stride store with the step of its last beat, and ``top:intr_latency`` with its CI seed (4) then hung at cycle 66772 with stores and loads in flight. It was reverted, and the store queue design does not contain that change in the same form, but the hang has not been traced, so its cause is not known and it is not known whether the design still has it. The top-level testbench of a91d87a has not been rebuilt to reproduce it. The LSU testbench of a91d87a runs seeds 1 to 40 without a hang, so the hang needs more of the design than the LSU and the memory interface.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
-     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
-   * - Hang of ``top:qrev_units`` seed 12 on the previous design
-     - On the design before this release, seed 12 of ``top:qrev_units`` (seeds 1 to 84 were swept) hung with no abort: the committed masked ``vmul.vv v30, v10, v27`` never reported completion, and one AXI write had sent no W beat since cycle 404. The seed passes on the merged design (run outside CI with its tb_top binary) and is a CI test. Its cause was not traced, so the fault is taken to be present and not reproduced.
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued.
    * - Bank conflicts inside a mask or permute step
