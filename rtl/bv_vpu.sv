@@ -231,9 +231,7 @@ module bv_vpu
       .bus_err_irq_o   (bus_err_irq_o)
   );
 
-  // Write requests a cycle ahead of the announce; these units still announce unrequested
-  assign vrf_wr_req[UnitMask] = '0;
-  assign vrf_wr_req[UnitPerm] = '0;
+  // Write requests a cycle ahead of the announce; the LSU still announces unrequested
   assign vrf_wr_req[UnitLsu]  = '0;
 
   // Scoreboard and chaining; only the cross-lane units write under a query of their own
@@ -300,62 +298,66 @@ module bv_vpu
   bv_mask #(
       .Cfg(Cfg)
   ) u_mask (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (unit_uop_valid[UnitMask]),
-      .uop_ready_o  (unit_ready[UnitMask]),
-      .uop_i        (disp_uop),
-      .kill_i       (kill),
-      .head_tag_i   (head_tag),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query[UnitMask]),
-      .sb_ok_i      (sb_ok[UnitMask]),
-      .sb_wr_query_o(sb_wr_query[UnitMask]),
-      .sb_wr_ok_i   (sb_wr_ok[UnitMask]),
-      .sb_rd_prog_o (sb_rd_prog[UnitMask]),
-      .sb_fin_o     (sb_fin[UnitMask]),
-      .vrf_rd_req_o (vrf_rd_req[UnitMask]),
-      .vrf_rd_gnt_i (vrf_rd_gnt[UnitMask]),
-      .vrf_rd_data_i(vrf_rd_data[UnitMask]),
-      .vrf_wr_ann_o (vrf_wr_ann[UnitMask]),
-      .vrf_wr_gnt_i (vrf_wr_gnt[UnitMask]),
-      .vrf_wr_data_o(vrf_wr_data[UnitMask]),
-      .vrf_wr_be_o  (vrf_wr_be[UnitMask]),
-      .v0_i         (v0),
-      .done_o       (done[UnitMask]),
-      .idle_o       (unit_idle[UnitMask])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (unit_uop_valid[UnitMask]),
+      .uop_ready_o     (unit_ready[UnitMask]),
+      .uop_i           (disp_uop),
+      .kill_i          (kill),
+      .head_tag_i      (head_tag),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query[UnitMask]),
+      .sb_ok_i         (sb_ok[UnitMask]),
+      .sb_wr_query_o   (sb_wr_query[UnitMask]),
+      .sb_wr_ok_i      (sb_wr_ok[UnitMask]),
+      .sb_rd_prog_o    (sb_rd_prog[UnitMask]),
+      .sb_fin_o        (sb_fin[UnitMask]),
+      .vrf_rd_req_o    (vrf_rd_req[UnitMask]),
+      .vrf_rd_gnt_i    (vrf_rd_gnt[UnitMask]),
+      .vrf_rd_data_i   (vrf_rd_data[UnitMask]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitMask]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitMask]),
+      .vrf_wr_ann_o    (vrf_wr_ann[UnitMask]),
+      .vrf_wr_gnt_i    (vrf_wr_gnt[UnitMask]),
+      .vrf_wr_data_o   (vrf_wr_data[UnitMask]),
+      .vrf_wr_be_o     (vrf_wr_be[UnitMask]),
+      .v0_i            (v0),
+      .done_o          (done[UnitMask]),
+      .idle_o          (unit_idle[UnitMask])
   );
 
   // Permute and reduction unit
   bv_perm #(
       .Cfg(Cfg)
   ) u_perm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (unit_uop_valid[UnitPerm]),
-      .uop_ready_o  (unit_ready[UnitPerm]),
-      .uop_i        (disp_uop),
-      .kill_i       (kill),
-      .head_tag_i   (head_tag),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query[UnitPerm]),
-      .sb_ok_i      (sb_ok[UnitPerm]),
-      .sb_wr_query_o(sb_wr_query[UnitPerm]),
-      .sb_wr_ok_i   (sb_wr_ok[UnitPerm]),
-      .sb_rd_prog_o (sb_rd_prog[UnitPerm]),
-      .sb_fin_o     (sb_fin[UnitPerm]),
-      .vrf_rd_req_o (vrf_rd_req[UnitPerm]),
-      .vrf_rd_gnt_i (vrf_rd_gnt[UnitPerm]),
-      .vrf_rd_data_i(vrf_rd_data[UnitPerm]),
-      .vrf_wr_ann_o (vrf_wr_ann[UnitPerm]),
-      .vrf_wr_gnt_i (vrf_wr_gnt[UnitPerm]),
-      .vrf_wr_data_o(vrf_wr_data[UnitPerm]),
-      .vrf_wr_be_o  (vrf_wr_be[UnitPerm]),
-      .v0_i         (v0),
-      .done_o       (done[UnitPerm]),
-      .idle_o       (unit_idle[UnitPerm])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (unit_uop_valid[UnitPerm]),
+      .uop_ready_o     (unit_ready[UnitPerm]),
+      .uop_i           (disp_uop),
+      .kill_i          (kill),
+      .head_tag_i      (head_tag),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query[UnitPerm]),
+      .sb_ok_i         (sb_ok[UnitPerm]),
+      .sb_wr_query_o   (sb_wr_query[UnitPerm]),
+      .sb_wr_ok_i      (sb_wr_ok[UnitPerm]),
+      .sb_rd_prog_o    (sb_rd_prog[UnitPerm]),
+      .sb_fin_o        (sb_fin[UnitPerm]),
+      .vrf_rd_req_o    (vrf_rd_req[UnitPerm]),
+      .vrf_rd_gnt_i    (vrf_rd_gnt[UnitPerm]),
+      .vrf_rd_data_i   (vrf_rd_data[UnitPerm]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitPerm]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitPerm]),
+      .vrf_wr_ann_o    (vrf_wr_ann[UnitPerm]),
+      .vrf_wr_gnt_i    (vrf_wr_gnt[UnitPerm]),
+      .vrf_wr_data_o   (vrf_wr_data[UnitPerm]),
+      .vrf_wr_be_o     (vrf_wr_be[UnitPerm]),
+      .v0_i            (v0),
+      .done_o          (done[UnitPerm]),
+      .idle_o          (unit_idle[UnitPerm])
   );
 
   // Load-store unit and memory interface

@@ -46,6 +46,8 @@ module bv_mask
     output rd_req_t [        NumOperands-1:0]                        vrf_rd_req_o,
     input  logic    [        NumOperands-1:0]                        vrf_rd_gnt_i,
     input  logic    [        NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    output wr_ann_t                                                  vrf_wr_req_o,
+    input  logic                                                     vrf_wr_req_gnt_i,
     output wr_ann_t                                                  vrf_wr_ann_o,
     input  logic                                                     vrf_wr_gnt_i,
     output logic    [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
@@ -370,38 +372,45 @@ module bv_mask
       .rd_req_t(rd_req_t),
       .wr_ann_t(wr_ann_t)
   ) u_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .kill_i       (kill_i),
-      .step_valid_i (step_valid),
-      .step_ready_o (step_ready),
-      .step_tag_i   (issue_ctx.uop.tag),
-      .step_rd_use_i(step_rd_use),
-      .step_rd_eg_i (step_rd_eg),
-      .step_v0_i    (!issue_ctx.uop.vm),
-      .step_prog_i  (3'b011),
-      .step_info_i  (step_info),
-      .out_valid_o  (out_valid),
-      .out_info_o   (out_info),
-      .out_opnd_o   (out_opnd),
-      .res_valid_i  (res_valid),
-      .res_tag_i    (out_info.tag),
-      .res_eg_i     (res_eg),
-      .res_data_i   (res_data),
-      .res_be_i     (res_be),
-      .busy_o       (port_busy),
-      .sb_query_o   (sb_query_o),
-      .sb_ok_i      (sb_ok_i),
-      .sb_wr_query_o(sb_wr_query_o),
-      .sb_wr_ok_i   (sb_wr_ok_i),
-      .sb_rd_prog_o (sb_rd_prog_o),
-      .vrf_rd_req_o (vrf_rd_req_o),
-      .vrf_rd_gnt_i (vrf_rd_gnt_i),
-      .vrf_rd_data_i(vrf_rd_data_i),
-      .vrf_wr_ann_o (vrf_wr_ann_o),
-      .vrf_wr_gnt_i (vrf_wr_gnt_i),
-      .vrf_wr_data_o(vrf_wr_data_o),
-      .vrf_wr_be_o  (vrf_wr_be_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .kill_i          (kill_i),
+      .step_valid_i    (step_valid),
+      .step_ready_o    (step_ready),
+      .step_tag_i      (issue_ctx.uop.tag),
+      .step_rd_use_i   (step_rd_use),
+      .step_rd_eg_i    (step_rd_eg),
+      .step_v0_i       (!issue_ctx.uop.vm),
+      .step_prog_i     (3'b011),
+      .step_wr_i       ((issue_ctx.kind != KindCpop) && (issue_ctx.kind != KindFirst)),
+      .step_wr_eg_i    (step_info.wr_eg),
+      .step_info_i     (step_info),
+      .out_valid_o     (out_valid),
+      .out_info_o      (out_info),
+      .out_opnd_o      (out_opnd),
+      .res_valid_i     (res_valid),
+      .res_tag_i       (out_info.tag),
+      .res_eg_i        (res_eg),
+      .res_data_i      (res_data),
+      .res_be_i        (res_be),
+      .res_next_i      (1'b0),
+      .res_next_tag_i  ('0),
+      .res_next_eg_i   ('0),
+      .busy_o          (port_busy),
+      .sb_query_o      (sb_query_o),
+      .sb_ok_i         (sb_ok_i),
+      .sb_wr_query_o   (sb_wr_query_o),
+      .sb_wr_ok_i      (sb_wr_ok_i),
+      .sb_rd_prog_o    (sb_rd_prog_o),
+      .vrf_rd_req_o    (vrf_rd_req_o),
+      .vrf_rd_gnt_i    (vrf_rd_gnt_i),
+      .vrf_rd_data_i   (vrf_rd_data_i),
+      .vrf_wr_req_o    (vrf_wr_req_o),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt_i),
+      .vrf_wr_ann_o    (vrf_wr_ann_o),
+      .vrf_wr_gnt_i    (vrf_wr_gnt_i),
+      .vrf_wr_data_o   (vrf_wr_data_o),
+      .vrf_wr_be_o     (vrf_wr_be_o)
   );
 
   // Datapath
@@ -493,7 +502,9 @@ module bv_mask
   a_elem_log_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid && ((out_info.op == MskIota) || (out_info.op == MskId)) |->
-      32'(out_info.elem_log) <= $clog2(dlen(Cfg) / 8));
+      32'(out_info.elem_log) <= $clog2(
+      dlen(Cfg) / 8
+  ));
   for (genvar a = 0; a < NumCtx; a++) begin : g_tags
     for (genvar b = a + 1; b < NumCtx; b++) begin : g_pair
       a_distinct_tags :

@@ -1,13 +1,10 @@
 // Register-file and scoreboard port of a cross-lane unit (mask, permute).
-// The unit offers one step at a time: the EGs it reads through the three read slots and whether
-// it uses v0. We take the step into a request register while we ask the scoreboard about it, and
-// the bank requests go out from that register and the registered answer, so they never wait on
-// the scoreboard's check or on another unit's grant in the same cycle. Every slot is held until
-// its bank grants it, and the step comes back with all its operands two cycles after its last
-// grant. Results enter a short write queue whose head and next entry ask their own write query
-// ahead of time, and the head is written one cycle after its grant. Steps and results carry
-// their tag, so several instructions can be in flight, and a killed tag is dropped from every
-// stage at once.
+// We hold the step the unit hands over in a request register while the scoreboard answers for
+// it, and its bank requests leave from that register. A second register takes the next step
+// meanwhile, so the unit's handshake never waits on a bank grant. The step returns with its
+// operands two cycles after its last grant, and its result requests the write port in that cycle
+// if its write question, asked a cycle earlier, was answered ok; other results wait in a short
+// write queue. Every stage carries the tag, so a killed tag is dropped from all of them at once.
 module bv_xlane_port
   import bv_pkg::*;
 #(
@@ -31,6 +28,8 @@ module bv_xlane_port
     input logic [NumOperands-1:0][6:0] step_rd_eg_i,
     input logic step_v0_i,
     input logic [NumOperands-1:0] step_prog_i,  // slots whose read may release EGs below
+    input logic step_wr_i,  // the returning step brings one result, for this EG
+    input logic [6:0] step_wr_eg_i,
     input step_t step_info_i,
 
     // Step with its operands
@@ -44,6 +43,9 @@ module bv_xlane_port
     input  logic [                    6:0] res_eg_i,
     input  logic [  bv_pkg::dlen(Cfg)-1:0] res_data_i,
     input  logic [bv_pkg::dlen(Cfg)/8-1:0] res_be_i,
+    input  logic                           res_next_i,      // a result of this tag and EG follows
+    input  logic [ bv_pkg::tag_w(Cfg)-1:0] res_next_tag_i,
+    input  logic [                    6:0] res_next_eg_i,
     output logic [         Cfg.Window-1:0] busy_o,
 
     // Scoreboard
@@ -57,8 +59,13 @@ module bv_xlane_port
     output rd_req_t [        NumOperands-1:0]                        vrf_rd_req_o,
     input  logic    [        NumOperands-1:0]                        vrf_rd_gnt_i,
     input  logic    [        NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    output wr_ann_t                                                  vrf_wr_req_o,
+    input  logic                                                     vrf_wr_req_gnt_i,
     output wr_ann_t                                                  vrf_wr_ann_o,
+    // A requested announce is always granted, which only an assertion checks
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                                                     vrf_wr_gnt_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic    [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
     output logic    [bv_pkg::dlen(Cfg)/8-1:0]                        vrf_wr_be_o
 );
@@ -76,81 +83,137 @@ module bv_xlane_port
   } wr_entry_t;
 
   // Request register
-  logic                                  req_valid_q;
-  logic      [       TagW-1:0]           req_tag_q;
-  logic      [NumOperands-1:0]           req_use_q;
-  logic      [NumOperands-1:0][     6:0] req_eg_q;
-  logic                                  req_v0_q;
-  logic      [NumOperands-1:0]           req_prog_q;
-  step_t                                 req_info_q;
-  logic                                  req_ok_q;  // scoreboard answered ok
-  logic      [NumOperands-1:0]           slot_got_q;
-  logic      [NumOperands-1:0]           slot_need;
-  logic      [NumOperands-1:0]           slot_req;
-  logic      [NumOperands-1:0]           slot_gnt;
-  logic      [NumOperands-1:0]           slot_gnt_q;
-  logic      [NumOperands-1:0][Dlen-1:0] opnd_q;
-  logic                                  req_killed;
-  logic                                  req_go;
-  logic                                  step_take;
-  logic                                  query_req;
+  logic                              req_valid_q;
+  logic  [       TagW-1:0]           req_tag_q;
+  logic  [NumOperands-1:0]           req_use_q;
+  logic  [NumOperands-1:0][     6:0] req_eg_q;
+  logic                              req_v0_q;
+  logic  [NumOperands-1:0]           req_prog_q;
+  logic                              req_wr_q;
+  logic  [            6:0]           req_wr_eg_q;
+  step_t                             req_info_q;
+  logic                              req_ok_q;  // scoreboard answered ok
+  logic  [NumOperands-1:0]           slot_got_q;
+  logic  [NumOperands-1:0]           slot_need;
+  logic  [NumOperands-1:0]           slot_req;
+  logic  [NumOperands-1:0]           slot_gnt;
+  logic  [NumOperands-1:0]           slot_gnt_q;
+  logic  [NumOperands-1:0][Dlen-1:0] opnd_q;
+  logic                              req_killed;
+  logic                              req_free;
+  logic                              req_go;
+  logic                              step_take;
+  logic                              query_req;
+
+  // Step waiting behind the request register
+  typedef struct packed {
+    logic [TagW-1:0]             tag;
+    logic [NumOperands-1:0]      rd_use;
+    logic [NumOperands-1:0][6:0] rd_eg;
+    logic                        v0;
+    logic [NumOperands-1:0]      prog;
+    logic                        wr;
+    logic [6:0]                  wr_eg;
+    step_t                       info;
+  } step_entry_t;
+
+  logic                        next_valid_q;
+  logic                        next_ok_q;
+  step_entry_t                 next_q;
+  step_entry_t                 step_entry;
+  logic                        next_live;
+  logic                        next_ok;
+  logic                        step_ok;
+  logic                        query_next;
+  logic                        query_step;
+  logic                        load_next;
+  logic                        load_step;
 
   // Operand pipeline
-  logic                                  arrive_valid_q;
-  logic      [       TagW-1:0]           arrive_tag_q;
-  step_t                                 arrive_info_q;
-  logic                                  ready_valid_q;
-  logic      [       TagW-1:0]           ready_tag_q;
-  step_t                                 ready_info_q;
-  logic      [            1:0]           in_flight;
+  logic                        arrive_valid_q;
+  logic        [     TagW-1:0] arrive_tag_q;
+  logic                        arrive_wr_q;
+  logic        [          6:0] arrive_wr_eg_q;
+  step_t                       arrive_info_q;
+  logic                        ready_valid_q;
+  logic        [     TagW-1:0] ready_tag_q;
+  step_t                       ready_info_q;
+  logic        [          1:0] in_flight;
 
   // Write queue
-  logic      [    WqDepth-1:0]           wq_live_q;  // cleared when the tag is killed
-  logic      [       TagW-1:0]           wq_tag_q                                        [WqDepth];
-  wr_entry_t                             wq_q                                            [WqDepth];
-  logic      [       TagW-1:0]           wq_head_tag;
-  logic                                  wq_head_live;
-  logic      [       PtrW-1:0]           wq_head_q;
-  logic      [       PtrW-1:0]           wq_tail_q;
-  logic      [     CountW-1:0]           wq_count;
-  logic                                  wq_push;
-  logic                                  wq_pop_valid;
-  logic                                  wq_pop;
-  logic                                  wq_drop;
-  wr_entry_t                             wq_head;
-  logic                                  wr_data_valid_q;
-  logic      [       TagW-1:0]           wr_tag_q;
-  logic      [       Dlen-1:0]           wr_data_q;
-  logic      [  DlenBytes-1:0]           wr_be_q;
+  logic        [  WqDepth-1:0] wq_live_q;  // cleared when the tag is killed
+  logic        [     TagW-1:0] wq_tag_q                                             [WqDepth];
+  wr_entry_t                   wq_q                                                 [WqDepth];
+  logic        [     TagW-1:0] wq_head_tag;
+  logic                        wq_head_live;
+  logic        [     PtrW-1:0] wq_head_q;
+  logic        [     PtrW-1:0] wq_tail_q;
+  logic        [   CountW-1:0] wq_count;
+  logic        [   CountW-1:0] wq_ok_count;  // entries at the head that may write
+  logic                        wq_push;
+  logic                        wq_pop;
+  logic                        wq_drop;
+  wr_entry_t                   wq_head;
 
-  // Scoreboard queries
-  logic                                  credit_ok;
-  logic                                  wr_ok_q;  // head may write
-  logic                                  wr_next_ok_q;  // entry after the head may write
-  logic      [       PtrW-1:0]           wr_query_ptr;
-  logic                                  wr_query_queued;
-  logic                                  wr_query_valid;
-  logic                                  wr_query_hit;
+  // Write questions and promised results
+  logic                        credit_ok;
+  logic        [     PtrW-1:0] wr_query_ptr;
+  logic                        wr_query_queued;
+  logic                        wr_query_live;
+  logic                        ok_gain;
+  logic                        promise_step;
+  logic                        promise_valid;
+  logic        [     TagW-1:0] promise_tag;
+  logic        [          6:0] promise_eg;
+  logic                        pre_valid_q;  // a promised result arrives this cycle
+  logic                        pre_ok_q;  // and may write
+  logic        [     TagW-1:0] pre_tag_q;
+  logic        [          6:0] pre_eg_q;
+  logic                        push_ok;
+
+  // Write port request, announce and data
+  logic                        bypass_req;
+  logic                        bypass_go;
+  logic                        ann_valid_q;
+  logic        [     TagW-1:0] ann_tag_q;
+  logic        [          6:0] ann_eg_q;
+  logic        [     Dlen-1:0] ann_data_q;
+  logic        [DlenBytes-1:0] ann_be_q;
+  logic                        wr_data_valid_q;
+  logic                        wr_live_q;
+  logic        [     TagW-1:0] wr_tag_q;
+  logic        [     Dlen-1:0] wr_data_q;
+  logic        [DlenBytes-1:0] wr_be_q;
 
   assign in_flight  = 2'(arrive_valid_q) + 2'(ready_valid_q);
   assign credit_ok  = (32'(wq_count) + 32'(in_flight)) < WqDepth;
   assign slot_need  = req_use_q & ~slot_got_q;
-  assign req_killed = kill_i[req_tag_q];
+  assign req_killed = req_valid_q && kill_i[req_tag_q];
 
-  // The scoreboard answers for the held step until it is ok, then for the step behind it. A
-  // read that is ok stays ok, because older writers only move forward.
+  // One question per cycle: the held step until it is ok, then the waiting step, then the step
+  // offered now. A read that is ok stays ok, because older writers only move forward.
   assign query_req  = req_valid_q && !req_ok_q;
+  assign query_next = !query_req && next_valid_q && !next_ok_q;
+  assign query_step = !query_req && !next_valid_q;
 
   always_comb begin
-    sb_query_o       = '0;
-    sb_query_o.valid = query_req || step_valid_i;
+    sb_query_o = '0;
     if (query_req) begin
+      sb_query_o.valid    = 1'b1;
       sb_query_o.tag      = req_tag_q;
       sb_query_o.rd_use   = {req_v0_q, req_use_q};
       sb_query_o.eg_vs1   = req_eg_q[OpndVs1];
       sb_query_o.eg_vs2   = req_eg_q[OpndVs2];
       sb_query_o.eg_vd_rd = req_eg_q[OpndVd];
+    end else if (query_next) begin
+      sb_query_o.valid    = 1'b1;
+      sb_query_o.tag      = next_q.tag;
+      sb_query_o.rd_use   = {next_q.v0, next_q.rd_use};
+      sb_query_o.eg_vs1   = next_q.rd_eg[OpndVs1];
+      sb_query_o.eg_vs2   = next_q.rd_eg[OpndVs2];
+      sb_query_o.eg_vd_rd = next_q.rd_eg[OpndVd];
     end else begin
+      sb_query_o.valid    = query_step && step_valid_i;
       sb_query_o.tag      = step_tag_i;
       sb_query_o.rd_use   = {step_v0_i, step_rd_use_i};
       sb_query_o.eg_vs1   = step_rd_eg_i[OpndVs1];
@@ -172,44 +235,94 @@ module bv_xlane_port
 
   assign slot_gnt = slot_req & vrf_rd_gnt_i;
 
-  // The held step goes when its last slot is granted, and the next step is taken in its place
+  // The held step goes when its last slot is granted. The unit may hand over a step whenever the
+  // waiting register is empty, so its handshake never waits on a bank grant. The grant only
+  // chooses whether the new step is held at once or waits behind the held one.
   assign req_go = req_valid_q && req_ok_q && credit_ok && !req_killed
       && ((slot_need & ~vrf_rd_gnt_i) == '0);
-  assign step_take = step_valid_i && !kill_i[step_tag_i] && (!req_valid_q || req_go || req_killed);
+  assign req_free = !req_valid_q || req_go || req_killed;
+  assign next_live = next_valid_q && !kill_i[next_q.tag];
+  assign step_take = step_valid_i && !kill_i[step_tag_i] && !next_valid_q;
   assign step_ready_o = step_take;
+
+  always_comb begin
+    step_entry        = '0;
+    step_entry.tag    = step_tag_i;
+    step_entry.rd_use = step_rd_use_i;
+    step_entry.rd_eg  = step_rd_eg_i;
+    step_entry.v0     = step_v0_i;
+    step_entry.prog   = step_prog_i;
+    step_entry.wr     = step_wr_i;
+    step_entry.wr_eg  = step_wr_eg_i;
+    step_entry.info   = step_info_i;
+  end
+
+  assign step_ok   = (query_step && sb_ok_i) || ((step_rd_use_i == '0) && !step_v0_i);
+  assign next_ok   = next_ok_q || (query_next && sb_ok_i);
+  assign load_next = req_free && next_live;
+  assign load_step = step_take && req_free && !next_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_ok_q    <= 1'b0;
-      req_tag_q   <= '0;
-      slot_got_q  <= '0;
-      slot_gnt_q  <= '0;
+      req_valid_q  <= 1'b0;
+      req_ok_q     <= 1'b0;
+      req_tag_q    <= '0;
+      slot_got_q   <= '0;
+      slot_gnt_q   <= '0;
+      next_valid_q <= 1'b0;
+      next_ok_q    <= 1'b0;
+      next_q       <= '0;
     end else begin
       slot_gnt_q <= slot_gnt;
-      if (step_take) begin
+      if (load_next) begin
         req_valid_q <= 1'b1;
-        req_ok_q    <= (!query_req && sb_ok_i) || ((step_rd_use_i == '0) && !step_v0_i);
+        req_ok_q    <= next_ok;
+        req_tag_q   <= next_q.tag;
+        slot_got_q  <= '0;
+      end else if (load_step) begin
+        req_valid_q <= 1'b1;
+        req_ok_q    <= step_ok;
         req_tag_q   <= step_tag_i;
         slot_got_q  <= '0;
-      end else if (req_go || req_killed) begin
+      end else if (req_free) begin
         req_valid_q <= 1'b0;
         req_ok_q    <= 1'b0;
         slot_got_q  <= '0;
       end else begin
-        req_ok_q   <= req_ok_q || (req_valid_q && sb_ok_i);
+        req_ok_q   <= req_ok_q || (query_req && sb_ok_i);
         slot_got_q <= slot_got_q | slot_gnt;
+      end
+
+      if (step_take && !load_step) begin
+        next_valid_q <= 1'b1;
+        next_ok_q    <= step_ok;
+        next_q       <= step_entry;
+      end else if (load_next || !next_live) begin
+        next_valid_q <= 1'b0;
+        next_ok_q    <= 1'b0;
+      end else begin
+        next_ok_q <= next_ok;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_take) begin
-      req_use_q  <= step_rd_use_i;
-      req_eg_q   <= step_rd_eg_i;
-      req_v0_q   <= step_v0_i;
-      req_prog_q <= step_prog_i;
-      req_info_q <= step_info_i;
+    if (load_next) begin
+      req_use_q   <= next_q.rd_use;
+      req_eg_q    <= next_q.rd_eg;
+      req_v0_q    <= next_q.v0;
+      req_prog_q  <= next_q.prog;
+      req_wr_q    <= next_q.wr;
+      req_wr_eg_q <= next_q.wr_eg;
+      req_info_q  <= next_q.info;
+    end else if (load_step) begin
+      req_use_q   <= step_rd_use_i;
+      req_eg_q    <= step_rd_eg_i;
+      req_v0_q    <= step_v0_i;
+      req_prog_q  <= step_prog_i;
+      req_wr_q    <= step_wr_i;
+      req_wr_eg_q <= step_wr_eg_i;
+      req_info_q  <= step_info_i;
     end
   end
 
@@ -242,7 +355,9 @@ module bv_xlane_port
 
   always_ff @(posedge clk_i) begin
     if (req_go) begin
-      arrive_info_q <= req_info_q;
+      arrive_wr_q    <= req_wr_q;
+      arrive_wr_eg_q <= req_wr_eg_q;
+      arrive_info_q  <= req_info_q;
     end
     if (arrive_valid_q) begin
       ready_info_q <= arrive_info_q;
@@ -297,19 +412,19 @@ module bv_xlane_port
   end
 
   // Write queue; entries of a killed tag stay in order and leave without a write
-  assign wq_push      = res_valid_i && !kill_i[res_tag_i];
+  assign wq_push      = res_valid_i && !kill_i[res_tag_i] && !bypass_go;
   assign wq_head      = wq_q[wq_head_q];
   assign wq_head_tag  = wq_tag_q[wq_head_q];
-  assign wq_head_live = wq_live_q[wq_head_q];
-  assign wq_pop_valid = (wq_count != '0) && wq_head_live && !kill_i[wq_head_tag];
-  assign wq_drop      = (wq_count != '0) && !wq_pop_valid;
+  assign wq_head_live = wq_live_q[wq_head_q] && !kill_i[wq_head_tag];
+  assign wq_drop      = (wq_count != '0) && !wq_head_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wq_head_q <= '0;
-      wq_tail_q <= '0;
-      wq_count  <= '0;
-      wq_live_q <= '0;
+      wq_head_q   <= '0;
+      wq_tail_q   <= '0;
+      wq_count    <= '0;
+      wq_ok_count <= '0;
+      wq_live_q   <= '0;
       for (int e = 0; e < WqDepth; e++) begin
         wq_tag_q[e] <= '0;
       end
@@ -329,86 +444,122 @@ module bv_xlane_port
         wq_head_q            <= PtrW'(32'(wq_head_q) + 1);
       end
       wq_count <= wq_count + CountW'(wq_push) - CountW'(wq_pop || wq_drop);
+      wq_ok_count <= wq_ok_count + CountW'(ok_gain) + CountW'(wq_push && push_ok)
+          - CountW'(wq_pop || wq_drop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wq_push) begin
+    if (res_valid_i) begin
       wq_q[wq_tail_q] <= '{eg: res_eg_i, data: res_data_i, be: res_be_i};
     end
   end
 
-  // Write queries ahead of the announce: the head until it is ok, then the entry after it, so
-  // back-to-back writes need no query cycle. When that entry is not queued yet and a step
-  // returns, we ask for the result of that step and keep the answer only if it is pushed, so a
-  // result that enters an empty queue announces in the next cycle. A write that is ok stays ok,
-  // because older readers and writers only move forward.
-  assign wr_query_ptr = PtrW'(32'(wq_head_q) + 32'(wr_ok_q));
-  assign wr_query_queued = 32'(wq_count) > 32'(wr_ok_q);
-  assign wr_query_valid = wr_query_queued
-      ? (wq_live_q[wr_query_ptr] && !kill_i[wq_tag_q[wr_query_ptr]]) : out_valid_o;
-  assign wr_query_hit = sb_wr_ok_i && (wr_query_queued || wq_push);
+  // Write questions, asked from registers. The entries at the head that may write form a prefix
+  // of the queue, and we ask for the first entry behind it. Once every queued entry may write,
+  // we ask for the result promised for the next cycle: the write of a returning step, or one the
+  // unit names ahead. A promised result that is ok and finds the queue empty requests its write
+  // port in the cycle it arrives. A write that is ok stays ok, because older readers and writers
+  // only move forward, and an entry of a killed tag counts as ok, since it leaves unwritten.
+  assign wr_query_queued = wq_ok_count != wq_count;
+  assign wr_query_ptr = PtrW'(32'(wq_head_q) + 32'(wq_ok_count));
+  assign wr_query_live = wq_live_q[wr_query_ptr] && !kill_i[wq_tag_q[wr_query_ptr]];
+  assign ok_gain = wr_query_queued && (!wr_query_live || sb_wr_ok_i);
+
+  assign promise_step = arrive_valid_q && arrive_wr_q && !kill_i[arrive_tag_q];
+  assign promise_valid = promise_step || (res_next_i && !kill_i[res_next_tag_i]);
+  assign promise_tag = promise_step ? arrive_tag_q : res_next_tag_i;
+  assign promise_eg = promise_step ? arrive_wr_eg_q : res_next_eg_i;
 
   always_comb begin
     sb_wr_query_o        = '0;
-    sb_wr_query_o.valid  = wr_query_valid;
-    sb_wr_query_o.tag    = wr_query_queued ? wq_tag_q[wr_query_ptr] : res_tag_i;
+    sb_wr_query_o.valid  = wr_query_queued ? wr_query_live : promise_valid;
+    sb_wr_query_o.tag    = wr_query_queued ? wq_tag_q[wr_query_ptr] : promise_tag;
     sb_wr_query_o.wr_use = 1'b1;
-    sb_wr_query_o.eg_wr  = wr_query_queued ? wq_q[wr_query_ptr].eg : res_eg_i;
+    sb_wr_query_o.eg_wr  = wr_query_queued ? wq_q[wr_query_ptr].eg : promise_eg;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ok_q      <= 1'b0;
-      wr_next_ok_q <= 1'b0;
-    end else if (wq_pop || wq_drop) begin
-      wr_ok_q      <= wr_next_ok_q || (wr_ok_q && wr_query_hit);
-      wr_next_ok_q <= 1'b0;
-    end else if (!wr_ok_q) begin
-      wr_ok_q <= wr_query_hit;
+      pre_valid_q <= 1'b0;
+      pre_ok_q    <= 1'b0;
+      pre_tag_q   <= '0;
+      pre_eg_q    <= '0;
     end else begin
-      wr_next_ok_q <= wr_next_ok_q || wr_query_hit;
+      pre_valid_q <= promise_valid;
+      pre_ok_q    <= promise_valid && !wr_query_queued && sb_wr_ok_i;
+      pre_tag_q   <= promise_tag;
+      pre_eg_q    <= promise_eg;
     end
   end
 
-  // Announce the head; the data follows one cycle after the grant
+  assign push_ok = pre_valid_q && pre_ok_q && (wq_ok_count == wq_count);
+
+  // Write port requests, a cycle ahead of the announce: the head of the queue, or the promised
+  // result of this cycle when the queue is empty
+  assign bypass_req = (wq_count == '0) && pre_valid_q && pre_ok_q && !kill_i[pre_tag_q];
+
   always_comb begin
-    vrf_wr_ann_o       = '0;
-    vrf_wr_ann_o.valid = wq_pop_valid && wr_ok_q;
-    vrf_wr_ann_o.tag   = wq_head_tag;
-    vrf_wr_ann_o.eg    = wq_head.eg;
+    vrf_wr_req_o = '0;
+    if (wq_count != '0) begin
+      vrf_wr_req_o.valid = (wq_ok_count != '0) && wq_head_live;
+      vrf_wr_req_o.tag   = wq_head_tag;
+      vrf_wr_req_o.eg    = wq_head.eg;
+    end else begin
+      vrf_wr_req_o.valid = bypass_req;
+      vrf_wr_req_o.tag   = pre_tag_q;
+      vrf_wr_req_o.eg    = pre_eg_q;
+    end
   end
 
-  assign wq_pop = vrf_wr_ann_o.valid && vrf_wr_gnt_i;
+  assign wq_pop    = (wq_count != '0) && vrf_wr_req_o.valid && vrf_wr_req_gnt_i;
+  assign bypass_go = bypass_req && vrf_wr_req_gnt_i;
 
-  // A granted write is completed even if its tag is killed, because the bank takes it
+  // A granted request is announced in the next cycle even if its tag is killed meanwhile, and
+  // then writes with no byte enables
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ann_valid_q     <= 1'b0;
+      ann_tag_q       <= '0;
+      ann_eg_q        <= '0;
       wr_data_valid_q <= 1'b0;
+      wr_live_q       <= 1'b0;
       wr_tag_q        <= '0;
     end else begin
-      wr_data_valid_q <= wq_pop;
-      if (wq_pop) begin
-        wr_tag_q <= wq_head_tag;
-      end
+      ann_valid_q     <= vrf_wr_req_o.valid && vrf_wr_req_gnt_i;
+      ann_tag_q       <= vrf_wr_req_o.tag;
+      ann_eg_q        <= vrf_wr_req_o.eg;
+      wr_data_valid_q <= ann_valid_q;
+      wr_live_q       <= ann_valid_q && !kill_i[ann_tag_q];
+      wr_tag_q        <= ann_tag_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wq_pop) begin
-      wr_data_q <= wq_head.data;
-      wr_be_q   <= wq_head.be;
-    end
+    ann_data_q <= (wq_count != '0) ? wq_head.data : res_data_i;
+    ann_be_q   <= (wq_count != '0) ? wq_head.be : res_be_i;
+    wr_data_q  <= ann_data_q;
+    wr_be_q    <= ann_be_q;
+  end
+
+  always_comb begin
+    vrf_wr_ann_o       = '0;
+    vrf_wr_ann_o.valid = ann_valid_q;
+    vrf_wr_ann_o.tag   = ann_tag_q;
+    vrf_wr_ann_o.eg    = ann_eg_q;
   end
 
   assign vrf_wr_data_o = wr_data_q;
-  assign vrf_wr_be_o   = wr_data_valid_q ? wr_be_q : '0;
+  assign vrf_wr_be_o   = (wr_live_q && !kill_i[wr_tag_q]) ? wr_be_q : '0;
 
   // Tags with work in any stage
   always_comb begin
     busy_o = '0;
     if (req_valid_q) begin
       busy_o[req_tag_q] = 1'b1;
+    end
+    if (next_valid_q) begin
+      busy_o[next_q.tag] = 1'b1;
     end
     if (arrive_valid_q) begin
       busy_o[arrive_tag_q] = 1'b1;
@@ -421,6 +572,9 @@ module bv_xlane_port
         busy_o[wq_tag_q[e]] = 1'b1;
       end
     end
+    if (ann_valid_q) begin
+      busy_o[ann_tag_q] = 1'b1;
+    end
     if (wr_data_valid_q) begin
       busy_o[wr_tag_q] = 1'b1;
     end
@@ -430,10 +584,19 @@ module bv_xlane_port
   a_write_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_valid_i |-> (32'(wq_count) < WqDepth));
-  a_grant_needs_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_wr_gnt_i |-> vrf_wr_ann_o.valid);
-  a_ann_needs_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_wr_ann_o.valid |-> wr_ok_q);
+  a_ann_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_wr_ann_o.valid |-> vrf_wr_gnt_i);
+  a_ok_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_ok_count <= wq_count);
+  // A promised result comes in the next cycle unless its tag is killed meanwhile
+  a_promise_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pre_valid_q && !kill_i[pre_tag_q] |->
+      res_valid_i && (res_tag_i == pre_tag_q) && (res_eg_i == pre_eg_q));
+  a_one_promise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(promise_step && res_next_i));
+  a_request_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(vrf_wr_req_o.valid));
   a_read_needs_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_req != '0) |-> req_ok_q);
   a_ok_queried :

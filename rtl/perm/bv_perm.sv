@@ -46,6 +46,8 @@ module bv_perm
     output rd_req_t [        NumOperands-1:0]                        vrf_rd_req_o,
     input  logic    [        NumOperands-1:0]                        vrf_rd_gnt_i,
     input  logic    [        NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    output wr_ann_t                                                  vrf_wr_req_o,
+    input  logic                                                     vrf_wr_req_gnt_i,
     output wr_ann_t                                                  vrf_wr_ann_o,
     input  logic                                                     vrf_wr_gnt_i,
     output logic    [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
@@ -150,7 +152,9 @@ module bv_perm
   logic          [  DlenBytes-1:0]             red_be;
   logic                                        red_running;
   logic                                        red_fp;
+  logic                                        int_next;
   logic                                        int_done;
+  logic                                        fred_next;
   logic          [       Dlen-1:0]             int_data;
   logic          [  DlenBytes-1:0]             int_be;
   logic                                        fred_step_ok;
@@ -371,6 +375,19 @@ module bv_perm
       .src_in_group_o(src_in_group)
   );
 
+  // Steps whose result comes back with them: slides, copies, moves, and the last source EG of a
+  // gather destination
+  logic step_wr;
+
+  assign step_wr = (issue_ctx.kind inside {KindSlide, KindFromScalar, KindCopy})
+      || ((issue_ctx.kind inside {KindGather, KindGatherScalar}) && !step_info.index
+          && step_info.dest_last);
+
+  // The reduction result, named a cycle ahead so that its write question is answered on time
+  logic red_next;
+
+  assign red_next = red_fold_q && !ctx_killed[red_ctx_q] && (red_fp ? fred_next : int_next);
+
   bv_xlane_port #(
       .Cfg     (Cfg),
       .step_t  (step_t),
@@ -391,6 +408,8 @@ module bv_perm
                    && (issue_ctx.kind != KindToScalar)),
       // A gather sweeps vs2 once per destination EG, so only its indices release early
       .step_prog_i((issue_ctx.kind == KindGather) ? 3'b001 : 3'b011),
+      .step_wr_i(step_wr),
+      .step_wr_eg_i(reg_eg(issue_ctx.uop.vd, step_q, EprLog2)),
       .step_info_i(step_info),
       .out_valid_o(out_valid),
       .out_info_o(out_info),
@@ -400,6 +419,9 @@ module bv_perm
       .res_eg_i(res_eg),
       .res_data_i(res_data),
       .res_be_i(res_be),
+      .res_next_i(red_next),
+      .res_next_tag_i(ctx_q[red_ctx_q].uop.tag),
+      .res_next_eg_i(reg_eg(ctx_q[red_ctx_q].uop.vd, '0, EprLog2)),
       .busy_o(port_busy),
       .sb_query_o(sb_query_o),
       .sb_ok_i(sb_ok_i),
@@ -409,6 +431,8 @@ module bv_perm
       .vrf_rd_req_o(vrf_rd_req_o),
       .vrf_rd_gnt_i(vrf_rd_gnt_i),
       .vrf_rd_data_i(vrf_rd_data_i),
+      .vrf_wr_req_o(vrf_wr_req_o),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt_i),
       .vrf_wr_ann_o(vrf_wr_ann_o),
       .vrf_wr_gnt_i(vrf_wr_gnt_i),
       .vrf_wr_data_o(vrf_wr_data_o),
@@ -506,6 +530,7 @@ module bv_perm
       .vs2_i       (out_opnd[OpndVs2]),
       .v0_elems_i  (v0_elems),
       .fold_i      (red_fold_q && !red_fp),
+      .next_o      (int_next),
       .done_o      (int_done),
       .data_o      (int_data),
       .be_o        (int_be)
@@ -547,6 +572,7 @@ module bv_perm
       .vs1_i       (out_opnd[OpndVs1][63:0]),
       .vs2_i       (out_opnd[OpndVs2]),
       .v0_elems_i  (v0_elems),
+      .next_o      (fred_next),
       .done_o      (fred_done),
       .data_o      (fred_data),
       .be_o        (fred_be),

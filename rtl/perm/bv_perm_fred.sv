@@ -33,6 +33,7 @@ module bv_perm_fred
     input logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,    // v0 bits of this EG
 
     // Element 0 of vd
+    output logic                           next_o,   // done_o follows in the next cycle
     output logic                           done_o,
     output logic [  bv_pkg::dlen(Cfg)-1:0] data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] be_o,
@@ -436,6 +437,10 @@ module bv_perm_fred
     end
   end
 
+  // The last add is one cycle from the end of the adder
+  assign next_o = ((phase_q == PhaseResult) && live_q[Latency-2])
+      || ((phase_q == PhaseDrain) && (live_q[Latency-2:0] == (Latency - 1)'(1 << (Latency - 2))));
+
   // Without an active element vd[0] takes vs1[0] unchanged and no flag is raised
   always_comb begin
     data_o   = '0;
@@ -459,6 +464,8 @@ module bv_perm_fred
   assert property (@(posedge clk_i) disable iff (!rst_ni) add_valid |-> can_issue);
   a_request_one_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_go_i |-> step_ok_o);
+  a_next_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_o && !flush_i |=> done_o);
   a_first_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid_i && !step_first_i |-> (phase_q == PhaseAccumulate));

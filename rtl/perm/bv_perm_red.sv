@@ -22,6 +22,7 @@ module bv_perm_red
     input  logic        [  bv_pkg::dlen(Cfg)-1:0] vs2_i,
     input  logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,    // v0 bits of this EG
     input  logic                                  fold_i,
+    output logic                                  next_o,        // done_o follows
     output logic                                  done_o,
     output logic        [  bv_pkg::dlen(Cfg)-1:0] data_o,
     output logic        [bv_pkg::dlen(Cfg)/8-1:0] be_o
@@ -238,11 +239,17 @@ module bv_perm_red
   end
 
   // Element 0 of the result
+  assign next_o = fold_i && (level_q == levels - 1'b1);
   assign done_o = fold_i && (level_q == levels);
 
   always_comb begin
     data_o = acc_fold;
     be_o   = DlenBytes'((1 << (1 << work_sew)) - 1);
   end
+
+`ifndef SYNTHESIS
+  a_next_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_o |=> done_o || !fold_i);
+`endif
 
 endmodule

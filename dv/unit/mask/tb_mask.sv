@@ -42,6 +42,8 @@ module tb_mask;
   bv_vrf_rd_req_t [NumOperands-1:0]           rd_req;
   logic           [NumOperands-1:0]           rd_gnt;
   logic           [NumOperands-1:0][Dlen-1:0] rd_data;
+  bv_vrf_wr_ann_t                             wr_req;
+  logic                                       wr_req_gnt;
   bv_vrf_wr_ann_t                             wr_ann;
   logic                                       wr_gnt;
   logic           [       Dlen-1:0]           wr_data;
@@ -76,6 +78,8 @@ module tb_mask;
       .rd_req_i     (rd_req),
       .rd_gnt_o     (rd_gnt),
       .rd_data_o    (rd_data),
+      .wr_req_i     (wr_req),
+      .wr_req_gnt_o (wr_req_gnt),
       .wr_ann_i     (wr_ann),
       .wr_gnt_o     (wr_gnt),
       .wr_data_i    (wr_data),
@@ -95,31 +99,33 @@ module tb_mask;
   bv_mask #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (uop_valid),
-      .uop_ready_o  (uop_ready),
-      .uop_i        (uop),
-      .kill_i       (kill),
-      .head_tag_i   (4'd0),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query),
-      .sb_ok_i      (sb_ok),
-      .sb_wr_query_o(sb_wr_query),
-      .sb_wr_ok_i   (sb_wr_ok),
-      .sb_rd_prog_o (sb_rd_prog),
-      .sb_fin_o     (sb_fin),
-      .vrf_rd_req_o (rd_req),
-      .vrf_rd_gnt_i (rd_gnt),
-      .vrf_rd_data_i(rd_data),
-      .vrf_wr_ann_o (wr_ann),
-      .vrf_wr_gnt_i (wr_gnt),
-      .vrf_wr_data_o(wr_data),
-      .vrf_wr_be_o  (wr_be),
-      .v0_i         (v0),
-      .done_o       (done),
-      .idle_o       (idle)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (uop_valid),
+      .uop_ready_o     (uop_ready),
+      .uop_i           (uop),
+      .kill_i          (kill),
+      .head_tag_i      (4'd0),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query),
+      .sb_ok_i         (sb_ok),
+      .sb_wr_query_o   (sb_wr_query),
+      .sb_wr_ok_i      (sb_wr_ok),
+      .sb_rd_prog_o    (sb_rd_prog),
+      .sb_fin_o        (sb_fin),
+      .vrf_rd_req_o    (rd_req),
+      .vrf_rd_gnt_i    (rd_gnt),
+      .vrf_rd_data_i   (rd_data),
+      .vrf_wr_req_o    (wr_req),
+      .vrf_wr_req_gnt_i(wr_req_gnt),
+      .vrf_wr_ann_o    (wr_ann),
+      .vrf_wr_gnt_i    (wr_gnt),
+      .vrf_wr_data_o   (wr_data),
+      .vrf_wr_be_o     (wr_be),
+      .v0_i            (v0),
+      .done_o          (done),
+      .idle_o          (idle)
   );
 
   // The clock stops at the end so that the run ends on its summary line
@@ -699,7 +705,8 @@ module tb_mask;
     bad   = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      if (uop_ready || done.valid || sb_query.valid || sb_wr_query.valid || wr_ann.valid || (wr_be != '0)) begin
+      if (uop_ready || done.valid || sb_query.valid || sb_wr_query.valid || wr_req.valid || wr_ann.valid
+          || (wr_be != '0)) begin
         bad = 1'b1;
       end
     end
@@ -854,6 +861,59 @@ module tb_mask;
     end
   endtask
 
+  // Kill of a one-EG instruction whose write port is granted: in the request cycle (offset 0),
+  // in the announce cycle (1) or in the data cycle (2). The register file must be left as it was.
+  // A granted request is announced all the same, and one killed in its own cycle is not granted.
+  task automatic run_kill_write(int unsigned offset);
+    vrf_t        m;
+    bv_uop_t     u;
+    logic        ok;
+    logic        announced;
+    int unsigned waited;
+    gnt_percent = 100;
+    ok_percent = 100;
+    m = random_vrf();
+    load_vrf(m);
+    u = '0;
+    u.unit = UnitMask;
+    u.op.mask = MskXor;
+    u.sew = 2'd0;
+    u.lmul = 3'd0;
+    u.vm = 1'b1;
+    u.vl = 10'(vlmax_of(u.sew, u.lmul));
+    u.vd = 5'($urandom_range(31));
+    u.vs1 = 5'($urandom_range(31));
+    u.vs2 = 5'($urandom_range(31));
+    u.tag = next_tag;
+    next_tag++;
+    reports.delete();
+    first_write[u.tag] = 0;
+    dispatch(u);
+    waited = 0;
+    while (!(wr_req.valid && wr_req_gnt)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WatchdogCycles) begin
+        $display("ERROR: no write request for %s", describe(u));
+        $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
+      end
+    end
+    repeat (offset) @(negedge clk);
+    kill[u.tag] = 1'b1;
+    @(negedge clk);
+    kill = '0;
+    repeat (20) @(negedge clk);
+    announced = (first_write[u.tag] != 0);
+    check_regs(m, {"kill of a granted write of ", describe(u)}, ok);
+    if (!ok || !idle || (reports.size() != 0) || (announced != (offset != 0))) begin
+      $display("ERROR: kill %0d cycles after the write request of %s: idle %0d, %0d reports, %s",
+               offset, describe(u), idle, reports.size(), announced ? "announced" : "no announce");
+      failed++;
+    end else begin
+      passed++;
+    end
+  endtask
+
   // Back-to-back independent mask-logic instructions, with the write port held off for hold
   // cycles from the first announce
   task automatic run_stream(int unsigned count, int unsigned hold, output int unsigned spent);
@@ -996,6 +1056,9 @@ module tb_mask;
       run_rate(u, 1);
       // A write stall must cost the stream no more than its own length, so the write queue
       // drains one EG per cycle after it
+      for (int unsigned offset = 0; offset < 3; offset++) begin
+        run_kill_write(offset);
+      end
       run_stream(8, 0, stream_free);
       run_stream(8, 4, stream_held);
       if (stream_held > stream_free + 4) begin

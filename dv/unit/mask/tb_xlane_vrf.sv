@@ -8,7 +8,7 @@ module tb_xlane_vrf
     input logic rst_ni,
     input int unsigned gnt_percent_i,
     input int unsigned ok_percent_i,
-    input logic wr_hold_i,  // no write grant
+    input logic wr_hold_i,  // no write port grant
     input bv_sb_query_t sb_query_i,
     // release_v0 is left to fin here
     // verilator lint_off UNUSEDSIGNAL
@@ -20,9 +20,9 @@ module tb_xlane_vrf
     input bv_vrf_rd_req_t [NumOperands-1:0] rd_req_i,
     output logic [NumOperands-1:0] rd_gnt_o,
     output logic [NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] rd_data_o,
-    // verilator lint_off UNUSEDSIGNAL
+    input bv_vrf_wr_ann_t wr_req_i,
+    output logic wr_req_gnt_o,
     input bv_vrf_wr_ann_t wr_ann_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic wr_gnt_o,
     input logic [bv_pkg::dlen(Cfg)-1:0] wr_data_i,
     input logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_i,
@@ -43,20 +43,24 @@ module tb_xlane_vrf
   localparam int unsigned NumEgs = bv_pkg::num_egs(Cfg);
 
   // Indexed by the whole 7-bit EG field; accesses past NumEgs are reported as errors
-  logic        [       Dlen-1:0]      mem        [128];
+  logic           [       Dlen-1:0]      mem                                        [128];
 
-  logic        [NumOperands-1:0]      gnt_roll_q;
-  logic                               wr_roll_q;
-  logic                               ok_roll_q;
-  logic        [NumOperands-1:0]      rd_pend_q;
-  logic        [NumOperands-1:0][6:0] rd_eg_q;
-  logic                               wr_pend_q;
-  logic        [            6:0]      wr_eg_q;
-  int unsigned                        errors_q;
-  logic        [           15:0]      dead_q;
-  logic        [            1:0][6:0] floor_q    [ 16];
-  logic        [           15:0]      gone_q;
-  logic        [          127:0]      wr_ok_set_q[ 16];
+  logic           [NumOperands-1:0]      gnt_roll_q;
+  logic                                  wr_roll_q;
+  logic                                  ok_roll_q;
+  logic           [NumOperands-1:0]      rd_pend_q;
+  logic           [NumOperands-1:0][6:0] rd_eg_q;
+  logic                                  wr_pend_q;
+  logic           [            6:0]      wr_eg_q;
+  logic                                  early_q;
+  bv_vrf_wr_ann_t                        early_req_q;
+  logic                                  wr_dead_q;  // the announced tag was killed
+  logic           [            3:0]      wr_tag_q;
+  int unsigned                           errors_q;
+  logic           [           15:0]      dead_q;
+  logic           [            1:0][6:0] floor_q                                    [ 16];
+  logic           [           15:0]      gone_q;
+  logic           [          127:0]      wr_ok_set_q                                [ 16];
 
   assign errors_o = errors_q;
 
@@ -127,7 +131,9 @@ module tb_xlane_vrf
   for (genvar s = 0; s < NumOperands; s++) begin : g_slot
     assign rd_gnt_o[s] = rd_req_i[s].valid && gnt_roll_q[s];
   end
-  assign wr_gnt_o = wr_ann_i.valid && wr_roll_q && !wr_hold_i;
+  // The write port is granted a cycle before the announce, which is then granted already
+  assign wr_req_gnt_o = wr_req_i.valid && wr_roll_q && !wr_hold_i;
+  assign wr_gnt_o = wr_ann_i.valid && early_q;
 
   // Read data one cycle after the grant, with the write of that cycle forwarded
   always_comb begin
@@ -150,6 +156,8 @@ module tb_xlane_vrf
     if (!rst_ni) begin
       rd_pend_q <= '0;
       wr_pend_q <= 1'b0;
+      early_q   <= 1'b0;
+      wr_dead_q <= 1'b0;
       dead_q    <= '0;
       gone_q    <= '0;
       for (int t = 0; t < 16; t++) begin
@@ -166,7 +174,7 @@ module tb_xlane_vrf
           errors_q <= errors_q + 1;
         end
       end
-      // A killed tag may finish the write granted in its kill cycle, and nothing after it
+      // A killed tag requests and announces nothing after its kill
       for (int t = 0; t < 16; t++) begin
         if (kill_i[t]) begin
           dead_q[t] <= 1'b1;
@@ -176,6 +184,33 @@ module tb_xlane_vrf
       end
       if (wr_ann_i.valid && dead_q[wr_ann_i.tag]) begin
         $display("ERROR: write announce of killed tag %0d", wr_ann_i.tag);
+        errors_q <= errors_q + 1;
+      end
+      if (wr_req_i.valid && (dead_q[wr_req_i.tag] || kill_i[wr_req_i.tag])) begin
+        $display("ERROR: write request of killed tag %0d", wr_req_i.tag);
+        errors_q <= errors_q + 1;
+      end
+
+      // Every announce follows its granted request, which is never withdrawn
+      early_q     <= wr_req_gnt_o;
+      early_req_q <= wr_req_i;
+      if (wr_ann_i.valid && !early_q) begin
+        $display("ERROR: tag %0d announces EG %0d without a granted request", wr_ann_i.tag,
+                 wr_ann_i.eg);
+        errors_q <= errors_q + 1;
+      end
+      if (early_q && !(wr_ann_i.valid && (wr_ann_i.tag == early_req_q.tag)
+                       && (wr_ann_i.eg == early_req_q.eg))) begin
+        $display("ERROR: granted write of tag %0d EG %0d not announced", early_req_q.tag,
+                 early_req_q.eg);
+        errors_q <= errors_q + 1;
+      end
+
+      // A tag killed between its announce and its data writes no byte
+      wr_tag_q  <= wr_ann_i.tag;
+      wr_dead_q <= wr_gnt_o && kill_i[wr_ann_i.tag];
+      if (wr_pend_q && (wr_dead_q || kill_i[wr_tag_q]) && (wr_be_i != '0)) begin
+        $display("ERROR: write of killed tag %0d", wr_tag_q);
         errors_q <= errors_q + 1;
       end
       for (int s = 0; s < NumOperands; s++) begin

@@ -45,6 +45,8 @@ module tb_perm;
   bv_vrf_rd_req_t [NumOperands-1:0]           rd_req;
   logic           [NumOperands-1:0]           rd_gnt;
   logic           [NumOperands-1:0][Dlen-1:0] rd_data;
+  bv_vrf_wr_ann_t                             wr_req;
+  logic                                       wr_req_gnt;
   bv_vrf_wr_ann_t                             wr_ann;
   logic                                       wr_gnt;
   logic           [       Dlen-1:0]           wr_data;
@@ -79,6 +81,8 @@ module tb_perm;
       .rd_req_i     (rd_req),
       .rd_gnt_o     (rd_gnt),
       .rd_data_o    (rd_data),
+      .wr_req_i     (wr_req),
+      .wr_req_gnt_o (wr_req_gnt),
       .wr_ann_i     (wr_ann),
       .wr_gnt_o     (wr_gnt),
       .wr_data_i    (wr_data),
@@ -98,31 +102,33 @@ module tb_perm;
   bv_perm #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .uop_valid_i  (uop_valid),
-      .uop_ready_o  (uop_ready),
-      .uop_i        (uop),
-      .kill_i       (kill),
-      .head_tag_i   (4'd0),
-      .abort_i      (abort),
-      .abort_tag_i  (abort_tag),
-      .sb_query_o   (sb_query),
-      .sb_ok_i      (sb_ok),
-      .sb_wr_query_o(sb_wr_query),
-      .sb_wr_ok_i   (sb_wr_ok),
-      .sb_rd_prog_o (sb_rd_prog),
-      .sb_fin_o     (sb_fin),
-      .vrf_rd_req_o (rd_req),
-      .vrf_rd_gnt_i (rd_gnt),
-      .vrf_rd_data_i(rd_data),
-      .vrf_wr_ann_o (wr_ann),
-      .vrf_wr_gnt_i (wr_gnt),
-      .vrf_wr_data_o(wr_data),
-      .vrf_wr_be_o  (wr_be),
-      .v0_i         (v0),
-      .done_o       (done),
-      .idle_o       (idle)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .uop_valid_i     (uop_valid),
+      .uop_ready_o     (uop_ready),
+      .uop_i           (uop),
+      .kill_i          (kill),
+      .head_tag_i      (4'd0),
+      .abort_i         (abort),
+      .abort_tag_i     (abort_tag),
+      .sb_query_o      (sb_query),
+      .sb_ok_i         (sb_ok),
+      .sb_wr_query_o   (sb_wr_query),
+      .sb_wr_ok_i      (sb_wr_ok),
+      .sb_rd_prog_o    (sb_rd_prog),
+      .sb_fin_o        (sb_fin),
+      .vrf_rd_req_o    (rd_req),
+      .vrf_rd_gnt_i    (rd_gnt),
+      .vrf_rd_data_i   (rd_data),
+      .vrf_wr_req_o    (wr_req),
+      .vrf_wr_req_gnt_i(wr_req_gnt),
+      .vrf_wr_ann_o    (wr_ann),
+      .vrf_wr_gnt_i    (wr_gnt),
+      .vrf_wr_data_o   (wr_data),
+      .vrf_wr_be_o     (wr_be),
+      .v0_i            (v0),
+      .done_o          (done),
+      .idle_o          (idle)
   );
 
   // The clock stops at the end so that the run ends on its summary line
@@ -984,7 +990,8 @@ module tb_perm;
     bad   = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      if (uop_ready || done.valid || sb_query.valid || sb_wr_query.valid || wr_ann.valid || (wr_be != '0)) begin
+      if (uop_ready || done.valid || sb_query.valid || sb_wr_query.valid || wr_req.valid || wr_ann.valid
+          || (wr_be != '0)) begin
         bad = 1'b1;
       end
     end
