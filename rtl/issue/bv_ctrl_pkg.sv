@@ -23,6 +23,9 @@ package bv_ctrl_pkg;
   // The cross-lane port's request register adds a cycle to the mask and permute hops
   localparam int unsigned MaskCharge = 4;
   localparam int unsigned PermCharge = 4;
+  // A vcompress result is known only when it comes back, so its write question is asked a cycle
+  // later and its write port requested a cycle after that
+  localparam int unsigned CompressCharge = 6;
   localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
   localparam int unsigned MemLandedCharge = 2;  // load with all its data in the LROB
   localparam int unsigned IntRedCharge = 14;  // integer reduction tree, whole

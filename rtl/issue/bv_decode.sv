@@ -404,7 +404,7 @@ module bv_decode
           UnitMdu:  unit_charge = 6'(MduCharge);
           UnitFpu:  unit_charge = 6'(FpuCharge);
           UnitMask: unit_charge = 6'(MaskCharge);
-          default:  unit_charge = 6'(PermCharge);
+          default:  unit_charge = (opv.op == 7'(PrmCompress)) ? 6'(CompressCharge) : 6'(PermCharge);
         endcase
       end
       long_op = opv.long_op;
