@@ -254,13 +254,15 @@ the oldest requesting tag of the bank. The first of them takes the port unless t
 the FMA holds it. The second takes the buffer if the buffer is sure to be empty in ``N + 1``,
 that is, it holds nothing in ``N`` and nobody was given the buffer of ``N``. A third waits and asks
 again. A writer that is granted never withdraws its announce, and one that is killed meanwhile
-writes with no byte enables. The integer divider and the FP divide and square root write this
-way, one EG at a time, so the request costs them a cycle per EG and nothing else.
+writes with no byte enables. A writer does not request for a tag that is killed in the request
+cycle. The integer divider and the FP divide and square root write this way, one EG at a time,
+so the request costs them a cycle per EG and nothing else. The mask and permute units write this
+way too, and they can request in every cycle (see Permutes and reductions).
 
 An announce that was not requested a cycle before is still granted in its own cycle from what is
 left of the slot, the LSU before the other variable writers. It may not take the buffer of
-``N + 1`` in a cycle where the buffer of ``N + 2`` is given away. The LSU, the mask unit and the
-permute unit write this way until they request their slots ahead.
+``N + 1`` in a cycle where the buffer of ``N + 2`` is given away. Only the LSU still writes this
+way.
 
 Commit, traps and interrupts
 ----------------------------
@@ -305,10 +307,15 @@ that depends on it. The charges below are set in ``bv_ctrl_pkg``.
      - five stages
    * - Mask and permute
      - 4 + EGs
-     - the cross-lane port's request register, the bank read, the operand return and the write queue
+     - the cross-lane port's request register, the bank read, the operand return and the write
+       port requested in the cycle the result returns
+   * - ``vcompress``
+     - 6 + EGs
+     - as for permutes, with the write question asked from the write queue a cycle after the
+       result returns and the write port requested a cycle after that
    * - Integer reduction
      - 14 + EGs
-     - the butterfly tree, and a write query asked a cycle after the result is queued
+     - the butterfly tree
    * - Unordered FP reduction
      - 3 per add and per fold level, plus 13
      - the serial adds, then the add of ``vs1[0]``, the port pipeline, the first read and the write
@@ -323,13 +330,20 @@ released when it completes. An instruction whose own charge exceeds the budget i
 With the default budget of 72 cycles a committed chain drains in at most 72 cycles, which leaves 24
 of the 96 for the oldest uncommitted instruction to reach its boundary and for bank conflicts.
 
-The cross-lane port's request register added a cycle before every mask and permute read, and a
-reduction result, which comes with no step, asks its write query a cycle after it is queued. The
-mask and permute charges therefore grew from 3 to 4 and the reduction charges by 2. In
-``unit:mask`` and ``unit:perm`` a 16-EG ``vid.v`` and a 17-EG slide take 25 cycles from dispatch
-to report, and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32, one and two cycles more than before the
-request register. No unit test measures an FP reduction, whose port charge follows the integer
-one by the same reasoning.
+A mask or permute hop runs as follows when the banks never refuse. The producer announces EG
+``p`` from a register in cycle ``N`` and writes it in ``N + 1``, and the scoreboard counts it as
+written in ``N``. The consumer's question for its step is answered in ``N``, its bank requests
+leave from the request register in ``N + 1``, the operands arrive in ``N + 2`` and the step
+returns in ``N + 3``. Its write question was asked in ``N + 2``, so the result requests its write
+port in ``N + 3``, announces in ``N + 4`` and writes in ``N + 5``, four cycles after the producer.
+A reduction result names itself a cycle before it is ready, so it writes in the same way. A
+``vcompress`` result is known only when it returns, because the EG that fills up depends on the
+mask bits, so it writes two cycles later and is charged 6. The reduction charges are one cycle
+above what the unit needs, because a reduction result no longer waits a cycle in the write queue
+for its question. In ``unit:mask`` and ``unit:perm`` a 16-EG ``vid.v`` and a 17-EG
+slide take 25 cycles from dispatch to report, and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 31.
+No unit test measures an FP reduction, whose port charge follows the integer one by the same
+reasoning.
 
 A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
 faulting element finish, nothing at or past it is written, and the response carries the cause,
@@ -569,16 +583,27 @@ Permutes and reductions
 -----------------------
 
 The mask and permute units each reach the register file through their own copy of
-``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads.
-The port takes the step into a request register while it asks the scoreboard about it, and the
-bank requests leave in a later cycle from that register and the registered answer. A request
-therefore never waits on the scoreboard's check, or on another unit's grant, in the cycle it is
-raised. The answer can be held because a read that the scoreboard allows stays allowed: older
-writers only move forward. The port returns the step with its operands two cycles after its
-last bank grant. Results go through a four-entry write queue whose head is written one cycle
-after its grant. The write query is also asked a cycle ahead, for the head until it is allowed
-and then for the entry behind it, or for the result arriving in that cycle when nothing is
-queued behind the head, so back-to-back writes lose no cycle.
+``bv_xlane_port``. The sequencer hands the port one step at a time with the EGs that step reads
+and, when the step brings back a result, the EG it writes. The port takes the step into a request
+register while it asks the scoreboard about it, and the bank requests leave in a later cycle from
+that register and the registered answer. A request therefore never waits on the scoreboard's
+check, or on another unit's grant, in the cycle it is raised. The answer can be held because a
+read that the scoreboard allows stays allowed: older writers only move forward. A second register
+takes the next step while the held one waits for a bank, and the unit may hand over a step
+whenever that register is empty. The handshake is then a register, and a bank grant decides only
+which of the two registers the new step enters. The port returns the step with its operands two
+cycles after its last bank grant.
+
+The write side asks one write question per cycle, from registers. While a step's operands arrive,
+the port asks for the EG that step will write, and a reduction names its result a cycle before
+it is ready in the same way. A result whose question was answered ok requests its bank's write
+port in the cycle it returns, announces in the next cycle and writes in the one after. A result
+that is not yet allowed, or that came without a question (a ``vcompress`` EG), waits in a
+four-entry write queue. The entries at the head of the queue that may write are counted, the
+question goes to the first entry behind them, and the head requests the port. A write that is
+allowed stays allowed, because older readers and writers only move forward. A request that loses
+its port is asked again in the next cycle, and a granted one is announced even if its tag is
+killed in between, with no byte enables in its data cycle.
 
 Each unit holds up to eight instructions in contexts. Dispatch writes two pending slots in front
 of them (``bv_xlane_intake``, shared by both units), and the unit is ready for dispatch while the
@@ -881,10 +906,10 @@ Each stage is cut to about 2,250 ps before placement, which leaves a tenth of th
 wires. Where the rule costs a cycle in a chain, the producer announces a cycle earlier instead.
 For example, the LSU may ask for its write port from the R handshake of a beat that bypasses the
 LROB, which is a path from an input to a grant register, and a writer that loses its port parks
-its data in the bank's write buffer and keeps its announce. The dividers follow the rule in this
-release, while the LSU, mask and permute units still take their write grant in the announce
-cycle. The scoreboard counts those announces as written only from the next cycle, which keeps
-the rule at the cost of a cycle in their chains (Kernel A takes 12 cycles instead of 11).
+its data in the bank's write buffer and keeps its announce. The dividers and the mask and
+permute units follow the rule, while the LSU still takes its write grant in the announce cycle.
+The scoreboard counts its announces as written only from the next cycle, which keeps the rule at
+the cost of a cycle in its chains (Kernel A takes 12 cycles instead of 11).
 
 A flush names the oldest tag it kills, and commit sends its decode by age against the window
 head from a register, so every tag at or younger than the flush tag is killed, including a

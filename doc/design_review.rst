@@ -10,8 +10,9 @@ only, and its cases are in the third table. The write-only scoreboard question a
 instruction contexts of the mask and permute units were reviewed in the same way, and their cases
 are in the fourth table. The fifth table holds the review of the later changes to the mask and
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
-that tests found after the reviews follow, and the review of the timing rule at the unit
-boundaries closes the document. Test names are those of
+that tests found after the reviews follow, then the faults found on the registered unit boundaries
+and on the write ports of the mask and permute units, and the review of the timing rule at the
+unit boundaries closes the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -423,6 +424,33 @@ The third fault was found by reasoning about it. No reviewer worked these cases.
      - minor
      - A step whose write is announced always issues with it, so the stop takes the next boundary and the step's EG counts below the reported ``vstart``. A step that will be dropped, or where a visible abort may stop the instruction, reserves no slot.
      - ``top:intr_latency`` with seeds 1 to 30, ``top:karev_abort`` and ``top:trev_abort``, all passing on the fixed design
+
+Faults found on the write ports of the mask and permute units
+-------------------------------------------------------------
+
+These faults were found by reasoning while the mask and permute units were changed to request
+their write ports a cycle ahead, as the rule on timing at the unit boundaries asks. No reviewer
+worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-61
+     - A committed ``vcompress.vm v8,v16,v0`` at LMUL 8 behind a chain of mask instructions. Which destination EG a source EG fills, and whether it fills one at all, follows from the popcount of its mask bits, so the result is known only in the cycle it returns from the datapath. The port asked the write question for such a result in that cycle from the datapath's outputs, which is a question that does not leave a register. Asked from the write queue in the next cycle instead, the result requests its port a cycle later still and writes two cycles after a slide result, so a compress hop takes 6 cycles against its charge of 4 plus its EGs, and a committed chain can drain past the budget.
+     - requirement missed (96-cycle bound), timing
+     - Every write question leaves a register: the write of a step is asked while its operands arrive, and a reduction names its result a cycle ahead. A ``vcompress`` result is asked from the queue, and decode charges ``vcompress`` 6 plus its EGs.
+     - ``unit:perm`` (every op, SEW and LMUL with random grants, results and reports checked). No test measures a ``vcompress`` hop or interrupts a chain with one.
+   * - DR-62
+     - A stream of one-EG ``vmand.mm`` behind an LMUL 8 ``vle32.v`` whose reads take banks every cycle. The port took the step offered in cycle c only if the held step's last read slot was granted in c, and the read grant depends on the other units' read requests, which follow from their scoreboard answers in c. The grant then reached the mask sequencer's step counter, its contexts and the dispatch intake in the same cycle, past the grant register that the rule allows.
+     - timing
+     - A second register behind the request register takes the next step whenever it is empty, so the unit's handshake depends on registers only, and the grant chooses only which of the two registers the new step enters.
+     - ``unit:mask`` and ``unit:perm`` (rates and latencies unchanged: 25 cycles for a 16-EG ``vid.v`` and a 17-EG slide); ``make synth SYN_TOP=bv_mask`` and ``SYN_TOP=bv_perm``
 
 Review of the timing rule at the unit boundaries
 ------------------------------------------------

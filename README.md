@@ -177,8 +177,8 @@ other failing unit's worst path now starts at commit's registered kill and passe
 and divide unit, the scoreboard, the LSU and the register file before it ends in the unit (106
 cells into the LSU's pre-translation queue). The scoreboard no longer counts a write granted in
 its own cycle, but the LSU still asks for its write port in its announce cycle, and its grant
-still feeds its own next state in that cycle. The LSU, mask and permute units must win their
-write port a cycle ahead, as the dividers now do, to cut the rest. The figures include the
+still feeds its own next state in that cycle. The LSU must win its write port a cycle ahead, as
+the dividers and, since this run, the mask and permute units do, to cut the rest. The figures include the
 buffer chains that ABC builds on high-fanout nets, which the layout flow removes before it
 buffers the placed design.
 
