@@ -38,7 +38,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. The target also fails because ``unit:lsu`` and ``top:mem_rate_seg`` fail on the instrumented build (see the weakness below), and it is not part of ``make ci``.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). These figures are from the RTL before the mask and permute units requested their write ports a cycle ahead and took the step handshake off the bank read grant. The LSU still takes its write grant in the announce cycle, and its grant still reaches its own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in it. No unit that misses has +250 ps, and the ALU stage of the lane has +74.3 ps against the +250 ps asked of it (design review DR-17), with the operation select from the operand queue's head mux as its worst path. Sending the lane's operation and SEW fields from a register would remove it.
+     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). These figures are from the RTL before the mask and permute units requested their write ports a cycle ahead and took the step handshake off the bank read grant. In that run the worst paths of ``bv_mask`` and ``bv_perm`` entered them through the read grant of ``bv_vrf`` and ended in the mask unit's contexts and in the permute unit's dispatch intake. No whole-design run has been made since. ``bv_mask`` alone (``make synth SYN_TOP=bv_mask``, 750 ps on every port) went from -297.5 ps to -194.6 ps with the change, and every failing path in both runs starts at ``v0_i`` and ends in the ``vcpop`` and ``vfirst`` result of a context, through the masked count. ``bv_vrf`` drives ``v0_i`` straight from its ``v0`` shadow register, so in the whole design these paths start at a register rather than 750 ps into the cycle. The LSU still takes its write grant in the announce cycle, and its grant still reaches its own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in it. No unit that misses has +250 ps, and the ALU stage of the lane has +74.3 ps against the +250 ps asked of it (design review DR-17), with the operation select from the operand queue's head mux as its worst path. Sending the lane's operation and SEW fields from a register would remove it.
 
 Coverage shortfalls
 -------------------
