@@ -914,6 +914,86 @@ module tb_mask;
     end
   endtask
 
+  // Abort of a 16-EG vid.v in the cycle its first write port is granted (offset 0) or in the
+  // announce cycle (1). The granted write must happen, so the report gives a vstart at an EG
+  // boundary past the first EG, every EG below it holds its result and every EG from it on its
+  // old value. The resumed instruction must then finish the register group.
+  task automatic run_abort_write(int unsigned offset);
+    vrf_t               old_regs;
+    vrf_t               m;
+    vrf_t               part;
+    bv_uop_t            u;
+    bv_done_t           d;
+    logic               ok;
+    logic               all_ok;
+    logic        [63:0] expect_res;
+    int unsigned        waited;
+    int unsigned        per_eg;
+    gnt_percent = 100;
+    ok_percent = 100;
+    old_regs = random_vrf();
+    m = old_regs;
+    load_vrf(m);
+    u = '0;
+    u.unit = UnitMask;
+    u.op.mask = MskId;
+    u.sew = 2'd3;
+    u.lmul = 3'd3;
+    u.vm = 1'b1;
+    u.vl = 10'(vlmax_of(u.sew, u.lmul));
+    u.vd = 5'(8 * $urandom_range(3));
+    u.tag = next_tag;
+    next_tag++;
+    expect_res = model(m, u);
+    per_eg = Dlen / 64;
+    reports.delete();
+    dispatch(u);
+    waited = 0;
+    while (!(wr_req.valid && wr_req_gnt && (wr_req.tag == u.tag))) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WatchdogCycles) begin
+        $display("ERROR: no write request for %s", describe(u));
+        $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
+      end
+    end
+    repeat (offset) @(negedge clk);
+    abort_tag = u.tag;
+    abort     = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    wait_reports(1);
+    d = reports.pop_front();
+    all_ok = 1'b1;
+    if (!d.intr || (d.vstart < per_eg) || ((d.vstart % per_eg) != 0) || (d.vstart >= u.vl)) begin
+      $display("ERROR: abort %0d cycles after the first write request of %s: intr %0d vstart %0d",
+               offset, describe(u), d.intr, d.vstart);
+      all_ok = 1'b0;
+    end else begin
+      part = old_regs;
+      for (int unsigned e = 0; e < 32'(d.vstart) / per_eg; e++) begin
+        part[u.vd+e/Epr][(e%Epr)*Dlen+:Dlen] = m[u.vd+e/Epr][(e%Epr)*Dlen+:Dlen];
+      end
+      check_regs(part, {"abort at the first write of ", describe(u)}, ok);
+      all_ok &= ok;
+      u.vstart = d.vstart;
+      u.tag    = next_tag;
+      next_tag++;
+      dispatch(u);
+      wait_reports(1);
+      d = reports.pop_front();
+      check_report(u, d, expect_res, ok);
+      all_ok &= ok;
+      check_regs(m, {"resume after an abort at the first write of ", describe(u)}, ok);
+      all_ok &= ok;
+    end
+    if (all_ok) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+  endtask
+
   // Back-to-back independent mask-logic instructions, with the write port held off for hold
   // cycles from the first announce
   task automatic run_stream(int unsigned count, int unsigned hold, output int unsigned spent);
@@ -1059,6 +1139,8 @@ module tb_mask;
       for (int unsigned offset = 0; offset < 3; offset++) begin
         run_kill_write(offset);
       end
+      run_abort_write(0);
+      run_abort_write(1);
       run_stream(8, 0, stream_free);
       run_stream(8, 4, stream_held);
       if (stream_held > stream_free + 4) begin
