@@ -450,7 +450,7 @@ worked these cases.
      - A stream of one-EG ``vmand.mm`` behind an LMUL 8 ``vle32.v`` whose reads take banks every cycle. The port took the step offered in cycle c only if the held step's last read slot was granted in c, and the read grant depends on the other units' read requests, which follow from their scoreboard answers in c. The grant then reached the mask sequencer's step counter, its contexts and the dispatch intake in the same cycle, past the grant register that the rule allows.
      - timing
      - A second register behind the request register takes the next step whenever it is empty, so the unit's handshake depends on registers only, and the grant chooses only which of the two registers the new step enters.
-     - ``unit:mask`` and ``unit:perm`` (rates and latencies unchanged: 25 cycles for a 16-EG ``vid.v`` and a 17-EG slide). The worst paths of both units in the last whole-design ``make synth``, on the RTL before the fix, came in through the read grant. No whole-design run has been made on the fix.
+     - ``unit:mask`` and ``unit:perm`` (rates and latencies unchanged: 25 cycles for a 16-EG ``vid.v`` and a 17-EG slide). The worst paths of both units in the last whole-design ``make synth``, on the RTL before the fix, came in through the read grant. No whole-design run has been made on the fix. ``top:short_stream`` keeps 1.000 EG per cycle on its three streams.
 
 Review of the timing rule at the unit boundaries
 ------------------------------------------------

@@ -90,7 +90,7 @@ Built and tested at the top level:
   `vsetvl` family, vector CSRs and the custom bus-error syndrome CSR `vbuserr` (0x5C0).
 - 16-tag commit window with in-order commit responses and completion reports, precise
   exceptions, flush with restore of the committed `vtype`, `vl`, `vxrm` and `vstart`, and
-  interrupt abort with `quiesced` (worst case seen in the tests: 70 cycles against the 96 limit).
+  interrupt abort with `quiesced` (worst case seen in the tests: 76 cycles against the 96 limit).
   Abort, kill, write permission and head tag leave registers of commit, and the kill is the
   decode by age of the oldest killed tag, so a micro-op dispatched in the cycle of a fault is
   killed too.
@@ -126,7 +126,7 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 12 cycles | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.905 (512 EGs in 566 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 70 cycles worst seen | `top:intr_latency` (58 over 132 aborts; 71 worst over seeds 1 to 30, run outside CI), `top:trev_pend` (70 over 36), `top:karev_abort`, `top:rev5`, `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load), `top:trev_v0_abort` (68 over 40), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
+| Interrupt to `quiesced` | at most 96 cycles | 76 cycles worst seen | `top:intr_latency` (58 over 132 aborts; 71 worst over seeds 1 to 30, run outside CI), `top:trev_pend` (70 over 36), `top:karev_abort`, `top:rev5`, `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 76 over 48 aborts with the mask and permute write ports requested ahead; the other figures of this row are from the RTL before that change), `top:trev_v0_abort` (68 over 40), `top:intr_fred`, `top:dr3`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 0.54 and 1.00 reads per cycle; the segment rate is a listed failure | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
