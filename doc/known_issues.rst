@@ -92,8 +92,10 @@ partitions and did not decide it).
      - It showed that ``signed_op`` was set for the signed compares but never read by them. The dead line was removed, so the row left the table and M31 was drawn in its place.
    * - M27 (``bv_lrob``, a reset condition)
      - Killed by ``unit:memif`` since it resets the memory interface with the LROB full, checks that the LROB then accepts 16-beat reads until less than one burst of its 64 slots is free while the LSU takes no beat (52 beats with the read of the first cycle), and that every accepted beat is delivered. The mutant delivered no beat at all, which the earlier test missed because random kills emptied the expected list while draining. The row runs in ``make mutants`` again.
-   * - M34 and M35 (``bv_xlane_port``, the progress report of a granted step and the pointer of the early write question)
-     - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in now fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. M35 asks the early write question for the entry below the head instead of the one behind it. That entry has left the queue, so after a stall every write waits a cycle for its own question. A stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design, 43 with M35). The stand-in also fails an announce whose write question was never answered ok, which M35 trips as well. Both rows run in ``make mutants`` again.
+   * - M34 (``bv_xlane_port``, the progress report of a granted step)
+     - Killed by ``unit:mask``. M34 reports read progress for every slot whenever a step goes, and for a slot that reads even before its step goes, so the last step's report keeps coming after its tag is killed or finished. The register-file stand-in fails a read progress report of a tag after its kill or finish, because that tag may already belong to a new instruction. The line moved when the port got its waiting step register, and the row follows it with the old and new text unchanged, as does M30.
+   * - M35 (removed)
+     - Its line (the pointer of the early write question, one entry behind the head) is gone since the port asks its write questions from registers and counts the entries at the head that may write, so the row left the table and M37 (the reset value of the request register's valid flag) was drawn in its place by ``bv_mutants.py draw`` from the same file. ``unit:mask`` kills M37, because the step that the request register holds out of reset returns to a context that is not live, which an assertion of ``bv_mask`` catches. ``bv_mutants.py run --ids M30 M34 M37`` reports all three killed. The check that M35 tripped stays in ``unit:mask``: a stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design).
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
      - ``st_adv`` moves a unit-stride store from the store pointer into the store queue and steps the pointer past it. The mutant never moves a store, so no unit-stride store starts, and ``unit:lsu`` reports its first random program hung (its cycle watchdog) and register groups that differ. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The store-rate checks of ``unit:lsu`` and ``unit:lsu_stream`` are not what kills it. The row runs in ``make mutants``.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
@@ -123,9 +125,9 @@ Weaknesses found by reasoning
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Later changes of the mask and permute units without a design review
-     - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
-   * - Write grants of the LSU, mask and permute units in their announce cycle
-     - The register file grants a variable writer its slot a cycle before its announce, and the scoreboard counts in the announce cycle only registered announces (the fixed pipelines and the requested writes). The dividers request ahead. The LSU, the mask unit and the permute unit still announce unrequested, so their writes count as written from the next cycle, which costs each of their chained readers a cycle and leaves ``top:kernel_a`` at 12 cycles, exactly its limit. The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the arbiter, not from EG compares beside it. No whole-design timing has been run on this design. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
+     - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them. The same holds for the write ports requested a cycle ahead, the promised results and the waiting step register of the port (design review rows DR-70 and DR-71), which were worked through only while they were designed.
+   * - Write grants of the LSU in its announce cycle
+     - The register file grants a variable writer its slot a cycle before its announce, and the scoreboard counts in the announce cycle only registered announces (the fixed pipelines and the requested writes). The dividers and the mask and permute units request ahead. The LSU still announces unrequested, so its writes count as written from the next cycle, which costs each of its chained readers a cycle and leaves ``top:kernel_a`` at 12 cycles, exactly its limit. The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the arbiter, not from EG compares beside it. No whole-design timing has been run on this design. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proof of the memory interface's read path
@@ -147,8 +149,8 @@ Weaknesses found by reasoning
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
      - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
    * - One more cycle before a mask or permute step reads
-     - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32 (30 before), because a reduction result returns with no step and asks its write query in the cycle after it is queued.
+     - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 31 (30 before).
    * - Bank conflicts inside a mask or permute step
-     - The cross-lane port takes the next step into its request register only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
+     - The cross-lane port moves the next step from its waiting register into its request register, where it may ask for banks, only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
    * - Reduced build streaming
      - In the reduced build unit-stride loads stream at about 0.65 EG per cycle, because each 4-EG load holds a pre-translation entry for a full round trip. Unit-stride stores leave their entry once they are translated and their ordering waits are met, but loads keep it until their last beat is written, so the store queue does not help loads.
