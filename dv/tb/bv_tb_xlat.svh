@@ -22,6 +22,8 @@ class bv_tb_tlb;
 
   req_t               pending  [$];
   bit           [1:0] next_id;
+  // after a reset of the unit alone the next request starts a new id sequence
+  bit                 any_id;
   int unsigned        requests;
   int unsigned        max_seen;
   bit                 req_fire;
@@ -46,13 +48,14 @@ class bv_tb_tlb;
     if (req_fire) begin
       req_t r;
       requests++;
-      log.check(req_q.id == next_id, $sformatf(
+      log.check(any_id || req_q.id == next_id, $sformatf(
                 "translation id: stimulus request %0d, expected id %0d, seen %0d",
                 requests,
                 next_id,
                 req_q.id
                 ));
       next_id = req_q.id + 1;
+      any_id = 0;
       r.vpn = req_q.vpn;
       r.store = req_q.store;
       r.id = req_q.id;

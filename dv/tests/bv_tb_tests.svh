@@ -1422,6 +1422,7 @@ endclass
 // Resets: alone, in mid-traffic, and an issue in the first cycle after reset
 class bv_test_reset extends bv_test_stream;
   int first_edge;
+  longint rise_cycle;
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
@@ -1446,8 +1447,24 @@ class bv_test_reset extends bv_test_stream;
     p = keep;
   endfunction
 
+  // Traffic that leaves vxrm and vxsat set, then an LMUL 8 divide with ALU work behind it and
+  // an abort over the divide, for a reset while quiesced_o is high
+  function void quiesce_prog();
+    env.add_reg_init(p);
+    p.vset(vlmax(8, 0), 8, 0);
+    p.csrw(CsrVxrm, 3);
+    p.vx(F6Sadd, 1, 2, 64'h7f);
+    p.check("before the abort");
+    p.vset(vlmax(64, 3), 64, 3);
+    p.mvv(F6Divu, 16, 24, 8);
+    p.vv(F6Add, 8, 8, 24);
+    p.vv(F6Xor, 24, 24, 8);
+    p.abort_after(6);
+  endfunction
+
   virtual function void build();
-    if (name == "reset_mid") begin
+    if (name == "reset_quiesced") quiesce_prog();
+    if (name inside {"reset_mid", "reset_mid_first"}) begin
       env.add_reg_init(p);
       env.init_random(DataBase, 16 * 1024);
       stream(200);
@@ -1457,11 +1474,79 @@ class bv_test_reset extends bv_test_stream;
     end
   endfunction
 
+  // Reset of the unit alone: the core forgets what it sent, while the TLB and AXI models keep
+  // their state and checks. Defined only with no AXI or translation transaction outstanding.
+  task reset_unit_alone(int cycles);
+    env.log.check(env.axi.reads_out == 0 && env.axi.writes_out == 0 &&
+                  env.tlb.pending.size() == 0, $sformatf(
+                  "%s: stimulus must reset the unit alone with nothing outstanding, seen %0d reads, %0d writes and %0d translations (cycle %0d)",
+                  name,
+                  env.axi.reads_out,
+                  env.axi.writes_out,
+                  env.tlb.pending.size(),
+                  env.cycle
+                  ));
+    // the reset is asserted between clock edges, and the outputs must fall without one
+    vif.rst_n = 0;
+    env.idle_drive();
+    #1;
+    env.check_reset_outputs();
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge vif.clk);
+      env.cycle++;
+      env.check_reset_outputs();
+    end
+    env.core_reset();
+    env.ref_model.reset();
+    env.shadow.reset();
+    env.tlb.any_id = 1;
+    // handshakes sampled before the reset were applied already
+    {env.axi.ar_fire, env.axi.r_fire, env.axi.aw_fire, env.axi.w_fire, env.axi.b_fire} = '0;
+    {env.tlb.req_fire, env.tlb.rsp_fire} = '0;
+    @(negedge vif.clk);
+    vif.rst_n = 1;
+  endtask
+
+  // Raise rst_ni in the cycle both abort_req_i and quiesced_o are high
+  task reset_at_quiesce();
+    forever begin
+      @(negedge vif.clk);
+      #2;
+      if (vif.rst_n && vif.abort_req && vif.quiesced) begin
+        env.log.note($sformatf("reset of the unit alone at cycle %0d with quiesced_o high",
+                               env.cycle));
+        return;
+      end
+    end
+  endtask
+
   virtual task body();
     bv_prog first = new();
     bv_prog second = new();
     case (name)
-      "reset_mid": begin
+      "reset_quiesced": begin
+        env.load(p);
+        fork
+          env.run();
+          reset_at_quiesce();
+        join_any
+        disable fork;
+        env.log.check(vif.abort_req && vif.quiesced, $sformatf(
+                      "reset_quiesced: stimulus abort over an LMUL 8 vdivu.vv, expected quiesced_o high, seen the program end at cycle %0d",
+                      env.cycle
+                      ));
+        reset_unit_alone(6);
+        env.sync_mem();
+      end
+      "reset_alone_first": begin
+        smoke_prog(first);
+        first.check("before reset");
+        env.load(first);
+        env.run();
+        reset_unit_alone(6);
+        env.sync_mem();
+      end
+      "reset_mid", "reset_mid_first": begin
         env.load(p);
         env.stop_at_cycle = env.cycle + 300 + $urandom_range(300);
         env.run();
@@ -1485,6 +1570,7 @@ class bv_test_reset extends bv_test_stream;
       end
       default: ;
     endcase
+    rise_cycle = env.cycle;
     smoke_prog(second);
     env.add_final(second);
     env.load(second);
@@ -1522,6 +1608,18 @@ class bv_test_reset extends bv_test_stream;
       env.prog.delete(0);
     end
     env.run();
+    // the first instruction after the reset is offered from the cycle rst_ni rises, so its
+    // handshake falls on the third rising edge, as in reset_first
+    if (name inside {"reset_mid_first", "reset_alone_first", "reset_quiesced"}) begin
+      longint at = second.items[0].send_cycle;
+      measured.push_back($sformatf(
+                         "first issue handshake %0d cycles after rst_ni rose", at - rise_cycle));
+      env.log.check(at > rise_cycle && at <= rise_cycle + 3, $sformatf(
+                    "%s: stimulus issue_valid_i high from rst_ni release, expected the handshake on edge 3 at the latest, seen it %0d cycles after the release",
+                    name,
+                    at - rise_cycle
+                    ));
+    end
   endtask
 endclass
 
@@ -1669,6 +1767,7 @@ endclass
 `include "bv_tb_tests_qrev.svh"
 `include "bv_tb_tests_trev.svh"
 `include "bv_tb_tests_tmrev.svh"
+`include "bv_tb_tests_chain.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1706,6 +1805,7 @@ class bv_tb_tests;
     bv_test_qrev qrev;
     bv_test_trev trev;
     bv_test_tmrev tmrev;
+    bv_test_chain chain;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1788,7 +1888,8 @@ class bv_tb_tests;
         dr = new(name, tif, vlen, dbytes);
         t  = dr;
       end
-      "reset_alone", "reset_mid", "reset_first": begin
+      "reset_alone", "reset_mid", "reset_first", "reset_mid_first", "reset_alone_first",
+          "reset_quiesced": begin
         rst = new(name, tif, vlen, dbytes);
         t   = rst;
       end
@@ -1838,6 +1939,10 @@ class bv_tb_tests;
           "tmrev_full_abort": begin
         tmrev = new(name, tif, vlen, dbytes);
         t = tmrev;
+      end
+      "chain_lsu", "chain_mask", "chain_perm": begin
+        chain = new(name, tif, vlen, dbytes);
+        t = chain;
       end
       default: begin
         $display("unknown test %s", name);
