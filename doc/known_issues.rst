@@ -25,6 +25,10 @@ Failing tests
      - Between two element-path loads in a row the AR port idles 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency, and 8 cycles for segment loads at 30 cycles, against at most 2. Between two element-path stores the AW port idles 83 (strided and segment) and 89 (indexed) cycles against 72 and 74 (the probe pass of 64 elements, two translations and two cycles of hand-over). The address generator takes the next access only when the previous one has sent its last read and had its translations answered (see the weakness on the gap between element-path accesses).
    * - ``top:dr16_rd_err``
      - In every case where an older long instruction (``vdivu.vv`` at LMUL 8) keeps a ``vle32.v`` uncommitted for about 100 cycles after its SLVERR beat, the load gets the bus-error interrupt instead of a precise load access fault. Commit classifies the error from its own state when the LSU's report arrives, as specified, but the LSU reports the errored element only when its write-back reaches that beat, and the write-back waits for write permission, which the load gets only when the divide completes and the load commits. The report must leave when the beat is taken from the LROB, a few cycles after the R beat, as the interface specification says. Every case gets exactly one response, and the data is written as returned.
+   * - ``top:chain_mask``
+     - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. The cause is not traced.
+   * - ``top:chain_perm``
+     - A ``vadd.vv`` queued right behind ``vcompress.vm v8,v16,v3`` with every element kept reports 3 + EGs cycles after it (7, 11 and 19 cycles at LMUL 2, 4 and 8), which is what a destination published at finish gives, against at most 5. The architecture writes every EG of ``vcompress`` as it fills and does not list it among the instructions that publish at finish, so its consumer must chain EG by EG. The cause is not traced.
 
 Targets not met
 ---------------
@@ -57,11 +61,11 @@ never hit, fails the target unless it is named here.
    * - ``cover:c_axi_b_stall``
      - ``bv_mem_if`` holds ``b_ready`` high out of reset, so B is never stalled and the property cannot be hit.
    * - ``cover:c_chained_read_lsu``
-     - No test has a read of a load's destination EG granted in the cycle the LSU's write of that EG is granted. Whether the scoreboard allows it has not been worked out. A directed test would queue a consumer of each EG of a unit-stride load right behind it.
+     - ``top:chain_lsu`` queues a ``vadd.vv`` of every EG right behind unit-stride loads, and is aimed at this point. It has not been run on a coverage build. By the chained hop timing of the architecture the point cannot be hit on this design: the LSU's write is granted in its announce cycle and counts as written only from the next, so the scoreboard grants the consumer's read a cycle after the write. It can be hit once the LSU wins its write port a cycle before its announce, as the timing rule at the unit boundaries asks.
    * - ``cover:c_chained_read_mask``
-     - As for the LSU, with a mask instruction as the producer. The ALU, multiplier and FPU chained reads are hit.
+     - As for the LSU, with ``top:chain_mask`` (``vid.v``, ``viota.m`` and mask logic as producers) aimed at it. The ALU, multiplier and FPU chained reads are hit.
    * - ``cover:c_chained_read_perm``
-     - As for the LSU, with a permute instruction as the producer.
+     - As for the LSU, with ``top:chain_perm`` (``vcompress.vm`` keeping every element as the producer) aimed at it. Slides, ``vmv.s.x`` and the tail of a compress publish their destination only when they finish, so they cannot hit it.
 
 Features not built
 ------------------

@@ -163,7 +163,7 @@ Test plan
    * - Memory
      - Unit-stride at every EEW with misaligned bases, page crossing, faults on element 0 and later elements, masked-off faulting pages, back-pressure, reordering, error responses
    * - Chaining
-     - A consumer reads an EG in its producer's write cycle; a ``vsetvli`` that changes SEW between chained instructions; ``v0`` hazards
+     - A consumer reads an EG in its producer's write cycle; a ``vsetvli`` that changes SEW between chained instructions; ``v0`` hazards; a ``vadd.vv`` and a store queued right behind a unit-stride load (``top:chain_lsu``), a mask instruction (``top:chain_mask``) and a permute instruction (``top:chain_perm``), below
    * - Forwarded chained reads
      - Interrupts swept over the announce cycles of forwarded multiplier and ALU writes with resumed runs (``top:karev_abort``); a fault on an older load that flushes a forwarding chain (``top:karev_fault``); masked, tail-undisturbed, prestart, narrowing, compare, widening and extension results read by chained ALU and multiplier consumers (``top:karev_partial``); ALU, multiplier, FPU and LSU writes on one bank pair under interrupts (``top:karev_bank``); a multiplier and an ALU write of one EG back to back, read by the multiplier, the FPU and a store (``top:karev_waw``); a load that meets a stream of ALU and multiplier writes on its banks and is then overwritten by a younger ALU write, under interrupts (``top:karev_starve``); a load overwritten by a younger ALU or multiplier write while multiplier writes hold its banks (``top:karev_load_waw``); ``v0`` written in full by the ALU ahead of masked readers (``top:karev_v0``). Each runs 440 to 3,900 cycles, about a second
    * - Traps and interrupts
@@ -171,7 +171,7 @@ Test plan
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Reset
-     - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset
+     - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset. ``top:reset_first`` offers an instruction from the release of an idle reset, ``top:reset_mid_first`` from the release of a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` from the release of a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). Each must see the handshake on the third rising edge after ``rst_ni`` rises and the reset state in the CSRs. The two resets of the unit alone are asserted between clock edges, and every valid and ready output must be low before the next edge
    * - Performance
      - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
@@ -182,6 +182,43 @@ Test plan
      - A load of ``v17`` landing at 24 to 39 cycles of memory latency into back-to-back multiplier writes of ``v5`` and ALU writes of ``v10``, in phase and one cycle apart, so that a load write, a reserved multiplier write and an ALU write meet on one bank in one cycle, with chained readers of ``v17`` in the ALU, the multiplier and a store (``top:tmrev_bank``)
    * - Hangs
      - Every test has a cycle watchdog (no issue, response or retired item for 20,000 cycles, or the test's cycle limit). When it fires, the testbench prints the oldest instruction without a completion report and every instruction without a commit response, oldest first, with the program item, the instruction bits and their disassembly and the cycle of the issue handshake (the ports carry no tag), then the abort, quiesce, AXI and translation state at the ports
+
+Chained reads of variable-latency writers
+-----------------------------------------
+
+Each case of these tests starts from a quiet unit and queues a producer, a ``vadd.vv v24`` that
+reads its destination, and a store of ``v24``, with nothing between them. The register file and
+the stored bytes are compared with the reference model after every case. By the chained hop
+timing of the architecture, a consumer of an LSU, mask or permute result is granted a cycle after
+the producer's announce, because those writers are granted in the announce cycle, so an ALU
+consumer writes three cycles after its producer. The ``vadd.vv`` completion report must therefore
+follow the producer's within 5 cycles (the hop and 2 cycles for the reporting paths of two units,
+which the specification does not fix). Behind a producer that publishes its destination when it
+finishes, the ``vadd.vv`` then reads one EG per cycle, and each EG after the first adds a cycle to
+that limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What is checked
+   * - ``top:chain_lsu``
+     - ``vle8`` to ``vle64`` at LMUL 1 to 8 (2 to 16 EGs, one with a partial last EG) against a fixed 30-cycle memory, whose beats stream, and against 2 to 12-cycle memories that present an R beat in only 20% or 35% of the cycles, so that the consumer waits for every EG
+   * - ``top:chain_mask``
+     - ``vid.v`` and ``viota.m`` at SEW 8, 32 and 64 and LMUL 1 to 8, and ``vmand.mm``, ``vmxor.mm`` and ``vmsbf.m`` on 400 or 512 mask bits, read as SEW 8 data after a ``vsetvli``. Each runs once with the store alone behind it and once with the ``vadd.vv`` between
+   * - ``top:chain_perm``
+     - The same pairs for ``vcompress.vm`` keeping every element (each EG is written as it fills) at LMUL 1 to 8, and for ``vcompress.vm`` with a random mask, ``vslidedown.vi``, ``vslideup.vx`` and ``vmv.s.x``, whose destination or tail is published when they finish
+
+The tests also print the cycles from a load's last R handshake to the store's last WLAST, and the
+cycles a ``vadd.vv`` adds to the store's last WLAST against the same case without it. These are
+not checked, because the store shares the LSU's one query slot with the load's write-back and its
+reads meet the ALU's on the banks, and the specification bounds neither.
+
+The cover points ``c_chained_read_lsu``, ``c_chained_read_mask`` and ``c_chained_read_perm`` count
+a read granted in the cycle the producer's write is announced. These tests place a consumer at
+the earliest cycle the specification allows, so they aim at those points, one test each, but on
+this design that cycle is the one after the announce (see the known issues).
 
 Memory corner tests
 -------------------
