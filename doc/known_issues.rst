@@ -151,7 +151,7 @@ Weaknesses found by reasoning
    * - Streams of unit-stride stores
      - A unit-stride store ends with the step of its last beat, and the next store starts in that cycle, so streams of 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` (B responses after 2 cycles). Streams of one-EG stores reach 0.83 EG per cycle, bound by the pre-translation queue (see ``unit:lsu_stream`` above). An earlier change that ended a store with the step of its last beat made ``top:intr_latency`` hang at cycle 66772 with stores and loads in flight. That hang was not rebuilt or traced. This version passes the CI seed of ``top:intr_latency`` but hangs with other seeds (see the row below).
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
-     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. On the LSU's question register and store stream change without the sequencer fixes, seeds 9, 15, 19, 25, 26 and 29 hung, seed 9 with an aborted tag left the oldest uncommitted while the LSU held no entry. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). The other seeds show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only. On this release's RTL, with its tb_top binary run outside CI, seeds 1 to 53 of ``top:intr_latency`` and ``top:axi_stress``, 1 to 54 of ``top:fault_resume``, ``top:qrev_units`` and ``top:random``, and 1 to 55 of ``top:mem_idx_resume`` all pass. Seeds past those were not run.
    * - Hang of ``top:qrev_units`` seed 12 on the previous design
      - On the design before this release, seed 12 of ``top:qrev_units`` (seeds 1 to 84 were swept) hung with no abort: the committed masked ``vmul.vv v30, v10, v27`` never reported completion, and one AXI write had sent no W beat since cycle 404. The seed passes on the merged design (run outside CI with its tb_top binary) and is a CI test. Its cause was not traced, so the fault is taken to be present and not reproduced.
    * - One more cycle before a mask or permute step reads
