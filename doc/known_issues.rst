@@ -19,6 +19,10 @@ Failing tests
      - Streams of sixteen unit-stride stores with AW, W and B never stalled moved one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores took 26 cycles (0.62 EG per cycle) against 16, because every store held a pre-translation entry from intake to its last beat. A translated unit-stride store now leaves its entry for the store queue, and ``unit:lsu_stream`` and ``unit:lsu`` move 48 one-EG stores in 48 cycles, but this test has not been run on the design with the store queue, so it stays listed until it passes.
    * - ``top:dr16_rd_err``
      - In every case where an older long instruction (``vdivu.vv`` at LMUL 8) keeps a ``vle32.v`` uncommitted for about 100 cycles after its SLVERR beat, the load gets the bus-error interrupt instead of a precise load access fault. Commit classifies the error from its own state when the LSU's report arrives, as specified, but the LSU reports the errored element only when its write-back reaches that beat, and the write-back waits for write permission, which the load gets only when the divide completes and the load commits. The report must leave when the beat is taken from the LROB, a few cycles after the R beat, as the interface specification says. Every case gets exactly one response, and the data is written as returned.
+   * - ``top:chain_mask``
+     - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. The cause is not traced.
+   * - ``top:chain_perm``
+     - A ``vadd.vv`` queued right behind ``vcompress.vm v8,v16,v3`` with every element kept reports 3 + EGs cycles after it (7, 11 and 19 cycles at LMUL 2, 4 and 8), which is what a destination published at finish gives, against at most 5. The architecture writes every EG of ``vcompress`` as it fills and does not list it among the instructions that publish at finish, so its consumer must chain EG by EG. The cause is not traced.
 
 Targets not met
 ---------------
@@ -51,11 +55,11 @@ never hit, fails the target unless it is named here.
    * - ``cover:c_axi_b_stall``
      - ``bv_mem_if`` holds ``b_ready`` high out of reset, so B is never stalled and the property cannot be hit.
    * - ``cover:c_chained_read_lsu``
-     - No test has a read of a load's destination EG granted in the cycle the LSU's write of that EG is granted. Whether the scoreboard allows it has not been worked out. A directed test would queue a consumer of each EG of a unit-stride load right behind it.
+     - ``top:chain_lsu`` queues a ``vadd.vv`` of every EG right behind unit-stride loads, and is aimed at this point. It has not been run on a coverage build. By the chained hop timing of the architecture the point cannot be hit on this design: the LSU's write is granted in its announce cycle and counts as written only from the next, so the scoreboard grants the consumer's read a cycle after the write. It can be hit once the LSU wins its write port a cycle before its announce, as the timing rule at the unit boundaries asks.
    * - ``cover:c_chained_read_mask``
-     - As for the LSU, with a mask instruction as the producer. The ALU, multiplier and FPU chained reads are hit.
+     - As for the LSU, with ``top:chain_mask`` (``vid.v``, ``viota.m`` and mask logic as producers) aimed at it. The ALU, multiplier and FPU chained reads are hit.
    * - ``cover:c_chained_read_perm``
-     - As for the LSU, with a permute instruction as the producer.
+     - As for the LSU, with ``top:chain_perm`` (``vcompress.vm`` keeping every element as the producer) aimed at it. Slides, ``vmv.s.x`` and the tail of a compress publish their destination only when they finish, so they cannot hit it.
 
 Features not built
 ------------------
@@ -147,7 +151,7 @@ Weaknesses found by reasoning
    * - Hang of ``top:intr_latency`` at cycle 66772 after commit a91d87a
      - Commit a91d87a ended a unit-stride store with the step of its last beat, and ``top:intr_latency`` with its CI seed (4) then hung at cycle 66772 with stores and loads in flight. It was reverted, and the store queue design does not contain that change in the same form, but the hang has not been traced, so its cause is not known and it is not known whether the design still has it. The top-level testbench of a91d87a has not been rebuilt to reproduce it. The LSU testbench of a91d87a runs seeds 1 to 40 without a hang, so the hang needs more of the design than the LSU and the memory interface.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
-     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only.
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only. On the RTL of commit 35ce9cd, with its tb_top binary run outside CI, seeds 1 to 53 of ``top:intr_latency`` and ``top:axi_stress``, 1 to 54 of ``top:fault_resume``, ``top:qrev_units`` and ``top:random``, and 1 to 55 of ``top:mem_idx_resume`` all pass. Seeds past those were not run, and the sweep was not repeated on the later RTL.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 31 (30 before).
    * - Bank conflicts inside a mask or permute step
