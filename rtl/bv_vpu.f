@@ -62,6 +62,8 @@ rtl/lsu/bv_lsu_mask.sv
 rtl/lsu/bv_lsu_st_ctrl.sv
 rtl/lsu/bv_lsu_store.sv
 rtl/lsu/bv_lsu_wb_ctrl.sv
+rtl/lsu/bv_lsu_wport.sv
+rtl/lsu/bv_lsu_rd_err.sv
 rtl/lsu/bv_lsu_xlat.sv
 rtl/mask/bv_mask.sv
 rtl/mask/bv_mask_dp.sv

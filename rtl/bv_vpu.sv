@@ -234,7 +234,6 @@ module bv_vpu
   // Write requests a cycle ahead of the announce; these units still announce unrequested
   assign vrf_wr_req[UnitMask] = '0;
   assign vrf_wr_req[UnitPerm] = '0;
-  assign vrf_wr_req[UnitLsu]  = '0;
 
   // Scoreboard and chaining; only the cross-lane units write under a query of their own
   assign sb_wr_query[UnitAlu] = '0;
@@ -384,8 +383,9 @@ module bv_vpu
       .vrf_rd_req_o    (vrf_rd_req[UnitLsu]),
       .vrf_rd_gnt_i    (vrf_rd_gnt[UnitLsu]),
       .vrf_rd_data_i   (vrf_rd_data[UnitLsu]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitLsu]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitLsu]),
       .vrf_wr_ann_o    (vrf_wr_ann[UnitLsu]),
-      .vrf_wr_gnt_i    (vrf_wr_gnt[UnitLsu]),
       .vrf_wr_data_o   (vrf_wr_data[UnitLsu]),
       .vrf_wr_be_o     (vrf_wr_be[UnitLsu]),
       .v0_i            (v0),

@@ -34,16 +34,17 @@ module bv_lsu #(
     output bv_pkg::bv_sb_fin_t     sb_fin_o,
 
     // Register file, of which stores use only the vd read slot
-    output bv_pkg::bv_vrf_rd_req_t [bv_pkg::NumOperands-1:0]                        vrf_rd_req_o,
+    output bv_pkg::bv_vrf_rd_req_t [bv_pkg::NumOperands-1:0] vrf_rd_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                   [bv_pkg::NumOperands-1:0]                        vrf_rd_gnt_i,
-    input  logic                   [bv_pkg::NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
+    input logic [bv_pkg::NumOperands-1:0] vrf_rd_gnt_i,
+    input logic [bv_pkg::NumOperands-1:0][bv_pkg::dlen(Cfg)-1:0] vrf_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output bv_pkg::bv_vrf_wr_ann_t                                                  vrf_wr_ann_o,
-    input  logic                                                                    vrf_wr_gnt_i,
-    output logic                   [  bv_pkg::dlen(Cfg)-1:0]                        vrf_wr_data_o,
-    output logic                   [bv_pkg::dlen(Cfg)/8-1:0]                        vrf_wr_be_o,
-    input  logic                   [           Cfg.Vlen-1:0]                        v0_i,
+    output bv_pkg::bv_vrf_wr_ann_t vrf_wr_req_o,
+    input logic vrf_wr_req_gnt_i,
+    output bv_pkg::bv_vrf_wr_ann_t vrf_wr_ann_o,
+    output logic [bv_pkg::dlen(Cfg)-1:0] vrf_wr_data_o,
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] vrf_wr_be_o,
+    input logic [Cfg.Vlen-1:0] v0_i,
 
     // Completion
     output done_t                          done_o,
@@ -70,9 +71,11 @@ module bv_lsu #(
     output logic      xlat_rsp_ready_o,
     input  xlat_rsp_t xlat_rsp_i,
 
-    // Memory interface
+    // Memory interface. The response code of a beat is read from the error report instead.
     output bv_mem_pkg::bv_lsu2mem_t lsu2mem_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bv_mem_pkg::bv_mem2lsu_t mem2lsu_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   import bv_pkg::*;
@@ -160,6 +163,9 @@ module bv_lsu #(
   logic                                       wb_err;
   logic           [                ElemW-1:0] wb_err_elem;
   logic           [                     63:0] wb_err_tval;
+  logic           [           Cfg.Window-1:0] wr_pend_tags;
+  logic                                       el_wr_room;
+  logic           [ bv_mem_pkg::MemBeatW-1:0] ar_beat;
 
   // Stores
   logic                                       st_q_req;
@@ -251,7 +257,7 @@ module bv_lsu #(
       .uop_ready_o        (uop_ready_o),
       .uop_i              (uop_i),
       .kill_i             (kill_i),
-      .wr_perm_i          (wr_perm_i),
+      .wr_perm_i          (wr_perm_i & ~wr_pend_tags),
       .abort_i            (abort_i),
       .abort_tag_i        (abort_tag_i),
       .entries_o          (entries),
@@ -389,6 +395,7 @@ module bv_lsu #(
       .ar_addr_o          (ar_addr),
       .ar_len_o           (ar_len),
       .ar_tag_o           (ar_tag),
+      .ar_beat_o          (ar_beat),
       .ar_idx_o           (ar_idx),
       .ar_req_o           (ar_req),
       .ar_last_o          (ar_last),
@@ -404,49 +411,58 @@ module bv_lsu #(
       .ld_err_t    (ld_err_t),
       .ld_err_ans_t(ld_err_ans_t)
   ) u_wb_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .entries_i     (entries),
-      .entry_valid_i (entry_valid),
-      .wb_idx_i      (wb_idx),
-      .wb_live_i     (wb_live),
-      .wb_skip_o     (wb_skip),
-      .kill_i        (kill_i),
-      .v0_i          (v0_i),
-      .r_valid_i     (mem2lsu_i.r_valid),
-      .r_data_i      (mem2lsu_i.r_data[DataW-1:0]),
-      .r_tag_i       (mem2lsu_i.r_tag),
-      .r_err_i       (mem2lsu_i.r_err),
-      .r_resp_i      (mem2lsu_i.r_resp),
-      .r_ready_o     (wb_r_ready),
-      .ld_err_o      (ld_err_o),
-      .ld_err_ans_i  (ld_err_ans_i),
-      .q_req_o       (wb_q_req),
-      .q_eg_o        (wb_q_eg),
-      .q_masked_o    (wb_q_masked),
-      .q_tag_o       (wb_q_tag),
-      .q_gnt_i       (wb_q_gnt),
-      .sb_ok_i       (sb_ok_i),
-      .el_wb_busy_i  (el_wb_busy),
-      .el_wb_idx_i   (el_wb_idx),
-      .el_wb_tag_i   (el_wb_tag),
-      .el_wb_go_o    (el_wb_go),
-      .el_ann_valid_i(el_ann_valid),
-      .el_ann_eg_i   (el_ann_eg),
-      .el_wr_data_i  (el_wr_data),
-      .el_wr_be_i    (el_wr_be),
-      .vrf_wr_ann_o  (vrf_wr_ann_o),
-      .vrf_wr_gnt_i  (vrf_wr_gnt_i),
-      .vrf_wr_data_o (vrf_wr_data_o),
-      .vrf_wr_be_o   (vrf_wr_be_o),
-      .busy_o        (wb_busy),
-      .idx_o         (wb_eng_idx),
-      .fin_o         (wb_fin),
-      .wrote_o       (wb_wrote),
-      .written_end_o (wb_written_end),
-      .err_cut_o     (wb_err),
-      .err_elem_o    (wb_err_elem),
-      .err_tval_o    (wb_err_tval)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entries_i       (entries),
+      .entry_valid_i   (entry_valid),
+      .wb_idx_i        (wb_idx),
+      .wb_live_i       (wb_live),
+      .wb_skip_o       (wb_skip),
+      .kill_i          (kill_i),
+      .v0_i            (v0_i),
+      .r_valid_i       (mem2lsu_i.r_valid),
+      .r_data_i        (mem2lsu_i.r_data[DataW-1:0]),
+      .r_tag_i         (mem2lsu_i.r_tag),
+      .r_err_i         (mem2lsu_i.r_err),
+      .r_ready_o       (wb_r_ready),
+      .byp_valid_i     (mem2lsu_i.byp),
+      .byp_tag_i       (mem2lsu_i.byp_tag),
+      .byp_err_i       (mem2lsu_i.byp_err),
+      .rerr_valid_i    (mem2lsu_i.rerr),
+      .rerr_tag_i      (mem2lsu_i.rerr_tag),
+      .rerr_beat_i     (mem2lsu_i.rerr_beat),
+      .rerr_resp_i     (mem2lsu_i.rerr_resp),
+      .ld_err_o        (ld_err_o),
+      .ld_err_ans_i    (ld_err_ans_i),
+      .q_req_o         (wb_q_req),
+      .q_eg_o          (wb_q_eg),
+      .q_masked_o      (wb_q_masked),
+      .q_tag_o         (wb_q_tag),
+      .q_gnt_i         (wb_q_gnt),
+      .sb_ok_i         (sb_ok_i),
+      .el_wb_busy_i    (el_wb_busy),
+      .el_wb_idx_i     (el_wb_idx),
+      .el_wb_tag_i     (el_wb_tag),
+      .el_wb_go_o      (el_wb_go),
+      .el_wr_room_o    (el_wr_room),
+      .el_ann_valid_i  (el_ann_valid),
+      .el_ann_eg_i     (el_ann_eg),
+      .el_wr_data_i    (el_wr_data),
+      .el_wr_be_i      (el_wr_be),
+      .vrf_wr_req_o    (vrf_wr_req_o),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt_i),
+      .vrf_wr_ann_o    (vrf_wr_ann_o),
+      .vrf_wr_data_o   (vrf_wr_data_o),
+      .vrf_wr_be_o     (vrf_wr_be_o),
+      .wr_pend_tags_o  (wr_pend_tags),
+      .busy_o          (wb_busy),
+      .idx_o           (wb_eng_idx),
+      .fin_o           (wb_fin),
+      .wrote_o         (wb_wrote),
+      .written_end_o   (wb_written_end),
+      .err_cut_o       (wb_err),
+      .err_elem_o      (wb_err_elem),
+      .err_tval_o      (wb_err_tval)
   );
 
   // Element path
@@ -477,7 +493,7 @@ module bv_lsu #(
       .rd_prog_o      (el_prog),
       .wr_ann_valid_o (el_ann_valid),
       .wr_ann_eg_o    (el_ann_eg),
-      .wr_gnt_i       (vrf_wr_gnt_i),
+      .wr_gnt_i       (el_wr_room),
       .wr_data_o      (el_wr_data),
       .wr_be_o        (el_wr_be),
       .xreq_valid_o   (el_xreq_valid),
@@ -525,6 +541,7 @@ module bv_lsu #(
   assign lsu2mem_o.ar_addr = el_ar_valid ? el_ar_addr : ar_addr;
   assign lsu2mem_o.ar_len = el_ar_valid ? '0 : ar_len;
   assign lsu2mem_o.ar_tag = el_ar_valid ? el_tag : ar_tag;
+  assign lsu2mem_o.ar_beat = el_ar_valid ? '0 : ar_beat;
   assign lsu2mem_o.r_ready = wb_r_ready || el_r_ready;
 
   // Store issue, store data and store completion

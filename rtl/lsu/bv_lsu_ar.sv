@@ -25,6 +25,7 @@ module bv_lsu_ar #(
     output logic [                     63:0] ar_addr_o,
     output logic [bv_mem_pkg::MemBurstW-1:0] ar_len_o,
     output logic [   bv_pkg::tag_w(Cfg)-1:0] ar_tag_o,
+    output logic [ bv_mem_pkg::MemBeatW-1:0] ar_beat_o,
 
     output logic                            busy_o,
     output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
@@ -82,6 +83,7 @@ module bv_lsu_ar #(
   assign ar_addr_o   = {8'(0), ppn_q[second_page], beat_va};
   assign ar_len_o    = bv_mem_pkg::MemBurstW'(burst_end - cur_q);
   assign ar_tag_o    = tag_q;
+  assign ar_beat_o   = bv_mem_pkg::MemBeatW'(cur_q);
 
   assign busy_o      = busy_q;
   assign idx_o       = idx_q;

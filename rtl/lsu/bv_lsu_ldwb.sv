@@ -1,8 +1,8 @@
 // Load writeback. It takes the beats of one load in order from the LROB, realigns them into
 // register order with one beat held back when the base is misaligned, and writes each element
-// group through the scoreboard and the variable-latency write port. Byte enables cover
-// prestart, tail, masked-off and faulting elements. The first beat with a read error is held
-// until commit answers the report, and a precise answer ends the load below that element.
+// group through the scoreboard into the write port's queue. Byte enables cover prestart, tail,
+// masked-off and faulting elements. A beat with a read error is held while a report is on its
+// way to commit, and a precise answer ends the load below the reported element.
 module bv_lsu_ldwb #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -37,14 +37,16 @@ module bv_lsu_ldwb #(
     input  logic                          r_err_i,
     output logic                          r_ready_o,
 
-    // Read error report and commit's answer
-    output logic                          err_req_o,
-    output logic [ bv_lsu_pkg::BeatW-1:0] err_beat_o,
-    output logic [ bv_lsu_pkg::ByteW-1:0] err_byte_o,     // first byte of the load in that beat
-    input  logic                          ans_valid_i,
-    input  logic [bv_pkg::tag_w(Cfg)-1:0] ans_tag_i,
-    input  logic                          ans_precise_i,
-    output logic                          err_cut_o,      // ended below a precise read error
+    // Beat that reaches the output in the next cycle, seen as it bypasses the LROB
+    input logic                          next_valid_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] next_tag_i,
+    input logic                          next_err_i,
+
+    // Read errors: a report in flight, and the precise answers per entry
+    input  logic                                           err_busy_i,
+    input  logic [Cfg.PtqDepth-1:0]                        cut_valid_i,
+    input  logic [Cfg.PtqDepth-1:0][bv_lsu_pkg::ByteW-1:0] cut_byte_i,   // first failing byte
+    output logic                                           err_cut_o,    // ended below a read error
 
     // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                       q_req_o,
@@ -53,10 +55,13 @@ module bv_lsu_ldwb #(
     input  logic                       q_gnt_i,
     input  logic                       sb_ok_i,
 
-    // Register file write
+    // Register file write through the port queue, which has room for this cycle's write
     output logic                           wr_ann_valid_o,
     output logic [    bv_lsu_pkg::EgW-1:0] wr_ann_eg_o,
-    input  logic                           wr_gnt_i,
+    input  logic                           wr_room_i,
+    output logic                           early_valid_o,   // asks for the next cycle's write
+    output logic [    bv_lsu_pkg::EgW-1:0] early_eg_o,
+    input  logic                           early_gnt_i,     // this cycle's write was granted
     output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
 
@@ -89,8 +94,6 @@ module bv_lsu_ldwb #(
   logic [               BeatW-1:0] beat_q;  // next beat to take
   logic                            flush_done_q;
   logic                            wrote_q;
-  logic                            err_seen_q;  // a read error of this load was reported
-  logic                            err_wait_q;
   logic                            cut_q;
   logic [               BeatW-1:0] next_eg_q;  // first EG not yet written
   logic [               BeatW-1:0] perm_q;  // first EG not yet cleared by the scoreboard
@@ -114,19 +117,15 @@ module bv_lsu_ldwb #(
   logic [           BeatBytes-1:0] eg_be;
   logic [               ByteW-1:0] start_first;
   logic [               ByteW-1:0] start_last;
-  logic [               ByteW-1:0] beat_byte;
-  logic [         2*BeatBytes-1:0] beat_be;
-  logic [           BeatBytes-1:0] beat_active;
-  logic [           BeatShift-1:0] err_pos;
-  logic                            err_found;
-  logic [               ByteW-1:0] err_byte;
-  logic [               ByteW-1:0] cut_byte;
   logic [               BeatW-1:0] start_k0;
   logic                            answer_ok;
-  logic                            err_head;
   logic                            hold;
-  logic                            err_clean_q;  // the failing head beat holds no active element
-  logic                            answer_now;
+  logic [               ByteW-1:0] start_cut;
+  logic                            start_cut_hit;
+  logic [               ByteW-1:0] cut_byte;
+  logic                            cut_hit;
+  logic [               BeatW-1:0] next_beat;
+  logic [               BeatW-1:0] next_k;
   logic                            emit_live;
   logic                            flush_live;
   logic                            permitted;
@@ -169,7 +168,7 @@ module bv_lsu_ldwb #(
   // Next cycle's question: the first EG of a starting load, else the next EG to clear, at most
   // one ahead of the next write
   always_comb begin
-    q_req_o    = busy_q && !kill_i && (perm_next <= k1_q) && (perm_next <= write_next + 1'b1);
+    q_req_o    = busy_q && !kill_i && (perm_next <= k1_q) && (perm_next <= write_next + BeatW'(3));
     q_eg_o     = eg0_q + 7'(perm_next);
     q_masked_o = masked_q;
     if (start_i) begin
@@ -181,43 +180,31 @@ module bv_lsu_ldwb #(
 
   assign wr_ann_valid_o = emit && permitted;
   assign wr_ann_eg_o = eg0_q + 7'(k);
-  assign go = wr_ann_valid_o && wr_gnt_i;
+  assign go = wr_ann_valid_o && (wr_room_i || early_gnt_i);
   assign take = have_beat && r_valid_i && !hold && (!emit_beat || go);
   assign r_ready_o = take;
 
-  // Read errors. The first errored beat of the load that holds an active element is held and
-  // reported, and commit answers two cycles later. The reported element is the first active
-  // one with a byte in that beat. The beat spans register groups beat - 1 and beat.
-  assign beat_byte = ByteW'(beat_q) << BeatShift;
-  assign beat_be = {
-    BeatBytes'(eg_byte_enable(512'(v0_i), beat_q, rs_q, rlim_q, eew_q, masked_q, BeatShift)),
-    BeatBytes'(eg_byte_enable(512'(v0_i), beat_q - 1'b1, rs_q, rlim_q, eew_q, masked_q, BeatShift))
-  };
-  assign beat_active = BeatBytes'(beat_be >> (BeatBytes - int'(offset_q)));
-
-  always_comb begin
-    err_pos   = '0;
-    err_found = 1'b0;
-    for (int i = BeatBytes - 1; i >= 0; i--) begin
-      if (beat_active[i]) begin
-        err_pos   = BeatShift'(i);
-        err_found = 1'b1;
-      end
-    end
-  end
-
-  assign err_byte = beat_byte - ByteW'(offset_q) + ByteW'(err_pos);
-  assign cut_byte = (err_byte >> eew_q) << eew_q;
-  // A failing beat is held for a cycle while its active elements are found, which keeps that
-  // search off the write announce
-  assign err_head = have_beat && r_valid_i && r_err_i && !err_seen_q && !err_clean_q;
-  assign hold = err_head || err_wait_q;
-  assign answer_now = busy_q && err_wait_q && ans_valid_i && (ans_tag_i == tag_q);
-
-  assign err_req_o = err_head && err_found && !kill_i;
-  assign err_beat_o = beat_q;
-  assign err_byte_o = err_byte;
+  // Read errors. A failing beat waits while any report is in flight, and the answers lower the
+  // limit to the reported element. The table is read at the start and in every busy cycle, and
+  // the hold lasts a cycle past the answer so the new limit is in place before the beat moves.
+  assign hold = have_beat && r_valid_i && r_err_i && err_busy_i;
+  assign start_cut = (cut_byte_i[start_idx_i] >> eew_i) << eew_i;
+  assign start_cut_hit = cut_valid_i[start_idx_i] && (start_cut < rlim_i);
+  assign cut_byte = (cut_byte_i[idx_q] >> eew_q) << eew_q;
+  assign cut_hit = busy_q && cut_valid_i[idx_q] && (cut_byte < rlim_q);
   assign err_cut_o = cut_q;
+
+  // Early write request. When the next beat out bypasses the LROB in this cycle and completes
+  // an EG that is already cleared, we ask for the write slot now, so the announce leaves with
+  // the beat in the next cycle. Only registered state decides, and a granted EG is then written
+  // whatever the write queue holds.
+  assign next_beat = beat_q + BeatW'(take);
+  assign next_k = (offset_q == '0) ? next_beat : next_beat - 1'b1;
+  assign early_valid_o = busy_q && !start_i && !kill_i && next_valid_i && (next_tag_i == tag_q) &&
+      !next_err_i && !err_busy_i && !cut_hit && any_req_i && (next_beat <= last_req_i) &&
+      ((offset_q == '0) || (next_beat > k0_q)) && ((ByteW'(next_k) << BeatShift) < rlim_q) &&
+      (next_k < perm_q);
+  assign early_eg_o = eg0_q + 7'(next_k);
 
   // Realignment
   assign cur_rot = DataW'(rot_down(256'(r_data_i), 5'(offset_q), BeatBytes));
@@ -256,9 +243,6 @@ module bv_lsu_ldwb #(
       wrote_q      <= 1'b0;
       next_eg_q    <= '0;
       perm_q       <= '0;
-      err_seen_q   <= 1'b0;
-      err_wait_q   <= 1'b0;
-      err_clean_q  <= 1'b0;
       cut_q        <= 1'b0;
     end else begin
       if (start_i) begin
@@ -267,7 +251,7 @@ module bv_lsu_ldwb #(
         tag_q        <= tag_i;
         offset_q     <= offset_i;
         rs_q         <= rs_i;
-        rlim_q       <= rlim_i;
+        rlim_q       <= start_cut_hit ? start_cut : rlim_i;
         eew_q        <= eew_i;
         masked_q     <= masked_i;
         eg0_q        <= eg0_i;
@@ -279,28 +263,12 @@ module bv_lsu_ldwb #(
         wrote_q      <= 1'b0;
         next_eg_q    <= '0;
         perm_q       <= start_k0;
-        err_seen_q   <= 1'b0;
-        err_wait_q   <= 1'b0;
-        err_clean_q  <= 1'b0;
-        cut_q        <= 1'b0;
+        cut_q        <= start_cut_hit;
       end else if (busy_q) begin
         perm_q <= perm_next;
-        if (err_head && !err_found) begin
-          err_clean_q <= 1'b1;
-        end
-        if (take) begin
-          err_clean_q <= 1'b0;
-        end
-        if (err_req_o) begin
-          err_seen_q <= 1'b1;
-          err_wait_q <= 1'b1;
-        end
-        if (answer_now) begin
-          err_wait_q <= 1'b0;
-          if (ans_precise_i && (cut_byte < rlim_q)) begin
-            rlim_q <= cut_byte;
-            cut_q  <= 1'b1;
-          end
+        if (cut_hit) begin
+          rlim_q <= cut_byte;
+          cut_q  <= 1'b1;
         end
         if (kill_i || finish) begin
           busy_q <= 1'b0;
@@ -350,11 +318,11 @@ module bv_lsu_ldwb #(
     busy_q && r_valid_i && (r_tag_i == tag_q) && !kill_i |-> have_beat);
   a_eg_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && wrote_q |-> k == next_eg_q);
-  a_answer_awaited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    busy_q && ans_valid_i && (ans_tag_i == tag_q) |-> err_wait_q);
-  a_one_report :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_req_o |-> !err_wait_q);
+  // A failing beat moves only once its limit is final
+  a_early_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_gnt_i && !kill_i |-> go && !flush);
+  a_err_beat_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && r_err_i |-> !cut_hit);
   a_write_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> k <= perm_q);
   a_first_eg :

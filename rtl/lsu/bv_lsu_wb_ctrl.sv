@@ -1,6 +1,7 @@
 // Load write-back control. The writeback pointer hands unit-stride loads to the writeback
 // engine in order and lets element-path loads take their beats once every older load has taken
-// its own. The engine and the element path share the variable-latency write port, one at a time.
+// its own. The engine and the element path share the write port, one at a time, and read errors
+// of unit-stride loads are reported to commit as their beats arrive.
 module bv_lsu_wb_ctrl #(
     parameter bv_pkg::bv_cfg_t Cfg          = bv_pkg::BvDefaultCfg,
     parameter type             ld_err_t     = bv_pkg::bv_ld_err_t,
@@ -24,12 +25,18 @@ module bv_lsu_wb_ctrl #(
     input  logic [ bv_pkg::dlen(Cfg)-1:0] r_data_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
     input  logic                          r_err_i,
-    input  logic [                   1:0] r_resp_i,
     output logic                          r_ready_o,
+    input  logic                          byp_valid_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] byp_tag_i,
+    input  logic                          byp_err_i,
 
     // Read errors of unit-stride loads, classified by commit
-    output ld_err_t     ld_err_o,
-    input  ld_err_ans_t ld_err_ans_i,
+    input  logic                                   rerr_valid_i,
+    input  logic        [  bv_pkg::tag_w(Cfg)-1:0] rerr_tag_i,
+    input  logic        [bv_mem_pkg::MemBeatW-1:0] rerr_beat_i,
+    input  logic        [                     1:0] rerr_resp_i,
+    output ld_err_t                                ld_err_o,
+    input  ld_err_ans_t                            ld_err_ans_i,
 
     // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                          q_req_o,
@@ -44,16 +51,19 @@ module bv_lsu_wb_ctrl #(
     input  logic [$clog2(Cfg.PtqDepth)-1:0] el_wb_idx_i,
     input  logic [  bv_pkg::tag_w(Cfg)-1:0] el_wb_tag_i,
     output logic                            el_wb_go_o,
+    output logic                            el_wr_room_o,
     input  logic                            el_ann_valid_i,
     input  logic [     bv_lsu_pkg::EgW-1:0] el_ann_eg_i,
     input  logic [   bv_pkg::dlen(Cfg)-1:0] el_wr_data_i,
     input  logic [ bv_pkg::dlen(Cfg)/8-1:0] el_wr_be_i,
 
-    // Register file write
+    // Register file write, requested a cycle ahead of the announce
+    output bv_pkg::bv_vrf_wr_ann_t                           vrf_wr_req_o,
+    input  logic                                             vrf_wr_req_gnt_i,
     output bv_pkg::bv_vrf_wr_ann_t                           vrf_wr_ann_o,
-    input  logic                                             vrf_wr_gnt_i,
     output logic                   [  bv_pkg::dlen(Cfg)-1:0] vrf_wr_data_o,
     output logic                   [bv_pkg::dlen(Cfg)/8-1:0] vrf_wr_be_o,
+    output logic                   [         Cfg.Window-1:0] wr_pend_tags_o,
 
     // Engine progress for the queue
     output logic                            busy_o,
@@ -72,28 +82,34 @@ module bv_lsu_wb_ctrl #(
 
   // Entries are read field by field
   /* verilator lint_off UNUSEDSIGNAL */
-  bv_lsu_entry_t                            wb_e;
-  bv_lsu_limit_t                            wb_lim;
-  bv_lsu_entry_t                            wb_eng_e;
+  bv_lsu_entry_t                                       wb_e;
+  bv_lsu_limit_t                                       wb_lim;
+  bv_lsu_entry_t                                       wb_eng_e;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                     wb_start;
-  logic                                     wb_skip;
-  logic                                     wb_busy;
-  logic          [$clog2(Cfg.PtqDepth)-1:0] wb_eng_idx;
-  logic                                     wb_fin;
-  logic                                     wb_kill;
-  logic                                     wb_ann_valid;
-  logic          [                 EgW-1:0] wb_ann_eg;
-  logic          [   bv_pkg::dlen(Cfg)-1:0] wb_wr_data;
-  logic          [           BeatBytes-1:0] wb_wr_be;
-  logic                                     el_wrote_q;
-  logic                                     err_req;
-  logic          [               BeatW-1:0] err_beat;
-  logic          [               ByteW-1:0] err_byte;
-  logic          [                    63:0] beat_va;
-  logic                                     beat_page;
-  ld_err_t                                  report_q;
+  logic                                                wb_start;
+  logic                                                wb_skip;
+  logic                                                wb_busy;
+  logic          [$clog2(Cfg.PtqDepth)-1:0]            wb_eng_idx;
+  logic                                                wb_fin;
+  logic                                                wb_kill;
+  logic                                                wb_ann_valid;
+  logic          [                 EgW-1:0]            wb_ann_eg;
+  logic          [   bv_pkg::dlen(Cfg)-1:0]            wb_wr_data;
+  logic          [           BeatBytes-1:0]            wb_wr_be;
+  logic                                                el_wrote_q;
+  logic                                                room;
+  logic                                                offer_valid;
+  logic          [  bv_pkg::tag_w(Cfg)-1:0]            offer_tag;
+  logic          [                 EgW-1:0]            offer_eg;
+  logic                                                err_busy;
+  logic                                                early_valid;
+  logic          [                 EgW-1:0]            early_eg;
+  logic                                                early_gnt;
+  logic                                                wb_take;
+  logic          [        Cfg.PtqDepth-1:0]            cut_valid;
+  logic          [        Cfg.PtqDepth-1:0][ByteW-1:0] cut_byte;
+  logic          [               ByteW-1:0]            err_byte;
 
   // Writeback pointer over the loads, starting the next one in the cycle the last one ends
   assign wb_e   = entries_i[wb_idx_i];
@@ -140,13 +156,13 @@ module bv_lsu_wb_ctrl #(
       .r_data_i      (r_data_i),
       .r_tag_i       (r_tag_i),
       .r_err_i       (r_err_i),
-      .r_ready_o     (r_ready_o),
-      .err_req_o     (err_req),
-      .err_beat_o    (err_beat),
-      .err_byte_o    (err_byte),
-      .ans_valid_i   (ld_err_ans_i.valid),
-      .ans_tag_i     (ld_err_ans_i.tag),
-      .ans_precise_i (ld_err_ans_i.precise),
+      .r_ready_o     (wb_take),
+      .next_valid_i  (byp_valid_i && (!r_valid_i || wb_take)),
+      .next_tag_i    (byp_tag_i),
+      .next_err_i    (byp_err_i),
+      .err_busy_i    (err_busy),
+      .cut_valid_i   (cut_valid),
+      .cut_byte_i    (cut_byte),
       .err_cut_o     (err_cut_o),
       .q_req_o       (q_req_o),
       .q_eg_o        (q_eg_o),
@@ -155,7 +171,10 @@ module bv_lsu_wb_ctrl #(
       .sb_ok_i       (sb_ok_i),
       .wr_ann_valid_o(wb_ann_valid),
       .wr_ann_eg_o   (wb_ann_eg),
-      .wr_gnt_i      (vrf_wr_gnt_i),
+      .wr_room_i     (room),
+      .early_valid_o (early_valid),
+      .early_eg_o    (early_eg),
+      .early_gnt_i   (early_gnt),
       .wr_data_o     (wb_wr_data),
       .wr_be_o       (wb_wr_be),
       .busy_o        (wb_busy),
@@ -167,35 +186,33 @@ module bv_lsu_wb_ctrl #(
 
   assign q_tag_o = wb_start ? wb_e.tag : wb_eng_e.tag;
 
-  // Read error report, one cycle long, from a register. The beat's physical page is the second
-  // one when the beat starts past the first page.
-  assign beat_va = {wb_eng_e.base[63:$clog2(
-      BeatBytes
-  )], $clog2(
-      BeatBytes
-  )'(0)} + (64'(err_beat) << $clog2(
-      BeatBytes
-  ));
-  assign beat_page = wb_eng_e.two_pages && (beat_va[63:12] != wb_eng_e.base[63:12]);
+  // Read error reports and commit's answers
+  bv_lsu_rd_err #(
+      .Cfg         (Cfg),
+      .ld_err_t    (ld_err_t),
+      .ld_err_ans_t(ld_err_ans_t)
+  ) u_rd_err (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entries_i    (entries_i),
+      .entry_valid_i(entry_valid_i),
+      .kill_i       (kill_i),
+      .v0_i         (v0_i),
+      .err_valid_i  (rerr_valid_i),
+      .err_tag_i    (rerr_tag_i),
+      .err_beat_i   (rerr_beat_i),
+      .err_resp_i   (rerr_resp_i),
+      .ld_err_o     (ld_err_o),
+      .ld_err_ans_i (ld_err_ans_i),
+      .busy_o       (err_busy),
+      .cut_valid_o  (cut_valid),
+      .cut_byte_o   (cut_byte)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_q <= '0;
-    end else begin
-      report_q.valid <= err_req;
-      if (err_req) begin
-        report_q.tag  <= wb_eng_e.tag;
-        report_q.elem <= 10'(err_byte >> wb_eng_e.eew);
-        report_q.tval <= wb_eng_e.base + 64'(err_byte);
-        report_q.resp <= r_resp_i;
-        report_q.addr <= {8'(0), wb_eng_e.ppn[beat_page], beat_va[11:0]};
-      end
-    end
-  end
-
-  assign ld_err_o = report_q;
-  assign err_elem_o = ElemW'(report_q.elem);
-  assign err_tval_o = report_q.tval;
+  // Fault of a load that ended below a precise read error
+  assign err_byte = cut_byte[wb_eng_idx];
+  assign err_elem_o = ElemW'(err_byte >> wb_eng_e.eew);
+  assign err_tval_o = wb_eng_e.base + 64'(err_byte);
   assign busy_o = wb_busy;
   assign idx_o = wb_eng_idx;
   assign fin_o = wb_fin;
@@ -204,11 +221,16 @@ module bv_lsu_wb_ctrl #(
   // load has taken its own
   assign el_wb_go_o = el_wb_busy_i && wb_live_i && (wb_idx_i == el_wb_idx_i) && !wb_busy;
 
-  // One writer of the port at a time, and the data follows its announce by a cycle
+  // One writer offers to the port at a time, when the port has room, and its data follows by a
+  // cycle
   always_comb begin
-    vrf_wr_ann_o = '{valid: wb_ann_valid, tag: wb_eng_e.tag, eg: wb_ann_eg};
+    offer_valid = wb_ann_valid && room && !early_gnt;
+    offer_tag   = wb_eng_e.tag;
+    offer_eg    = wb_ann_eg;
     if (el_ann_valid_i) begin
-      vrf_wr_ann_o = '{valid: 1'b1, tag: el_wb_tag_i, eg: el_ann_eg_i};
+      offer_valid = room;
+      offer_tag   = el_wb_tag_i;
+      offer_eg    = el_ann_eg_i;
     end
   end
 
@@ -220,16 +242,40 @@ module bv_lsu_wb_ctrl #(
     end
   end
 
-  assign vrf_wr_data_o = el_wrote_q ? el_wr_data_i : wb_wr_data;
-  assign vrf_wr_be_o   = el_wrote_q ? el_wr_be_i : wb_wr_be;
+  bv_lsu_wport #(
+      .Cfg(Cfg)
+  ) u_wport (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill_i),
+      .offer_valid_i(offer_valid),
+      .offer_tag_i  (offer_tag),
+      .offer_eg_i   (offer_eg),
+      .offer_data_i (el_wrote_q ? el_wr_data_i : wb_wr_data),
+      .offer_be_i   (el_wrote_q ? el_wr_be_i : wb_wr_be),
+      .room_o       (room),
+      .pend_tags_o  (wr_pend_tags_o),
+      .early_valid_i(early_valid),
+      .early_tag_i  (wb_eng_e.tag),
+      .early_eg_i   (early_eg),
+      .early_gnt_o  (early_gnt),
+      .wr_req_o     (vrf_wr_req_o),
+      .wr_req_gnt_i (vrf_wr_req_gnt_i),
+      .wr_ann_o     (vrf_wr_ann_o),
+      .wr_data_o    (vrf_wr_data_o),
+      .wr_be_o      (vrf_wr_be_o)
+  );
+
+  assign el_wr_room_o = room;
+  assign r_ready_o    = wb_take;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
-  a_ann_with_entry :
+  a_offer_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrf_wr_ann_o.valid |-> el_ann_valid_i ? (el_wb_busy_i && entry_valid_i[el_wb_idx_i])
-                                          : (wb_busy && entry_valid_i[wb_eng_idx]));
+    offer_valid |-> el_ann_valid_i ? (el_wb_busy_i && entry_valid_i[el_wb_idx_i])
+                                   : (wb_busy && entry_valid_i[wb_eng_idx]));
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ann_valid_i && wb_ann_valid));
   /* verilator lint_on SYNCASYNCNET */

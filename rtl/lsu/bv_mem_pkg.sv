@@ -5,6 +5,7 @@ package bv_mem_pkg;
   localparam int unsigned MemDataW = 256;
   localparam int unsigned MemStrbW = MemDataW / 8;
   localparam int unsigned MemBurstW = 4;  // beats minus one, at most 16 beats
+  localparam int unsigned MemBeatW = 6;  // beat of a burst within its load
 
   // Write error, for the syndrome
   typedef struct packed {
@@ -21,6 +22,7 @@ package bv_mem_pkg;
     logic [63:0] ar_addr;
     logic [MemBurstW-1:0] ar_len;
     logic [bv_pkg::UopTagW-1:0] ar_tag;
+    logic [MemBeatW-1:0] ar_beat;  // first beat of the burst, counted from the load's base beat
     // in-order read data
     logic r_ready;
     // write burst and its data beats, in program order
@@ -37,17 +39,27 @@ package bv_mem_pkg;
 
   // Memory interface to load-store unit
   typedef struct packed {
-    logic                       ar_ready;  // a read ID and len + 1 LROB slots are free
+    logic                       ar_ready;   // a read ID and len + 1 LROB slots are free
     logic                       aw_ready;
-    logic                       w_ready;   // room for two more beats, as w_valid has no handshake
-    logic                       r_valid;   // next beat in allocation order
+    logic                       w_ready;    // room for two more beats, as w_valid has no handshake
+    logic                       r_valid;    // next beat in allocation order
     logic [MemDataW-1:0]        r_data;
     logic [bv_pkg::UopTagW-1:0] r_tag;
-    logic                       r_err;     // SLVERR or DECERR
+    logic                       r_err;      // SLVERR or DECERR
     logic [1:0]                 r_resp;
-    logic                       b_done;    // one write burst completed, in program order
-    logic                       land;      // the last beat of a live read burst arrived
+    logic                       b_done;     // one write burst completed, in program order
+    logic                       land;       // the last beat of a live read burst arrived
     logic [bv_pkg::UopTagW-1:0] land_tag;
+    // a live R beat with SLVERR or DECERR arrived in the cycle before
+    // a live beat bypasses the LROB in this cycle and is the next one out once the current one
+    // is taken
+    logic                       byp;
+    logic [bv_pkg::UopTagW-1:0] byp_tag;
+    logic                       byp_err;
+    logic                       rerr;
+    logic [bv_pkg::UopTagW-1:0] rerr_tag;
+    logic [MemBeatW-1:0]        rerr_beat;
+    logic [1:0]                 rerr_resp;
   } bv_mem2lsu_t;
 
 endpackage

@@ -3,7 +3,8 @@
 // The slots sit in two one-port banks (even and odd). A beat that collides with a bank read
 // waits in that bank's staging register, which writes the bank in the next cycle ahead of any
 // read. A beat for the slot being launched bypasses the banks, and beats of killed tags are
-// dropped.
+// dropped. A live beat with an error response is also reported in the next cycle with its
+// place in the load, so the LSU can have it classified before it takes the beat.
 module bv_lrob #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -15,6 +16,7 @@ module bv_lrob #(
     output logic                             alloc_ready_o,
     input  logic [bv_mem_pkg::MemBurstW-1:0] alloc_len_i,
     input  logic [   bv_pkg::tag_w(Cfg)-1:0] alloc_tag_i,
+    input  logic [ bv_mem_pkg::MemBeatW-1:0] alloc_beat_i,
     output logic [ $clog2(Cfg.MaxReads)-1:0] alloc_id_o,
 
     input logic [Cfg.Window-1:0] kill_i,
@@ -29,6 +31,17 @@ module bv_lrob #(
     // Last beat of a live burst
     output logic                          land_valid_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
+
+    // Beat bypassing the banks that comes out next once the current output is taken
+    output logic                          byp_valid_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] byp_tag_o,
+    output logic                          byp_err_o,
+
+    // Errored beat of a live burst, a cycle after it arrived
+    output logic                            err_valid_o,
+    output logic [  bv_pkg::tag_w(Cfg)-1:0] err_tag_o,
+    output logic [bv_mem_pkg::MemBeatW-1:0] err_beat_o,
+    output logic [                     1:0] err_resp_o,
 
     // In-order delivery
     output logic                          out_valid_o,
@@ -49,6 +62,7 @@ module bv_lrob #(
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutPtrW = 2;
   localparam int unsigned TagW = bv_pkg::tag_w(Cfg);
+  localparam int unsigned BeatW = bv_mem_pkg::MemBeatW;
 
   typedef enum logic [1:0] {
     SrcBank0,
@@ -61,6 +75,7 @@ module bv_lrob #(
   logic [    Runs-1:0][       LenW:0] run_cnt_q;
   logic [    Runs-1:0][     LenW-1:0] run_len_q;
   logic [    Runs-1:0][     TagW-1:0] run_tag_q;
+  logic [    Runs-1:0][    BeatW-1:0] run_beat_q;
   logic [    Runs-1:0]                run_killed_q;
   logic [       IdW:0]                run_wr_q;
   logic [       IdW:0]                run_rd_q;
@@ -164,9 +179,36 @@ module bv_lrob #(
   // Burst complete
   logic beat_final;
 
-  assign beat_final      = (run_cnt_q[beat_id_i] == (LenW + 1)'(run_len_q[beat_id_i]));
-  assign land_valid_o    = beat_valid_i && !beat_killed && beat_final;
-  assign land_tag_o      = run_tag_q[beat_id_i];
+  assign beat_final   = (run_cnt_q[beat_id_i] == (LenW + 1)'(run_len_q[beat_id_i]));
+  assign land_valid_o = beat_valid_i && !beat_killed && beat_final;
+  assign land_tag_o   = run_tag_q[beat_id_i];
+
+  // Error report of a live beat
+  logic             err_q;
+  logic [ TagW-1:0] err_tag_q;
+  logic [BeatW-1:0] err_beat_q;
+  logic [      1:0] err_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q      <= 1'b0;
+      err_tag_q  <= '0;
+      err_beat_q <= '0;
+      err_resp_q <= '0;
+    end else begin
+      err_q <= beat_valid_i && !beat_killed && beat_resp_i[1];
+      if (beat_valid_i) begin
+        err_tag_q  <= run_tag_q[beat_id_i];
+        err_beat_q <= run_beat_q[beat_id_i] + BeatW'(run_cnt_q[beat_id_i]);
+        err_resp_q <= beat_resp_i;
+      end
+    end
+  end
+
+  assign err_valid_o     = err_q && !kill_i[err_tag_q];
+  assign err_tag_o       = err_tag_q;
+  assign err_beat_o      = err_beat_q;
+  assign err_resp_o      = err_resp_q;
 
   // Launch in allocation order
   assign launch_run      = run_rd_q[IdW-1:0];
@@ -203,6 +245,11 @@ module bv_lrob #(
   end
 
   assign launch_go = launch_drop || launch_ram || launch_stage || launch_bypass;
+
+  // The launch stage reaches the output in the next cycle if the output queue is empty
+  assign byp_valid_o = launch_bypass && (oq_cnt_q == '0);
+  assign byp_tag_o = run_tag_q[launch_run];
+  assign byp_err_o = beat_resp_i[1];
   assign beat_taken = beat_valid_i && (beat_slot == launch_slot) && !run_empty
                       && !slot_vld_q[launch_slot] && (launch_drop || launch_bypass);
   assign beat_store = beat_valid_i && !beat_taken && !beat_killed;
@@ -254,6 +301,7 @@ module bv_lrob #(
       run_base_q    <= '0;
       run_len_q     <= '0;
       run_tag_q     <= '0;
+      run_beat_q    <= '0;
       run_killed_q  <= '0;
       slot_alloc_q  <= '0;
       slot_launch_q <= '0;
@@ -272,6 +320,7 @@ module bv_lrob #(
         run_cnt_q[run_wr_q[IdW-1:0]]    <= '0;
         run_len_q[run_wr_q[IdW-1:0]]    <= alloc_len_i;
         run_tag_q[run_wr_q[IdW-1:0]]    <= alloc_tag_i;
+        run_beat_q[run_wr_q[IdW-1:0]]   <= alloc_beat_i;
         run_killed_q[run_wr_q[IdW-1:0]] <= kill_i[alloc_tag_i];
         run_wr_q                        <= run_wr_q + 1'b1;
         slot_alloc_q                    <= slot_alloc_q + (SlotW + 1)'(alloc_len_i) + 1'b1;

@@ -1,8 +1,8 @@
 // AXI4 manager of the load-store unit. Reads take a read ID and a run of LROB slots when they
 // are accepted, so R beats are never refused and leave for the LSU in allocation order.
 // Writes use one AWID, so they leave and complete in program order, and W beats wait in a
-// 16-beat buffer and follow their AW. Write errors go to the syndrome, and read errors travel
-// with their beat to the LSU.
+// 16-beat buffer and follow their AW. Write errors go to the syndrome. Read errors travel
+// with their beat to the LSU and are also reported to it a cycle after the beat arrives.
 module bv_mem_if #(
     parameter bv_pkg::bv_cfg_t Cfg       = bv_pkg::BvDefaultCfg,
     parameter type             axi_req_t = bv_pkg::bv_axi_req_t,
@@ -113,6 +113,7 @@ module bv_mem_if #(
       .alloc_ready_o(lrob_alloc_ready),
       .alloc_len_i  (lsu2mem_i.ar_len),
       .alloc_tag_i  (lsu2mem_i.ar_tag),
+      .alloc_beat_i (lsu2mem_i.ar_beat),
       .alloc_id_o   (lrob_alloc_id),
       .kill_i       (lsu2mem_i.kill),
       .beat_valid_i (r_beat),
@@ -122,6 +123,13 @@ module bv_mem_if #(
       .beat_last_i  (axi_rsp_i.r.last),
       .land_valid_o (mem2lsu_o.land),
       .land_tag_o   (mem2lsu_o.land_tag),
+      .byp_valid_o  (mem2lsu_o.byp),
+      .byp_tag_o    (mem2lsu_o.byp_tag),
+      .byp_err_o    (mem2lsu_o.byp_err),
+      .err_valid_o  (mem2lsu_o.rerr),
+      .err_tag_o    (mem2lsu_o.rerr_tag),
+      .err_beat_o   (mem2lsu_o.rerr_beat),
+      .err_resp_o   (mem2lsu_o.rerr_resp),
       .out_valid_o  (mem2lsu_o.r_valid),
       .out_ready_i  (lsu2mem_i.r_ready),
       .out_data_o   (mem2lsu_o.r_data[DataW-1:0]),

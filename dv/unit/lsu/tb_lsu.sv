@@ -97,8 +97,9 @@ module tb_lsu #(
   bv_vrf_rd_req_t [NumOperands-1:0]            vrf_rd_req;
   logic           [NumOperands-1:0]            vrf_rd_gnt;
   logic           [NumOperands-1:0][DataW-1:0] vrf_rd_data;
+  bv_vrf_wr_ann_t                              vrf_wr_req;
+  logic                                        vrf_wr_req_gnt;
   bv_vrf_wr_ann_t                              vrf_wr_ann;
-  logic                                        vrf_wr_gnt;
   logic           [      DataW-1:0]            vrf_wr_data;
   logic           [    DataW/8-1:0]            vrf_wr_be;
   logic           [   Cfg.Vlen-1:0]            v0;
@@ -145,8 +146,9 @@ module tb_lsu #(
       .vrf_rd_req_o    (vrf_rd_req),
       .vrf_rd_gnt_i    (vrf_rd_gnt),
       .vrf_rd_data_i   (vrf_rd_data),
+      .vrf_wr_req_o    (vrf_wr_req),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt),
       .vrf_wr_ann_o    (vrf_wr_ann),
-      .vrf_wr_gnt_i    (vrf_wr_gnt),
       .vrf_wr_data_o   (vrf_wr_data),
       .vrf_wr_be_o     (vrf_wr_be),
       .v0_i            (v0),
@@ -726,7 +728,7 @@ module tb_lsu #(
   logic rnd_rd_gnt;
 
   assign sb_ok                = sb_query.valid && rnd_ok && sb_model_ok(sb_query);
-  assign vrf_wr_gnt           = vrf_wr_ann.valid && rnd_wr_gnt;
+  assign vrf_wr_req_gnt       = vrf_wr_req.valid && rnd_wr_gnt;
   assign vrf_rd_gnt[OpndVs1]  = 1'b0;
   assign vrf_rd_gnt[OpndVs2]  = vrf_rd_req[OpndVs2].valid && rnd_rd_gnt;
   assign vrf_rd_gnt[OpndVd]   = vrf_rd_req[OpndVd].valid && rnd_rd_gnt;
@@ -742,11 +744,13 @@ module tb_lsu #(
   eg_t        rd_data_q;
   eg_t        rd_data2_q;
   logic       wr_pend;
+  bv_vrf_wr_ann_t wr_granted;
   logic [6:0] wr_eg;
   logic [3:0] wr_tag;
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_pend <= 1'b0;
+      wr_pend    <= 1'b0;
+      wr_granted <= '0;
     end else begin
       if (wr_pend) begin
         t_last_vrf_write = $time;
@@ -761,7 +765,12 @@ module tb_lsu #(
         $display(
             "%0d: VRF read eg %0d tag %0d", cycle, vrf_rd_req[OpndVd].eg, vrf_rd_req[OpndVd].tag
         );
-      wr_pend    <= vrf_wr_ann.valid && vrf_wr_gnt;
+      // A granted request is announced in the next cycle, and only granted writes are
+      check(vrf_wr_ann == wr_granted, $sformatf("announce %p after grant of %p", vrf_wr_ann,
+                                                wr_granted));
+      wr_granted       <= vrf_wr_req;
+      wr_granted.valid <= vrf_wr_req.valid && vrf_wr_req_gnt;
+      wr_pend    <= vrf_wr_ann.valid;
       wr_eg      <= vrf_wr_ann.eg;
       wr_tag     <= vrf_wr_ann.tag;
       rd_data_q  <= vrf[vrf_rd_req[OpndVd].eg];

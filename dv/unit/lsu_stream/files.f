@@ -19,6 +19,8 @@ rtl/lsu/bv_lsu_est.sv
 rtl/lsu/bv_lsu_ptq.sv
 rtl/lsu/bv_lsu_access.sv
 rtl/lsu/bv_lsu_wb_ctrl.sv
+rtl/lsu/bv_lsu_wport.sv
+rtl/lsu/bv_lsu_rd_err.sv
 rtl/lsu/bv_lsu_st_ctrl.sv
 rtl/lsu/bv_lsu_query.sv
 rtl/lsu/bv_lsu.sv
