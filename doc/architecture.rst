@@ -255,12 +255,15 @@ the FMA holds it. The second takes the buffer if the buffer is sure to be empty 
 that is, it holds nothing in ``N`` and nobody was given the buffer of ``N``. A third waits and asks
 again. A writer that is granted never withdraws its announce, and one that is killed meanwhile
 writes with no byte enables. The integer divider and the FP divide and square root write this
-way, one EG at a time, so the request costs them a cycle per EG and nothing else.
+way, one EG at a time, so the request costs them a cycle per EG and nothing else. The LSU writes
+this way too, and it can request in every cycle, so a stream of its writes moves one EG per
+cycle (see LSU register writes, under Memory).
 
 An announce that was not requested a cycle before is still granted in its own cycle from what is
-left of the slot, the LSU before the other variable writers. It may not take the buffer of
-``N + 1`` in a cycle where the buffer of ``N + 2`` is given away. The LSU, the mask unit and the
-permute unit write this way until they request their slots ahead.
+left of the slot. It may not take the buffer of ``N + 1`` in a cycle where the buffer of
+``N + 2`` is given away. The mask unit and the permute unit write this way until they request
+their slots ahead. The register file still has the path that grants an unrequested LSU announce
+before the other variable writers, but the LSU no longer uses it.
 
 Commit, traps and interrupts
 ----------------------------
@@ -394,8 +397,9 @@ Load bus errors
 
 Only commit decides whether an AXI read error on a load is precise, because the LSU sees
 committed state a cycle late. The LSU reports the errored element on ``ld_err_i`` (tag, element,
-``tval``, response and physical address) and holds that EG. Commit looks at its own window in the
-cycle the report arrives and answers in the next cycle.
+``tval``, response and physical address) three cycles after the R beat, whatever its writeback
+is doing, and holds that EG until the answer is in. Commit looks at its own window in the cycle
+the report arrives and answers in the next cycle.
 
 - If the tag has not committed, the answer is precise. The tag never commits from the report
   cycle on, a commit of it in that same cycle included. The LSU writes the elements below the
@@ -409,9 +413,9 @@ cycle the report arrives and answers in the next cycle.
 Every report gets exactly one answer, and the tag gets exactly one commit response whatever the
 cycle of the error relative to its commit. A report on a tag that has already been killed is
 answered precise, and the LSU drops the tag anyway. Write errors reach the syndrome from the
-memory interface, and a write error wins a tie with an imprecise load error. The LSU's ports for
-this exchange are not connected yet (see the known issues), so read errors still go to the
-syndrome from the memory interface or are raised by the element path, as before.
+memory interface, and a write error wins a tie with an imprecise load error. Read errors of
+strided, indexed and segment loads are raised by the element path itself as precise access
+faults, because those loads commit only when they finish.
 
 Memory
 ------
@@ -460,14 +464,52 @@ store before it. ``unit:lsu`` checks one W beat per cycle for streams of 2 and 4
 Streams of one-EG stores reach 0.83 EG per cycle, because each store holds a pre-translation entry
 from intake to its last beat (see the known issues).
 
-A read error on a unit-stride, whole-register or mask load travels with its beat, and only commit
-classifies it. The writeback engine holds the load's first failing beat that holds an active
-element and reports the first active element with a byte in it (``ld_err_o``) from a register.
-Commit answers in the next cycle (``ld_err_ans_i``). A precise answer lowers the load's byte limit
-to that element, so the engine writes only the elements below it, takes the remaining beats
-without writing them, and ends the load with a load access fault there (a fault-only-first load
-past element 0 trims ``vl``). An imprecise answer lets the data be written as returned, and later
-failing beats of the same load are written without a report.
+A read error on a unit-stride, whole-register or mask load is reported as soon as its beat
+arrives, and only commit classifies it. The LROB takes each read burst's first beat within its
+load from the AR (``ar_beat``), so for every errored beat of a live burst it can name the tag and
+the beat of the load in the next cycle. ``bv_lsu_rd_err`` finds the load's queue entry in the
+cycle after that, looks for the first active element with a byte in the beat and reports it
+(``ld_err_o``) from a register, three cycles after the R beat. Commit answers in the next cycle
+(``ld_err_ans_i``), and a precise answer is kept with the entry. The report never waits for the
+writeback, so a load held uncommitted behind a long instruction gets its precise fault. For
+example, a ``vle32.v`` behind an LMUL 8 ``vdivu.vv`` waits about 100 cycles for write permission,
+and its writeback reaches the failing beat only then, long after the answer.
+
+The writeback engine holds a failing beat while any report is on its way or its answer is one
+cycle old, so the byte limit of its load is final before the beat moves. A precise answer lowers
+that limit to the reported element, so the engine writes only the elements below it, takes the
+remaining beats without writing them, and ends the load with a load access fault there (a
+fault-only-first load past element 0 trims ``vl``). An imprecise answer lets the data be written
+as returned. Bursts of one load can return out of order, so a later failing beat of a load is
+reported again only when it lies below the beat reported before, and the lowest precise answer
+wins. Failing beats with no active element are written as returned without a report.
+
+LSU register writes
+~~~~~~~~~~~~~~~~~~~
+
+The writeback engine and the element path offer their EGs to ``bv_lsu_wport``, one writer per
+cycle, with the data a cycle after the offer. The port asks the register file for the slot in
+the cycle of the offer (``wr_req``), announces the EG from a register in the next cycle if the
+slot was granted, and presents the data in the cycle after that. An offer that is not granted
+waits in a queue of two EGs, which asks again from its head in every cycle ahead of new offers.
+The writers see only whether the queue has room, which is a register, so no grant of the
+register file reaches the engine, the element path or the scoreboard question in its own cycle.
+
+Without more, a load's write would come a cycle later than the LROB bypass allows. When the port
+is otherwise idle, the engine therefore asks for the slot of the beat that bypasses the LROB in
+this cycle (the memory interface shows it as ``byp``, with its tag and error bit) if that beat
+completes an EG that the scoreboard has already cleared. A grant comes back from a register in
+the next cycle, when the beat reaches the engine, and the engine then writes that EG whatever the
+queue holds. This is the path from the R handshake to a grant register that the rule at the unit
+boundaries allows, and it puts the write of a load's last EG two cycles after its R handshake.
+The engine asks the scoreboard up to three EGs ahead of its next write, so a stream of beats
+finds each EG cleared in time.
+
+A queued write keeps its load from being reported done, so the scoreboard never marks an EG
+written before its announce. A write whose tag is killed after its grant is still announced,
+because the grant promised it, and writes with no byte enables. Only the faulting load itself can
+be killed while it holds write permission, and its done report, which comes after its last
+announce, precedes that kill, so every write of a load below its fault lands.
 
 The store sequencer sends the AW of a burst as soon as it reaches the burst's first beat, without
 waiting for the scoreboard answer or the read grant of that beat's data. Neither answer then

@@ -478,3 +478,35 @@ first run on the design before the rule was built into it, and they run in CI on
      - hang, data corruption
      - The flush names the oldest killed tag together with its age against the head on one bit more than the tag, so a full window gives age 16 and kills no live tag. Every unit compares ages on that width.
      - ``top:tmrev_full_abort`` (30 aborts over 11 to 16 ``vsetvli`` behind the load). It passes on the current design, whose kill is not by age: no interrupted response, every completion report came, and ``quiesced_o`` came within 41 cycles.
+
+Faults found while building the LSU's requested writes
+-------------------------------------------------------
+
+The LSU's register writes were moved to requests a cycle ahead of the announce, and its read
+error reports to the cycles after the R beat. These faults were found by reasoning about the new
+design before it ran, and each was fixed before the first run. No reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-61
+     - The writeback engine hands the last EG of a ``vle32.v v8`` to the write port in cycle M and ends the load. The port loses the slot in M, M + 1 and M + 2 to older writers. The queue reports the load done in M + 2, so the scoreboard counts all of ``v8`` written from M + 3, and a chained reader granted in M + 3 reads the bank in M + 4. The EG is announced in M + 4 and written in M + 5, so the reader gets the old bytes.
+     - data corruption
+     - A tag with a write waiting in the port's queue keeps its entry from being reported done, so the done report follows the last announce.
+     - ``unit:lsu`` (no write of a tag is requested after its finish, with random grants); with the fix removed on a copy, ``unit:lsu`` fails that check and its register compare
+   * - DR-62
+     - A ``vle32.v`` at LMUL 8 reads in two bursts, and memory answers the second one first. Beat 10 fails and is reported first, and commit answers precise, so the load would stop at the element in beat 10. Beat 3 of the first burst also fails but arrives later. A report on the first failing beat by arrival alone would write beat 3 as returned and raise the fault above it.
+     - data corruption
+     - A failing beat is reported again when it lies below the last reported beat of its load, and the lowest precise answer sets the limit.
+     - None yet. ``unit:lsu`` injects failing beats at random and reorders reads across IDs, but it does not check that no failing beat lies below a precise fault.
+   * - DR-63
+     - Commit answers a precise report in cycle A, and the new byte limit reaches the writeback engine's register in A + 1. The failing beat, held only while the report is on its way, moves in A + 1 with the old limit and writes bytes of the faulting element.
+     - data corruption
+     - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
+     - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on

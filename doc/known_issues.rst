@@ -128,8 +128,8 @@ Weaknesses found by reasoning
      - Before the LSU's pre-translation queue moved into its own module, ``top:qrev_units`` with seed 6 hung. An abort interrupted an uncommitted ``vmul.vv`` while ``vcpop.m`` and ``vfirst.m`` of an ALU-written mask waited in the mask unit behind it, and the re-sent masked ``vcpop.m`` (program item 81) never got a commit response. With the current LSU the timing differs and the seed passes, and a directed sweep of that stretch (``top:qrev_abort_ctx``) never hung. The fault is taken to be present and not reproduced. Seeds 1 to 110 of ``top:qrev_units`` passed before the cross-lane port got its request register, and they have not been run since. The mask unit, its port and the dispatch intake were read for a mechanism and none was found. In that stretch the unit sees no abort, because the abort names the oldest uncommitted tag (the ``vmul.vv``) and every younger tag is killed. A kill clears every place that holds the tag: both pending slots, the contexts, the port's request register, its operand stages, its write-queue entries and its pending read-progress reports, so a re-sent instruction that reuses the tag finds nothing left behind. ``unit:mask`` and ``unit:perm`` now test that directly: they kill the unreported instructions of a batch of one to three at a random cycle and send them again in the next cycle with the same tags, and seeds 1 to 20 of ``unit:mask`` and 1 to 16 of ``unit:perm`` pass. The hang was seen on the design of that time, whose mask unit still had its own pending slot and asked the scoreboard in the cycle a step was offered. No trace of seed 6 on that design has been taken, so the tag that stops answering and the check it waits on are not known, and the scoreboard, the ALU's mask writes and the commit unit were not read for this case.
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them.
-   * - Write grants of the LSU, mask and permute units in their announce cycle
-     - The register file grants a variable writer its slot a cycle before its announce, and the scoreboard counts in the announce cycle only registered announces (the fixed pipelines and the requested writes). The dividers request ahead. The LSU, the mask unit and the permute unit still announce unrequested, so their writes count as written from the next cycle, which costs each of their chained readers a cycle and leaves ``top:kernel_a`` at 12 cycles, exactly its limit. The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the arbiter, not from EG compares beside it. No whole-design timing has been run on this design. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
+   * - Write grants of the mask and permute units in their announce cycle
+     - The register file grants a variable writer its slot a cycle before its announce, and the scoreboard counts in the announce cycle only registered announces (the fixed pipelines and the requested writes). The dividers and the LSU request ahead. The mask unit and the permute unit still announce unrequested, so their writes count as written from the next cycle, which costs each of their chained readers a cycle. The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the arbiter, not from EG compares beside it. No whole-design timing has been run on this design. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proofs of commit and the memory interface

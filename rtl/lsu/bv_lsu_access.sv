@@ -93,6 +93,10 @@ module bv_lsu_access #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic prep_need_query;
+  logic prep_ok_q;
+  logic [$clog2(Cfg.PtqDepth)-1:0] prep_idx_q;
+  logic [bv_pkg::tag_w(Cfg)-1:0] prep_tag_q;
+  logic prep_ready;
   logic xreq_valid;
   logic xreq_ready;
   logic xreq_page;
@@ -119,7 +123,10 @@ module bv_lsu_access #(
   bv_lsu_mask #(
       .Cfg(Cfg)
   ) u_mask (
+      .clk_i    (clk_i),
       .v0_i     (v0_i),
+      .sample_i (prep_need_query && prep_ok_i),
+      .use_i    (prep_we_o),
       .masked_i (xl_e.masked),
       .empty_i  (xl_e.empty),
       .cross_i  (xl_e.two_pages),
@@ -133,15 +140,29 @@ module bv_lsu_access #(
       .first_b_o(prep_first_b_o)
   );
 
+  // A masked entry is asked about v0, and its mask is searched in the cycle after the ok
   assign prep_need_query = xl_live_i && !xl_e.prepped && xl_e.masked && !xl_e.empty;
-  assign prep_q_req_o = prep_need_query;
+  assign prep_ready = prep_ok_q && (prep_idx_q == xl_idx_i) && (prep_tag_q == xl_e.tag);
+  assign prep_q_req_o = prep_need_query && !prep_ready;
   assign prep_q_tag_o = xl_e.tag;
-  assign prep_we_o = xl_live_i && !xl_e.prepped && (!prep_need_query || prep_ok_i);
+  assign prep_we_o = xl_live_i && !xl_e.prepped && (!prep_need_query || prep_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_ok_q  <= 1'b0;
+      prep_idx_q <= '0;
+      prep_tag_q <= '0;
+    end else begin
+      prep_ok_q  <= prep_need_query && prep_ok_i;
+      prep_idx_q <= xl_idx_i;
+      prep_tag_q <= xl_e.tag;
+    end
+  end
   assign page_b_va = xl_e.base + 64'(xl_e.split);
 
   // An unmasked entry is checked and sends its first request in one cycle. A masked one waits
   // a cycle for the v0 check, to keep the scoreboard answer off the request path.
-  assign xl_quick = !xl_e.prepped && !prep_need_query;
+  assign xl_quick  = !xl_e.prepped && !prep_need_query;
   assign act_a_now = xl_e.prepped ? xl_e.act_a : (xl_quick && !xl_e.empty);
   assign act_b_now = xl_e.prepped ? xl_e.act_b : (xl_quick && !xl_e.empty && xl_e.two_pages);
 

@@ -196,9 +196,11 @@ module bv_lsu_ldwb #(
 
   // Early write request. When the next beat out bypasses the LROB in this cycle and completes
   // an EG that is already cleared, we ask for the write slot now, so the announce leaves with
-  // the beat in the next cycle. Only registered state decides, and a granted EG is then written
-  // whatever the write queue holds.
-  assign next_beat = beat_q + BeatW'(take);
+  // the beat in the next cycle. The beat is next only if the output is empty or its beat is
+  // taken under an early grant, and only registered state and the bypass decide, so no
+  // scoreboard answer reaches the request. A granted EG is then written whatever the write
+  // queue holds.
+  assign next_beat = beat_q + BeatW'(early_gnt_i);
   assign next_k = (offset_q == '0) ? next_beat : next_beat - 1'b1;
   assign early_valid_o = busy_q && !start_i && !kill_i && next_valid_i && (next_tag_i == tag_q) &&
       !next_err_i && !err_busy_i && !cut_hit && any_req_i && (next_beat <= last_req_i) &&

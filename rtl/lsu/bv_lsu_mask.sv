@@ -1,11 +1,16 @@
 // Page activity of a unit-stride access. It finds which of the two pages hold an active
 // element and the first active element of each, so a page of masked-off elements is never
-// translated. The first set bit is found as a one-hot vector from a log-step prefix OR, and its
-// index bits are OR trees over that vector, so the depth grows with log2 of VLEN.
+// translated. The active elements of v0 are registered in the cycle the scoreboard clears the
+// mask and searched in the next one. The first set bit is found as a one-hot vector from a
+// log-step prefix OR, and its index bits are OR trees over that vector, so the depth grows with
+// log2 of VLEN.
 module bv_lsu_mask #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
+    input  logic                         clk_i,
     input  logic [         Cfg.Vlen-1:0] v0_i,
+    input  logic                         sample_i,   // v0 is final for this entry
+    input  logic                         use_i,      // the outputs are taken in this cycle
     input  logic                         masked_i,
     input  logic                         empty_i,
     input  logic                         cross_i,
@@ -31,6 +36,7 @@ module bv_lsu_mask #(
   logic [Elems-1:0] in_body;
   logic [Elems-1:0] below_ceil_a;
   logic [Elems-1:0] from_floor_b;
+  logic [Elems-1:0] cand_q;
   logic [Elems-1:0] cand_a;
   logic [Elems-1:0] cand_b;
   logic [Elems-1:0] lowest_a;
@@ -75,7 +81,14 @@ module bv_lsu_mask #(
     end
   end
 
-  assign cand_a   = v0_i & in_body;
+  // Active elements, sampled with v0 and searched a cycle later for the same entry
+  always_ff @(posedge clk_i) begin
+    if (sample_i) begin
+      cand_q <= v0_i & in_body;
+    end
+  end
+
+  assign cand_a   = cand_q;
   assign cand_b   = cand_a & from_floor_b;
 
   // First set bit of each
@@ -119,8 +132,8 @@ module bv_lsu_mask #(
 
 `ifndef SYNTHESIS
   always_comb begin
-    // Only a queued entry has consistent inputs
-    if (!empty_i && (vstart_i < evl_i)) begin
+    // Only a queued entry whose mask was sampled has consistent inputs
+    if (use_i && !empty_i && (vstart_i < evl_i)) begin
       a_b_needs_cross : assert final (!act_b_o || cross_i);
       a_first_in_body : assert final (!act_a_o || (first_a_o >= vstart_i && first_a_o < evl_i));
       a_one_lowest_a : assert final ($onehot0(lowest_a) && ((lowest_a != '0) == found_a));

@@ -157,7 +157,7 @@ module bv_lsu_wb_ctrl #(
       .r_tag_i       (r_tag_i),
       .r_err_i       (r_err_i),
       .r_ready_o     (wb_take),
-      .next_valid_i  (byp_valid_i && (!r_valid_i || wb_take)),
+      .next_valid_i  (byp_valid_i && (!r_valid_i || early_gnt)),
       .next_tag_i    (byp_tag_i),
       .next_err_i    (byp_err_i),
       .err_busy_i    (err_busy),

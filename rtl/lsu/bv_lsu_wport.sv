@@ -1,10 +1,11 @@
 // Register file write port of the load-store unit. A writer offers an EG with its tag in one
-// cycle and its data in the next. We ask the register file for the write slot a cycle before
-// the announce, straight from the offer when nothing is queued, and announce only granted
-// writes, from a register. Writes that lose their slot wait in a two-entry queue in order, and
-// the writers see only whether the queue has room, so no grant reaches their state. When the
-// port is otherwise idle, a writer may ask for the slot of a write it will offer in the next
-// cycle, and a grant then comes back from a register as the promise that it writes.
+// cycle and its data in the next. Offers wait in a two-entry queue, which asks the register file
+// for the write slot from its head a cycle before the announce, and only granted writes are
+// announced, from a register. The writers see only whether the queue has room, so no grant
+// reaches their state. When the queue is empty, a writer may ask for the slot of a write it will
+// make in the next cycle, and a grant then comes back from a register as the promise that it
+// writes. The request never depends on this cycle's offer, which keeps the scoreboard answer
+// behind an offer off the path to the register file.
 module bv_lsu_wport #(
     parameter bv_pkg::bv_cfg_t Cfg      = bv_pkg::BvDefaultCfg,
     parameter type             wr_ann_t = bv_pkg::bv_vrf_wr_ann_t
@@ -63,7 +64,6 @@ module bv_lsu_wport #(
   logic                           tail;
 
   wr_ann_t                        ann_q;
-  logic                           ann_offer_q;  // the announced write was last cycle's offer
   logic                           ann_slot_q;
   logic    [DataW-1:0]            wdata_q;
   logic    [  BeW-1:0]            wbe_q;
@@ -81,8 +81,9 @@ module bv_lsu_wport #(
   assign kept = 2'(live0) + 2'(live1);
   assign from_queue = (count_q != '0);
 
-  // The queued head asks first, then the offer of this cycle, then the early request
-  assign early_now = !from_queue && !offer_valid_i && early_valid_i && !kill_i[early_tag_i];
+  // The queued head asks first, else the early request. A writer never offers in a cycle in
+  // which it asks early, so the offers stay in order behind an early write.
+  assign early_now = !from_queue && early_valid_i && !kill_i[early_tag_i];
 
   always_comb begin
     wr_req_o = '0;
@@ -90,10 +91,6 @@ module bv_lsu_wport #(
       wr_req_o.valid = live0;
       wr_req_o.tag   = slot_q[head_q].tag;
       wr_req_o.eg    = slot_q[head_q].eg;
-    end else if (offer_valid_i) begin
-      wr_req_o.valid = !kill_i[offer_tag_i];
-      wr_req_o.tag   = offer_tag_i;
-      wr_req_o.eg    = offer_eg_i;
     end else begin
       wr_req_o.valid = early_now;
       wr_req_o.tag   = early_tag_i;
@@ -102,7 +99,7 @@ module bv_lsu_wport #(
   end
 
   assign pop  = from_queue && wr_req_o.valid && wr_req_gnt_i;
-  assign push = offer_valid_i && !kill_i[offer_tag_i] && !(!from_queue && wr_req_gnt_i);
+  assign push = offer_valid_i && !kill_i[offer_tag_i];
   // A push finds at most one survivor, so it goes behind the old head or takes its place
   assign tail = head_q ^ kept[0];
 
@@ -149,7 +146,6 @@ module bv_lsu_wport #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ann_q       <= '0;
-      ann_offer_q <= 1'b0;
       ann_slot_q  <= 1'b0;
       wtag_q      <= '0;
       wkill_q     <= 1'b0;
@@ -162,7 +158,6 @@ module bv_lsu_wport #(
       wsrc_q      <= ann_q.valid && ann_early_q;
       ann_q       <= wr_req_o;
       ann_q.valid <= wr_req_o.valid && wr_req_gnt_i;
-      ann_offer_q <= !from_queue;
       ann_slot_q  <= head_q;
       wtag_q      <= ann_q.tag;
       wkill_q     <= ann_q.valid && kill_i[ann_q.tag];
@@ -171,8 +166,8 @@ module bv_lsu_wport #(
 
   always_ff @(posedge clk_i) begin
     if (ann_q.valid) begin
-      wdata_q <= ann_offer_q ? offer_data_i : slot_data_q[ann_slot_q];
-      wbe_q   <= ann_offer_q ? offer_be_i : slot_be_q[ann_slot_q];
+      wdata_q <= slot_data_q[ann_slot_q];
+      wbe_q   <= slot_be_q[ann_slot_q];
     end
   end
 
@@ -192,6 +187,8 @@ module bv_lsu_wport #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 2'(Slots));
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> kept <= 2'd1);
+  a_early_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(early_valid_i && offer_valid_i));
   a_gnt_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_gnt_i |-> wr_req_o.valid);
   /* verilator lint_on SYNCASYNCNET */

@@ -745,12 +745,14 @@ module tb_lsu #(
   eg_t        rd_data2_q;
   logic       wr_pend;
   bv_vrf_wr_ann_t wr_granted;
+  logic [15:0]    fin_seen;
   logic [6:0] wr_eg;
   logic [3:0] wr_tag;
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_pend    <= 1'b0;
       wr_granted <= '0;
+      fin_seen   <= '0;
     end else begin
       if (wr_pend) begin
         t_last_vrf_write = $time;
@@ -770,6 +772,14 @@ module tb_lsu #(
                                                 wr_granted));
       wr_granted       <= vrf_wr_req;
       wr_granted.valid <= vrf_wr_req.valid && vrf_wr_req_gnt;
+      // The scoreboard counts every EG of a tag written from the cycle after its finish, so no
+      // write of the tag may be requested after the finish cycle
+      if (vrf_wr_req.valid)
+        check(!fin_seen[vrf_wr_req.tag], $sformatf(
+              "write of tag %0d eg %0d requested after the tag finished", vrf_wr_req.tag,
+              vrf_wr_req.eg));
+      if (uop_valid && uop_ready) fin_seen[uop.tag] <= 1'b0;
+      if (sb_fin.valid) fin_seen[sb_fin.tag] <= 1'b1;
       wr_pend    <= vrf_wr_ann.valid;
       wr_eg      <= vrf_wr_ann.eg;
       wr_tag     <= vrf_wr_ann.tag;
