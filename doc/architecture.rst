@@ -449,7 +449,7 @@ vector, and one OR tree per index bit, so its depth grows with the logarithm of 
 The LSU's scoreboard question leaves a register in ``bv_lsu_query``, which picks the oldest
 querier's question for the next cycle. The writeback engine and the store sequencer form that
 question themselves: the first EG of an access that starts, else the next EG not yet cleared, at
-most one ahead of the next write or read. An ok answer stays true for its tag, because only older
+most three ahead of the engine's next write or one ahead of the sequencer's next read. An ok answer stays true for its tag, because only older
 tags can block it and they only move on, so each of them keeps a permission pointer and needs one
 question per EG, and a stream still moves one EG per cycle. The translation pointer and the
 element path present the question they wait on. It is asked in the next cycle and answered if it
@@ -838,8 +838,9 @@ announce cycle A (the producer writes in A + 1).
 
 The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
 bypass covers the registered announces, those of the fixed pipelines and of the divider writes
-granted a cycle ahead. Consumers of LSU, mask and permute results are granted one cycle later,
-because those writers are still granted in the announce cycle itself. A divider EG spends one
+granted a cycle ahead and of the LSU writes requested a cycle ahead. Consumers of mask and permute
+results are granted one cycle later, because those writers are still granted in the announce
+cycle itself. A divider EG spends one
 cycle between its write request and its announce. The read data of a hop from the ALU or the
 multiplier comes from the producer's write bus when the write is full, and from the bank
 otherwise, with the same timing.
@@ -882,11 +883,13 @@ to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's write
 the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
 13 cycles.
 
-Under the rule the LSU's announce, which is still granted in its own cycle, counts as written
-only from the next cycle, so the multiplier's read of ``v0`` EG 7 moves a cycle later.
-``top:kernel_a`` then measures 12 cycles, exactly the limit. The multiplier's and the ALU's
-announces leave registers and keep their hops. When the LSU requests its write slot from the R
-handshake of the bypassed beat, its announce is registered and counts in its own cycle again.
+While the LSU's announce was still granted in its own cycle, it counted as written only from
+the next cycle, so the multiplier's read of ``v0`` EG 7 moved a cycle later and
+``top:kernel_a`` measured 12 cycles, exactly the limit. The multiplier's and the ALU's announces
+leave registers and keep their hops. The LSU now requests its write slot from the R handshake of
+the bypassed beat (LSU register writes, under Memory), so its announce is registered, counts in
+its own cycle, and leaves with the beat in cycle R + 1 as in the table above. ``unit:lsu``
+measures the write of a load's last EG two cycles after its R handshake.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed
@@ -923,10 +926,10 @@ Each stage is cut to about 2,250 ps before placement, which leaves a tenth of th
 wires. Where the rule costs a cycle in a chain, the producer announces a cycle earlier instead.
 For example, the LSU may ask for its write port from the R handshake of a beat that bypasses the
 LROB, which is a path from an input to a grant register, and a writer that loses its port parks
-its data in the bank's write buffer and keeps its announce. The dividers follow the rule in this
-release, while the LSU, mask and permute units still take their write grant in the announce
-cycle. The scoreboard counts those announces as written only from the next cycle, which keeps
-the rule at the cost of a cycle in their chains (Kernel A takes 12 cycles instead of 11).
+its data in the bank's write buffer and keeps its announce. The dividers and the LSU follow the
+rule in this release, while the mask and permute units still take their write grant in the
+announce cycle. The scoreboard counts those announces as written only from the next cycle, which
+keeps the rule at the cost of a cycle in their chains.
 
 A flush names the oldest tag it kills, and commit sends its decode by age against the window
 head from a register, so every tag at or younger than the flush tag is killed, including a
