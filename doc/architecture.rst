@@ -397,7 +397,7 @@ Load bus errors
 
 Only commit decides whether an AXI read error on a load is precise, because the LSU sees
 committed state a cycle late. The LSU reports the errored element on ``ld_err_i`` (tag, element,
-``tval``, response and physical address) three cycles after the R beat, whatever its writeback
+``tval``, response and physical address) four cycles after the R beat, whatever its writeback
 is doing, and holds that EG until the answer is in. Commit looks at its own window in the cycle
 the report arrives and answers in the next cycle.
 
@@ -468,8 +468,9 @@ A read error on a unit-stride, whole-register or mask load is reported as soon a
 arrives, and only commit classifies it. The LROB takes each read burst's first beat within its
 load from the AR (``ar_beat``), so for every errored beat of a live burst it can name the tag and
 the beat of the load in the next cycle. ``bv_lsu_rd_err`` finds the load's queue entry in the
-cycle after that, looks for the first active element with a byte in the beat and reports it
-(``ld_err_o``) from a register, three cycles after the R beat. Commit answers in the next cycle
+cycle after that and looks for the first active element with a byte in the beat. The next cycle
+forms the element's address, and the report (``ld_err_o``) leaves a register four cycles after
+the R beat. Commit answers in the next cycle
 (``ld_err_ans_i``), and a precise answer is kept with the entry. The report never waits for the
 writeback, so a load held uncommitted behind a long instruction gets its precise fault. For
 example, a ``vle32.v`` behind an LMUL 8 ``vdivu.vv`` waits about 100 cycles for write permission,

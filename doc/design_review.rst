@@ -452,7 +452,7 @@ first run on the design before the rule was built into it, and they run in CI on
      - An uncommitted ``vle32.v v8`` gets SLVERR on EG 3 in the cycle commit commits it. The LSU sees a registered committed flag that is a cycle old and reports a precise fault for a tag that already has its response, so commit either sends a second response or drops the fault and leaves EGs 3 to 7 unwritten.
      - data corruption, hang
      - Only commit classifies a read error, from its own state in the cycle the report arrives: precise while the tag is uncommitted (and then it never commits), imprecise once it is committed. The LSU reports the element with its tag, holds that EG and writes or stops by the answer.
-     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It fails on the current design, which classifies every such error as imprecise: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. The known issues list it.
+     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It fails on the current design, which classifies every such error as imprecise: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. The known issues list it. The LSU now reports the element four cycles after the R beat, whatever its writeback does, and ``unit:lsu`` passes with that, but the test has not been run on that design yet.
    * - DR-56
      - ``vnclip.wv`` at SEW 32 in the one-stage ALU was estimated at 2.3 to 2.5 ns, over the 2,250 ps a stage gets under the rule.
      - timing

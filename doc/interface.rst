@@ -534,7 +534,7 @@ AXI4 usage
    * - SLVERR, DECERR on an R beat of a load that has committed
      - Imprecise. The syndrome CSR latches the first error, ``bus_err_irq_o`` rises, and the load's data is written as returned.
    * - Which of the two rows above applies
-     - The unit decides from whether the load has committed when the error reaches its commit stage, three cycles after the R beat, whether or not the load has write permission by then. A load whose committed response left before the failing beat takes the imprecise row, and a load that is still uncommitted three cycles after the failing beat takes the precise row. Otherwise either row can apply, and the load gets exactly one commit response in both cases. Strided, indexed and segment loads commit only when they finish, so they always take the precise row, while unit-stride, whole-register and mask loads commit once translated and can take either. For a unit-stride, whole-register or mask load the element is the first active element with a byte in the failing beat. A failing beat with no active element is written as returned. When several beats of one load fail, a beat is classified only if no lower beat of that load was classified before, because bursts can return out of order, and the lowest precise one gives the fault.
+     - The unit decides from whether the load has committed when the error reaches its commit stage, four cycles after the R beat, whether or not the load has write permission by then. A load whose committed response left before the failing beat takes the imprecise row, and a load that is still uncommitted four cycles after the failing beat takes the precise row. Otherwise either row can apply, and the load gets exactly one commit response in both cases. Strided, indexed and segment loads commit only when they finish, so they always take the precise row, while unit-stride, whole-register and mask loads commit once translated and can take either. For a unit-stride, whole-register or mask load the element is the first active element with a byte in the failing beat. A failing beat with no active element is written as returned. When several beats of one load fail, a beat is classified only if no lower beat of that load was classified before, because bursts can return out of order, and the lowest precise one gives the fault.
    * - SLVERR, DECERR on a B response of any store
      - Imprecise, as above. A store finishes, and so commits, when its last W beat has been sent, so every B response belongs to a committed store.
    * - A B error and an imprecise load error reaching the syndrome in the same cycle

@@ -1,6 +1,6 @@
 // Read error reports of unit-stride loads. The memory interface names each errored beat of a
 // live burst a cycle after it arrives. We find its load, look for the first active element with
-// a byte in that beat, and report it to commit, which answers precise or imprecise a cycle
+// a byte in that beat, form its address in the next cycle and report it to commit, which answers precise or imprecise a cycle
 // later. The answer is kept per queue entry until the writeback engine reaches the beat, so the
 // report never waits for write permission. A later failing beat of the same load is reported
 // only if it lies below the one reported before, because beats of different bursts can arrive
@@ -68,11 +68,23 @@ module bv_lsu_rd_err #(
   logic          [  BeatShift-1:0]            first_pos;
   logic                                       found;
   logic          [      ByteW-1:0]            err_byte;
-  logic          [           63:0]            beat_va;
-  logic                                       beat_page;
   logic                                       live;
   logic                                       lower;
   logic                                       report;
+
+  // Report stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  bv_lsu_entry_t                              f;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       fnd_q;
+  idx_t                                       fnd_idx_q;
+  logic          [       TagW-1:0]            fnd_tag_q;
+  logic          [      BeatW-1:0]            fnd_beat_q;
+  logic          [            1:0]            fnd_resp_q;
+  logic          [      ByteW-1:0]            fnd_byte_q;
+  logic          [           63:0]            beat_va;
+  logic                                       beat_page;
+  logic                                       send;
 
   // Report, answer and the table
   ld_err_t                                    report_q;
@@ -146,13 +158,38 @@ module bv_lsu_rd_err #(
   end
 
   assign err_byte = beat_byte - ByteW'(e.base[BeatShift-1:0]) + ByteW'(first_pos);
-  assign beat_va = {e.base[63:BeatShift], BeatShift'(0)} + (64'(look_beat_q) << BeatShift);
-  assign beat_page = e.two_pages && (beat_va[63:12] != e.base[63:12]);
-
   // The entry may have been killed or reused since the lookup
   assign live = look_q && entry_valid_i[look_idx_q] && (e.tag == look_tag_q) && !kill_i[look_tag_q];
   assign lower = !seen_q[look_idx_q] || (look_beat_q < seen_beat_q[look_idx_q]);
   assign report = live && found && lower;
+
+  // The found element is registered before its address is formed, to keep the search and the
+  // 64-bit adds in separate cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fnd_q      <= 1'b0;
+      fnd_idx_q  <= '0;
+      fnd_tag_q  <= '0;
+      fnd_beat_q <= '0;
+      fnd_resp_q <= '0;
+      fnd_byte_q <= '0;
+    end else begin
+      fnd_q <= report;
+      if (report) begin
+        fnd_idx_q  <= look_idx_q;
+        fnd_tag_q  <= look_tag_q;
+        fnd_beat_q <= look_beat_q;
+        fnd_resp_q <= look_resp_q;
+        fnd_byte_q <= err_byte;
+      end
+    end
+  end
+
+  // The beat's physical page is the second one when the beat starts past the first page
+  assign f = entries_i[fnd_idx_q];
+  assign beat_va = {f.base[63:BeatShift], BeatShift'(0)} + (64'(fnd_beat_q) << BeatShift);
+  assign beat_page = f.two_pages && (beat_va[63:12] != f.base[63:12]);
+  assign send = fnd_q && entry_valid_i[fnd_idx_q] && (f.tag == fnd_tag_q) && !kill_i[fnd_tag_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,15 +202,15 @@ module bv_lsu_rd_err #(
       ans_byte_q    <= '0;
       ans_tag_q     <= '0;
     end else begin
-      report_q.valid <= report;
-      if (report) begin
-        report_q.tag  <= look_tag_q;
-        report_q.elem <= 10'(err_byte >> e.eew);
-        report_q.tval <= e.base + 64'(err_byte);
-        report_q.resp <= look_resp_q;
-        report_q.addr <= {8'(0), e.ppn[beat_page], beat_va[11:0]};
-        report_idx_q  <= look_idx_q;
-        report_byte_q <= err_byte;
+      report_q.valid <= send;
+      if (send) begin
+        report_q.tag  <= fnd_tag_q;
+        report_q.elem <= 10'(fnd_byte_q >> f.eew);
+        report_q.tval <= f.base + 64'(fnd_byte_q);
+        report_q.resp <= fnd_resp_q;
+        report_q.addr <= {8'(0), f.ppn[beat_page], beat_va[11:0]};
+        report_idx_q  <= fnd_idx_q;
+        report_byte_q <= fnd_byte_q;
       end
       ans_wait_q <= report_q.valid;
       ans_done_q <= ans_wait_q;
@@ -210,7 +247,7 @@ module bv_lsu_rd_err #(
   end
 
   assign ld_err_o    = report_q;
-  assign busy_o      = err_valid_i || look_q || report_q.valid || ans_wait_q || ans_done_q;
+  assign busy_o      = err_valid_i || look_q || fnd_q || report_q.valid || ans_wait_q || ans_done_q;
   assign cut_valid_o = cut_q;
   assign cut_byte_o  = cut_byte_q;
 

@@ -96,7 +96,7 @@ Built and tested at the top level:
   killed too.
 - Read errors on loads classified by commit when the LSU reports them: precise (a load access
   fault at the element) while the load has not committed, and the imprecise bus-error interrupt
-  once it has. The LSU reports a unit-stride load's error three cycles after its R beat, without
+  once it has. The LSU reports a unit-stride load's error four cycles after its R beat, without
   waiting for its writeback.
 - Scoreboard chaining on element groups with RAW, WAR and WAW checks, `v0` as its own source,
   and same-cycle write-through so a consumer reads an EG in its producer's write cycle.
