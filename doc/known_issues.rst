@@ -24,7 +24,7 @@ Failing tests
    * - ``top:mem_elem_gap``
      - Between two element-path loads in a row the AR port idles 10 (strided), 15 (indexed) and 10 (segment) cycles at an 8-cycle memory latency, and 8 cycles for segment loads at 30 cycles, against at most 2. Between two element-path stores the AW port idles 83 (strided and segment) and 89 (indexed) cycles against 72 and 74 (the probe pass of 64 elements, two translations and two cycles of hand-over). The address generator takes the next access only when the previous one has sent its last read and had its translations answered (see the weakness on the gap between element-path accesses).
    * - ``top:dr16_rd_err``
-     - The LSU now reports a unit-stride load's read error four cycles after the R beat (``bv_lsu_rd_err``), and the cases behind an LMUL 8 ``vdivu.vv`` now take the precise load access fault: 112 of the 144 cases were precise, 27 took the bus-error interrupt and 5 were dropped with a flushed copy (run with the ``tb_top`` binary of the current RTL). Every mismatch left is a case behind the ``vlse32.v`` that page-faults at element 13, where the re-sent load was still uncommitted 81 to 86 cycles after its SLVERR beat and committed with the bus-error interrupt. Their cause has not been traced.
+     - The LSU now reports a unit-stride load's read error four cycles after the R beat (``bv_lsu_rd_err``), and the cases behind an LMUL 8 ``vdivu.vv`` now take the precise load access fault: 112 of the 144 cases were precise, 27 took the bus-error interrupt and 5 were dropped with a flushed copy (run with the ``tb_top`` binary of the current RTL). The 11 mismatches left are all cases behind the ``vlse32.v`` that page-faults at element 13, where the re-sent load was still uncommitted 81 to 86 cycles after its SLVERR beat and committed with the bus-error interrupt. Their cause has not been traced.
 
 Targets not met
 ---------------
