@@ -256,13 +256,14 @@ that is, it holds nothing in ``N`` and nobody was given the buffer of ``N``. A t
 again. A writer that is granted never withdraws its announce, and one that is killed meanwhile
 writes with no byte enables. A writer does not request for a tag that is killed in the request
 cycle. The integer divider and the FP divide and square root write this way, one EG at a time,
-so the request costs them a cycle per EG and nothing else. The mask and permute units write this
-way too, and they can request in every cycle (see Permutes and reductions).
+so the request costs them a cycle per EG and nothing else. The LSU, the mask unit and the
+permute unit write this way too, and they can request in every cycle, so a stream of their
+writes moves one EG per cycle (see LSU register writes, under Memory, and Permutes and
+reductions).
 
 An announce that was not requested a cycle before is still granted in its own cycle from what is
-left of the slot, the LSU before the other variable writers. It may not take the buffer of
-``N + 1`` in a cycle where the buffer of ``N + 2`` is given away. Only the LSU still writes this
-way.
+left of the slot. It may not take the buffer of ``N + 1`` in a cycle where the buffer of
+``N + 2`` is given away. No variable writer announces unrequested in this release.
 
 Commit, traps and interrupts
 ----------------------------
@@ -408,8 +409,9 @@ Load bus errors
 
 Only commit decides whether an AXI read error on a load is precise, because the LSU sees
 committed state a cycle late. The LSU reports the errored element on ``ld_err_i`` (tag, element,
-``tval``, response and physical address) and holds that EG. Commit looks at its own window in the
-cycle the report arrives and answers in the next cycle.
+``tval``, response and physical address) four cycles after the R beat, whatever its writeback
+is doing, and holds that EG until the answer is in. Commit looks at its own window in the cycle
+the report arrives and answers in the next cycle.
 
 - If the tag has not committed, the answer is precise. The tag never commits from the report
   cycle on, a commit of it in that same cycle included. The LSU writes the elements below the
@@ -423,9 +425,9 @@ cycle the report arrives and answers in the next cycle.
 Every report gets exactly one answer, and the tag gets exactly one commit response whatever the
 cycle of the error relative to its commit. A report on a tag that has already been killed is
 answered precise, and the LSU drops the tag anyway. Write errors reach the syndrome from the
-memory interface, and a write error wins a tie with an imprecise load error. The LSU's ports for
-this exchange are not connected yet (see the known issues), so read errors still go to the
-syndrome from the memory interface or are raised by the element path, as before.
+memory interface, and a write error wins a tie with an imprecise load error. Read errors of
+strided, indexed and segment loads are raised by the element path itself as precise access
+faults, because those loads commit only when they finish.
 
 Memory
 ------
@@ -459,7 +461,7 @@ vector, and one OR tree per index bit, so its depth grows with the logarithm of 
 The LSU's scoreboard question leaves a register in ``bv_lsu_query``, which picks the oldest
 querier's question for the next cycle. The writeback engine and the store sequencer form that
 question themselves: the first EG of an access that starts, else the next EG not yet cleared, at
-most one ahead of the next write or read. An ok answer stays true for its tag, because only older
+most three ahead of the engine's next write or one ahead of the sequencer's next read. An ok answer stays true for its tag, because only older
 tags can block it and they only move on, so each of them keeps a permission pointer and needs one
 question per EG, and a stream still moves one EG per cycle. The element load path forms the
 question of its next register write in the same way, from the drain register as it will be in
@@ -497,14 +499,53 @@ past the first element) is reported from a register of the store path, and the q
 register takes it ahead of a report from the queue head. ``unit:lsu`` and ``unit:lsu_stream``
 check one W beat per cycle for streams of 1, 2 and 4-EG stores.
 
-A read error on a unit-stride, whole-register or mask load travels with its beat, and only commit
-classifies it. The writeback engine holds the load's first failing beat that holds an active
-element and reports the first active element with a byte in it (``ld_err_o``) from a register.
-Commit answers in the next cycle (``ld_err_ans_i``). A precise answer lowers the load's byte limit
-to that element, so the engine writes only the elements below it, takes the remaining beats
-without writing them, and ends the load with a load access fault there (a fault-only-first load
-past element 0 trims ``vl``). An imprecise answer lets the data be written as returned, and later
-failing beats of the same load are written without a report.
+A read error on a unit-stride, whole-register or mask load is reported as soon as its beat
+arrives, and only commit classifies it. The LROB takes each read burst's first beat within its
+load from the AR (``ar_beat``), so for every errored beat of a live burst it can name the tag and
+the beat of the load in the next cycle. ``bv_lsu_rd_err`` finds the load's queue entry in the
+cycle after that and looks for the first active element with a byte in the beat. The next cycle
+forms the element's address, and the report (``ld_err_o``) leaves a register four cycles after
+the R beat. Commit answers in the next cycle
+(``ld_err_ans_i``), and a precise answer is kept with the entry. The report never waits for the
+writeback, so a load held uncommitted behind a long instruction gets its precise fault. For
+example, a ``vle32.v`` behind an LMUL 8 ``vdivu.vv`` waits about 100 cycles for write permission,
+and its writeback reaches the failing beat only then, long after the answer.
+
+The writeback engine holds a failing beat while any report is on its way or its answer is one
+cycle old, so the byte limit of its load is final before the beat moves. A precise answer lowers
+that limit to the reported element, so the engine writes only the elements below it, takes the
+remaining beats without writing them, and ends the load with a load access fault there (a
+fault-only-first load past element 0 trims ``vl``). An imprecise answer lets the data be written
+as returned. Bursts of one load can return out of order, so a later failing beat of a load is
+reported again only when it lies below the beat reported before, and the lowest precise answer
+wins. Failing beats with no active element are written as returned without a report.
+
+LSU register writes
+~~~~~~~~~~~~~~~~~~~
+
+The writeback engine and the element path offer their EGs to ``bv_lsu_wport``, one writer per
+cycle, with the data a cycle after the offer. The port asks the register file for the slot in
+the cycle of the offer (``wr_req``), announces the EG from a register in the next cycle if the
+slot was granted, and presents the data in the cycle after that. An offer that is not granted
+waits in a queue of two EGs, which asks again from its head in every cycle ahead of new offers.
+The writers see only whether the queue has room, which is a register, so no grant of the
+register file reaches the engine, the element path or the scoreboard question in its own cycle.
+
+Without more, a load's write would come a cycle later than the LROB bypass allows. When the port
+is otherwise idle, the engine therefore asks for the slot of the beat that bypasses the LROB in
+this cycle (the memory interface shows it as ``byp``, with its tag and error bit) if that beat
+completes an EG that the scoreboard has already cleared. A grant comes back from a register in
+the next cycle, when the beat reaches the engine, and the engine then writes that EG whatever the
+queue holds. This is the path from the R handshake to a grant register that the rule at the unit
+boundaries allows, and it puts the write of a load's last EG two cycles after its R handshake.
+The engine asks the scoreboard up to three EGs ahead of its next write, so a stream of beats
+finds each EG cleared in time.
+
+A queued write keeps its load from being reported done, so the scoreboard never marks an EG
+written before its announce. A write whose tag is killed after its grant is still announced,
+because the grant promised it, and writes with no byte enables. Only the faulting load itself can
+be killed while it holds write permission, and its done report, which comes after its last
+announce, precedes that kill, so every write of a load below its fault lands.
 
 The store sequencer sends the AW of a burst as soon as it reaches the burst's first beat, without
 waiting for the scoreboard answer or the read grant of that beat's data. Neither answer then
@@ -895,8 +936,9 @@ announce cycle A (the producer writes in A + 1).
 
 The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
 bypass covers the registered announces, those of the fixed pipelines and of the divider writes
-granted a cycle ahead. Consumers of LSU, mask and permute results are granted one cycle later,
-because those writers are still granted in the announce cycle itself. A divider EG spends one
+granted a cycle ahead and of the LSU writes requested a cycle ahead. Consumers of mask and permute
+results are granted one cycle later, because those writers are still granted in the announce
+cycle itself. A divider EG spends one
 cycle between its write request and its announce. The read data of a hop from the ALU or the
 multiplier comes from the producer's write bus when the write is full, and from the bank
 otherwise, with the same timing.
@@ -939,11 +981,13 @@ to 7 met the ALU's reads of ``v8`` EGs 0 to 3 on the same banks, the ALU's write
 the multiplier's writes of ``v8`` twice, and the store lost to the ALU's reads twice, which gave
 13 cycles.
 
-Under the rule the LSU's announce, which is still granted in its own cycle, counts as written
-only from the next cycle, so the multiplier's read of ``v0`` EG 7 moves a cycle later.
-``top:kernel_a`` then measures 12 cycles, exactly the limit. The multiplier's and the ALU's
-announces leave registers and keep their hops. When the LSU requests its write slot from the R
-handshake of the bypassed beat, its announce is registered and counts in its own cycle again.
+While the LSU's announce was still granted in its own cycle, it counted as written only from
+the next cycle, so the multiplier's read of ``v0`` EG 7 moved a cycle later and
+``top:kernel_a`` measured 12 cycles, exactly the limit. The multiplier's and the ALU's announces
+leave registers and keep their hops. The LSU now requests its write slot from the R handshake of
+the bypassed beat (LSU register writes, under Memory), so its announce is registered, counts in
+its own cycle, and leaves with the beat in cycle R + 1 as in the table above. ``unit:lsu``
+measures the write of a load's last EG two cycles after its R handshake.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed
@@ -980,10 +1024,8 @@ Each stage is cut to about 2,250 ps before placement, which leaves a tenth of th
 wires. Where the rule costs a cycle in a chain, the producer announces a cycle earlier instead.
 For example, the LSU may ask for its write port from the R handshake of a beat that bypasses the
 LROB, which is a path from an input to a grant register, and a writer that loses its port parks
-its data in the bank's write buffer and keeps its announce. The dividers and the mask and
-permute units follow the rule, while the LSU still takes its write grant in the announce cycle.
-The scoreboard counts its announces as written only from the next cycle, which keeps the rule at
-the cost of a cycle in its chains (Kernel A takes 12 cycles instead of 11).
+its data in the bank's write buffer and keeps its announce. The dividers, the LSU and the mask
+and permute units all follow the rule.
 
 A flush names the oldest tag it kills, and commit sends its decode by age against the window
 head from a register, so every tag at or younger than the flush tag is killed, including a

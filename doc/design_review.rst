@@ -12,8 +12,8 @@ are in the fourth table. The fifth table holds the review of the later changes t
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
 that tests found after the reviews follow, then hangs of earlier designs traced later and the
 faults found on the write ports of the mask and permute units, then the review of the timing rule
-at the unit boundaries, and the timing faults of the lane units close the document. Test names
-are those of
+at the unit boundaries, and the timing faults of the lane units and the faults found while
+building the LSU's requested writes close the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -519,7 +519,7 @@ first run on the design before the rule was built into it, and they run in CI on
      - An uncommitted ``vle32.v v8`` gets SLVERR on EG 3 in the cycle commit commits it. The LSU sees a registered committed flag that is a cycle old and reports a precise fault for a tag that already has its response, so commit either sends a second response or drops the fault and leaves EGs 3 to 7 unwritten.
      - data corruption, hang
      - Only commit classifies a read error, from its own state in the cycle the report arrives: precise while the tag is uncommitted (and then it never commits), imprecise once it is committed. The LSU reports the element with its tag, holds that EG and writes or stops by the answer.
-     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It fails on the current design, which classifies every such error as imprecise: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. The known issues list it.
+     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It fails on the current design, which classifies every such error as imprecise: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. The known issues list it. The LSU now reports the element four cycles after the R beat, whatever its writeback does, and ``unit:lsu`` passes with that, but the test has not been run on that design yet.
    * - DR-56
      - ``vnclip.wv`` at SEW 32 in the one-stage ALU was estimated at 2.3 to 2.5 ns, over the 2,250 ps a stage gets under the rule.
      - timing
@@ -580,3 +580,34 @@ been made on it.
      - The front forms the shapes of the current step, the next step and the first step of the next micro-op from its registers, and the answer and the grants only pick one and mark the operands already granted.
      - Yosys ``equiv_simple`` proves the new front equivalent to the old one (1,142 points). ``make synth SYN_TOP=bv_alu``: +833.2 ps on the question register, from +682.8 ps.
 
+Faults found while building the LSU's requested writes
+-------------------------------------------------------
+
+The LSU's register writes were moved to requests a cycle ahead of the announce, and its read
+error reports to the cycles after the R beat. These faults were found by reasoning about the new
+design before it ran, and each was fixed before the first run. No reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-72
+     - The writeback engine hands the last EG of a ``vle32.v v8`` to the write port in cycle M and ends the load. The port loses the slot in M, M + 1 and M + 2 to older writers. The queue reports the load done in M + 2, so the scoreboard counts all of ``v8`` written from M + 3, and a chained reader granted in M + 3 reads the bank in M + 4. The EG is announced in M + 4 and written in M + 5, so the reader gets the old bytes.
+     - data corruption
+     - A tag with a write waiting in the port's queue keeps its entry from being reported done, so the done report follows the last announce.
+     - ``unit:lsu`` (no write of a tag is requested after its finish, with random grants); with the fix removed on a copy, ``unit:lsu`` fails that check and its register compare
+   * - DR-73
+     - A ``vle32.v`` at LMUL 8 reads in two bursts, and memory answers the second one first. Beat 10 fails and is reported first, and commit answers precise, so the load would stop at the element in beat 10. Beat 3 of the first burst also fails but arrives later. A report on the first failing beat by arrival alone would write beat 3 as returned and raise the fault above it.
+     - data corruption
+     - A failing beat is reported again when it lies below the last reported beat of its load, and the lowest precise answer sets the limit.
+     - None yet. ``unit:lsu`` injects failing beats at random and reorders reads across IDs, but it does not check that no failing beat lies below a precise fault.
+   * - DR-74
+     - Commit answers a precise report in cycle A, and the new byte limit reaches the writeback engine's register in A + 1. The failing beat, held only while the report is on its way, moves in A + 1 with the old limit and writes bytes of the faulting element.
+     - data corruption
+     - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
+     - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on

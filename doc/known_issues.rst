@@ -18,7 +18,7 @@ Failing tests
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled moved one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores took 26 cycles (0.62 EG per cycle) against 16, because every store held a pre-translation entry from intake to its last beat. A translated unit-stride store now leaves its entry for the store queue, and ``unit:lsu_stream`` and ``unit:lsu`` move 48 one-EG stores in 48 cycles, but this test has not been run on the design with the store queue, so it stays listed until it passes.
    * - ``top:dr16_rd_err``
-     - In every case where an older long instruction (``vdivu.vv`` at LMUL 8) keeps a ``vle32.v`` uncommitted for about 100 cycles after its SLVERR beat, the load gets the bus-error interrupt instead of a precise load access fault. Commit classifies the error from its own state when the LSU's report arrives, as specified, but the LSU reports the errored element only when its write-back reaches that beat, and the write-back waits for write permission, which the load gets only when the divide completes and the load commits. The report must leave when the beat is taken from the LROB, a few cycles after the R beat, as the interface specification says. Every case gets exactly one response, and the data is written as returned.
+     - The LSU now reports a unit-stride load's read error four cycles after the R beat (``bv_lsu_rd_err``), and the cases behind an LMUL 8 ``vdivu.vv`` now take the precise load access fault: 112 of the 144 cases were precise, 27 took the bus-error interrupt and 5 were dropped with a flushed copy (run with the ``tb_top`` binary of the current RTL). The 11 mismatches left are all cases behind the ``vlse32.v`` that page-faults at element 13, where the re-sent load was still uncommitted 81 to 86 cycles after its SLVERR beat and committed with the bus-error interrupt. Their cause has not been traced.
    * - ``top:chain_mask``
      - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. The cause is not traced.
    * - ``top:chain_perm``
@@ -130,8 +130,8 @@ Weaknesses found by reasoning
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Later changes of the mask and permute units without a design review
      - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them. The same holds for the write ports requested a cycle ahead, the promised results and the waiting step register of the port (design review rows DR-70 and DR-71), which were worked through only while they were designed.
-   * - Write grants of the LSU in its announce cycle
-     - The register file grants a variable writer its slot a cycle before its announce, and the scoreboard counts in the announce cycle only registered announces (the fixed pipelines and the requested writes). The dividers and the mask and permute units request ahead. The LSU still announces unrequested, so its writes count as written from the next cycle, which costs each of its chained readers a cycle and leaves ``top:kernel_a`` at 12 cycles, exactly its limit. The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the arbiter, not from EG compares beside it. No whole-design timing has been run on this design. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
+   * - Read grant formed inside the arbiter
+     - The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the register file's arbiter, not from EG compares beside it. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proof of the memory interface's read path

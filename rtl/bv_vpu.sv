@@ -232,8 +232,6 @@ module bv_vpu
       .bus_err_irq_o   (bus_err_irq_o)
   );
 
-  // Write requests a cycle ahead of the announce; the LSU still announces unrequested
-  assign vrf_wr_req[UnitLsu]  = '0;
 
   // Scoreboard and chaining; only the cross-lane units write under a query of their own
   assign sb_wr_query[UnitAlu] = '0;
@@ -387,8 +385,9 @@ module bv_vpu
       .vrf_rd_req_o    (vrf_rd_req[UnitLsu]),
       .vrf_rd_gnt_i    (vrf_rd_gnt[UnitLsu]),
       .vrf_rd_data_i   (vrf_rd_data[UnitLsu]),
+      .vrf_wr_req_o    (vrf_wr_req[UnitLsu]),
+      .vrf_wr_req_gnt_i(vrf_wr_req_gnt[UnitLsu]),
       .vrf_wr_ann_o    (vrf_wr_ann[UnitLsu]),
-      .vrf_wr_gnt_i    (vrf_wr_gnt[UnitLsu]),
       .vrf_wr_data_o   (vrf_wr_data[UnitLsu]),
       .vrf_wr_be_o     (vrf_wr_be[UnitLsu]),
       .v0_i            (v0),
