@@ -300,7 +300,6 @@ module bv_vrf
     logic [NumUnits-1:0]           var_req;
     logic [NumUnits-1:0]           var_win;
     logic [NumUnits-1:0][TagW-1:0] var_tag;
-    logic                          lsu_hit;
     logic                          first_busy;
     logic                          second_busy;
     logic                          var_ok;
@@ -324,8 +323,7 @@ module bv_vrf
       assign fix_short[u] = fix_hit[u] && (latency_of(u) == 1);
       assign req_hit[u] = wr_req_i[u].valid && (bank_of(wr_req_i[u].eg) == bank_t'(b));
       assign slot_tag[u] = wr_req_i[u].tag;
-      assign var_req[u] = (u != int'(UnitLsu)) && wr_ann_i[u].valid && !early_q[u] &&
-          !wr_fix_i[u].valid && (bank_of(
+      assign var_req[u] = wr_ann_i[u].valid && !early_q[u] && !wr_fix_i[u].valid && (bank_of(
           wr_ann_i[u].eg
       ) == bank_t'(b));
       assign var_tag[u] = wr_ann_i[u].tag;
@@ -387,9 +385,6 @@ module bv_vrf
     end
 
     assign pre_hit = pre_valid_q[b] && wr_ann_i[pre_unit_q[b]].valid;
-    assign lsu_hit = wr_ann_i[UnitLsu].valid && !early_q[UnitLsu] && (bank_of(
-        wr_ann_i[UnitLsu].eg
-    ) == bank_t'(b));
 
     // Writes of N + 1 that were reserved, at most two
     assign first_busy = (fix_hit != '0) || pre_hit;
@@ -404,7 +399,7 @@ module bv_vrf
         .N   (NumUnits),
         .TagW(TagW)
     ) u_wr_arb (
-        .req_i (var_req & {NumUnits{var_ok && !lsu_hit}}),
+        .req_i (var_req & {NumUnits{var_ok}}),
         .tag_i (var_tag),
         .head_i(head_tag_i),
         .gnt_o (var_win)
@@ -420,11 +415,6 @@ module bv_vrf
           var_unit = UnitW'(u);
           var_eg   = wr_ann_i[u].eg;
         end
-      end
-      if (lsu_hit && var_ok) begin
-        var_take = 1'b1;
-        var_unit = UnitW'(UnitLsu);
-        var_eg   = wr_ann_i[UnitLsu].eg;
       end
 
       take       = 1'b0;
@@ -535,7 +525,6 @@ module bv_vrf
   logic [NumBanks-1:0][   UnitW-1:0] bank_take_unit;
   logic [NumBanks-1:0]               bank_take2;
   logic [NumBanks-1:0][   UnitW-1:0] bank_take2_unit;
-  logic [NumBanks-1:0]               bank_var_ok;
   logic [NumBanks-1:0]               bank_req_take;
   logic [NumBanks-1:0][NumUnits-1:0] bank_req_win;
 
@@ -545,14 +534,12 @@ module bv_vrf
     assign bank_take2[b]      = g_wr_bank[b].take2;
     assign bank_take2_unit[b] = g_wr_bank[b].take2_unit;
     assign bank_alu_take[b]   = g_wr_bank[b].alu_take;
-    assign bank_var_ok[b]     = g_wr_bank[b].var_ok;
     assign bank_req_take[b]   = g_wr_bank[b].req_take;
     assign bank_req_win[b]    = g_wr_bank[b].req_win;
   end
 
   // Grants. A requested write is granted for the announce of the next cycle, and that announce
-  // is then granted already. The LSU's own grant looks only at the reserved writes, not at the
-  // other variable writers.
+  // is then granted already.
   bank_t [NumUnits-1:0] ann_bank;
   bank_t [NumUnits-1:0] slot_bank;
 
@@ -573,13 +560,9 @@ module bv_vrf
       end
     end
 
-    if (u == int'(UnitLsu)) begin : g_lsu
-      assign wr_gnt_o[u] = wr_ann_i[u].valid && (early_q[u] || bank_var_ok[ann_bank[u]]);
-    end else begin : g_var
-      assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid && (early_q[u] ||
-          (bank_take[ann_bank[u]] && (bank_take_unit[ann_bank[u]] == UnitW'(u))) ||
-          (bank_take2[ann_bank[u]] && (bank_take2_unit[ann_bank[u]] == UnitW'(u))));
-    end
+    assign wr_gnt_o[u] = wr_ann_i[u].valid && !wr_fix_i[u].valid && (early_q[u] ||
+        (bank_take[ann_bank[u]] && (bank_take_unit[ann_bank[u]] == UnitW'(u))) ||
+        (bank_take2[ann_bank[u]] && (bank_take2_unit[ann_bank[u]] == UnitW'(u))));
   end
 
   // v0 shadow. The write cycle is not forwarded, to keep the write-data assembly of the units
