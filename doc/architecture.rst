@@ -1011,7 +1011,9 @@ register-file read arbiter. Every path between units therefore follows one rule.
 * A unit's scoreboard question (tag, EGs and uses) leaves a register of that unit, so a unit
   forms the next cycle's question in the current one.
 * The scoreboard counts an EG as written in the current cycle only for announces that leave a
-  register of their writer. A fixed-latency pipeline registers its announce one stage early. A
+  register of their writer. A fixed-latency pipeline registers its announce one stage early, and
+  a kill that arrives in the announce cycle does not withdraw it (the write then carries no byte
+  enables, and every reader of it is younger and killed too). A
   variable-latency writer (the LSU, the dividers, the mask and permute units) wins its bank write
   port one cycle before its announce, so the announce is a registered write that has already
   been granted.

@@ -222,9 +222,12 @@ module bv_seq_back
     assign ann_step = trk_q[Latency-1].step;
     assign ann_valid = trk_valid_q[Latency-1];
 
+    // The announce leaves the stage register as it is. A kill in the announce cycle still drops
+    // the write's byte enables in the next cycle, and every reader of it is younger and killed
+    // with it.
     always_comb begin
       wr_fix_o       = '0;
-      wr_fix_o.valid = ann_valid && ann_step.wr && !kill_i[ann_step.tag];
+      wr_fix_o.valid = ann_valid && ann_step.wr;
       wr_fix_o.tag   = ann_step.tag;
       wr_fix_o.eg    = ann_step.dst_eg;
     end
