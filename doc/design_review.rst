@@ -569,6 +569,11 @@ been made on it.
      - timing
      - The sequencer also presents the control of the step that will be at the head in the next cycle. Each lane registers that step's decoded controls and its scalar broadcast at SEW, so the stage starts from flops and keeps its one-cycle latency. An assertion checks every issued step against what was decoded.
      - ``unit:alu`` (idle cycles present unrelated steps), ``top:alu``, ``top:fixpt``, ``top:kernel_a`` (12 cycles). ``make synth SYN_TOP=bv_alu_lane``: the worst path (-6.3 ps) starts at an operand port with its 750 ps of external delay, and the paths that start at the lane's own registers have +615.8 ps.
+   * - DR-75
+     - A multiply announces its write in the cycle commit's kill of its tag arrives. The announce of the multiplier and the FMA was gated by that kill, so the kill went through the sequencer into the scoreboard's answer to every other unit, and from there into the LSU and the register file. It is the only path from the kill through the multiply and divide unit into an answer.
+     - timing
+     - The announce leaves the stage register as it is. The write that follows a killed announce carries no byte enables, and every reader of it is younger and killed in the same cycle, as for the ALU.
+     - ``top:intr_latency``, ``top:dr18_flush``, ``top:tmrev_full_abort``, ``top:karev_abort`` and the other abort rows of ``dv/tests/ci.list``, with every assertion on (``a_fwd_full`` of ``bv_vrf`` checks that no read takes the forward of a write with missing byte enables).
    * - DR-66
      - An abort names a ``vfdiv.vv`` while its sequencer is about to issue an EG. The abort tag decides the issue, and the issue valid, gated again by the kill, started the FP divide units, whose operand and result registers all loaded on the start. The path ended at -612.9 ps in the FP divide piece.
      - timing
