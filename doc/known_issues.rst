@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top:store_rate``
-     - Streams of sixteen unit-stride stores with AW, W and B never stalled moved one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores took 26 cycles (0.62 EG per cycle) against 16, because every store held a pre-translation entry from intake to its last beat. A translated unit-stride store now leaves its entry for the store queue, and ``unit:lsu_stream`` and ``unit:lsu`` move 48 one-EG stores in 48 cycles, but this test has not been run on the design with the store queue, so it stays listed until it passes.
+     - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. That was the figure while every store held a pre-translation entry from intake to its last beat, and it is unchanged on the design with the store queue, where a translated unit-stride store leaves its entry and ``unit:lsu_stream`` and ``unit:lsu`` move 48 one-EG stores in 48 cycles. What limits the stream at the top level, where the LSU shares the translation port and the scoreboard with the rest of the design, has not been traced.
    * - ``top:dr16_rd_err``
      - The LSU now reports a unit-stride load's read error four cycles after the R beat (``bv_lsu_rd_err``), and the cases behind an LMUL 8 ``vdivu.vv`` now take the precise load access fault: 112 of the 144 cases were precise, 27 took the bus-error interrupt and 5 were dropped with a flushed copy (run with the ``tb_top`` binary of the current RTL). The 11 mismatches left are all cases behind the ``vlse32.v`` that page-faults at element 13, where the re-sent load was still uncommitted 81 to 86 cycles after its SLVERR beat and committed with the bus-error interrupt. Their cause has not been traced.
    * - ``top:chain_mask``
@@ -71,7 +71,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Set up, not run on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). ``pnr/bv_pnr_check.py`` reads cells, area, setup and hold slack at both corners and the router's DRC count per piece and fails on a missing report or an unparsed line, but was tried on hand-made reports only. Only ``bv_issue`` has a bench from X, so every other piece fails that check until its bench is written. No piece was run through the flow on this release, because a layout cannot share the machine with the top-level builds of the test runs. The last run of ``bv_issue`` (an earlier release) met timing after global routing (+367 ps setup, +10 ps hold) and did not finish detailed routing.
+     - Set up, and no piece has finished it on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). ``pnr/bv_pnr_check.py`` reads cells, area, setup and hold slack at both corners and the router's DRC count per piece and fails on a missing report or an unparsed line, but was tried on hand-made reports only. Only ``bv_issue`` has a bench from X, so every other piece fails that check until its bench is written. A layout cannot share the machine with the top-level builds of the test runs, so one run of ``bv_issue`` was made at the start of this release's work and stopped in the first pass of detailed routing (70% done, 1,106 violations open, after 49 minutes on a loaded machine) with +549.9 ps of setup slack after global routing. The last run of ``bv_issue`` (an earlier release) met timing after global routing (+367 ps setup, +10 ps hold) and did not finish detailed routing.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 

@@ -203,5 +203,8 @@ DRC count per piece. Its routed netlist is then started from X in Icarus with th
 models (`pnr/bv_gl_<piece>_tb.v`), with idle control inputs and unknown data, and every control
 output must be known through reset and after it. Last, the routed netlist of `PNR_TEST_UNIT`
 (`bv_issue`) replaces that unit's RTL in the top-level testbench, which must pass `top:smoke`
-(`PNR_TEST`) under Verilator. No piece has been through the flow on this release, and only
-`bv_issue` has a bench from X (see the known issues).
+(`PNR_TEST`) under Verilator. No piece has finished the flow on this release, and only
+`bv_issue` has a bench from X (see the known issues). One run of `bv_issue` on 6 cores, beside
+the synthesis and unit builds of other work, met setup after global routing (+549.9 ps at the
+slow corner) and was stopped in the first pass of detailed routing (70% done, 1,106 violations
+open, 49 minutes after it started) to free the machine for the top-level builds.
