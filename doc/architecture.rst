@@ -987,7 +987,10 @@ the next cycle, so the multiplier's read of ``v0`` EG 7 moved a cycle later and
 leave registers and keep their hops. The LSU now requests its write slot from the R handshake of
 the bypassed beat (LSU register writes, under Memory), so its announce is registered, counts in
 its own cycle, and leaves with the beat in cycle R + 1 as in the table above. ``unit:lsu``
-measures the write of a load's last EG two cycles after its R handshake.
+measures the write of a load's last EG two cycles after its R handshake. With the LSU's
+requested writes, the store queue and the element path's own querier, ``top:kernel_a`` measures
+9 cycles. That chain has not been walked cycle by cycle, so which of the two cycles lost after
+the ALU were regained is not written down here.
 
 Kernel B is the loop ``vle32.v v8,(a0)``, ``vfmacc.vf v16,fa0,v8``, with ``a0`` advanced by 256
 bytes, at SEW 32, LMUL 4 and ``vl`` 64 (8 EGs per instruction) for 64 iterations, with a fixed

@@ -514,7 +514,7 @@ first run on the design before the rule was built into it, and they run in CI on
      - Kernel A with the load's last beat taken through the LROB bypass. If the LSU may ask for its write port only a cycle after the R handshake, its announce and write slip a cycle, and the banks of ``v0``, ``v8`` and ``v16`` at LMUL 4 (0, 1, 2, 3, 1, 0, 3, 2 against 1, 0, 3, 2, 0, 1, 2, 3 and 2, 3, 0, 1, 3, 2, 1, 0 by EG) make the load writes of ``v0`` EGs 4 to 7 meet the multiplier writes of ``v8`` EGs 0 to 3 in the same cycles, which pushes WLAST to 13 cycles.
      - requirement missed (Kernel A)
      - The LSU asks for its write port from the R handshake of a bypassed beat, a path from an input to a grant register. Chained reads of full ALU and multiplier writes take the write bus, and a writer that loses its port parks its data in the bank's write buffer and keeps its announce. Walked with the banks under the rule, the four meetings go to the buffers of banks 1, 0, 3 and 2 in turn, each drained in the next cycle, and the walk stays at 10 cycles.
-     - ``top:kernel_a`` (at most 12 cycles). It was not rerun for this review, and the current design does not follow the rule yet.
+     - ``top:kernel_a`` (at most 12 cycles). It was not rerun for this review. On the design that follows the rule, where the LSU requests its write slot from the R handshake of a bypassed beat, it measures 9 cycles.
    * - DR-55
      - An uncommitted ``vle32.v v8`` gets SLVERR on EG 3 in the cycle commit commits it. The LSU sees a registered committed flag that is a cycle old and reports a precise fault for a tag that already has its response, so commit either sends a second response or drops the fault and leaves EGs 3 to 7 unwritten.
      - data corruption, hang
