@@ -135,7 +135,7 @@ Weaknesses found by reasoning
    * - Replay reference takes Spike's values of undefined register bytes
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proof of the memory interface's read path
-     - ``make formal`` proves the chaining invariant on the scoreboard, the commit invariant and the write path of the memory interface for every trace (k-induction), but the read path (``memif_read``) holds only to depth 12. In 12 cycles no 16-beat burst completes and the 64-slot LROB never turns over. The AR queue and the LROB's run table are tied to the harness counters (``a_read_state``), but k-induction on the AR order and ID properties with them did not decide the induction step, and the contents of the LROB banks, staging registers and output queue are not tied to the beat marks, which ``a_read_exact`` and ``a_read_progress`` would need. The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
+     - ``make formal`` proves the chaining invariant on the scoreboard, the commit invariant and the write path of the memory interface for every trace (k-induction), but the read path (``memif_read``) holds only to depth 10, lowered from 12 because step 11 did not finish in 10 minutes once the LROB held the state of the early read-error report. In 10 cycles no 16-beat burst completes and the 64-slot LROB never turns over. The AR queue and the LROB's run table are tied to the harness counters (``a_read_state``), but k-induction on the AR order and ID properties with them did not decide the induction step, and the contents of the LROB banks, staging registers and output queue are not tied to the beat marks, which ``a_read_exact`` and ``a_read_progress`` would need. The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
    * - ``make ci`` on instrumented builds not yet run whole
      - ``make ci`` now runs the tests only under ``make coverage``. The last whole coverage run was on commit 412d024, before the fix of the LSU testbench race, and neither ``make coverage`` nor ``.ci/run`` has been run since the change. ``unit:lsu`` and ``unit:lsu_stream`` were run with and without counters after the fix. The instrumented top-level build took 1,054 s on 3 jobs in that run, against 8 to 11 minutes for the plain one, so ``.ci/run`` may pass its half-hour aim, which it met with 29 min 40 s on the plain builds.
    * - Aliased virtual pages

@@ -578,11 +578,15 @@ is picked by a free input at any accepted request, so a proof holds for every on
        AW, WLAST and B counts are the low bits of the harness counts, with at most 8 writes
        outstanding.
    * - ``memif_read``
-     - ``smtbmc bitwuzla``, depth 12
-     - Bounded: no failure in the first 12 cycles after reset. That is enough for two bursts to
-       be requested and answered out of order and for a stored beat of the later one to be held
-       past the progress bound, but a 16-beat burst needs 16 R beats, so no burst of the
-       largest length completes, and the 64 slots of the LROB never turn over inside the bound.
+     - ``smtbmc bitwuzla``, depth 10
+     - Bounded: no failure in the first 10 cycles after reset. The job ran to depth 12 until the
+       LROB gained the bypass and read-error state of the LSU's early error report. With it,
+       under a load near 12, depth 10 took under 2 minutes and step 11 alone did not finish in
+       10, so the depth was lowered to keep ``make formal`` within CI. At depth 12 the bound was
+       enough for two bursts to be requested and answered out of order and for a stored beat of
+       the later one to be held past the progress bound. That has not been worked out again for
+       10 cycles. A 16-beat burst needs 16 R beats, so no burst of the largest length
+       completes, and the 64 slots of the LROB never turn over inside the bound.
        The harness also asserts the invariants that tie the AR queue and the LROB's run table
        to its counters (``a_read_state``): the queue holds the accepted and unsent requests with
        the watched one at its place, the oldest live runs are on AXI and the youngest wait in

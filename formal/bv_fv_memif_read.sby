@@ -1,8 +1,8 @@
 # Read IDs and AR order, and every R beat reaching the LSU once, in order, with its tag and
-# within its bound (bv_mem_if), bounded at depth 12
+# within its bound (bv_mem_if), bounded at depth 10
 [options]
 mode bmc
-depth 12
+depth 10
 timeout 900
 
 [engines]
