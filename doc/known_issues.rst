@@ -20,9 +20,9 @@ Failing tests
    * - ``top:dr16_rd_err``
      - The LSU now reports a unit-stride load's read error four cycles after the R beat (``bv_lsu_rd_err``), and the cases behind an LMUL 8 ``vdivu.vv`` now take the precise load access fault: 112 of the 144 cases were precise, 27 took the bus-error interrupt and 5 were dropped with a flushed copy (run with the ``tb_top`` binary of the current RTL). The 11 mismatches left are all cases behind the ``vlse32.v`` that page-faults at element 13, where the re-sent load was still uncommitted 81 to 86 cycles after its SLVERR beat and committed with the bus-error interrupt. Their cause has not been traced.
    * - ``top:chain_mask``
-     - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. The cause is not traced.
+     - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. A trace of the SEW 32 case shows that the scoreboard lets the ``vadd.vv`` read every EG as the mask unit writes it, each write requested a cycle ahead, but the ``vadd.vv`` read of ``v16`` EG 32 (bank 2) loses the bank to the older ``viota.m``, which reads its mask EG (``v1`` EG 2, also bank 2) again on every one of its 16 steps, so the consumer starts 13 cycles late. The specification promises nothing about bank conflicts, so the bound of 5 holds only when the mask unit stops rereading its source: it should read a mask EG once per mask EG and hold it, as slides hold their source.
    * - ``top:chain_perm``
-     - A ``vadd.vv`` queued right behind ``vcompress.vm v8,v16,v3`` with every element kept reports 3 + EGs cycles after it (7, 11 and 19 cycles at LMUL 2, 4 and 8), which is what a destination published at finish gives, against at most 5. The architecture writes every EG of ``vcompress`` as it fills and does not list it among the instructions that publish at finish, so its consumer must chain EG by EG. The cause is not traced.
+     - A ``vadd.vv`` queued right behind ``vcompress.vm v8,v16,v3`` with every element kept reports 3 + EGs cycles after it (7, 11 and 19 cycles at LMUL 2, 4 and 8), which is what a destination published at finish gives, against at most 5. The architecture writes every EG of ``vcompress`` as it fills and does not list it among the instructions that publish at finish, so its consumer must chain EG by EG. A trace shows two causes. The scoreboard counts every permute tag as an unordered writer (``ordered_writer`` in ``bv_scoreboard``), so it ignores the compress's announces and publishes the destination at finish, which gives exactly 3 + EGs. Counting ``vcompress`` as an ordered writer (in ``bv_scoreboard``, ``bv_sb_check``, the formal harness and the ``unit:sb`` model) brings LMUL 2 and 4 within the bound and LMUL 8 to 10 cycles (SEW 32) and 7 (SEW 8) in a build outside CI, which passed ``unit:sb``, ``unit:perm`` and 25 top-level tests but was not run through the rest of CI. The rest is the bank conflict of ``top:chain_mask``: the compress reads its mask EG again on every step and keeps the consumer's read of the same bank waiting.
 
 Targets not met
 ---------------
@@ -118,6 +118,10 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
+   * - ``vmv.s.x`` published at finish
+     - The scoreboard treats ``vmv.s.x`` as publishing its destination at finish, while the architecture's list of instructions that publish at finish (segment accesses, whole-register moves, slides, gathers and reductions) does not name it. Either the list or the scoreboard must change. Found while tracing ``top:chain_perm``, and not tested.
+   * - Two failing beats of one load, the lower one later
+     - Design review DR-73 makes the LSU report a failing beat again when it lies below the last beat it reported for its load, so the lowest precise answer sets the limit. No test makes two beats of one load fail with the lower beat arriving later, so that path runs only when ``unit:lsu``'s random errors happen to produce it, and nothing counts whether they do.
    * - Look-ahead generator of the element path without a design review
      - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
    * - Element-path reads ask their question in the cycle they need it
