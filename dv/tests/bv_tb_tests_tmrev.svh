@@ -18,6 +18,7 @@ class bv_test_tmrev extends bv_tb_test;
     bv_item          syndrome;     // csrr vbuserr after the case
     longint unsigned err_pa;
     longint          err_r[$];     // R handshakes with an error response
+    longint          err_ar[$];    // AR handshake of the read each of them answers
     int              irq_cycles;
     int              tlb_lat;
     int              issue_pct;
@@ -30,6 +31,7 @@ class bv_test_tmrev extends bv_tb_test;
   bv_tm_case_t cases[$];
   int cur = -1;
   longint seen_mark = -1;
+  longint ar_cycle[16];
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
@@ -78,10 +80,12 @@ class bv_test_tmrev extends bv_tb_test;
           end
         end
       end
+      if (vif.axi_req.ar_valid && vif.axi_rsp.ar_ready) ar_cycle[vif.axi_req.ar.id] = env.cycle;
       if (cur < 0 || cur >= cases.size()) continue;
       if (vif.bus_err_irq) cases[cur].irq_cycles++;
       if (vif.axi_rsp.r_valid && vif.axi_req.r_ready && vif.axi_rsp.r.resp[1]) begin
         cases[cur].err_r.push_back(env.cycle);
+        cases[cur].err_ar.push_back(ar_cycle[vif.axi_rsp.r.id]);
       end
       // the handler repairs the beat that failed for the flushed copy before it re-sends
       if (vif.issue_valid && vif.issue_ready && cases[cur].load != null &&
@@ -166,13 +170,22 @@ class bv_test_tmrev extends bv_tb_test;
       int com = c.load.rsp_count[int'(RspCommitted)];
       longint unsigned want = {1'b1, 1'b0, 2'd2, 4'd0, 56'(c.err_pa)};
       longint last_err = -1;
+      longint own_from = -1;
+      int own_errs = 0;
       longint first_rsp = exc != 0 ? c.load.rsp_first[int'(RspException)] :
           c.load.rsp_first[int'(RspCommitted)];
       if (c.start < 0) begin
         env.log.error($sformatf("%s: the case never started", c.label));
         continue;
       end
-      foreach (c.err_r[k]) if (c.err_r[k] < first_rsp) last_err = c.err_r[k];
+      foreach (c.issues[k]) if (c.issues[k] < first_rsp) own_from = c.issues[k];
+      // Only beats read for the copy that answers count. A flushed copy's failing beat can
+      // return after the re-send, and its error is dropped.
+      foreach (c.err_r[k]) begin
+        if (c.err_ar[k] < own_from) continue;
+        own_errs++;
+        if (c.err_r[k] < first_rsp) last_err = c.err_r[k];
+      end
       // the error reached a copy that an older trap flushed: it must be dropped
       if (c.err_once && c.issues.size() >= 2 && c.err_r.size() != 0 && c.err_r[0] <= c.issues[1])
       begin
@@ -197,7 +210,7 @@ class bv_test_tmrev extends bv_tb_test;
                     exc,
                     c.load.rsp_count[int'(RspInterrupted)]
                     ));
-      env.log.check(c.err_r.size() != 0, $sformatf("%s: no R beat with SLVERR seen", c.label));
+      env.log.check(own_errs != 0, $sformatf("%s: no R beat with SLVERR seen", c.label));
       if (exc != 0) begin
         precise++;
         env.log.check(c.syndrome.rsp_res == 0 && c.irq_cycles == 0, $sformatf(
