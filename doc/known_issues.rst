@@ -34,7 +34,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Lines and branches met, cover points not. ``make coverage`` on commit 412d024 gave 97.4% of line points (1,838 of 1,888, with ``dv/coverage/bv_coverage.py`` rerun on its data once the constant functions and full-case defaults were excluded, and 96.8% of 1,899 before) and 98.8% of branch points (1,980 of 2,004) in ``rtl/``, and 77 of the 82 cover properties hit. The five missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
+     - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 9ea1c26, gave 97.6% of line points (1,894 of 1,940) and 99.2% of branch points (2,100 of 2,116) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 79 of the 82 cover properties hit. The three missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane had +74.3 ps against the +250 ps asked of it (design review DR-56), with the operation select from the operand queue's head mux as its worst path. The lane now decodes its next step into registers (DR-65), the FP divide issue no longer reaches its data registers (DR-66) and the sequencers form their next question from registered step shapes (DR-67), but the whole design has not been timed since. The multiplier and FMA announces still carry commit's kill, which puts the kill at the start of the chain across units. Alone, ``make synth SYN_TOP=bv_alu_lane`` gives -6.3 ps on a path from an operand port with 750 ps of external delay and +615.8 ps from its own registers.
 
@@ -54,12 +54,8 @@ never hit, fails the target unless it is named here.
      - ``bv_mem_if`` holds ``r_ready`` high out of reset, so R is never stalled and the property cannot be hit. The plan row asks for all five channels stalled.
    * - ``cover:c_axi_b_stall``
      - ``bv_mem_if`` holds ``b_ready`` high out of reset, so B is never stalled and the property cannot be hit.
-   * - ``cover:c_chained_read_lsu``
-     - ``top:chain_lsu`` queues a ``vadd.vv`` of every EG right behind unit-stride loads, and is aimed at this point. It has not been run on a coverage build. By the chained hop timing of the architecture the point cannot be hit on this design: the LSU's write is granted in its announce cycle and counts as written only from the next, so the scoreboard grants the consumer's read a cycle after the write. It can be hit once the LSU wins its write port a cycle before its announce, as the timing rule at the unit boundaries asks.
-   * - ``cover:c_chained_read_mask``
-     - As for the LSU, with ``top:chain_mask`` (``vid.v``, ``viota.m`` and mask logic as producers) aimed at it. The ALU, multiplier and FPU chained reads are hit.
    * - ``cover:c_chained_read_perm``
-     - As for the LSU, with ``top:chain_perm`` (``vcompress.vm`` keeping every element as the producer) aimed at it. Slides, ``vmv.s.x`` and the tail of a compress publish their destination only when they finish, so they cannot hit it.
+     - ``top:chain_perm`` queues a ``vadd.vv`` right behind ``vcompress.vm`` keeping every element, and is aimed at this point. The scoreboard counts every permute tag as a writer that publishes its destination at finish, so the consumer's read is never granted in the cycle of the compress's write (see ``top:chain_perm`` above). Slides and ``vmv.s.x`` publish at finish too, so they cannot hit it. ``c_chained_read_lsu`` and ``c_chained_read_mask`` are hit since the LSU and the mask unit request their write slots a cycle ahead.
 
 Features not built
 ------------------

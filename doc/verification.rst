@@ -108,9 +108,11 @@ the store-order check, because the check summed its unknown-write flags as one-b
 took an address with two writes of unknown value (spills of registers never written since reset)
 as fully known. After that was corrected, the two traces were built again and replayed alone, and
 both match. The other 1,998 seeds have not been replayed with the corrected check, so the
-measured figure of the full run stays 99.90%. For this release's RTL (35ce9cd) the first step of
-``make regress`` built all 2,000 traces again with 2 jobs in 64 min under a load near 20, but
-the traces have not been replayed on it, so this release has no regression figure.
+measured figure of that run stays 99.90%. For this release the first step of ``make regress``
+built all 2,000 traces again with 2 jobs in 64 min under a load near 20, and the second step
+replayed them on 2 jobs in 37 min 20 s, with the testbench binary of commit bde3549 (whose RTL
+this release keeps) given by ``--top-binary`` so that no second top-level build was needed. All
+2,000 match (100.00%), with the corrected store-order check.
 
 The store-order check compares, per address, the distinct values the unit wrote with the ones
 the model wrote in program order. When one of the model's writes has an unknown value, the unit's

@@ -133,11 +133,11 @@ Figures from `make test` on the default build unless stated otherwise.
 | Idle AR cycles between two element-path loads (strided, indexed, segment) at 8-cycle memory | at most 2 | 1, 1 and 1 (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); idle AW cycles between two element-path stores 11, 14 and 11 | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
-| Spike replays, 2,000 seeds | 99% | 99.90% (1,998 of 2,000; seeds 1136 and 1332 failed the store-order check through a fault of the check, and both match when replayed alone after its correction; the full run was not repeated). Measured on the RTL of an earlier release and not repeated on this one. Traces of `make regress` replayed with the `make test` testbench binary in 11 min 43 s on 3 jobs; building the 2,000 traces took 46 min on 4 jobs of a loaded machine | `make regress` (traces), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` |
+| Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000), on the RTL of this release (testbench binary built from commit bde3549, whose RTL the release keeps). The 2,000 traces were built in 64 min on 2 jobs, and replayed in 37 min 20 s on 2 jobs with that binary (`dv/bv_run_tests.py --top-binary`), both on a loaded machine | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` (sb 86 s, commit 467 s, memif_write 57 s, memif_read 61 s, side by side on a loaded machine) |
 | Length of `.ci/run` (lint, tests, elab, formal, mutants) | about half an hour | 29 min 40 s in a fresh clone with an empty HOME on 5bebb70, installs included, while one `make synth` shared the 8-core machine (21 min 43 s on an idle machine two releases ago). Measured with `make test` in CI, not yet with `make coverage` in its place | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
-| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 96.8% (1,838 of 1,899), branches 98.8% (1,980 of 2,004), 77 of 82 cover points, on the RTL of 412d024 before the last merges; the five points missed are listed in the known issues. Not measured again on this release. The testbench race that failed `unit:lsu` on that build is fixed, and `unit:lsu` now passes with and without counters | `make coverage` (part of `make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,153.2 ps (`bv_lsu`) before placement, was -2,740.6 ps before this release (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece and was not run on this release |
 
