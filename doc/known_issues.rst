@@ -36,7 +36,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 9ea1c26, gave 97.6% of line points (1,894 of 1,940) and 99.2% of branch points (2,100 of 2,116) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 79 of the 82 cover properties hit. The three missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the third attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Before the registered unit boundaries the worst was -2,740.6 ps (``bv_perm``, commit 113ab30). The remaining chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). The LSU, mask and permute units still take their write grant in the announce cycle, and their grants still reach their own state in that cycle, so the rule of the architecture (Timing at the unit boundaries) is not yet built in them. No unit that misses has +250 ps, and the ALU stage of the lane had +74.3 ps against the +250 ps asked of it (design review DR-56), with the operation select from the operand queue's head mux as its worst path. The lane now decodes its next step into registers (DR-65), the FP divide issue no longer reaches its data registers (DR-66) and the sequencers form their next question from registered step shapes (DR-67), but the whole design has not been timed since. The multiplier and FMA announces still carry commit's kill, which puts the kill at the start of the chain across units. Alone, ``make synth SYN_TOP=bv_alu_lane`` gives -6.3 ps on a path from an operand port with 750 ps of external delay and +615.8 ps from its own registers.
+     - Not met, after the fourth attempt at the clock. Best whole-design figure, from ``make synth`` on the RTL of commit 35ce9cd (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Its chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). This release cuts that chain at both ends by the rule of the architecture (Timing at the unit boundaries): the LSU, the mask unit and the permute unit now win their write slots a cycle before their announces, so no grant reaches a unit's own state or the scoreboard in its cycle, and the multiplier and FMA announces no longer carry the kill (DR-75). The ALU stage decodes its next step into registers (DR-65), the FP divide issue no longer reaches its data registers (DR-66) and the sequencers form their next question from registered step shapes (DR-67). Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_alu_lane`` gives -6.3 ps from an operand port and +615.8 ps from its own registers, ``bv_alu`` +5.3 ps, ``bv_mdu`` +318.7 ps, ``bv_fpu`` +275.9 ps, ``bv_fdiv_lane`` +403.8 ps, ``bv_scoreboard`` -104.6 ps (``fix_ann_i`` to ``ok_o``), ``bv_mask`` -194.6 ps (from ``v0_i``) and ``bv_lsu`` -375.3 ps (the read-error search, split after that run and not timed again). The ALU stage piece, timed with the other units' netlists of the 35ce9cd run, has +274.2 ps against the +250 ps asked of it (design review DR-56). No whole-design ``make synth`` of this release's RTL had finished when it was released, so no unit's figure in the whole design is known, and ``bv_perm`` alone did not finish synthesis in 33 minutes.
 
 Coverage shortfalls
 -------------------
