@@ -139,19 +139,19 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,153.2 ps (`bv_lsu`) before placement, was -2,740.6 ps before this release (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece and was not run on this release |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,153.2 ps (`bv_lsu`) before placement on the RTL of the release before (35ce9cd); this release's RTL not timed as a whole (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece, and its one run on this release was stopped in detailed routing |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of this release's RTL: ASAP7 RVT cells at
-the slow corner against the 2,500 ps clock, before placement, data pins only (the reset and
-clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists of
-all units are linked, so a path is charged to the unit of its endpoint wherever it starts. The
-run took 47 minutes on 3 jobs on checkout 56ffe78, whose RTL differs from 5bebb70 only by one
-assertion moved from `bv_mask_dp` to `bv_mask`, which synthesis does not read. `bv_perm` and the
-lane are synthesized as pieces (`SYN_SPLIT`). The earlier column is commit 113ab30, before the
-registered unit boundaries, with `bv_perm` and the lane pieces taken from separate runs of the
-same elaboration checkpoint.
+Worst setup slack per unit from one `make synth` run of the RTL of commit 35ce9cd, the release
+before this one: ASAP7 RVT cells at the slow corner against the 2,500 ps clock, before
+placement, data pins only (the reset and clock nets are unbuffered until layout). Ports carry
+750 ps of external delay. The netlists of all units are linked, so a path is charged to the unit
+of its endpoint wherever it starts. The run took 82 minutes on 3 jobs beside other builds and
+gave the same figures as the earlier run of that RTL (47 minutes). `bv_perm` and the lane are
+synthesized as pieces (`SYN_SPLIT`). The earlier column is commit 113ab30, before the registered
+unit boundaries. This release's RTL has not been timed as a whole; its unit-alone figures are in
+the known issues.
 
 | Unit | Earlier (113ab30) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
@@ -171,14 +171,13 @@ same elaboration checkpoint.
 
 The lane pieces alone: divider +768.8 ps, FMA +551.3 ps, multiplier +324.6 ps, ALU stage +74.3
 ps, FP divide -612.9 ps (from commit's abort tag through the FPU), banks -483 to -512 ps. Every
-other failing unit's worst path now starts at commit's registered kill and passes the multiply
-and divide unit, the scoreboard, the LSU and the register file before it ends in the unit (106
-cells into the LSU's pre-translation queue). The scoreboard no longer counts a write granted in
-its own cycle, but the LSU still asks for its write port in its announce cycle, and its grant
-still feeds its own next state in that cycle. The LSU must win its write port a cycle ahead, as
-the dividers and, since this run, the mask and permute units do, to cut the rest. The figures include the
-buffer chains that ABC builds on high-fanout nets, which the layout flow removes before it
-buffers the placed design.
+other failing unit's worst path starts at commit's registered kill and passes the multiply and
+divide unit, the scoreboard, the LSU and the register file before it ends in the unit (106 cells
+into the LSU's pre-translation queue). In that RTL the multiplier's announce carried the kill and
+the LSU still asked for its write port in its announce cycle, with its grant feeding its own next
+state. This release takes the kill off the fixed announces and has the LSU, mask and permute
+units win their write ports a cycle ahead. The figures include the buffer chains that ABC builds
+on high-fanout nets, which the layout flow removes before it buffers the placed design.
 
 ### Layout piece by piece
 
