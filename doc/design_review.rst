@@ -519,7 +519,7 @@ first run on the design before the rule was built into it, and they run in CI on
      - An uncommitted ``vle32.v v8`` gets SLVERR on EG 3 in the cycle commit commits it. The LSU sees a registered committed flag that is a cycle old and reports a precise fault for a tag that already has its response, so commit either sends a second response or drops the fault and leaves EGs 3 to 7 unwritten.
      - data corruption, hang
      - Only commit classifies a read error, from its own state in the cycle the report arrives: precise while the tag is uncommitted (and then it never commits), imprecise once it is committed. The LSU reports the element with its tag, holds that EG and writes or stops by the answer.
-     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It fails on the current design, which classifies every such error as imprecise: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. The known issues list it. The LSU now reports the element four cycles after the R beat, whatever its writeback does, and ``unit:lsu`` passes with that, but the test has not been run on that design yet.
+     - ``top:dr16_rd_err`` (SLVERR on each of 16 beats, behind nine kinds of older work, 144 cases). It failed on the design that classified every such error at writeback: in 77 cases the load was still uncommitted 74 to 1,102 cycles after its failing beat and committed with the bus-error interrupt. With the LSU's report four cycles after the R beat it passes: 112 precise load access faults, 28 bus-error interrupts and 4 errors dropped with a flushed copy, every case with exactly one response.
    * - DR-56
      - ``vnclip.wv`` at SEW 32 in the one-stage ALU was estimated at 2.3 to 2.5 ns, over the 2,250 ps a stage gets under the rule.
      - timing
@@ -534,7 +534,7 @@ first run on the design before the rule was built into it, and they run in CI on
      - A ``vlse32.v`` (tag 4) page-faults at element 13 after its first 13 reads have gone out, and waits for them before it reports. Behind it the uncommitted ``vle32.v v8`` (tag 5) translates and reads, and one of its beats returns SLVERR close to the cycle f in which the flush of tag 5 leaves commit. The LSU formed its report before it saw the flush, so the report reaches commit in f or later, when tag 5 is no longer in the window. Commit answers precise only for a tag that is still uncommitted and imprecise otherwise, so it latches the syndrome of a load that never ran and raises ``bus_err_irq_o``, and since only the first error is latched, a real error after it is lost.
      - spurious interrupt, wrong syndrome
      - Commit answers imprecise only for a committed tag, and drops a report for a tag that is no longer live or that the flush it is sending kills, as the interface specification (AXI4 usage) already states for a flushed load.
-     - ``top:dr16_rd_err`` (the 16 cases behind the ``vlse32.v``). On the current design the flushed copy's error was dropped in the three cases where it came back before the load was sent again.
+     - ``top:dr16_rd_err`` (the 16 cases behind the ``vlse32.v``). The test first charged the re-sent load with the SLVERR beat of its flushed copy when that beat came back up to 11 cycles after the re-send, although the flushed read was sent before the kill and its error is rightly dropped. The re-sent load then commits before its own read of the beat fails, so its bus-error interrupt is correct. The test now ties every SLVERR beat to the read request it answers and ignores beats of reads sent before the issue that got the load's first response, and all 16 cases pass.
    * - DR-59
      - A load of ``v17`` (EG 34, bank 0) lands while the multiplier writes ``v5`` and the ALU writes ``v10`` (EGs 10 and 20, also bank 0) every cycle. In cycle W-3 the multiplier reserves bank 0's port for cycle W. In W-2 the R handshake of the load's beat makes the LSU ask for bank 0 for W, and with the port reserved it is granted the write buffer, so its registered announce leaves in W-1 and counts as written. In the same cycle W-2 the ALU, which registers its announce in the stage before and takes a bank ahead of every variable writer, claims bank 0 for W and also takes the buffer. Under the rule neither claim can see the other in the cycle it is made, so three writes reach a bank that takes two, and the load write is lost after it was counted written (a chained reader takes the old bytes through the write-through) unless the fixed-latency ALU stalls.
      - data corruption
