@@ -34,7 +34,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 9ea1c26, gave 97.6% of line points (1,894 of 1,940) and 99.2% of branch points (2,100 of 2,116) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 79 of the 82 cover properties hit. The three missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the fourth attempt at the clock. Best whole-design figure, from ``make synth`` on the RTL of commit 35ce9cd (README, Timing at 400 MHz): worst slack -2,153.2 ps before placement at the slow corner (``bv_lsu``), with ``bv_perm`` at -1,502.7 ps, ``bv_mdu``, ``bv_fpu`` and ``bv_alu`` at -1,437 to -1,450 ps, ``bv_scoreboard`` at -1,329.1 ps, ``bv_mask`` at -1,272.0 ps, ``bv_mem_if`` at -1,122.3 ps, the lanes at -612.9 ps (the FP divide piece) and ``bv_vrf`` at -476.0 ps, while ``bv_issue`` (+693.4 ps) and ``bv_commit`` (+384.8 ps) meet. Its chain starts at commit's registered kill and passes the multiply and divide unit, the scoreboard, the LSU and the register file (106 cells into the LSU). This release cuts that chain at both ends by the rule of the architecture (Timing at the unit boundaries): the LSU, the mask unit and the permute unit now win their write slots a cycle before their announces, so no grant reaches a unit's own state or the scoreboard in its cycle, and the multiplier and FMA announces no longer carry the kill (DR-75). The ALU stage decodes its next step into registers (DR-65), the FP divide issue no longer reaches its data registers (DR-66) and the sequencers form their next question from registered step shapes (DR-67). Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_alu_lane`` gives -6.3 ps from an operand port and +615.8 ps from its own registers, ``bv_alu`` +5.3 ps, ``bv_mdu`` +318.7 ps, ``bv_fpu`` +275.9 ps, ``bv_fdiv_lane`` +403.8 ps, ``bv_scoreboard`` -104.6 ps (``fix_ann_i`` to ``ok_o``), ``bv_mask`` -194.6 ps (from ``v0_i``) and ``bv_lsu`` -375.3 ps (the read-error search, split after that run and not timed again). The ALU stage piece, timed with the other units' netlists of the 35ce9cd run, has +274.2 ps against the +250 ps asked of it (design review DR-56). No whole-design ``make synth`` of this release's RTL had finished when it was released, so no unit's figure in the whole design is known, and ``bv_perm`` alone did not finish synthesis in 33 minutes.
+     - Not met, after the fourth attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -1,778.4 ps before placement at the slow corner (``bv_lsu``), with ``bv_fpu`` at -1,645.0 ps, ``bv_alu``, ``bv_mdu`` and ``bv_mask`` at -1,480 to -1,500 ps, ``bv_perm`` at -1,373.9 ps, ``bv_scoreboard`` at -1,331.7 ps, the lanes at -880.4 ps (their register-file banks) and ``bv_vrf`` at -839.4 ps, while ``bv_issue`` (+760.7 ps), ``bv_commit`` (+342.9 ps) and ``bv_mem_if`` (+102.9 ps) meet. The release before had -2,153.2 ps. The LSU, mask and permute units now win their write slots a cycle before their announces, and the multiplier and FMA announces no longer carry the kill (DR-75), so the chain no longer starts at the kill or passes the multiply and divide unit. It now starts at commit's registered abort tag, from which the LSU forms its register-file read request through about 1.1 ns of its own logic, and passes the register file's read arbiter into every unit's question register (95 cells into the LSU). The LSU's read request must come from its question register and the scoreboard answer only. The ALU stage piece has +337.8 ps with ``vnclip.wv`` at SEW 32 in its one stage, against the +250 ps asked of it (design review DR-56), and the FP divide piece +599.2 ps. No unit that misses has +250 ps. Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_scoreboard`` misses by 104.6 ps from ``fix_ann_i`` to ``ok_o``, ``bv_mask`` by 194.6 ps from ``v0_i``, and ``bv_lsu`` by 375.3 ps (the read-error search, split after that run), and ``bv_perm`` did not finish synthesis whole in 33 minutes.
 
 Coverage shortfalls
 -------------------
@@ -134,8 +134,8 @@ Weaknesses found by reasoning
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proof of the memory interface's read path
      - ``make formal`` proves the chaining invariant on the scoreboard, the commit invariant and the write path of the memory interface for every trace (k-induction), but the read path (``memif_read``) holds only to depth 10, lowered from 12 because step 11 did not finish in 10 minutes once the LROB held the state of the early read-error report. In 10 cycles no 16-beat burst completes and the 64-slot LROB never turns over. The AR queue and the LROB's run table are tied to the harness counters (``a_read_state``), but k-induction on the AR order and ID properties with them did not decide the induction step, and the contents of the LROB banks, staging registers and output queue are not tied to the beat marks, which ``a_read_exact`` and ``a_read_progress`` would need. The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
-   * - ``make ci`` on instrumented builds not yet run whole
-     - ``make ci`` now runs the tests only under ``make coverage``. The last whole coverage run was on commit 412d024, before the fix of the LSU testbench race, and neither ``make coverage`` nor ``.ci/run`` has been run since the change. ``unit:lsu`` and ``unit:lsu_stream`` were run with and without counters after the fix. The instrumented top-level build took 1,054 s on 3 jobs in that run, against 8 to 11 minutes for the plain one, so ``.ci/run`` may pass its half-hour aim, which it met with 29 min 40 s on the plain builds.
+   * - ``make ci`` with coverage not yet run whole in one ``.ci/run``
+     - ``.ci/run`` on commit 9ea1c26, in a fresh clone with an empty HOME and beside a ``make synth`` and the 2,000-seed replay, ran lint, coverage, elab and formal side by side in 35 min 50 s, installs included. Every test passed on the instrumented builds apart from the listed failures, and the coverage figures are those above. The ``memif_read`` job timed out at depth 12 after 900 s, so ``make ci`` stopped before the mutants. After its depth was lowered to 10 (commit c63136a), ``make formal`` passed alone in 593 s and ``make mutants`` in 29 min 18 s (28 killed, 2 waived), again beside other builds. A whole ``.ci/run`` with coverage and mutants has not been timed, so whether it stays near half an hour is not known. The instrumented top-level build took 21 minutes of that run.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

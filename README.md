@@ -135,49 +135,52 @@ Figures from `make test` on the default build unless stated otherwise.
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000), on the RTL of this release (testbench binary built from commit bde3549, whose RTL the release keeps). The 2,000 traces were built in 64 min on 2 jobs, and replayed in 37 min 20 s on 2 jobs with that binary (`dv/bv_run_tests.py --top-binary`), both on a loaded machine | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` (sb 86 s, commit 467 s, memif_write 57 s, memif_read 61 s, side by side on a loaded machine) |
-| Length of `.ci/run` (lint, tests, elab, formal, mutants) | about half an hour | 29 min 40 s in a fresh clone with an empty HOME on 5bebb70, installs included, while one `make synth` shared the 8-core machine (21 min 43 s on an idle machine two releases ago). Measured with `make test` in CI, not yet with `make coverage` in its place | `.ci/run`, `doc/verification.rst` |
+| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | not timed whole with coverage: lint, coverage, elab and formal took 35 min 50 s in a fresh clone with an empty HOME on 9ea1c26, installs included, beside a `make synth` and the 2,000-seed replay, and stopped there because the read proof timed out at depth 12; with depth 10, `make formal` took 593 s and `make mutants` 29 min 18 s on their own (see the known issues) | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -2,153.2 ps (`bv_lsu`) before placement on the RTL of the release before (35ce9cd); this release's RTL not timed as a whole (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece, and its one run on this release was stopped in detailed routing |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,778.4 ps (`bv_lsu`) before placement, was -2,153.2 ps in the release before (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece, and its one run on this release was stopped in detailed routing |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of the RTL of commit 35ce9cd, the release
-before this one: ASAP7 RVT cells at the slow corner against the 2,500 ps clock, before
-placement, data pins only (the reset and clock nets are unbuffered until layout). Ports carry
-750 ps of external delay. The netlists of all units are linked, so a path is charged to the unit
-of its endpoint wherever it starts. The run took 82 minutes on 3 jobs beside other builds and
-gave the same figures as the earlier run of that RTL (47 minutes). `bv_perm` and the lane are
-synthesized as pieces (`SYN_SPLIT`). The earlier column is commit 113ab30, before the registered
-unit boundaries. This release's RTL has not been timed as a whole; its unit-alone figures are in
-the known issues.
+Worst setup slack per unit from one `make synth` run of this release's RTL (checkout bde3549,
+whose RTL the release keeps): ASAP7 RVT cells at the slow corner against the 2,500 ps clock,
+before placement, data pins only (the reset and clock nets are unbuffered until layout). Ports
+carry 750 ps of external delay. The netlists of all units are linked, so a path is charged to
+the unit of its endpoint wherever it starts. The run took 63 minutes on 3 jobs beside other
+builds. `bv_perm` and the lane are synthesized as pieces (`SYN_SPLIT`). The earlier column is
+the release before (35ce9cd), from a run of the same flow.
 
-| Unit | Earlier (113ab30) | Endpoints | Failing | Worst slack |
+| Unit | Earlier (35ce9cd) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +709.4 ps | 1,880 | 0 | +693.4 ps |
-| `bv_commit` | +417.3 ps | 3,165 | 0 | +384.8 ps |
-| `bv_vrf` | -1,687.0 ps | 2,000 | 104 | -476.0 ps |
-| lane (each of 4) | -1,722.6 ps | 8,875 | 498 | -612.9 ps |
-| `bv_mem_if` | -1,192.9 ps | 8,103 | 795 | -1,122.3 ps |
-| `bv_mask` | -2,505.3 ps | 3,759 | 1,708 | -1,272.0 ps |
-| `bv_scoreboard` | -1,414.0 ps | 960 | 112 | -1,329.1 ps |
-| `bv_alu` | -2,302.1 ps | 4,536 | 865 | -1,437.4 ps |
-| `bv_fpu` | -2,267.2 ps | 7,432 | 873 | -1,437.7 ps |
-| `bv_mdu` | -2,267.6 ps | 5,892 | 865 | -1,449.5 ps |
-| `bv_perm` | -2,740.6 ps | 9,002 | 4,564 | -1,502.7 ps |
-| `bv_lsu` | -2,297.0 ps | 15,539 | 9,409 | -2,153.2 ps |
-| output ports | +511.6 ps | 726 | 0 | +489.6 ps |
+| `bv_issue` | +693.4 ps | 1,880 | 0 | +760.7 ps |
+| `bv_commit` | +384.8 ps | 3,165 | 0 | +342.9 ps |
+| `bv_mem_if` | -1,122.3 ps | 8,212 | 0 | +102.9 ps |
+| `bv_vrf` | -476.0 ps | 2,000 | 117 | -839.4 ps |
+| lane (each of 4) | -612.9 ps | 8,970 | 16 | -880.4 ps |
+| `bv_scoreboard` | -1,329.1 ps | 960 | 112 | -1,331.7 ps |
+| `bv_perm` | -1,502.7 ps | 9,394 | 2,167 | -1,373.9 ps |
+| `bv_mask` | -1,272.0 ps | 4,154 | 281 | -1,479.5 ps |
+| `bv_mdu` | -1,449.5 ps | 5,892 | 866 | -1,497.1 ps |
+| `bv_alu` | -1,437.4 ps | 4,536 | 865 | -1,500.4 ps |
+| `bv_fpu` | -1,437.7 ps | 7,432 | 874 | -1,645.0 ps |
+| `bv_lsu` | -2,153.2 ps | 22,346 | 4,619 | -1,778.4 ps |
+| output ports | +489.6 ps | 726 | 0 | +412.4 ps |
 
-The lane pieces alone: divider +768.8 ps, FMA +551.3 ps, multiplier +324.6 ps, ALU stage +74.3
-ps, FP divide -612.9 ps (from commit's abort tag through the FPU), banks -483 to -512 ps. Every
-other failing unit's worst path starts at commit's registered kill and passes the multiply and
-divide unit, the scoreboard, the LSU and the register file before it ends in the unit (106 cells
-into the LSU's pre-translation queue). In that RTL the multiplier's announce carried the kill and
-the LSU still asked for its write port in its announce cycle, with its grant feeding its own next
-state. This release takes the kill off the fixed announces and has the LSU, mask and permute
-units win their write ports a cycle ahead. The figures include the buffer chains that ABC builds
-on high-fanout nets, which the layout flow removes before it buffers the placed design.
+The lane pieces alone: divider +765.8 ps, FP divide +599.2 ps (-612.9 ps before), FMA +551.9
+ps, multiplier +345.9 ps, ALU stage +337.8 ps with `vnclip.wv` in its one stage (+74.3 ps
+before), banks -819 to -880 ps. In `bv_perm` the FP reduction meets (+312.0 ps), and the gather
+(-192.2 ps) and reduction (-215.0 ps) datapaths miss on paths from the cross-lane port's
+registered outputs. The kill no longer starts the chain across units, and the multiply and
+divide unit is off it. Every failing unit's worst path now starts at commit's registered abort
+tag and passes the LSU, whose read request is formed through about 1.1 ns of its own logic from
+that tag, and then the register file's read arbiter, before it ends in the unit (95 cells into
+the LSU's scoreboard question register). The scoreboard's worst path starts at the ALU
+sequencer's registered write reservation and passes the scoreboard, the LSU and the register
+file. The LSU's read request must be formed from its question register and the scoreboard
+answer only, as the rule at the unit boundaries says, to cut it. The figures include the buffer
+chains that ABC builds on high-fanout nets, which the layout flow removes before it buffers the
+placed design.
 
 ### Layout piece by piece
 
