@@ -167,8 +167,9 @@ synth:
 # machine's memory, its datapath submodules (PNR_UNITS). bv_vrf is not taken, because it is past
 # that size and has no such submodules. Every piece must route every net with no router DRC
 # violation and no negative setup or hold slack at either corner, as read from the flow's own
-# reports by pnr/bv_pnr_check.py, and the routed netlist of a piece with a bench from X
-# (pnr/bv_gl_<piece>_tb.v) must leave reset with every control output known. Then the routed
+# reports by pnr/bv_pnr_check.py. The routed netlist of every piece is then started from X in
+# Icarus by pnr/bv_gl_tb.v, with the idle inputs and control outputs of its row in
+# pnr/bv_gl_pieces.tsv, and must leave reset with every control output known. Last, the routed
 # netlist of PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
 PNR_OUT := $(BUILD)/pnr
 PNR_UNITS ?= $(PNR_WHOLE) $(PNR_LANE) $(PNR_LSU) $(PNR_PERM)
@@ -180,6 +181,7 @@ PNR_CORES ?= 2
 PNR_TEST_UNIT ?= bv_issue
 PNR_TEST ?= smoke
 PNR_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+PNR_MODELS := pnr/bv_fakeram7_64x256.v
 PNR_NET = $(PNR_OUT)/results/asap7/$(1)/base/6_final.v
 # The gate-level testbench is compiled without C++ optimization, which builds in a fraction of
 # the time and runs one short test fast enough
@@ -190,19 +192,22 @@ pnr:
 	@mkdir -p $(PNR_OUT)/gl
 	@fail=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
+	  rm -rf $(foreach stage,logs objects reports results,$(PNR_OUT)/$(stage)/asap7/$$unit); \
 	  $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
 	    WORK_HOME=$(CURDIR)/$(PNR_OUT) BV_ROOT=$(CURDIR) BV_PNR_UNIT=$$unit \
 	    NUM_CORES=$(PNR_CORES) finish > $(PNR_OUT)/$$unit.log 2>&1 \
 	    || { tail -n 20 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit stopped in the flow"; fail=1; }; \
 	done; \
-	$(PYTHON) pnr/bv_pnr_check.py $(PNR_OUT) $(PNR_UNITS) || fail=1; \
+	$(PYTHON) pnr/bv_pnr_check.py reports $(PNR_OUT) $(PNR_UNITS) || fail=1; \
 	for unit in $(PNR_UNITS); do \
-	  bench=pnr/$${unit/bv_/bv_gl_}_tb.v; gl=$(PNR_OUT)/gl/$$unit; \
-	  if [ ! -f $$bench ]; then echo "pnr: $$unit has no bench from X"; fail=1; continue; fi; \
-	  iverilog -g2012 -o $$gl.vvp $$bench $(call PNR_NET,$$unit) $(PNR_CELLS) \
-	    > $$gl.log 2>&1 && vvp -n $$gl.vvp >> $$gl.log 2>&1; \
-	  grep "^gl:" $$gl.log; \
-	  grep -q "^gl: $$unit control outputs known" $$gl.log || { echo "pnr: $$unit netlist from X failed"; fail=1; }; \
+	  gl=$(PNR_OUT)/gl/$$unit; mkdir -p $$gl; \
+	  $(PYTHON) pnr/bv_pnr_check.py bench $$unit $(call PNR_NET,$$unit) $$gl/bv_gl_piece.vh > $$gl/sim.log 2>&1 \
+	    && iverilog -g2012 -s bv_gl_tb -I $$gl -o $$gl/sim.vvp pnr/bv_gl_tb.v $(call PNR_NET,$$unit) \
+	      $(PNR_MODELS) $(PNR_CELLS) >> $$gl/sim.log 2>&1 \
+	    && vvp -n $$gl/sim.vvp >> $$gl/sim.log 2>&1; \
+	  grep "^pnr:" $$gl/sim.log; grep "^gl: cycle" $$gl/sim.log | head -n 8; grep "^gl: [^c]" $$gl/sim.log; \
+	  grep -Eq "^gl: $$unit (control outputs known|has no control output)" $$gl/sim.log \
+	    || { echo "pnr: $$unit netlist from X failed, see $$gl/sim.log"; fail=1; }; \
 	done; \
 	echo "pnr: top:$(PNR_TEST) with the routed $(PNR_TEST_UNIT)"; \
 	sed '/\/$(PNR_TEST_UNIT)\.sv$$/d' $(RTL_F) > $(PNR_OUT)/gl/rtl.f; \

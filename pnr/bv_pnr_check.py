@@ -1,17 +1,24 @@
 #!/usr/bin/env python3
-"""Cells, area, DRC and slack of each laid-out piece, read from the OpenROAD flow's reports."""
+"""Checks of make pnr: the flow's reports of each piece, and the per-piece part of the bench from X."""
+import fnmatch
 import json
 import re
+import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "pnr" / "bv_gl_pieces.tsv"
 
 
 class Missing(Exception):
     pass
 
+
+# Reports of one laid-out piece
 
 def metrics(path):
     if not path.is_file():
@@ -67,8 +74,7 @@ def check(work, piece):
     return row, not failed
 
 
-def main():
-    work, pieces = Path(sys.argv[1]), sys.argv[2:]
+def reports(work, pieces):
     header = ["piece", "cells", "area(um2)", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", ""]
     print("pnr: " + " ".join(f"{h:>10}" for h in header))
     passed = True
@@ -79,7 +85,162 @@ def main():
             row, ok = ["FAILED", str(error)], False
         passed &= ok
         print("pnr: " + " ".join(f"{v:>10}" for v in [piece] + row))
-    sys.exit(0 if passed else 1)
+    return passed
+
+
+# Per-piece part of pnr/bv_gl_tb.v
+
+def netlist_ports(path, piece):
+    """Direction and width of every port of the piece in a gate-level netlist."""
+    if not path.is_file():
+        raise Missing(f"missing netlist {path}")
+    module = re.search(rf"^module {piece}\b(.*?)^endmodule", path.read_text(), re.S | re.M)
+    if not module:
+        raise Missing(f"{path} has no module {piece}")
+    ports = {}
+    declaration = r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);"
+    for direction, msb, lsb, names in re.findall(declaration, module[1], re.M):
+        for name in names.split(","):
+            ports[name.strip()] = (direction, abs(int(msb or 0) - int(lsb or 0)) + 1)
+    return ports
+
+
+def rtl_types(piece):
+    """Port types of the piece's RTL and the named types they use, from slang's AST."""
+    with tempfile.NamedTemporaryFile(suffix=".json") as dump:
+        subprocess.run(["slang", "-q", "-f", "rtl/bv_vpu.f", "--top", piece, "--ast-json",
+                        dump.name, "--ast-json-detailed-types"], cwd=ROOT, check=True)
+        design = json.load(open(dump.name))["design"]["members"]
+    names = {}
+    for unit in design:
+        for package in unit.get("members", []):
+            if package.get("kind") == "Package":
+                for member in package["members"]:
+                    key = f"{package['name']}::{member['name']}"
+                    # An enum's alias and the enum itself share a name
+                    if member["kind"].endswith("Type") or key not in names:
+                        names[key] = member
+    top = next(m for m in design if m.get("kind") == "Instance" and m["name"] == piece)
+    members = top["body"]["members"]
+    names.update({f"{piece}.{m['name']}": m for m in members})
+    return {m["name"]: m["type"] for m in members if m["kind"] == "Port"}, names
+
+
+def resolve(kind, names):
+    while True:
+        if isinstance(kind, str):
+            kind = names[kind.split(" ", 1)[1]]
+        elif kind["kind"] in ("TypeParameter", "TypeAlias"):
+            kind = kind.get("target", kind.get("type"))
+        else:
+            return kind
+
+
+def type_width(kind, names):
+    kind = resolve(kind, names)
+    if kind["kind"] == "ScalarType":
+        return 1
+    if kind["kind"] == "EnumType":
+        return type_width(kind["baseType"], names)
+    if kind["kind"] == "PackedArrayType":
+        msb, lsb = map(int, kind["range"].strip("[]").split(":"))
+        return (abs(msb - lsb) + 1) * type_width(kind["elementType"], names)
+    sizes = [type_width(m["type"], names) for m in kind["members"]]
+    return sum(sizes) if kind["kind"] == "PackedStructType" else max(sizes)
+
+
+def field_bits(kind, path, names):
+    """(lsb, width) of a field in every element of a packed array of structs, or of the whole."""
+    kind = resolve(kind, names)
+    if not path:
+        return [(0, type_width(kind, names))]
+    if kind["kind"] == "PackedArrayType":
+        msb, lsb = map(int, kind["range"].strip("[]").split(":"))
+        step = type_width(kind["elementType"], names)
+        inner = field_bits(kind["elementType"], path, names)
+        return [(i * step + low, size) for i in range(abs(msb - lsb) + 1) for low, size in inner]
+    member = next((m for m in kind.get("members", []) if m["name"] == path[0]), None)
+    if member is None:
+        raise Missing(f"no field {path[0]}")
+    return [(member["bitOffset"] + low, size) for low, size in field_bits(member["type"], path[1:], names)]
+
+
+def piece_row(piece):
+    for line in TABLE.read_text().splitlines()[1:]:
+        columns = line.split("\t")
+        if columns[0] == piece:
+            if len(columns) != 4:
+                raise Missing(f"{TABLE.name}: row of {piece} does not have four columns")
+            return [[] if c.strip() == "-" else c.split() for c in columns[1:]]
+    raise Missing(f"{piece} has no row in {TABLE.name}")
+
+
+def select(items, direction, ports, types, names):
+    """Port and bit ranges of each table item: a glob on port names and an optional field path."""
+    for item in items:
+        pattern, *path = item.split(".")
+        found = [p for p, (d, _) in ports.items() if d == direction and fnmatch.fnmatchcase(p, pattern)]
+        if not found:
+            raise Missing(f"{item} matches no {direction} of the netlist")
+        for port in found:
+            try:
+                yield port, field_bits(types[port], path, names)
+            except Missing as error:
+                raise Missing(f"{item}: {error}") from None
+
+
+def bench(piece, netlist, out):
+    ports = netlist_ports(netlist, piece)
+    types, names = rtl_types(piece)
+    for port in set(ports) | set(types):
+        if port not in types or port not in ports or type_width(types[port], names) != ports[port][1]:
+            raise Missing(f"{netlist.name}: port {port} differs from the RTL of {piece}")
+    zero, one, control = piece_row(piece)
+
+    # Inputs: X but for the listed bits, clock and reset from the bench
+    bits = {p: ["x"] * w for p, (d, w) in ports.items() if d == "input"}
+    for items, level in ((zero, "0"), (one, "1")):
+        for port, ranges in select(items, "input", ports, types, names):
+            for low, size in ranges:
+                bits[port][low:low + size] = [level] * size
+    lines = []
+    for port, (direction, width) in ports.items():
+        if port in ("clk_i", "rst_ni"):
+            continue
+        value = ""
+        if direction == "input":
+            runs = re.findall(r"((.)\2*)", "".join(reversed(bits[port])))
+            value = " = {" + ", ".join(f"{{{len(r)}{{1'b{r[0]}}}}}" for r, _ in runs) + "}"
+        lines.append(f"wire [{width - 1}:0] {port}{value};")
+    lines.append(f"{piece} dut (")
+    lines.append(",\n".join(f"  .{p}({ {'clk_i': 'clk', 'rst_ni': 'rst_n'}.get(p, p)})" for p in ports))
+    lines.append(");")
+
+    # One check per table item, naming it when any of its bits is unknown
+    lines.append(f"localparam [8*32-1:0] Piece = \"{piece}\";")
+    lines.append(f"localparam integer Controls = {len(control)};")
+    lines.append("task check_control;\n  begin")
+    for item in control:
+        selected = [f"{port}[{low + size - 1}:{low}]" for port, ranges in
+                    select([item], "output", ports, types, names) for low, size in ranges]
+        lines.append(f"    if (^{{{', '.join(selected)}}} === 1'bx) report_unknown(\"{item}\");")
+    lines.append("  end\nendtask")
+    outputs = [p for p, (d, _) in ports.items() if d == "output"]
+    lines.append(f"wire [{sum(ports[p][1] for p in outputs) - 1}:0] all_outputs = {{{', '.join(outputs)}}};")
+    out.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    try:
+        if sys.argv[1:2] == ["bench"] and len(sys.argv) == 5:
+            bench(sys.argv[2], Path(sys.argv[3]), Path(sys.argv[4]))
+            sys.exit(0)
+        if sys.argv[1:2] == ["reports"] and len(sys.argv) > 3:
+            sys.exit(0 if reports(Path(sys.argv[2]), sys.argv[3:]) else 1)
+    except Missing as error:
+        print(f"pnr: FAILED {error}")
+        sys.exit(1)
+    sys.exit("usage: bv_pnr_check.py reports <work> <piece>... | bench <piece> <netlist> <out.vh>")
 
 
 if __name__ == "__main__":
