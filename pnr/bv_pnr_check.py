@@ -45,25 +45,42 @@ def corner_slack(path):
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise Missing(f"{path.name} has no {check} slack at {corner}")
+            # OpenSTA gives about 1e30 when no path is constrained
+            if abs(slack[(corner, check)]) > 1e6:
+                raise Missing(f"{path.name}: no timed {check} path at {corner}")
     return slack
+
+
+def drc_count(path):
+    """Violations in the detailed router's report, empty when it converged."""
+    if not path.is_file():
+        raise Missing(f"missing report {path}")
+    count = 0
+    for line in path.read_text().splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not line[0].isspace():
+            raise Missing(f"{path.name}: unparsed line '{line}'")
+    return count
 
 
 def check(work, piece):
     logs = work / "logs" / "asap7" / piece / "base"
     reports = work / "reports" / "asap7" / piece / "base"
+    results = work / "results" / "asap7" / piece / "base"
 
-    # Detailed routing: the flow stops on an unrouted net, so a route report means all are routed
+    # The route step ends in an error on any unrouted net, so its report means every net is routed
     route_file = logs / "5_2_route.json"
     drc = value(metrics(route_file), "detailedroute__route__drc_errors", route_file.name)
-    drc_file = reports / "5_route_drc.rpt"
-    if not drc_file.is_file():
-        raise Missing(f"missing report {drc_file}")
-    drc = max(drc, drc_file.read_text().count("violation type"))
+    drc = max(drc, drc_count(reports / "5_route_drc.rpt"))
 
+    # The final report writes the SPEF only when it extracts, and otherwise times on estimates
     final_file = logs / "6_report.json"
     final = metrics(final_file)
+    if not (results / "6_final.spef").is_file():
+        raise Missing(f"no extracted parasitics ({results / '6_final.spef'})")
     cells = value(final, "finish__design__instance__count__stdcell", final_file.name)
-    area = value(final, "finish__design__instance__area", final_file.name)
+    area = value(final, "finish__design__instance__area__stdcell", final_file.name)
     slack = corner_slack(reports / "6_corner_slack.rpt")
 
     failed = [f"{drc} DRC"] if drc else []
