@@ -676,15 +676,45 @@ Layout checks
 -------------
 
 ``make pnr`` checks each laid-out piece from the flow's own reports with
-``pnr/bv_pnr_check.py``. It prints one row per piece with its cell count, area, worst setup and
-hold slack at the slow (WC) and fast (BC) corners after extraction, and router DRC count, and
-fails when a report is missing, a line of the per-corner slack report does not parse, a slack
-is negative or a DRC violation remains. The per-corner slack comes from
-``pnr/bv_corner_slack.tcl``, which the flow runs after its final report. A piece with a bench
-from X (``pnr/bv_gl_<piece>_tb.v``, so far only ``bv_issue``) is then started from X in Icarus,
-and a piece without one fails the target. No piece has been through the flow with this check,
-so it has read only test copies of the report files, and the per-corner slack script was tried
-in OpenROAD on a two-register design.
+``pnr/bv_pnr_check.py``. It prints one row per piece with its cell count (without fill cells),
+area, worst setup and hold slack at the slow (WC) and fast (BC) corners after extraction, and
+router DRC count. The per-corner slack comes from ``pnr/bv_corner_slack.tcl``, which the flow
+runs after its final report, where the extracted SPEF is read for both corners. The piece
+fails when a slack is negative or a DRC violation remains, and also when a report is missing, a
+line of the slack report or of the router's DRC report does not parse, a corner has no timed
+path, or the final report timed on estimates because no SPEF was extracted. The route step of
+the flow ends in an error on any unrouted net, so its report stands for every net routed. The
+target clears a piece's earlier flow output before its run, so a stopped run leaves no old
+report to read. The script was run on the reports of the ``bv_issue`` layout of this release,
+which it reads as passed, and on copies of them with one fault each (the slack report missing,
+``INF`` or an extra line in it, a negative hold slack, a DRC violation in the router's format,
+an unknown line in the DRC report, the SPEF missing, the DRC metric missing, and a piece with no
+reports), each of which fails the piece.
+
+Every routed netlist is then started from X in Icarus by ``pnr/bv_gl_tb.v``, with the row of its
+piece in ``pnr/bv_gl_pieces.tsv`` (README, Layout piece by piece). A control output bit that is
+X or Z at a falling clock edge, in the 4 cycles of reset or the 16 after it, fails the piece and
+is printed with its cycle. The rows were written from each piece's RTL port list. Inputs held at
+0 or 1 are the ones a neighbour drives from reset state, and control outputs are those a
+neighbour acts on without a valid. Tags, element groups and payload that travel with a valid are
+left out. The bench was run on these netlists:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Netlist
+     - Result
+   * - ``bv_issue`` routed by ``make pnr`` (this release)
+     - control outputs known through and after reset
+   * - the same netlist with the reset net of its 43 reset flops tied high
+     - fails, ``disp_valid_o`` unknown from cycle 0 and ``issue_ready_o`` after reset
+   * - all 26 pieces, Yosys ``synth -flatten -noabc`` to generic cells
+     - control outputs known through and after reset in every piece with a control output
+   * - ``bv_commit`` to generic cells, from a copy of the RTL without the reset of ``rsp_valid_q``
+     - fails, ``commit_valid_o`` unknown through reset until the first clock edge after it
+   * - ``bv_commit`` to generic cells, from a copy of the RTL whose abort state keeps its value in reset
+     - fails, ``cm2iss_o`` unknown from cycle 2 to the end
 
 CI run
 ------

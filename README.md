@@ -39,7 +39,7 @@ core's TLB, an ordering sideband and one AXI4 manager with 256-bit data.
 | `dv/` | Top-level testbench, unit testbenches, Spike trace flow, mutation table |
 | `model/` | Murphi models of the commit, abort and translation protocol |
 | `syn/` | Elaboration checks run by `make elab`, Yosys and OpenSTA scripts and the SDC of `make synth` |
-| `pnr/` | Config and SDC of `make pnr` for the stock OpenROAD flow, and the Icarus benches of routed unit netlists |
+| `pnr/` | Config and SDC of `make pnr` for the stock OpenROAD flow, its report check, and the Icarus bench of the routed pieces with its table |
 
 The shipped builds are `bv_vpu` (default configuration) and `bv_vpu_reduced` (VLEN 128, two
 lanes, 128-bit AXI), which is the size used for proofs and the reduced smoke test.
@@ -139,7 +139,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,778.4 ps (`bv_lsu`) before placement, was -2,153.2 ps in the release before (see below and the known issues) | `make synth`; `make pnr` is set up piece by piece, and its one run on this release was stopped in detailed routing |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,778.4 ps (`bv_lsu`) before placement, was -2,153.2 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` has been laid out, and it has no negative slack (see below) |
 
 ### Timing at 400 MHz
 
@@ -199,14 +199,42 @@ outputs, each with its reason in the file), with no timing exception. Setup is t
 corner (WC) and hold at the fast one (BC).
 
 A piece passes when the flow routes every net, the detailed router leaves no DRC violation, and
-the worst setup and hold slack at both corners after extraction are not negative, all read from
-the flow's own reports by `pnr/bv_pnr_check.py`, which prints cells, area, slack per corner and
-DRC count per piece. Its routed netlist is then started from X in Icarus with the PDK's cell
-models (`pnr/bv_gl_<piece>_tb.v`), with idle control inputs and unknown data, and every control
-output must be known through reset and after it. Last, the routed netlist of `PNR_TEST_UNIT`
-(`bv_issue`) replaces that unit's RTL in the top-level testbench, which must pass `top:smoke`
-(`PNR_TEST`) under Verilator. No piece has finished the flow on this release, and only
-`bv_issue` has a bench from X (see the known issues). One run of `bv_issue` on 6 cores, beside
-the synthesis and unit builds of other work, met setup after global routing (+549.9 ps at the
-slow corner) and was stopped in the first pass of detailed routing (70% done, 1,106 violations
-open, 49 minutes after it started) to free the machine for the top-level builds.
+the worst setup and hold slack at both corners after extraction are not negative.
+`pnr/bv_pnr_check.py` reads all of this from the flow's own reports and prints one row per
+piece with cells, area, slack per corner and DRC count. A missing report, a line it cannot
+parse, a corner with no timed path or a run without extracted parasitics fails the piece.
+
+Every routed netlist is then started from X in Icarus, with the PDK's cell models, by one bench
+for all pieces (`pnr/bv_gl_tb.v`). The bench holds `rst_ni` low for 4 cycles and high for 16
+more, and at every falling clock edge no bit of a listed control output may be X or Z. Each
+piece has one row in `pnr/bv_gl_pieces.tsv`:
+
+| Column | Contents |
+|---|---|
+| held at 0 | valid, request, grant, kill and abort inputs, and neighbours' control state that is zero after reset (`head_tag_i`, the scoreboard queries) |
+| held at 1 | ready and idle inputs from neighbours (`unit_ready_i` and `cm2iss_i.tag_free` of `bv_issue`) |
+| control outputs | valid, ready, busy, idle and kill outputs, and state that neighbours use without a valid (`cm2iss_o`, `kill_o` and `head_tag_o` of `bv_commit`) |
+
+Every other input bit is X. An entry is a port name or a glob over port names, and may end in a
+struct field: `vrf_rd_req_o.valid` is the `valid` bit of each of the three read requests. When
+the bench is built, `pnr/bv_pnr_check.py bench` writes the instance, the input values and the
+checks from the netlist's port list and the piece's row, with field offsets taken from the
+piece's RTL through slang. An entry that matches no port or field, or a netlist port whose width
+differs from the RTL, fails the piece. Three pieces hold no control state and list no control
+output: `bv_ram_1r1w` (read data only), `bv_lsu_mask` (no reset) and `bv_perm_slide`
+(combinational). Their netlists are still simulated, but nothing in them is checked. A model of
+`fakeram7_64x256` (`pnr/bv_fakeram7_64x256.v`) stands in for the LROB macros of `bv_mem_if`.
+
+Last, the routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the
+top-level testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
+
+`bv_issue` has been through the whole flow on this release's RTL, in one `make pnr` run of
+`bv_issue` and `bv_commit` on 6 cores (15 minutes for `bv_issue`), and passes. Cells do not
+count fill cells.
+
+| Piece | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
+|---|---|---|---|---|---|---|---|
+| `bv_issue` | 13,645 | 1,741 µm² | +371.2 ps | +808.2 ps | +20.9 ps | +10.8 ps | 0 |
+
+Its routed netlist leaves reset with `issue_ready_o` and `disp_valid_o` known in the bench from
+X. The other pieces have not been laid out on this release (see the known issues).
