@@ -1,4 +1,4 @@
-// Routed netlist of one layout piece from X through reset in Icarus, idle control inputs, X data
+// Routed netlist of one layout piece, started from X in Icarus
 `timescale 1ns / 10ps
 module bv_gl_tb;
 
@@ -40,7 +40,7 @@ module bv_gl_tb;
     $display("gl: %0d of %0d output bits unknown after reset", unknown, $bits(all_outputs));
     if (Controls == 0) $display("gl: %0s has no control output", Piece);
     else if (errors == 0) $display("gl: %0s control outputs known through and after reset", Piece);
-    else $display("gl: %0s FAILED, %0d unknown control outputs", Piece, errors);
+    else $display("gl: %0s FAILED, a control output unknown in %0d checks", Piece, errors);
     $finish;
   end
 
