@@ -695,9 +695,9 @@ Every routed netlist is then started from X in Icarus by ``pnr/bv_gl_tb.v``, wit
 piece in ``pnr/bv_gl_pieces.tsv`` (README, Layout piece by piece). A control output bit that is
 X or Z at a falling clock edge, in the 4 cycles of reset or the 16 after it, fails the piece and
 is printed with its cycle. The rows were written from each piece's RTL port list. Inputs held at
-0 or 1 are the ones a neighbour drives from reset state, and control outputs are those a
-neighbour acts on without a valid. Tags, element groups and payload that travel with a valid are
-left out. The bench was run on these netlists:
+0 or 1 are the ones a neighbour drives from reset state. Control outputs are the valid, ready,
+busy, idle and kill outputs, and the state a neighbour acts on without a valid. Tags, element
+groups and payload that travel with a valid are left out. The bench was run on these netlists:
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +711,8 @@ left out. The bench was run on these netlists:
      - fails, ``disp_valid_o`` unknown from cycle 0 and ``issue_ready_o`` after reset
    * - all 26 pieces, Yosys ``synth -flatten -noabc`` to generic cells
      - control outputs known through and after reset in every piece with a control output
+   * - ``bv_mem_if`` to generic cells with ``BV_ASAP7_MACROS``, the LROB on two macros and the bench's model
+     - control outputs known through and after reset
    * - ``bv_commit`` to generic cells, from a copy of the RTL without the reset of ``rsp_valid_q``
      - fails, ``commit_valid_o`` unknown through reset until the first clock edge after it
    * - ``bv_commit`` to generic cells, from a copy of the RTL whose abort state keeps its value in reset
