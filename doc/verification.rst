@@ -685,11 +685,11 @@ line of the slack report or of the router's DRC report does not parse, a corner 
 path, or the final report timed on estimates because no SPEF was extracted. The route step of
 the flow ends in an error on any unrouted net, so its report stands for every net routed. The
 target clears a piece's earlier flow output before its run, so a stopped run leaves no old
-report to read. The script was run on the reports of the ``bv_issue`` layout of this release,
-which it reads as passed, and on copies of them with one fault each (the slack report missing,
-``INF`` or an extra line in it, a negative hold slack, a DRC violation in the router's format,
-an unknown line in the DRC report, the SPEF missing, the DRC metric missing, and a piece with no
-reports), each of which fails the piece.
+report to read. The script was run on the reports of the ``bv_issue`` and ``bv_commit`` layouts
+of this release, which it reads as passed, and on copies of the ``bv_issue`` reports with one
+fault each (the slack report missing, ``INF`` or an extra line in it, a negative hold slack, a
+DRC violation in the router's format, an unknown line in the DRC report, the SPEF missing, the
+DRC metric missing, and a piece with no reports), each of which fails the piece.
 
 Every routed netlist is then started from X in Icarus by ``pnr/bv_gl_tb.v``, with the row of its
 piece in ``pnr/bv_gl_pieces.tsv`` (README, Layout piece by piece). A control output bit that is
@@ -705,7 +705,7 @@ groups and payload that travel with a valid are left out. The bench was run on t
 
    * - Netlist
      - Result
-   * - ``bv_issue`` routed by ``make pnr`` (this release)
+   * - ``bv_issue`` and ``bv_commit`` routed by ``make pnr`` (this release)
      - control outputs known through and after reset
    * - the same netlist with the reset net of its 43 reset flops tied high
      - fails, ``disp_valid_o`` unknown from cycle 0 and ``issue_ready_o`` after reset

@@ -139,7 +139,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,778.4 ps (`bv_lsu`) before placement, was -2,153.2 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` has been laid out, and it has no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,778.4 ps (`bv_lsu`) before placement, was -2,153.2 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` and `bv_commit` have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
@@ -228,13 +228,15 @@ output: `bv_ram_1r1w` (read data only), `bv_lsu_mask` (no reset) and `bv_perm_sl
 Last, the routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the
 top-level testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
 
-`bv_issue` has been through the whole flow on this release's RTL, in one `make pnr` run of
-`bv_issue` and `bv_commit` on 6 cores (15 minutes for `bv_issue`), and passes. Cells do not
-count fill cells.
+`bv_issue` and `bv_commit` have been through the whole flow on this release's RTL, in one
+`make pnr` run on 6 cores (15 minutes for `bv_issue`, 42 for `bv_commit`), and both pass. Cells
+do not count fill cells.
 
 | Piece | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
 |---|---|---|---|---|---|---|---|
 | `bv_issue` | 13,645 | 1,741 µm² | +371.2 ps | +808.2 ps | +20.9 ps | +10.8 ps | 0 |
+| `bv_commit` | 36,409 | 4,111 µm² | +205.3 ps | +859.1 ps | +72.6 ps | +36.7 ps | 0 |
 
-Its routed netlist leaves reset with `issue_ready_o` and `disp_valid_o` known in the bench from
-X. The other pieces have not been laid out on this release (see the known issues).
+Both routed netlists leave reset with their control outputs known in the bench from X, and
+`top:smoke` passes with the routed `bv_issue` in place of its RTL. The other 24 pieces have not
+been laid out on this release (see the known issues).
