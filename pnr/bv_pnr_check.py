@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks of make pnr: the flow's reports of each piece, and the per-piece part of the bench from X."""
+"""Checks of make pnr: the flow's reports of each piece, and the per-piece part of its bench."""
 import fnmatch
 import json
 import re
@@ -179,7 +179,8 @@ def field_bits(kind, path, names):
     member = next((m for m in kind.get("members", []) if m["name"] == path[0]), None)
     if member is None:
         raise Missing(f"no field {path[0]}")
-    return [(member["bitOffset"] + low, size) for low, size in field_bits(member["type"], path[1:], names)]
+    inner = field_bits(member["type"], path[1:], names)
+    return [(member["bitOffset"] + low, size) for low, size in inner]
 
 
 def piece_row(piece):
@@ -196,7 +197,8 @@ def select(items, direction, ports, types, names):
     """Port and bit ranges of each table item: a glob on port names and an optional field path."""
     for item in items:
         pattern, *path = item.split(".")
-        found = [p for p, (d, _) in ports.items() if d == direction and fnmatch.fnmatchcase(p, pattern)]
+        found = [p for p, (d, _) in ports.items()
+                 if d == direction and fnmatch.fnmatchcase(p, pattern)]
         if not found:
             raise Missing(f"{item} matches no {direction} of the netlist")
         for port in found:
@@ -210,7 +212,8 @@ def bench(piece, netlist, out):
     ports = netlist_ports(netlist, piece)
     types, names = rtl_types(piece)
     for port in set(ports) | set(types):
-        if port not in types or port not in ports or type_width(types[port], names) != ports[port][1]:
+        if port not in types or port not in ports or \
+                type_width(types[port], names) != ports[port][1]:
             raise Missing(f"{netlist.name}: port {port} differs from the RTL of {piece}")
     zero, one, control = piece_row(piece)
 
@@ -230,7 +233,8 @@ def bench(piece, netlist, out):
             value = " = {" + ", ".join(f"{{{len(r)}{{1'b{r[0]}}}}}" for r, _ in runs) + "}"
         lines.append(f"wire [{width - 1}:0] {port}{value};")
     lines.append(f"{piece} dut (")
-    lines.append(",\n".join(f"  .{p}({ {'clk_i': 'clk', 'rst_ni': 'rst_n'}.get(p, p)})" for p in ports))
+    bench_nets = {"clk_i": "clk", "rst_ni": "rst_n"}
+    lines.append(",\n".join(f"  .{p}({bench_nets.get(p, p)})" for p in ports))
     lines.append(");")
 
     # One check per table item, naming it when any of its bits is unknown
@@ -243,7 +247,8 @@ def bench(piece, netlist, out):
         lines.append(f"    if (^{{{', '.join(selected)}}} === 1'bx) report_unknown(\"{item}\");")
     lines.append("  end\nendtask")
     outputs = [p for p, (d, _) in ports.items() if d == "output"]
-    lines.append(f"wire [{sum(ports[p][1] for p in outputs) - 1}:0] all_outputs = {{{', '.join(outputs)}}};")
+    width = sum(ports[p][1] for p in outputs)
+    lines.append(f"wire [{width - 1}:0] all_outputs = {{{', '.join(outputs)}}};")
     out.write_text("\n".join(lines) + "\n")
 
 
