@@ -108,6 +108,7 @@ module bv_mask
     logic [VlW-1:0]   vstart;
     logic [LogW-1:0]  elem_log;
     logic [6:0]       wr_eg;
+    logic             src_read;  // vs2 comes with the step, else the held mask EG is used
   } step_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -148,6 +149,9 @@ module bv_mask
   logic  [     CountW-1:0]           count_next;
   logic                              found_next;
   logic  [     CountW-1:0]           first_next;
+  logic                              iota_src_read;
+  logic  [       Dlen-1:0]           src_held_q;
+  logic  [       Dlen-1:0]           src_mask;
 
   // Take and report
   logic                              pend_abort;
@@ -330,6 +334,10 @@ module bv_mask
         || ((vl[2:0] != '0) && (32'(step_q) == (32'(vl) >> DlenLog2)));
   end
 
+  // A viota mask EG covers 8 << sew destination EGs. We read it at the first of them and hold it
+  // for the rest, because a read per step would keep the bank from a chained consumer.
+  assign iota_src_read = first_q || ((32'(step_q) & ((32'd8 << issue_ctx.uop.sew) - 1)) == '0);
+
   always_comb begin
     step_rd_use = '0;
     step_rd_eg = '0;
@@ -341,7 +349,7 @@ module bv_mask
       KindCpop, KindFirst: step_rd_use = 3'b010;
       KindSet: step_rd_use = {split_byte || !issue_ctx.uop.vm, 2'b10};
       KindIota: begin
-        step_rd_use = 3'b010;
+        step_rd_use = {1'b0, iota_src_read, 1'b0};
         step_rd_eg[OpndVs2] = reg_eg(issue_ctx.uop.vs2, step_q >> (32'(issue_ctx.uop.sew) + 32'd3));
       end
       default: step_rd_use = 3'b000;
@@ -362,6 +370,7 @@ module bv_mask
     step_info.vstart   = issue_ctx.uop.vstart;
     step_info.elem_log = issue_ctx.elem_log;
     step_info.wr_eg    = reg_eg(issue_ctx.uop.vd, step_q);
+    step_info.src_read = step_rd_use[OpndVs2];
   end
 
   bv_xlane_port #(
@@ -413,6 +422,16 @@ module bv_mask
       .vrf_wr_be_o     (vrf_wr_be_o)
   );
 
+  // Held vs2 EG. Steps return in order and the first step of an instruction always reads vs2,
+  // so the register never carries another instruction's mask.
+  assign src_mask = out_info.src_read ? out_opnd[OpndVs2] : src_held_q;
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid && out_info.src_read) begin
+      src_held_q <= out_opnd[OpndVs2];
+    end
+  end
+
   // Datapath
   bv_mask_dp #(
       .Cfg(Cfg)
@@ -425,7 +444,7 @@ module bv_mask
       .elem_log_i(out_info.elem_log),
       .step_i    (out_info.step),
       .vs1_i     (out_opnd[OpndVs1]),
-      .vs2_i     (out_opnd[OpndVs2]),
+      .vs2_i     (src_mask),
       .vd_i      (out_opnd[OpndVd]),
       .v0_i      (v0_i),
       .count_i   (out_info.first ? '0 : count_q),
@@ -497,6 +516,11 @@ module bv_mask
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitMask);
   a_step_context_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> ctx_q[out_info.ctx].valid);
+  // Only viota steps skip the vs2 read, and never the first
+  a_held_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid && !out_info.src_read && (out_info.kind != KindId) |->
+      (out_info.kind == KindIota) && !out_info.first);
   // The datapath's element windows cover element sizes down to one EG of DLEN/8 elements. Checked
   // here on a valid step, because the datapath has no clock and its inputs are random in reset.
   a_elem_log_in_range :
