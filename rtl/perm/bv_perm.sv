@@ -599,7 +599,9 @@ module bv_perm
     end
   end
 
-  // Gather and compress
+  // Gather and compress. The compress mask EG is held from the step that read it.
+  logic [     Dlen-1:0] mask_held_q;
+  logic [     Dlen-1:0] gather_vs1;
   logic                 gather_push;
   logic [    StepW-1:0] gather_dest;
   logic [     Dlen-1:0] gather_data;
@@ -608,6 +610,14 @@ module bv_perm
 
   assign gather_step = out_valid && ((out_ctx.kind == KindGather)
       || (out_ctx.kind == KindGatherScalar) || (out_ctx.kind == KindCompress));
+  assign gather_vs1 = ((out_ctx.kind == KindCompress) && !out_info.mask_read) ? mask_held_q
+      : out_opnd[OpndVs1];
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid && out_info.mask_read) begin
+      mask_held_q <= out_opnd[OpndVs1];
+    end
+  end
 
   bv_perm_gather #(
       .Cfg(Cfg)
@@ -630,7 +640,7 @@ module bv_perm
       .step_last_i (out_info.dest_last),
       .step_dest_i (out_info.step),
       .step_src_i  (out_info.sub),
-      .vs1_i       (out_opnd[OpndVs1]),
+      .vs1_i       (gather_vs1),
       .vs2_i       (out_opnd[OpndVs2]),
       .push_o      (gather_push),
       .push_dest_o (gather_dest),
@@ -713,6 +723,11 @@ module bv_perm
   a_slide_prev_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid && step_rd_use[OpndVd] |-> (issue_ctx.kind == KindSlide) && first_q);
+  // A compress reads its mask in its first step, so the held mask is never another instruction's
+  a_compress_mask_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid && (out_ctx.kind == KindCompress) && out_info.first && !out_info.flush |->
+      out_info.mask_read);
   a_fold_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) red_fold_q |-> !out_valid);
   for (genvar a = 0; a < NumCtx; a++) begin : g_tags

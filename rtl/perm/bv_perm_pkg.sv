@@ -33,6 +33,7 @@ package bv_perm_pkg;
     logic [StepW-1:0] step;
     logic             index;       // gather: loads indices
     logic             flush;       // compress: writes the partial EG
+    logic             mask_read;   // compress: the mask EG comes in the vs1 slot, else it is held
     logic             dest_last;   // gather: last source EG of the destination
     logic [StepW-1:0] sub;         // gather: source or index EG
   } step_t;

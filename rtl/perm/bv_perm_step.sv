@@ -46,6 +46,7 @@ module bv_perm_step
   logic                    prev_in_group;
   logic                    src_read;
   logic                    prev_read;
+  logic                    mask_read;
 
   // Source EGs of a slide step: the upper one (src) is new to the window, the lower one (prev)
   // is kept from the step before, or read with it in the first step.
@@ -78,6 +79,10 @@ module bv_perm_step
   end
 
   assign src_in_group_o = src_in_group;
+
+  // One mask EG serves 8 << sew source EGs of a compress, so only the first of them reads it
+  assign mask_read = (step_i != step_last_i)
+      && (first_i || ((32'(step_i) & ((32'd8 << sew_i) - 1)) == '0));
 
   // Gather sub-steps: index EGs of vs1 first, then every source EG of vs2
   assign gather_index_eg = (op_i == PrmRgatherei16)
@@ -117,7 +122,7 @@ module bv_perm_step
       end
       KindCompress: begin
         rd_use_o[OpndVs2] = (step_i != step_last_i);
-        rd_use_o[OpndVs1] = (step_i != step_last_i);
+        rd_use_o[OpndVs1] = mask_read;
         rd_eg_o[OpndVs1]  = reg_eg(vs1_i, step_i >> (32'(sew_i) + 32'd3), EprLog2);
       end
       default: rd_use_o = '0;
@@ -134,6 +139,7 @@ module bv_perm_step
     info_o.step       = step_i;
     info_o.index      = (kind_i == KindGather) && (sub_i < StepW'(index_steps_i));
     info_o.flush      = (kind_i == KindCompress) && (step_i == step_last_i);
+    info_o.mask_read  = (kind_i == KindCompress) && mask_read;
     info_o.dest_last  = (sub_i == sub_last_i);
     case (kind_i)
       KindGather: info_o.sub = info_o.index ? gather_index_eg : gather_src;
