@@ -163,7 +163,8 @@ module bv_fv_sb
     start_eg = WideW'(disp_uop.rng_vd.lo) + ((WideW'(disp_uop.vstart) << dst_log) >> DlenLog);
     end_eg = WideW'(disp_uop.rng_vd.lo) + WideW'(disp_uop.rng_vd.cnt);
     disp_watch = disp_valid && (tag_t'(disp_uop.tag) == watch_tag_i);
-    disp_ordered = (disp_uop.unit != UnitPerm) &&
+    disp_ordered = !((disp_uop.unit == UnitPerm) &&
+        !(disp_uop.op.perm inside {PrmCompress, PrmMvSX, PrmFmvSF})) &&
         !((disp_uop.unit == UnitLsu) && (disp_uop.mem.nf != 3'd0));
   end
 

@@ -19,7 +19,7 @@ module bv_sb_check
     input logic rst_ni,
     input logic disp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input uop_t disp_uop_i,  // tag, unit, vstart and destination range only
+    input uop_t disp_uop_i,  // tag, unit, op, vstart and destination range only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.Window-1:0] kill_i,
     input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
@@ -86,7 +86,8 @@ module bv_sb_check
       end
       if (disp_valid_i) begin
         pend_q[disp_uop_i.tag] <= '0;
-        ordered_q[disp_uop_i.tag] <= (disp_uop_i.unit != UnitPerm) &&
+        ordered_q[disp_uop_i.tag] <= !((disp_uop_i.unit == UnitPerm) &&
+            !(disp_uop_i.op.perm inside {PrmCompress, PrmMvSX, PrmFmvSF})) &&
             !((disp_uop_i.unit == UnitLsu) && (disp_uop_i.mem.nf != 3'd0));
         if ((disp_uop_i.unit != UnitNone) && (disp_uop_i.vstart == '0)) begin
           for (int p = 0; p < NumEgs; p++) begin

@@ -86,11 +86,12 @@ module bv_scoreboard
     return (unit == UnitAlu) || (unit == UnitMdu) || (unit == UnitFpu);
   endfunction
 
-  // Writers that do not write their destination in increasing EG order publish it at fin
-  function automatic logic ordered_writer(bv_unit_e unit, logic [2:0] nf);
+  // Writers that do not write their destination in increasing EG order publish it at fin. Of
+  // the permute instructions, vcompress and the moves from a scalar write in order.
+  function automatic logic ordered_writer(bv_unit_e unit, bv_op_u op, logic [2:0] nf);
     logic ordered;
     ordered = 1'b1;
-    if (unit == UnitPerm) begin
+    if ((unit == UnitPerm) && !(op.perm inside {PrmCompress, PrmMvSX, PrmFmvSF})) begin
       ordered = 1'b0;
     end
     if ((unit == UnitLsu) && (nf != 3'd0)) begin
@@ -170,7 +171,7 @@ module bv_scoreboard
       end else if (disp_hit) begin
         valid_q[t] <= (disp_uop_i.unit != UnitNone);
         unit_q[t] <= disp_uop_i.unit;
-        ordered_q[t] <= ordered_writer(disp_uop_i.unit, disp_uop_i.mem.nf);
+        ordered_q[t] <= ordered_writer(disp_uop_i.unit, disp_uop_i.op, disp_uop_i.mem.nf);
         src_q[t] <= src_new;
         dst_q[t] <= dst_new;
         v0_live_q[t] <= disp_uop_i.use_v0;

@@ -107,17 +107,20 @@ module tb_sb;
     for (int s = 0; s < NumOperands; s++) e.rd_pend[s] = '0;
     e.live = (u.unit != UnitNone);
     e.unit = u.unit;
-    e.ordered = (u.unit != UnitPerm) && !((u.unit == UnitLsu) && (u.mem.nf != 0));
-    known = (u.unit == UnitAlu) || (u.unit == UnitMdu) || (u.unit == UnitFpu);
+    e.ordered = !((u.unit == UnitLsu) && (u.mem.nf != 0));
+    if (u.unit == UnitPerm) begin
+      e.ordered = (u.op.perm == PrmCompress) || (u.op.perm == PrmMvSX) || (u.op.perm == PrmFmvSF);
+    end
+    known   = (u.unit == UnitAlu) || (u.unit == UnitMdu) || (u.unit == UnitFpu);
     rngs[0] = u.rng_vs1;
     rngs[1] = u.rng_vs2;
     rngs[2] = u.rng_vd;
     uses[0] = u.use_vs1;
     uses[1] = u.use_vs2;
     uses[2] = u.use_vd;
-    eew[0] = sew_log;
-    eew[1] = u.vs2_wide ? sew_log + 1 : sew_log - int'(u.ext);
-    eew[2] = u.dst_mask ? 0 : sew_log + int'(u.dst_wide);
+    eew[0]  = sew_log;
+    eew[1]  = u.vs2_wide ? sew_log + 1 : sew_log - int'(u.ext);
+    eew[2]  = u.dst_mask ? 0 : sew_log + int'(u.dst_wide);
     for (int s = 0; s < NumOperands; s++) begin
       e.rd_lo[s] = rngs[s].lo;
       e.rd_hi[s] = uses[s] ? int'(rngs[s].lo) + int'(rngs[s].cnt) : int'(rngs[s].lo);
@@ -191,6 +194,18 @@ module tb_sb;
 
   bit [63:0] byp[16];
 
+  // Permute writers in order (compress, moves from a scalar) and published at finish
+  bv_perm_op_e perm_ops[8] = '{
+      PrmCompress,
+      PrmMvSX,
+      PrmFmvSF,
+      PrmSlideup,
+      PrmSlidedown,
+      PrmRgather,
+      PrmMvNr,
+      PrmRedsum
+  };
+
   initial begin
     int seed = 7;
     void'($urandom(seed));
@@ -253,12 +268,15 @@ module tb_sb;
         u.dst_wide = ($urandom % 6 == 0);
         u.dst_mask = !u.dst_wide && ($urandom % 6 == 0);
         u.mem.nf = (u.unit == UnitLsu && $urandom % 4 == 0) ? 3'd1 : 3'd0;
-        u.rng_vs1 = rand_range(8);
-        u.rng_vs2 = rand_range(8);
-        u.rng_vd = rand_range(8);
-        u.vstart = ($urandom % 3 == 0) ? 10'($urandom % 128) : 10'd0;
+        if (u.unit == UnitPerm) begin
+          u.op.perm = perm_ops[$urandom%$size(perm_ops)];
+        end
+        u.rng_vs1  = rand_range(8);
+        u.rng_vs2  = rand_range(8);
+        u.rng_vd   = rand_range(8);
+        u.vstart   = ($urandom % 3 == 0) ? 10'($urandom % 128) : 10'd0;
         disp_valid = 1;
-        disp_uop = u;
+        disp_uop   = u;
         model_dispatch(u);
         model[u.tag].perm = 0;
         just_disp = next_tag;
