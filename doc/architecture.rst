@@ -161,11 +161,12 @@ cycle, which lets a stream of one-EG instructions move one EG per cycle.
 * Write permission: the tag is committed or is the oldest uncommitted tag.
 
 A tag never blocks itself, which makes the legal widening overlap work. A resumed instruction
-starts its pointers at the EG of ``vstart``. A writer marks its tail EGs written when it
-finishes. Segment loads and stores, whole-register moves, slides, gathers and reductions publish
-their destination only when they finish. A masked tag keeps ``v0`` as a source until it has
-issued the last EG that uses those mask bits, so a younger writer of ``v0`` waits for it (WAR)
-and its own issue waits for older writers of ``v0`` (RAW).
+starts its pointers at the EG of ``vstart``. A writer marks its tail EGs written when it finishes.
+Segment loads and stores, whole-register moves, slides, gathers and reductions publish their
+destination only when they finish. Every other writer, ``vcompress``, ``vmv.s.x`` and ``vfmv.s.f``
+included, has each EG counted written at its announce. A masked tag keeps ``v0`` as a source until
+it has issued the last EG that uses those mask bits, so a younger writer of ``v0`` waits for it
+(WAR) and its own issue waits for older writers of ``v0`` (RAW).
 
 The ``v0`` check of a masked read looks at the registered write pointers only, so an announce of
 ``v0`` does not count as written until the cycle after it. A sequencer, the mask unit and the
@@ -725,6 +726,12 @@ it, because the byte enables of the write keep every other old bit. A ``vmsbf``,
 byte-aligned ``vstart`` and ``vl`` therefore reads two EGs, and its step waits for a bank only
 when both sources sit in one bank or an older read holds one of them.
 
+One mask EG of ``viota`` covers 8 << ``vsew`` destination EGs (8 at SEW 8, and from SEW 16 on every
+EG of the group). The unit reads it in the first of those steps and keeps it in a register for the
+rest. Reading it again on every step would take its bank in every cycle of the instruction, and a
+consumer chained behind ``viota.m v8,v1`` whose own source sits in that bank would wait until the
+last step. For example, at SEW 32 and LMUL 8 the 16 steps read ``v1`` once.
+
 Slides keep the previous source EG in a register, so each source EG is read once and a slide
 moves one EG per cycle. The first step reads both EGs of its window, the lower one through the
 old-vd slot, so a one-EG slide is a single step. A source EG that no written element takes from
@@ -744,7 +751,11 @@ byte down by the number of dropped bytes below it. The move is made in five step
 and 16 bytes, each byte taking the step whose bit is set in its own distance. The distance never
 decreases from one kept byte to the next and grows by less than the bytes between them, so two
 kept bytes never land on one place in any step. The packed bytes are appended at the running
-fill of a one-EG window, and every EG that fills up is written.
+fill of a one-EG window, and every EG that fills up is written. The destination EGs are written
+in increasing order, so the scoreboard counts each one written at its announce and a consumer
+chains on them EG by EG. The tail EGs that no kept element reaches are published when the
+instruction finishes. Like ``viota``, a compress reads the mask EG of ``vs1`` once, in the first
+of the 8 << ``vsew`` source steps it serves, and holds it for the others.
 
 All datapaths of the permute unit take the active elements of a step from one ``v0`` slice of that
 step's EG, and turn ``vstart``, ``vl`` and the slide offset into element masks by one compare of

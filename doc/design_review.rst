@@ -3,18 +3,19 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second review of
-the plan followed later with the same brief. Every fault they found was fixed in the plan, and
-each row names the test or run that covers it. The forwarding of chained reads, added later to
-meet the Kernel A target, had its own review from the requirements and the changed specification
-only, and its cases are in the third table. The write-only scoreboard question and the eight
-instruction contexts of the mask and permute units were reviewed in the same way, and their cases
-are in the fourth table. The fifth table holds the review of the later changes to the mask and
-permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
-that tests found after the reviews follow, then hangs of earlier designs traced later and the
-faults found on the write ports of the mask and permute units, then the review of the timing rule
-at the unit boundaries, and the timing faults of the lane units and the faults found while
-building the LSU's requested writes close the document. Test names are those of
-``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
+the plan followed later with the same brief. Every fault they found was fixed in the plan, and each
+row names the test or run that covers it. The forwarding of chained reads, added later to meet the
+Kernel A target, had its own review from the requirements and the changed specification only, and
+its cases are in the third table. The write-only scoreboard question and the eight instruction
+contexts of the mask and permute units were reviewed in the same way, and their cases are in the
+fourth table. The fifth table holds the review of the later changes to the mask and permute units
+and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults that tests found
+after the reviews follow, then hangs of earlier designs traced later and the faults found on the
+write ports of the mask and permute units, then the review of the timing rule at the unit
+boundaries, and the timing faults of the lane units and the faults found while building the LSU's
+requested writes follow. The slow chains behind ``viota`` and ``vcompress`` close the document.
+Test names are those of ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit``
+(``unit:``).
 
 First review
 ------------
@@ -616,3 +617,36 @@ design before it ran, and each was fixed before the first run. No reviewer worke
      - data corruption
      - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
      - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on
+
+Slow chains behind viota and vcompress
+--------------------------------------
+
+``top:chain_mask`` and ``top:chain_perm`` failed their bound of 5 cycles between the producer's
+completion report and its consumer's, and the traces of those runs led to the first two faults
+below. The third was found while tracing ``top:chain_perm``. The fixes were designed from these
+traces and the architecture document, and no reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-84
+     - ``viota.m v8,v1`` at SEW 32, LMUL 8 and ``vl`` 125, with ``vadd.vv v24,v8,v16`` queued right behind it. The mask unit reads ``v1`` EG 2 (bank 2) on every one of its 16 steps, and as the older tag it wins bank 2 in every cycle. The ``vadd.vv`` read of ``v16`` EG 32, also in bank 2, waits until the last step, so the consumer reports 14 cycles after the ``viota.m`` instead of at most 5.
+     - target missed
+     - A ``viota`` step reads its mask EG only in the first of the 8 << ``vsew`` steps that EG serves, and the unit holds it in a register for the others. The step record says whether the EG came with it.
+     - ``top:chain_mask`` (worst 3 cycles, limit 5). ``unit:mask``, which fails its register compare on ``viota.m`` at SEW 8 and LMUL 8 when the read of the second mask EG is removed on a copy.
+   * - DR-85
+     - ``vcompress.vm v8,v16,v3`` keeping every element at LMUL 8, with ``vadd.vv v24,v8,v16`` behind it. The scoreboard counts every permute tag as a writer that publishes its destination at finish, so the consumer reads nothing before the compress reports and follows it by 3 + EGs cycles (19 at LMUL 8). Once the compress writes were counted at their announces, the compress still read its mask EG (``v3`` EG 6, bank 3) on every step and held back the consumer's reads of bank 3, which in a build with only the scoreboard change left 10 cycles at SEW 32.
+     - target missed
+     - ``vcompress`` counts as an ordered writer in ``bv_scoreboard``, in the checker ``bv_sb_check``, in the proof harness and in the ``unit:sb`` model, because it writes every destination EG once, in increasing order, and publishes only its tail at finish. The compress step reads the mask EG of ``vs1`` once per mask EG and the unit holds it, as for ``viota``.
+     - ``top:chain_perm`` (worst 3 cycles over the EG-by-EG cases, limit 5). ``formal:sb``. ``unit:sb``, whose model reports mismatches against a copy with the old rule. ``unit:perm``, which fails its register compare on ``vcompress.vm`` at SEW 8 and LMUL 8 when the read of the second mask EG is removed on a copy.
+   * - DR-86
+     - The scoreboard published the destination of ``vmv.s.x`` and ``vfmv.s.f`` at finish, while the architecture document's list of instructions that publish at finish does not name them. A consumer of ``v8`` behind ``vmv.s.x v8`` then waits for the move's report before reading EG 0.
+     - minor
+     - The scoreboard follows the list. Both moves write EG 0 of their destination with one announce and publish the rest of the register at finish, so they count as ordered writers. The architecture document now names ``vcompress``, ``vmv.s.x`` and ``vfmv.s.f`` as writers counted at their announces.
+     - ``unit:sb``, which draws both moves, and ``formal:sb``. The ``vmv.s.x`` cases of ``top:chain_perm`` pass, but they are held to the looser bound of a destination published at finish, so no test measures the earlier read of EG 0.

@@ -17,10 +17,6 @@ Failing tests
      - Reason
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. The LSU is not the limit (``unit:lsu_stream`` moves 48 one-EG stores in 48 cycles, with a commit model that has no budget). The commit budget is. Decode charges a unit-stride store the memory round trip plus the EGs of its register group (32 + 2 = 34 cycles for a one-EG store at LMUL 1), and a store keeps its charge until its completion reaches commit, so with the 72-cycle budget only two stores are committed and unfinished at once. A trace of the CI seed shows the store at the head of the store queue waiting for write permission while commit's budget check fails (68 charged plus the candidate's 34), and a store's charge is released 4 cycles after it starts, which gives 3 starts in 5 cycles. A fix would charge stores per write transaction against the 8 writes outstanding, as the architecture's budget rule states, with the round trip counted once for a run of committed stores. The interrupt bound would have to be worked again for that charge.
-   * - ``top:chain_mask``
-     - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. A trace of the SEW 32 case shows that the scoreboard lets the ``vadd.vv`` read every EG as the mask unit writes it, each write requested a cycle ahead, but the ``vadd.vv`` read of ``v16`` EG 32 (bank 2) loses the bank to the older ``viota.m``, which reads its mask EG (``v1`` EG 2, also bank 2) again on every one of its 16 steps, so the consumer starts 13 cycles late. The specification promises nothing about bank conflicts, so the bound of 5 holds only when the mask unit stops rereading its source: it should read a mask EG once per mask EG and hold it, as slides hold their source.
-   * - ``top:chain_perm``
-     - A ``vadd.vv`` queued right behind ``vcompress.vm v8,v16,v3`` with every element kept reports 3 + EGs cycles after it (7, 11 and 19 cycles at LMUL 2, 4 and 8), which is what a destination published at finish gives, against at most 5. The architecture writes every EG of ``vcompress`` as it fills and does not list it among the instructions that publish at finish, so its consumer must chain EG by EG. A trace shows two causes. The scoreboard counts every permute tag as an unordered writer (``ordered_writer`` in ``bv_scoreboard``), so it ignores the compress's announces and publishes the destination at finish, which gives exactly 3 + EGs. Counting ``vcompress`` as an ordered writer (in ``bv_scoreboard``, ``bv_sb_check``, the formal harness and the ``unit:sb`` model) brings LMUL 2 and 4 within the bound and LMUL 8 to 10 cycles (SEW 32) and 7 (SEW 8) in a build outside CI, which passed ``unit:sb``, ``unit:perm`` and 25 top-level tests but was not run through the rest of CI. The rest is the bank conflict of ``top:chain_mask``: the compress reads its mask EG again on every step and keeps the consumer's read of the same bank waiting.
 
 Targets not met
 ---------------
@@ -53,7 +49,7 @@ never hit, fails the target unless it is named here.
    * - ``cover:c_axi_b_stall``
      - ``bv_mem_if`` holds ``b_ready`` high out of reset, so B is never stalled and the property cannot be hit.
    * - ``cover:c_chained_read_perm``
-     - ``top:chain_perm`` queues a ``vadd.vv`` right behind ``vcompress.vm`` keeping every element, and is aimed at this point. The scoreboard counts every permute tag as a writer that publishes its destination at finish, so the consumer's read is never granted in the cycle of the compress's write (see ``top:chain_perm`` above). Slides and ``vmv.s.x`` publish at finish too, so they cannot hit it. ``c_chained_read_lsu`` and ``c_chained_read_mask`` are hit since the LSU and the mask unit request their write slots a cycle ahead.
+     - ``top:chain_perm`` queues a ``vadd.vv`` right behind ``vcompress.vm`` keeping every element, and is aimed at this point. The scoreboard now counts each ``vcompress`` EG written at its announce (design review DR-85), and ``top:chain_perm`` passes with every consumer's report at most 3 cycles after its producer's. ``make coverage`` has not been run on this design, so whether the point is hit is not known and it stays listed. Slides publish their destination at finish and cannot hit it. ``c_chained_read_lsu`` and ``c_chained_read_mask`` are hit since the LSU and the mask unit request their write slots a cycle ahead.
 
 Features not built
 ------------------
@@ -112,8 +108,6 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - ``vmv.s.x`` published at finish
-     - The scoreboard treats ``vmv.s.x`` as publishing its destination at finish, while the architecture's list of instructions that publish at finish (segment accesses, whole-register moves, slides, gathers and reductions) does not name it. Either the list or the scoreboard must change. Found while tracing ``top:chain_perm``, and not tested.
    * - Two failing beats of one load, the lower one later
      - Design review DR-73 makes the LSU report a failing beat again when it lies below the last beat it reported for its load, so the lowest precise answer sets the limit. No test makes two beats of one load fail with the lower beat arriving later, so that path runs only when ``unit:lsu``'s random errors happen to produce it, and nothing counts whether they do.
    * - Look-ahead generator of the element path without a design review
