@@ -244,6 +244,10 @@ module bv_lsu #(
   idx_t                                       el_fin_idx;
   logic           [                 TagW-1:0] el_tag;
   logic                                       el_store;
+  logic                                       el_drain;
+  logic                                       el_seal;
+  logic                                       el_seal_normal;
+  logic                                       ptq_idle;
   logic                                       el_issued;
   logic                                       el_fin;
   bv_lsu_end_e                                el_result;
@@ -340,8 +344,11 @@ module bv_lsu #(
       .done_o             (done_o),
       .sb_fin_o           (sb_fin_o),
       .vld_done_cnt_o     (vld_done_cnt_o),
-      .idle_o             (idle_o)
+      .idle_o             (ptq_idle)
   );
+
+  // A store that reported its end may still send its last pieces
+  assign idle_o = ptq_idle && !el_drain;
 
   // Translation and the read bursts of unit-stride loads
   bv_lsu_access #(
@@ -544,6 +551,7 @@ module bv_lsu #(
       .idx_o          (el_idx),
       .tag_o          (el_tag),
       .store_o        (el_store),
+      .drain_o        (el_drain),
       .wb_busy_o      (el_wb_busy),
       .wb_idx_o       (el_wb_idx),
       .wb_tag_o       (el_wb_tag),
@@ -553,7 +561,9 @@ module bv_lsu #(
       .result_o       (el_result),
       .vstart_o       (el_vstart),
       .cause_o        (el_cause),
-      .tval_o         (el_tval)
+      .tval_o         (el_tval),
+      .seal_o         (el_seal),
+      .seal_normal_o  (el_seal_normal)
   );
 
   assign el_abort = entries[el_idx].aborting || (abort_i && (abort_tag_i == el_tag));
@@ -594,10 +604,11 @@ module bv_lsu #(
       .el_idx_i       (el_idx),
       .el_ready_i     (el_ready),
       .el_start_o     (el_st_start),
-      .el_fin_i       (el_fin),
+      .el_fin_i       (el_seal),
       .el_store_i     (el_store),
-      .el_normal_i    (el_result == EndNormal),
+      .el_normal_i    (el_seal_normal),
       .el_aw_fire_i   (el_aw_fire),
+      .el_drain_i     (el_drain),
       .q_req_o        (st_q_req),
       .q_eg_o         (st_q_eg),
       .q_masked_o     (st_q_masked),
@@ -717,7 +728,8 @@ module bv_lsu #(
   a_one_beat_taker :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_r_ready && wb_r_ready));
   a_el_w_with_permission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) el_w_valid |-> wr_perm_i[el_tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    el_w_valid && !el_drain |-> wr_perm_i[el_tag]);
   a_uop_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitLsu);
   /* verilator lint_on SYNCASYNCNET */

@@ -14,6 +14,7 @@ module bv_lsu_bq #(
     input  logic [63:0] push_hi_i,
     input  logic        push_sealed_i,
     input  logic        push_count_i,
+    input  logic        push_burst_i,   // the pushed store sends its first burst
     output logic        full_o,
 
     // Bursts and end of the youngest store before a push in the same cycle
@@ -102,7 +103,7 @@ module bv_lsu_bq #(
         q_q[tail_q[PtrW-1:0]] <= '{
             lo: push_lo_i,
             hi: push_hi_i,
-            issued: '0,
+            issued: BurstCntW'(push_burst_i),
             completed: '0,
             sealed: push_sealed_i,
             count_it: push_count_i

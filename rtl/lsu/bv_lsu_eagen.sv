@@ -45,6 +45,7 @@ module bv_lsu_eagen #(
     output bv_lsu_pkg::bv_lsu_page_t  page_o,
     input  logic                      piece_ready_i,
     output logic                      done_o,         // every piece has been taken
+    output logic                      final_o,        // the piece waiting is the last one
     output logic                      quiet_o,        // no translation outstanding
     output logic                      busy_o
 );
@@ -62,6 +63,7 @@ module bv_lsu_eagen #(
   localparam int unsigned SlotW = (Credits > 1) ? $clog2(Credits) : 1;
   localparam int unsigned Kept = 8;
   localparam int unsigned KeptW = $clog2(Kept + 1);
+  localparam int unsigned PieceCntW = $clog2(PieceDepth + 1);
 
   // Field record between the walk and the split
   typedef struct packed {
@@ -151,6 +153,7 @@ module bv_lsu_eagen #(
   logic                                  pq_ready;
   logic                                  pq_valid;
   bv_lsu_piece_t                         pq_head;
+  logic          [        PieceCntW-1:0] pq_count;
   logic                                  rq_valid;
   logic                                  rq_ready;
   bv_lsu_page_t                          rq_head;
@@ -267,9 +270,7 @@ module bv_lsu_eagen #(
       .pop_valid_o (pq_valid),
       .pop_ready_i (take),
       .pop_data_o  (pq_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o     (pq_count)
   );
 
   // Responses that arrive after a stop are counted and dropped
@@ -297,6 +298,9 @@ module bv_lsu_eagen #(
                          && (seg_q >= inst_q.evl) && !fld_vld_q && !pq_valid;
   assign quiet_o = (inflight_q == '0);
   assign busy_o = busy_q;
+
+  assign final_o = busy_q && !setup_q && (!inst_q.masked || v0_ok_q) && (seg_q >= inst_q.evl)
+                   && !fld_vld_q && (pq_count == PieceCntW'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -4,9 +4,11 @@
 // when they all fit. Once a load has sent its last read the engine takes the next access, while
 // the load path still writes the older load's beats. There are two address generators, and while
 // a load sends its reads the other one walks and translates the next queue entry if that is an
-// element-path load, which then takes over the load path in the cycle the older load ends. The
-// load path's register writes ask the scoreboard a cycle ahead on their own question, and the
-// store data, v0 and index reads share the other.
+// element-path load, which then takes over the load path in the cycle the older load ends. Behind
+// a store the other generator runs the next store's probe pass and then walks its access pass,
+// which takes the store path in the cycle the older store sends its last piece. The load path's
+// register writes ask the scoreboard a cycle ahead on their own question, and the store data, v0
+// and index reads share the other.
 module bv_lsu_elem #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -92,6 +94,7 @@ module bv_lsu_elem #(
     output logic [$clog2(Cfg.PtqDepth)-1:0] idx_o,
     output logic [     bv_pkg::UopTagW-1:0] tag_o,
     output logic                            store_o,
+    output logic                            drain_o,    // a reported store sends its last pieces
     output logic                            wb_busy_o,
     output logic [$clog2(Cfg.PtqDepth)-1:0] wb_idx_o,
     output logic [     bv_pkg::UopTagW-1:0] wb_tag_o,
@@ -103,7 +106,11 @@ module bv_lsu_elem #(
     output bv_lsu_pkg::bv_lsu_end_e                            result_o,
     output logic                    [   bv_lsu_pkg::ElemW-1:0] vstart_o,
     output logic                    [                     5:0] cause_o,
-    output logic                    [                    63:0] tval_o
+    output logic                    [                    63:0] tval_o,
+
+    // End of the writes of a store, for its completion count
+    output logic seal_o,
+    output logic seal_normal_o
 );
 
   import bv_pkg::*;
@@ -116,7 +123,9 @@ module bv_lsu_elem #(
     StLoad,
     StProbe,
     StAccessStart,
-    StAccess
+    StAccess,
+    StAhead,
+    StDrain
   } state_e;
 
   state_e                      state_q;
@@ -162,6 +171,7 @@ module bv_lsu_elem #(
   bv_lsu_page_t                g_page                                                  [2];
   logic          [        1:0] g_piece_ready;
   logic          [        1:0] g_done;
+  logic          [        1:0] g_final;
   logic          [        1:0] g_quiet;
   logic          [        1:0] g_busy;
   logic          [        1:0] g_own;
@@ -201,7 +211,20 @@ module bv_lsu_elem #(
   logic                        la_probed;
   logic                        la_gone;
   logic                        adopt;
+  logic                        adopt_reuse;
   logic                        ld_end;
+
+  // Access pass of the store behind, walked after its probe and started before it may write
+  logic                        la_done_q;
+  logic                        la_walk_q;
+  logic                        la_walk_start;
+  logic          [   IdxW-1:0] la_gen_idx;
+  logic                        ahead_ok;
+  logic                        ahead_start;
+  logic                        chain;
+  logic                        drop;
+  logic                        early;
+  bv_lsu_einst_t               st_inst;
 
   // Load path
   logic                        ld_start;
@@ -226,6 +249,10 @@ module bv_lsu_elem #(
   // Store path
   logic                        st_start;
   logic                        st_probe;
+  logic                        st_go;
+  logic                        st_last;
+  logic                        st_read_all;
+  logic                        st_piece_valid;
   logic                        st_piece_ready;
   logic                        st_stop;
   logic                        st_q_req;
@@ -243,7 +270,9 @@ module bv_lsu_elem #(
   logic                        gnt_st;
   logic                        kill;
 
-  assign kill = (state_q != StIdle) && kill_i[inst_q.tag];
+  // A store that has reported its end is never killed, and its tag may be in use again
+  assign kill = (state_q != StIdle) && (state_q != StDrain) && kill_i[inst_q.tag];
+  assign drop = (state_q == StAhead) && entries_i[idx_q].finished;
 
   // Access pass of a store ends before the first segment that faulted in the probe
   always_comb begin
@@ -255,8 +284,12 @@ module bv_lsu_elem #(
 
   assign ag_start = (start_i && (state_q == StIdle) && !adopt) || (state_q == StAccessStart);
   assign ld_start = (start_i && !inst_i.store) || promote;
-  assign st_start = (start_i && inst_i.store && !adopt) || (state_q == StAccessStart);
-  assign st_probe = (state_q == StIdle);
+  assign st_start = (start_i && inst_i.store && !adopt) || (state_q == StAccessStart) || ahead_start;
+  assign st_probe = (state_q == StIdle) && !ahead_start;
+  assign st_inst = ahead_start ? la_inst_q : ag_inst;
+  assign st_go = (state_q == StAccess) || (state_q == StDrain) || ((state_q == StAhead) && adopt);
+  assign st_piece_valid = piece_valid && ((state_q == StProbe) || (state_q == StAccess)
+                                          || (state_q == StAhead) || (state_q == StDrain));
   assign ag_stop = (state_q == StLoad) ? ld_stop : st_stop;
   assign piece_ready = (state_q == StLoad) ? ld_piece_ready : st_piece_ready;
 
@@ -269,9 +302,10 @@ module bv_lsu_elem #(
                    && !next_e.issued && !next_e.finished && !next_e.aborting
                    && (UopTagW'(next_e.tag - head_tag_i) > UopTagW'(inst_q.tag - head_tag_i));
   assign next_fits = ((state_q == StLoad) && !next_e.store)
-                     || ((state_q == StAccess) && next_e.store);
-  assign la_start = !kill && !la_q && !g_busy[!cur_q] && g_quiet[!cur_q] && next_ok && next_fits
-                    && !abort_all_i;
+                     || (((state_q == StProbe) || (state_q == StAccessStart) || (state_q == StAccess)
+                          || (state_q == StAhead)) && next_e.store);
+  assign la_start = !kill && !drop && !la_q && !g_busy[!cur_q] && g_quiet[!cur_q] && next_ok
+                    && next_fits && !abort_all_i;
 
   // A load takes over once the load in work has sent its last read and reported that, and once
   // it may read or must stop. While an abort is on, a load that is not the aborted one waits
@@ -292,11 +326,36 @@ module bv_lsu_elem #(
   assign la_take = la_probing_q && !la_stop && g_piece_valid[!cur_q] && !la_fault;
   assign la_fault_now = la_probing_q && !la_stop && g_piece_valid[!cur_q] && la_fault;
   assign la_end_now = la_probing_q && !la_stop && g_done[!cur_q] && !g_piece_valid[!cur_q];
-  assign la_probed = la_q && la_inst_q.store && !la_probing_q && !g_busy[!cur_q] && g_quiet[!cur_q];
   assign la_gone = la_q && (entries_i[la_idx_q].finished || entries_i[la_idx_q].issued);
-  assign adopt = start_i && la_probed && (start_idx_i == la_idx_q);
+
+  // A store whose probe found no fault walks its access pass at once in the same generator,
+  // with the probe's translations. A probe that faulted or was stopped leaves the generator
+  // idle, and the store starts as before.
+  assign la_walk_start = la_q && la_inst_q.store && la_done_q && !la_pfault_q && !la_walk_q
+                         && !la_probing_q && !g_busy[!cur_q] && g_quiet[!cur_q] && !la_kill
+                         && !la_gone;
+  assign la_probed = la_q && la_inst_q.store && !la_probing_q
+                     && (la_walk_q || (!(la_done_q && !la_pfault_q) && !g_busy[!cur_q]
+                                       && g_quiet[!cur_q]));
+
+  // The walked store takes the write path ahead of its start, once the engine is idle or in
+  // the cycle the store before sends its last piece, and then writes from its start on.
+  assign ahead_ok = la_q && la_inst_q.store && la_walk_q && !la_kill && !la_gone && !la_aborting;
+  assign chain = (state_q == StDrain) && st_last && ahead_ok;
+  assign ahead_start = ((state_q == StIdle) && ahead_ok) || chain;
+  assign adopt = start_i && (((state_q == StIdle) && la_probed && (start_idx_i == la_idx_q))
+                             || (state_q == StAhead));
+  assign adopt_reuse = adopt && (state_q == StIdle) && !la_walk_q;
+
+  // A store reports its end once its last piece has been read and no abort stops it, so that
+  // commit passes write permission to the store behind while that piece is still sent. It is
+  // sent whatever comes after. No earlier, because once the store retires nothing holds a
+  // younger writer off its source registers.
+  assign early = (state_q == StAccess) && st_read_all && !abort_i && !pfault_q && !kill;
 
   // Generators
+  assign la_gen_idx = la_start ? next_idx : la_idx_q;
+
   always_comb begin
     g_start               = '0;
     g_inst[0]             = ag_inst;
@@ -309,14 +368,15 @@ module bv_lsu_elem #(
     g_start[cur_q]        = ag_start;
     g_keep[cur_q]         = st_start && st_probe;
     g_reuse[cur_q]        = (state_q == StAccessStart);
-    g_stop[cur_q]         = ag_stop;
+    g_stop[cur_q]         = ag_stop || chain || drop;
     g_kill[cur_q]         = kill;
     g_piece_ready[cur_q]  = piece_ready;
-    g_start[!cur_q]       = la_start;
-    g_inst[!cur_q]        = make_einst(next_e);
-    g_keep[!cur_q]        = next_e.store;
+    g_start[!cur_q]       = la_start || la_walk_start;
+    g_inst[!cur_q]        = la_start ? make_einst(next_e) : la_inst_q;
+    g_keep[!cur_q]        = la_start && next_e.store;
+    g_reuse[!cur_q]       = la_walk_start;
     g_kill[!cur_q]        = la_kill;
-    g_stop[!cur_q]        = la_stop || la_fault_now || la_end_now;
+    g_stop[!cur_q]        = la_stop || la_fault_now || la_end_now || (la_walk_q && la_gone);
     g_piece_ready[!cur_q] = la_take;
   end
 
@@ -352,6 +412,7 @@ module bv_lsu_elem #(
         .page_o       (g_page[c]),
         .piece_ready_i(g_piece_ready[c]),
         .done_o       (g_done[c]),
+        .final_o      (g_final[c]),
         .quiet_o      (g_quiet[c]),
         .busy_o       (g_busy[c])
     );
@@ -367,7 +428,7 @@ module bv_lsu_elem #(
         g_store_q[c]  <= 1'b0;
         g_masked_q[c] <= 1'b0;
       end else if (g_start[c]) begin
-        g_idx_q[c]    <= (c == int'(cur_q)) ? (start_i ? start_idx_i : idx_q) : next_idx;
+        g_idx_q[c]    <= (c == int'(cur_q)) ? (start_i ? start_idx_i : idx_q) : la_gen_idx;
         g_tag_q[c]    <= g_inst[c].tag;
         g_store_q[c]  <= g_inst[c].store;
         g_masked_q[c] <= g_inst[c].masked;
@@ -452,14 +513,16 @@ module bv_lsu_elem #(
       .rst_ni       (rst_ni),
       .start_i      (st_start),
       .probe_i      (st_probe),
-      .inst_i       (ag_inst),
+      .inst_i       (st_inst),
       .abort_i      (abort_i && ((state_q == StProbe) || (state_q == StAccess))),
-      .kill_i       (kill),
-      .piece_valid_i(piece_valid && ((state_q == StProbe) || (state_q == StAccess))),
+      .kill_i       (kill || drop),
+      .go_i         (st_go),
+      .piece_valid_i(st_piece_valid),
       .piece_i      (piece),
       .page_i       (page),
       .piece_ready_o(st_piece_ready),
       .gen_done_i   (gen_done),
+      .gen_final_i  (g_final[cur_q]),
       .gen_quiet_i  (gen_quiet),
       .gen_stop_o   (st_stop),
       .q_req_o      (st_q_req),
@@ -477,6 +540,8 @@ module bv_lsu_elem #(
       .w_room_i     (w_room_i),
       .w_data_o     (w_data_o),
       .w_strb_o     (w_strb_o),
+      .last_o       (st_last),
+      .read_all_o   (st_read_all),
       .fin_o        (st_fin),
       .fault_o      (st_fault),
       .intr_o       (st_intr),
@@ -545,13 +610,18 @@ module bv_lsu_elem #(
       pseg_q   <= '0;
       pcause_q <= '0;
       ptval_q  <= '0;
-    end else if (kill) begin
+    end else if (kill || drop) begin
       state_q <= StIdle;
     end else if (promote) begin
       state_q <= StLoad;
       inst_q  <= la_inst_q;
       idx_q   <= la_idx_q;
-    end else if (adopt) begin
+    end else if (ahead_start) begin
+      state_q  <= adopt ? StAccess : StAhead;
+      inst_q   <= la_inst_q;
+      idx_q    <= la_idx_q;
+      pfault_q <= 1'b0;
+    end else if (adopt_reuse) begin
       state_q  <= StAccessStart;
       inst_q   <= inst_i;
       idx_q    <= start_idx_i;
@@ -587,6 +657,18 @@ module bv_lsu_elem #(
         StAccess: begin
           if (st_fin) begin
             state_q <= StIdle;
+          end else if (early) begin
+            state_q <= StDrain;
+          end
+        end
+        StAhead: begin
+          if (adopt) begin
+            state_q <= StAccess;
+          end
+        end
+        StDrain: begin
+          if (st_fin) begin
+            state_q <= StIdle;
           end
         end
         default: state_q <= StIdle;
@@ -606,22 +688,34 @@ module bv_lsu_elem #(
       la_pseg_q    <= '0;
       la_pcause_q  <= '0;
       la_ptval_q   <= '0;
+      la_done_q    <= 1'b0;
+      la_walk_q    <= 1'b0;
     end else begin
-      if (promote || adopt) begin
+      if (promote || adopt_reuse || ahead_start) begin
         cur_q <= !cur_q;
       end
-      if (kill || la_kill || promote || start_i || (la_gone && !la_probing_q)) begin
+      if (kill || la_kill || promote || ahead_start || (start_i && (state_q != StAhead))
+          || (la_gone && !la_probing_q)) begin
         la_q         <= 1'b0;
         la_probing_q <= 1'b0;
+        la_walk_q    <= 1'b0;
       end else if (la_start) begin
         la_q         <= 1'b1;
         la_idx_q     <= next_idx;
         la_inst_q    <= make_einst(next_e);
         la_probing_q <= next_e.store;
         la_pfault_q  <= 1'b0;
+        la_done_q    <= 1'b0;
+        la_walk_q    <= 1'b0;
       end else begin
         if (la_stop || la_fault_now || la_end_now) begin
           la_probing_q <= 1'b0;
+        end
+        if (la_fault_now || la_end_now) begin
+          la_done_q <= 1'b1;
+        end
+        if (la_walk_start) begin
+          la_walk_q <= 1'b1;
         end
         if (la_fault_now) begin
           la_pfault_q <= 1'b1;
@@ -657,7 +751,7 @@ module bv_lsu_elem #(
         result_o = EndIntr;
       end
       StAccess: begin
-        fin_o = st_fin;
+        fin_o = st_fin || early;
         if (st_intr) begin
           result_o = EndIntr;
           vstart_o = st_seg;
@@ -679,8 +773,11 @@ module bv_lsu_elem #(
   // index port. It goes out in the cycle the load ends when its translations are quiet, so the
   // next load can take over then. A load waiting in the look-ahead generator is the access in
   // work for the pointers of the queue.
-  assign ready_o = (state_q == StIdle) && ld_ready && (!la_q || la_probed);
-  assign busy_o = (state_q != StIdle) || (la_q && !la_probed);
+  assign ready_o = ((state_q == StIdle) && ld_ready && (!la_q || la_probed))
+                   || ((state_q == StAhead) && ld_ready);
+  assign busy_o = ((state_q != StIdle) && (state_q != StAhead))
+                  || ((state_q == StIdle) && la_q && !la_probed);
+  assign drain_o = (state_q == StDrain);
   assign idx_o = ((state_q == StIdle) && la_q) ? la_idx_q : idx_q;
   assign tag_o = ((state_q == StIdle) && la_q) ? la_inst_q.tag : inst_q.tag;
   assign store_o = inst_q.store && !ld_fin;
@@ -688,6 +785,11 @@ module bv_lsu_elem #(
   assign wb_busy_o = ld_wb_busy;
   assign wb_idx_o = ld_wb_idx;
   assign wb_tag_o = ld_wb_tag;
+
+  // A reported store closes its completion count with its last piece
+  assign seal_o = ((state_q == StProbe) && st_fin && st_intr) || ((state_q == StAccess) && st_fin)
+                  || ((state_q == StDrain) && (chain || st_fin));
+  assign seal_normal_o = (state_q == StDrain) || (result_o == EndNormal);
 
 `ifndef SYNTHESIS
   // The entry behind the one in work is the next slot
@@ -706,13 +808,34 @@ module bv_lsu_elem #(
     la_q && !la_inst_q.store |-> (state_q == StIdle) || (state_q == StLoad));
   a_look_ahead_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    la_q && la_inst_q.store |-> (state_q == StIdle) || (state_q == StAccess));
+    la_q && la_inst_q.store |-> (state_q != StLoad));
   a_adopt_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    adopt |-> inst_i.store && (inst_i.tag == la_inst_q.tag));
+    adopt |-> inst_i.store
+    && (inst_i.tag == ((state_q == StAhead) ? inst_q.tag : la_inst_q.tag)));
   a_start_is_look_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && la_probed |-> start_idx_i == la_idx_q);
+    start_i && la_probed && (state_q == StIdle) |-> start_idx_i == la_idx_q);
+  a_start_ahead_adopts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && (state_q == StAhead) |-> adopt
+    && (start_idx_i == idx_q));
+  a_walked_store_goes_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    adopt && (state_q == StIdle) && la_walk_q |-> ahead_ok);
+  a_ahead_no_other_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ahead_start && start_i && !adopt));
+  a_ahead_probe_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ahead_start |-> la_done_q && !la_pfault_q);
+  a_no_write_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StAhead) |-> !aw_valid_o && !fin_o && !seal_o);
+  a_drain_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StDrain) |-> !fin_o);
+  a_early_normal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early |-> result_o == EndNormal);
+  a_seal_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seal_o |-> inst_q.store);
   a_kill_takes_look_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill && la_q |-> la_kill);
   a_promote_quiet :

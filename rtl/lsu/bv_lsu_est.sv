@@ -2,7 +2,9 @@
 // first faulting segment, so no write leaves before every page of the store is translated.
 // The access pass then reads each source EG once through the scoreboard, rotates the field
 // into its beat and sends one AW and one W beat per piece, stopping before the faulting
-// segment. An abort stops the access pass at the next segment.
+// segment. An abort stops the access pass at the next segment. The access pass of the next
+// store may start in the cycle this one sends its last piece, and it reads ahead but holds its
+// first write until go_i.
 module bv_lsu_est #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -14,6 +16,7 @@ module bv_lsu_est #(
     input bv_lsu_pkg::bv_lsu_einst_t inst_i,
     input logic                      abort_i,
     input logic                      kill_i,
+    input logic                      go_i,     // the access pass may write
 
     // Pieces from address generation
     input  logic                      piece_valid_i,
@@ -21,6 +24,7 @@ module bv_lsu_est #(
     input  bv_lsu_pkg::bv_lsu_page_t  page_i,
     output logic                      piece_ready_o,
     input  logic                      gen_done_i,
+    input  logic                      gen_final_i,
     input  logic                      gen_quiet_i,
     output logic                      gen_stop_o,
 
@@ -42,6 +46,8 @@ module bv_lsu_est #(
     input  logic                           w_room_i,
     output logic [  bv_pkg::dlen(Cfg)-1:0] w_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
+    output logic                           last_o,      // the pass sends its last piece
+    output logic                           read_all_o,  // every piece has its data
 
     // Outcome of the pass
     output logic                         fin_o,
@@ -109,12 +115,12 @@ module bv_lsu_est #(
   // or at once while the write stage is empty, and the write stage drains before a fault stops.
   assign stop_now = active_q && abort_i && (probe_q || !ws_vld_q || ws_piece_q.first)
                     && !(gen_done_i && !piece_valid_i && !ws_vld_q);
-  assign end_now = active_q && gen_done_i && !piece_valid_i && !ws_vld_q;
+  assign end_now = active_q && (probe_q || go_i) && gen_done_i && !piece_valid_i && !ws_vld_q;
   assign fault_now = active_q && !stop_now && piece_valid_i && piece_fault
                      && (probe_q || !ws_vld_q);
 
   // Read stage
-  assign send = active_q && !probe_q && ws_vld_q && !stop_now && aw_ready_i && w_room_i;
+  assign send = active_q && !probe_q && ws_vld_q && !stop_now && go_i && aw_ready_i && w_room_i;
   assign ws_free = !ws_vld_q || send;
   assign need_read = !(have_eg_q && (have_eg_q_eg == piece_i.eg));
   assign q_req_o = active_q && !probe_q && !abort_i && piece_valid_i && !piece_fault && need_read
@@ -143,8 +149,13 @@ module bv_lsu_est #(
   end
 
   assign aw_valid_o = send;
-  assign aw_addr_o  = {8'(0), ws_ppn_q, ws_piece_q.va[bv_pkg::PageBits-1:BeatShift], BeatShift'(0)};
-  assign w_valid_o  = send;
+  assign aw_addr_o = {8'(0), ws_ppn_q, ws_piece_q.va[bv_pkg::PageBits-1:BeatShift], BeatShift'(0)};
+  assign w_valid_o = send;
+
+  // Last piece sent, and last piece read
+  assign last_o = send && gen_done_i && !piece_valid_i;
+  assign read_all_o = active_q && !probe_q
+                      && ((advance && gen_final_i) || (ws_vld_q && gen_done_i && !piece_valid_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,7 +260,9 @@ module bv_lsu_est #(
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_start_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> done_q || last_o);
+  a_no_write_before_go :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |-> go_i);
   a_no_write_in_probe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |-> !probe_q);
   a_write_below_fault :

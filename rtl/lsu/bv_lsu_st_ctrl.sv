@@ -38,10 +38,11 @@ module bv_lsu_st_ctrl #(
     input  logic [$clog2(Cfg.PtqDepth)-1:0] el_idx_i,
     input  logic                            el_ready_i,
     output logic                            el_start_o,
-    input  logic                            el_fin_i,
+    input  logic                            el_fin_i,      // the store sent its last beat
     input  logic                            el_store_i,
-    input  logic                            el_normal_i,  // the element path ended normally
+    input  logic                            el_normal_i,   // the element path ended normally
     input  logic                            el_aw_fire_i,
+    input  logic                            el_drain_i,    // a reported store sends its last piece
 
     // Next cycle's scoreboard question, and the answer to the one asked in this cycle
     output logic                          q_req_o,
@@ -216,7 +217,7 @@ module bv_lsu_st_ctrl #(
   assign st_rdy       = st_e.ready || (sf_ready_i && (sf_idx_i == st_idx_i));
   assign st_lim       = st_e.ready ? st_e.lim : sf_lim_i;
   assign st_abort_now = st_e.aborting || (abort_i && (abort_tag_i == st_e.tag));
-  assign path_idle    = sq_empty && !st_busy;
+  assign path_idle    = sq_empty && !st_busy && !el_drain_i;
 
   always_comb begin
     st_adv        = 1'b0;
@@ -278,7 +279,7 @@ module bv_lsu_st_ctrl #(
   // before it started
   assign head_abort = sq_head.aborting || (abort_i && (abort_tag_i == sq_head.tag));
   assign st_start = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
-                    && (!st_busy || st_fin);
+                    && (!st_busy || st_fin) && !el_drain_i;
   assign sq_skip = sq_valid && head_abort && wr_perm_i[sq_head.tag] && !st_busy && rf_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -440,8 +441,9 @@ module bv_lsu_st_ctrl #(
       .push_hi_i    (st_start ? sq_head.hi : st_e.hi),
       .push_sealed_i(st_none),
       .push_count_i (st_start ? !sq_head.lim.fault : !st_e.lim.fault),
+      .push_burst_i (el_st_start && el_aw_fire_i),
       .full_o       (bq_full),
-      .burst_i      (st_aw_fire || el_aw_fire_i),
+      .burst_i      (st_aw_fire || (el_aw_fire_i && !el_st_start)),
       .seal_i       (st_fin || (el_fin_i && el_store_i)),
       .seal_count_i (el_fin_i ? el_normal_i : (!st_stopped && !act_lim_q.fault)),
       .b_done_i     (b_done_i),

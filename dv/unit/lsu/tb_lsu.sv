@@ -272,6 +272,12 @@ module tb_lsu #(
   int unsigned aw_gap_max;
   int unsigned ahead_loads;  // element-path loads taken over from the look-ahead generator
   int unsigned ahead_stores;  // element-path stores started with a look-ahead probe
+  bit aw_after_seal;  // the next AW is the first of the store after a sealed one
+  int unsigned store_gaps[$];  // idle AW cycles before the first AW of each such store
+  int unsigned early_ends;  // element-path stores that reported before their last W beat
+  int unsigned chained_stores;  // stores that took the write path as the one before ended
+  int unsigned dropped_ahead;  // stores taken ahead and then ended without the engine
+  int unsigned beat_at_start;  // first W beat in the cycle the store is started
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -1452,6 +1458,8 @@ module tb_lsu #(
     if (rst_n && aw_gap_on) begin
       if (lsu2mem.aw_valid && mem2lsu.aw_ready) begin
         if (aw_gap_seen && aw_gap_run > aw_gap_max) aw_gap_max = aw_gap_run;
+        if (aw_gap_seen && aw_after_seal) store_gaps.push_back(aw_gap_run);
+        aw_after_seal = 1'b0;
         aw_gap_seen = 1'b1;
         aw_gap_run  = 0;
       end else if (aw_gap_seen) begin
@@ -1460,6 +1468,11 @@ module tb_lsu #(
     end
     if (rst_n && u_lsu.u_elem.promote) ahead_loads++;
     if (rst_n && u_lsu.u_elem.adopt) ahead_stores++;
+    if (rst_n && aw_gap_on && u_lsu.el_seal) aw_after_seal = 1'b1;
+    if (rst_n && u_lsu.u_elem.early) early_ends++;
+    if (rst_n && u_lsu.u_elem.chain) chained_stores++;
+    if (rst_n && u_lsu.u_elem.drop) dropped_ahead++;
+    if (rst_n && u_lsu.el_st_start && u_lsu.el_aw_fire) beat_at_start++;
   end
 
   // Run one program
@@ -1947,6 +1960,8 @@ module tb_lsu #(
         next_vstart = -1;
         aw_gap_seen = 1'b0;
         aw_gap_max  = 0;
+        aw_after_seal = 1'b0;
+        store_gaps.delete();
         aw_gap_on   = 1'b1;
         w_beats     = 0;
         t_first_w   = 0;
@@ -1957,9 +1972,19 @@ module tb_lsu #(
         $display("streaming %s stores: %0d W beats in %0d cycles, %0.2f per cycle, largest AW gap between stores %0d cycles",
                  (k == 0) ? "strided" : ((k == 1) ? "indexed" : "segment"), w_beats, t0,
                  real'(w_beats) / real'(t0), aw_gap_max);
+        begin
+          string gaps;
+          gaps = "";
+          foreach (store_gaps[g]) gaps = {gaps, (g == 0) ? "" : ", ", $sformatf("%0d", store_gaps[g])};
+          $display("  idle AW cycles before the first beat of stores 2 to 4: %s", gaps);
+        end
         check(aw_gap_max < ((k == 2) ? 3 : 1) * int'(VlenBytes), $sformatf(
               "stimulus four element-path stores in a row (stream %0d), expected the AW port to idle less than a probe pass between them, seen %0d cycles",
               k, aw_gap_max));
+        // The second store probes during the first one's probe and access passes
+        check(store_gaps.size() == 3 && store_gaps[0] <= 2, $sformatf(
+              "stimulus four element-path stores in a row (stream %0d), expected at most 2 idle AW cycles before the second store's first beat, seen %0d",
+              k, (store_gaps.size() != 0) ? store_gaps[0] : -1));
       end
     end
 
@@ -2003,6 +2028,10 @@ module tb_lsu #(
              ahead_loads, ahead_stores);
     check(!ElemPath || (ahead_loads > 0 && ahead_stores > 0),
           "element-path accesses begun in the look-ahead generator");
+    $display("element-path stores ended early %0d, chained %0d, dropped while ahead %0d, first beat at start %0d",
+             early_ends, chained_stores, dropped_ahead, beat_at_start);
+    check(!ElemPath || (early_ends > 0 && chained_stores > 0),
+          "element-path stores ended early and chained to the next");
     $display("stores aborted in the store queue %0d, cycles with stores killed there %0d",
              cov_sq_abort, cov_sq_kill);
     check(cov_sq_abort > 0 && cov_sq_kill > 0, "stores aborted and killed in the store queue");
