@@ -599,16 +599,11 @@ class bv_test_mem extends bv_tb_test;
   endfunction
 
   // Pairs of strided, indexed and segment loads and stores at 8 and 30 cycles of memory latency.
-  // A younger load may translate once the older has sent its last read and had its translations
-  // answered, so at most two AR cycles may idle between them, besides the cycles in which all 16
-  // read IDs are in use. A younger store waits until the
-  // older has sent its last W beat, then probes every field, one per cycle, before its access
-  // pass, and each pass translates its page first (request, TLB latency, answer). Its bound is
-  // therefore the field count plus two translations plus two cycles of hand-over, and two more
-  // for the first index read of an indexed store.
+  // At most two AR cycles may idle between two loads, besides the cycles in which all 16 read
+  // IDs are in use, and at most two AW cycles between two stores. The younger store probes and
+  // walks while the older one writes, so only the hand-over of write permission is left.
   function void overlap_pairs(longint unsigned base);
     longint unsigned offs[];
-    int tlb = env.tlb.lat_max;
     offs = new[64];
     foreach (offs[i]) offs[i] = 4 * ((i * 37) % 1000);
     env.init_words(IdxBase + 4096, 4, offs);
@@ -636,8 +631,7 @@ class bv_test_mem extends bv_tb_test;
           default: void'(p.v(bv_asm::vmem(store, 32, 5'(8 + 8 * k), 2'd0, LumUnit, 1, 1), lo + 8));
         endcase
       end
-      pairs.push_back('{label, streams.size() - 2, streams.size() - 1,
-                        store ? fields + 2 * (tlb + 1) + 2 + (kind == 4 ? 2 : 0) : 2});
+      pairs.push_back('{label, streams.size() - 2, streams.size() - 1, 2});
       if (!store) begin
         save(8, 4);
         save(16, 4);
