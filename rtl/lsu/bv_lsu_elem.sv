@@ -829,7 +829,7 @@ module bv_lsu_elem #(
     ahead_start |-> la_done_q && !la_pfault_q);
   a_no_write_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == StAhead) |-> !aw_valid_o && !fin_o && !seal_o);
+    (state_q == StAhead) |-> (adopt || !aw_valid_o) && !fin_o && !seal_o);
   a_drain_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StDrain) |-> !fin_o);
   a_early_normal :

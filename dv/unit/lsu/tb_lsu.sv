@@ -278,6 +278,8 @@ module tb_lsu #(
   int unsigned chained_stores;  // stores that took the write path as the one before ended
   int unsigned dropped_ahead;  // stores taken ahead and then ended without the engine
   int unsigned beat_at_start;  // first W beat in the cycle the store is started
+  bit perm_late;  // write permission rises a cycle later, as from bv_commit's registers
+  logic [15:0] perm_last;
 
   // Address map and memory contents
   function automatic longint unsigned to_pa(longint unsigned va);
@@ -1046,7 +1048,8 @@ module tb_lsu #(
         first_uncommitted = 1'b0;
       end
     end
-    wr_perm  <= p;
+    wr_perm   <= perm_late ? (p & perm_last) : p;
+    perm_last = p;
     head_tag <= (win.size() > 0) ? win[0].tag : next_tag;
   endfunction
 
@@ -1931,6 +1934,8 @@ module tb_lsu #(
       p_axi_ready  = 100;
       mem_lat_min  = 2;
       mem_lat_span = 0;
+      perm_late    = 1'b1;
+      beat_at_start = 0;
       for (int k = 0; k < 3; k++) begin
         prog.delete();
         aborted_once.delete();
@@ -1986,6 +1991,9 @@ module tb_lsu #(
               "stimulus four element-path stores in a row (stream %0d), expected at most 2 idle AW cycles before the second store's first beat, seen %0d",
               k, (store_gaps.size() != 0) ? store_gaps[0] : -1));
       end
+      perm_late = 1'b0;
+      check(beat_at_start > 0,
+            "element-path store streams: a store's first W beat in the cycle it is started");
     end
 
     // A strided store on one page and one across two pages translate each page once, because
