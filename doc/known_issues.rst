@@ -95,7 +95,7 @@ partitions and did not decide it).
    * - M35 (removed)
      - Its line (the pointer of the early write question, one entry behind the head) is gone since the port asks its write questions from registers and counts the entries at the head that may write, so the row left the table and M37 (the reset value of the request register's valid flag) was drawn in its place by ``bv_mutants.py draw`` from the same file. ``unit:mask`` kills M37, because the step that the request register holds out of reset returns to a context that is not live, which an assertion of ``bv_mask`` catches. ``bv_mutants.py run --ids M30 M34 M37`` reports all three killed. The check that M35 tripped stays in ``unit:mask``: a stream of eight mask-logic instructions whose write port is held for 4 cycles at the first announce must take at most 4 cycles more than the same stream without the stall (25 and 29 cycles on the design).
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
-     - ``st_adv`` moves a unit-stride store from the store pointer into the store queue and steps the pointer past it. The mutant never moves a store, so no unit-stride store starts, and ``unit:lsu`` reports its first random program hung (its cycle watchdog) and register groups that differ. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The store-rate checks of ``unit:lsu`` and ``unit:lsu_stream`` are not what kills it. The row runs in ``make mutants``.
+     - ``st_adv`` moves a unit-stride store from the store pointer into the store queue and steps the pointer past it. The mutant never moves a store, so no unit-stride store starts, and ``unit:lsu`` reports its first random program hung (its cycle watchdog) and register groups that differ. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The store-rate checks of ``unit:lsu`` and ``unit:lsu_stream`` are not what kills it. The row runs in ``make mutants``. Its line moved to 245 when the store sequencer took the drain input of the element path, and ``bv_mutants.py run --ids M19`` reports it killed there.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
      - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
    * - M24 (removed)
@@ -119,9 +119,11 @@ Weaknesses found by reasoning
    * - Look-ahead generator of the element path without a design review
      - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
    * - Element-path reads ask their question in the cycle they need it
-     - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
+     - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 296 cycles (0.86 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 818 (0.94), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Scoreboard answer against a 1,000 ps budget
      - ``make synth SYN_TOP=bv_scoreboard`` gives +692.3 ps on the scoreboard's own registers, but -104.6 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). In the design the answer sits at the start of the one path between units that stays inside a cycle. A version that compares the question's EGs with this cycle's announces directly, instead of waiting for the moved write pointer, gave +25.9 ps and passed ``unit:sb``, but its ``formal:sb`` induction did not finish in the job's 300 s where the current scoreboard is proved in 92 s, so it was not kept.
+   * - Streams of three or more element-path stores
+     - Two element-path stores in a row meet the bound of two idle AW cycles, because the younger one probes and walks during the older one's probe and access passes (``top:mem_elem_gap``). With two address generators, the probe pass of a third store can start only when the second takes the store path, and it then runs beside the second store's access pass and ends after it. In ``unit:lsu`` (B after 2 cycles) the AW port idles 2, 5 and 5 cycles before the second, third and fourth of four ``vsse32.v`` of 64 elements, and 2, 35 and 42 cycles for four ``vsoxei32.v``, whose probe loses the index reads to the access pass. Four ``vsseg3e16.v`` stay at 2, 2 and 2. A probe pass faster than the access pass, or a third generator, would close the gap.
    * - Element-path stores with more than eight new pages translate every page twice
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
