@@ -590,13 +590,57 @@ generator that sent them, and a response goes to the generator that owns its ent
 is on, a waiting load takes over only if it is the aborted one, and then stops at once. A load
 behind an aborted or faulting one is killed with the other younger tags.
 
-Stores overlap in the same way. While a store runs its access pass, the other generator runs the
-probe pass of the entry behind it if that is an element-path store, and keeps its translations as
-a probe pass always does. The engine reports that store as busy until its probe pass is over, so
-the store issue pointer waits for it. The store sequencer then starts it as usual once it has write
-permission, and the engine goes straight to its access pass, limited by the probe's first fault.
-A store that becomes aborting during its probe pass stops it, and the store sequencer ends it as
-interrupted at its own ``vstart`` without the engine, as before it starts.
+Stores overlap in the same way. While a store runs its probe or access pass, the other generator
+takes the entry behind it if that is an element-path store that has not begun, and runs its probe
+pass. If the probe finds no fault, the same generator walks the store's access pass at once with
+the translations the probe kept, and the pieces wait in its piece queue. The engine reports that
+store as busy until its probe pass is over, so the store issue pointer waits for it.
+
+The older store reports its end as soon as its last piece has been read from the register file
+and no abort is on, which is one cycle before that piece's W beat when nothing stalls. The queue
+and commit take four cycles to turn the report into write permission for the younger store (two
+registers in the queue, two in commit). The report cannot come earlier, because the store retires
+soon after it, and from then on nothing holds a younger writer off its source registers. After
+the report the engine drains: it sends the last piece whatever comes, ignores aborts and kills of
+the reported tag (which may already be in use again), and holds the store sequencer off the AW
+port. The LSU does not report itself idle to commit while it drains, so ``quiesced_o`` waits for
+that beat, and the store completion queue closes the store's count only with its last beat.
+
+In the cycle the older store sends its last piece, the walked store takes the store path ahead of
+its start. The store data path starts its access pass, asks the scoreboard about its first source
+EG and reads it, but holds the first W beat. The store sequencer starts the store as usual once it
+has write permission, and the first beat can leave in that same cycle. The completion queue counts
+that beat for the new store. The example below is two ``vsse32.v`` in a row, with ``t`` the cycle
+of the older store's last W beat.
+
+.. list-table:: Hand-over between two element-path stores
+   :header-rows: 1
+
+   * - Cycle
+     - Older store
+     - Younger store
+   * - t - 1
+     - reads its last source EG and reports its end
+     - pieces wait in its generator
+   * - t
+     - sends its last W beat
+     - takes the store path
+   * - t + 1
+     - report reaches commit
+     - asks the scoreboard about its first source EG
+   * - t + 2
+     - commits
+     - reads that EG
+   * - t + 3
+     - sends its commit response
+     - gets write permission, is started and sends its first W beat
+
+The AW port is then idle for two cycles between the stores. A store that is ahead reports itself
+as not busy, so the store sequencer can start it, or end it as interrupted at its own ``vstart``
+when it is aborting, after which the engine drops it. A kill takes it like any other store. A
+store whose probe faulted or was stopped is not walked ahead, and it starts from an idle engine as
+before, with its access pass limited by the probe's first fault. A store that becomes aborting
+during its probe pass stops it, and the store sequencer ends it as interrupted without the engine.
 
 Between two strided loads in a row the AR port is idle for one cycle, with the TLB answering in 2
 cycles, and indexed and segment loads the same. ``unit:lsu`` prints the rate of eight such loads
@@ -642,13 +686,16 @@ testbench.
      - 0.48
      - 0.48
 
-Between four stores in a row, with B answering in 2 cycles, the AW port idles at most 10 cycles
-for ``vsse32.v`` of 64 elements, 43 for ``vsoxei32.v`` of 64 elements and 10 for ``vsseg3e16.v``
-of 64 segments in ``unit:lsu``, which checks that the gap stays below the length of a probe pass.
-The gap is the completion of the older store, its commit and the write permission of the younger,
-the first walk step of the access pass and the first data read. The probe pass of an indexed store
-shares the index reads and the translation port with the older store's access pass, which goes
-first, so by reasoning it can still be running when the older store finishes.
+With two generators, the probe pass of a third store can start only when the second store takes
+the store path, and then runs beside the second store's access pass at one field per cycle. It
+ends a few cycles after that pass for a strided store, the round trip of its first translation,
+and much later for an indexed store, whose index reads lose to those of the access pass. In
+``unit:lsu``, with B answering in 2 cycles and write permission passed on as late as
+``bv_commit`` does it, the AW port idles 2, 5 and 5 cycles before the second, third and fourth
+of four ``vsse32.v`` of 64 elements, 2, 35 and 42 cycles for four ``vsoxei32.v`` and 2, 2 and 2
+for four ``vsseg3e16.v`` of 64 segments. The testbench fails when the second store of each stream
+finds more than two idle cycles, when any gap reaches the length of a probe pass, or when no
+store of the streams sends its first beat in the cycle it is started.
 
 An abort of any instruction drops every translation then outstanding, so an access that is not
 the one stopped by the abort would be left with pieces whose answers never come, and the next

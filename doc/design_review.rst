@@ -12,8 +12,8 @@ are in the fourth table. The fifth table holds the review of the later changes t
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
 that tests found after the reviews follow, then hangs of earlier designs traced later and the
 faults found on the write ports of the mask and permute units, then the review of the timing rule
-at the unit boundaries, and the timing faults of the lane units and the faults found while
-building the LSU's requested writes close the document. Test names are those of
+at the unit boundaries, the timing faults of the lane units, the faults found while building
+the LSU's requested writes, and the hand-over between element-path stores close the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -616,3 +616,41 @@ design before it ran, and each was fixed before the first run. No reviewer worke
      - data corruption
      - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
      - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on
+
+Hand-over between element-path stores
+-------------------------------------
+
+Element-path stores were changed to follow each other with at most two idle AW cycles. The first
+row is the failing case that asked for the change. The others are faults of the first versions of
+the new design, found by ``unit:lsu`` and traced cycle by cycle with a scratch copy of
+``bv_lsu_elem`` that printed its state. No reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-100
+     - Two ``vsse32.v``, ``vsuxei32.v`` or ``vsseg2e32.v`` of 64 fields in a row, with the TLB answering in 2 cycles and B never held. The younger store's probe pass ran while the older one wrote, but its access pass began only when the store sequencer started it, after the older store had sent its last W beat, reported its end through the queue and committed. The walk step, the translation and the first data read followed, and the AW port idled 11, 14 and 11 cycles between the two stores.
+     - requirement missed (at most two idle AW cycles between element-path stores)
+     - The younger store walks its access pass in its generator right after its probe pass and takes the store path in the cycle the older store sends its last beat, reading ahead and holding its first beat until it is started. The older store reports its end once its last piece is read and then drains, so commit hands on write permission while that piece is sent. The completion queue counts a beat sent in the start cycle for the new store.
+     - ``top:mem_elem_gap`` (two idle AW cycles at most, for strided, indexed and segment stores); ``unit:lsu`` (at most two before the second store of each of its three store streams, with write permission passed on as late as ``bv_commit`` does it, and at least one first beat sent in its store's start cycle)
+   * - DR-101
+     - A store reported its end while up to three of its pieces still waited in the address generator. It retired a few cycles later, and its last pieces then asked the scoreboard about their source EGs under a tag that had finished. The scoreboard model of ``unit:lsu`` answers no question of a finished tag, so the pieces waited and the program hung. In the design a younger writer of those registers, no longer held by the store's read pointer, could overwrite them before the store read them.
+     - data corruption, hang
+     - A store reports its end only once its last piece has been read (``read_all_o`` of ``bv_lsu_est``).
+     - ``unit:lsu`` (random programs, CI seed and seeds 2 to 9)
+   * - DR-102
+     - A store reported its end while its last piece still waited to be sent. A younger unit-stride store, given write permission by the commit of the older one, was started and pushed its own entry into the store completion queue, so the older store's last burst was counted for the younger one. The queue's assertion that a burst belongs to an open store fired.
+     - wrong store count, out-of-order writes
+     - The store sequencer starts no store, and no store with nothing to send completes, while an element-path store drains (``el_drain_i`` of ``bv_lsu_st_ctrl``), and the LSU is not idle to commit then.
+     - ``unit:lsu`` with its assertions on
+   * - DR-103
+     - A masked store whose elements were all masked off in ``v0`` was walked ahead of its start. Its access pass had no piece, so it ended at once while the store was not yet started, and its end was not reported. When the store sequencer then started the store, the engine had nothing left to report, and the program hung.
+     - hang
+     - An access pass that may not write yet does not end, so an empty store ends and reports once it is started.
+     - ``unit:lsu`` (random programs with masked stores)

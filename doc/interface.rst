@@ -441,12 +441,17 @@ reads while the older one's are still outstanding. The 16 reads
 outstanding count both loads. At most two element-path loads are in flight this way. The younger
 one's R beats are taken, and its registers written, only after the older one has finished.
 
-While a strided, indexed or segment store writes, the next vector memory instruction, if it is
-also an element-path store, may run its probe pass. It writes only after the older store has
-finished and it has become the oldest uncommitted instruction. Element-path stores and loads do
-not overlap, because the ordering rules below make a store wait for the last R beat of every
-older strided or indexed load, and a load for the B responses of every older strided or indexed
-store.
+While a strided, indexed or segment store runs, the next vector memory instruction, if it is
+also an element-path store, may run its probe pass, walk its elements and read its first source
+EG. It writes only once it has become the oldest uncommitted instruction. An older store that
+ends normally reports its end, and so commits, once its last beat's data has been read, which can be a cycle
+before that beat is sent. From then on an abort no longer stops it, and it sends its remaining
+beat before ``quiesced_o`` rises. Stores still leave in program order. When the younger store's
+probe pass is over by then, its ordering waits are met, fewer than 8 writes are outstanding and
+the core takes commit responses at once, its first W beat follows the older store's last W beat
+with at most two AW cycles idle. Element-path stores and loads do not overlap, because the ordering
+rules below make a store wait for the last R beat of every older strided or indexed load, and a
+load for the B responses of every older strided or indexed store.
 
 A store first runs a probe pass that translates every beat it will write, in element order,
 without sending anything on AXI. Its access pass then writes the segments below the first fault
@@ -547,7 +552,7 @@ AXI4 usage
    * - Which of the two rows above applies
      - The unit decides from whether the load has committed when the error reaches its commit stage, four cycles after the R beat, whether or not the load has write permission by then. A load whose committed response left before the failing beat takes the imprecise row, and a load that is still uncommitted four cycles after the failing beat takes the precise row. Otherwise either row can apply, and the load gets exactly one commit response in both cases. Strided, indexed and segment loads commit only when they finish, so they always take the precise row, while unit-stride, whole-register and mask loads commit once translated and can take either. For a unit-stride, whole-register or mask load the element is the first active element with a byte in the failing beat. A failing beat with no active element is written as returned. When several beats of one load fail, a beat is classified only if no lower beat of that load was classified before, because bursts can return out of order, and the lowest precise one gives the fault.
    * - SLVERR, DECERR on a B response of any store
-     - Imprecise, as above. A store finishes, and so commits, when its last W beat has been sent, so every B response belongs to a committed store.
+     - Imprecise, as above, whether or not the store has committed. A unit-stride store commits before its first W beat, and a strided, indexed or segment store once the data of its last beat has been read, so B responses of its earlier beats can arrive before it commits.
    * - A B error and an imprecise load error reaching the syndrome in the same cycle
      - The B error is latched first
 

@@ -117,7 +117,7 @@ Weaknesses found by reasoning
    * - Two failing beats of one load, the lower one later
      - Design review DR-73 makes the LSU report a failing beat again when it lies below the last beat it reported for its load, so the lowest precise answer sets the limit. No test makes two beats of one load fail with the lower beat arriving later, so that path runs only when ``unit:lsu``'s random errors happen to produce it, and nothing counts whether they do.
    * - Look-ahead generator of the element path without a design review
-     - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
+     - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had. The same holds for the hand-over between element-path stores (design review DR-100 to DR-103), in which a store reports its end before its last beat and the store behind it takes the store path before it is started. It was tested with ``unit:lsu`` (CI seed and seeds 2 to 9), ``unit:lsu_wport``, the CI rows of ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume``, every ``top:mem_idx_resume`` and ``top:intr_latency`` row, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_rate_seg``, ``top:random``, ``top:dr7``, ``top:dr10``, ``top:dr11``, ``top:reset_mid``, ``top:reset_quiesced`` and ``top:kernel_a``, and outside CI with the same ``tb_top`` binary seeds 2 to 20 of ``top:mem_elem_gap``, ``top:mem_probe`` and ``top:dr10``, 1 to 20 of ``top:fault_resume``, ``top:intr_latency`` and ``top:random``, 2 to 40 of ``top:mem_idx_resume`` and 2 to 10 of ``top:mem_elem`` (all passed, worst abort to ``quiesced_o`` 71 cycles, ``top:intr_latency`` seed 16).
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 296 cycles (0.86 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 818 (0.94), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Scoreboard answer against a 1,000 ps budget

@@ -265,7 +265,7 @@ one beat, so each takes exactly one read. They run for 320 to 570 cycles each.
    * - ``top:mem_elem_overlap``
      - Two strided loads in a row against a 30-cycle memory: the second must send its first AR before the last R beat of the first
    * - ``top:mem_elem_gap``
-     - The same pair, then pairs of strided, indexed and segment loads and of the same stores (64 single-beat accesses each, TLB answering in 2 cycles) at 8 and 30 cycles of memory latency. Between two loads at most two AR cycles may idle, counted from the older's last AR to the younger's first, besides the cycles that start with all 16 read IDs in use. A younger store may run its probe pass while the older one writes. The bound allows for one that starts only once the older has sent its last W beat, then probes all 64 fields at one per cycle and translates again at the start of its access pass, so between two stores at most 64 + 2 x (2 + 1) + 2 = 72 AW cycles may idle, and 74 for indexed stores, whose first index read comes first
+     - The same pair, then pairs of strided, indexed and segment loads and of the same stores (64 single-beat accesses each, TLB answering in 2 cycles) at 8 and 30 cycles of memory latency. Between two loads at most two AR cycles may idle, counted from the older's last AR to the younger's first, besides the cycles that start with all 16 read IDs in use. Between two stores at most two AW cycles may idle, counted from the older's last AW to the younger's first
    * - ``top:mem_axi_err``
      - SLVERR and DECERR on a beat of a strided, indexed and segment load (also on the second half of a split element, and on a beat shared by two elements) give a precise load access fault at that element with ``tval`` at the element's first byte in the failing beat, a segment fault-only-first load trims ``vl`` on such an error past segment 0 and traps on one in segment 0, a failing beat touched only by a masked-off element is never read, and none of these sets ``vbuserr``. A read error on a unit-stride load, which is committed before its data returns, raises ``bus_err_irq_o`` and latches the failing beat's physical address, and a write of ``vbuserr`` clears it
 
