@@ -599,9 +599,9 @@ store as busy until its probe pass is over, so the store issue pointer waits for
 The older store reports its end as soon as its last piece has been read from the register file
 and no abort is on, which is one cycle before that piece's W beat when nothing stalls. The queue
 and commit take four cycles to turn the report into write permission for the younger store (two
-registers in the queue, two in commit). The report cannot come earlier, because the store retires
-soon after it, and from then on nothing holds a younger writer off its source registers. After
-the report the engine drains: it sends the last piece whatever comes, ignores aborts and kills of
+registers in the queue, two in commit). We cannot let it report earlier, because the store retires
+soon after the report, and from then on nothing holds a younger writer off its source registers. After
+the report the engine drains. It sends the last piece whatever comes, ignores aborts and kills of
 the reported tag (which may already be in use again), and holds the store sequencer off the AW
 port. The LSU does not report itself idle to commit while it drains, so ``quiesced_o`` waits for
 that beat, and the store completion queue closes the store's count only with its last beat.

@@ -281,7 +281,11 @@ uncommitted instruction at random. When that instruction finishes before its bou
 commits it and flushes every younger one, as after an interrupted report, because the
 specification flushes them in both cases. A register mismatch at an interrupt prints the
 instruction, the abort cycle and every differing element with its reference and old bytes, and
-``+trace_axi`` prints the translation and AXI read traffic. The memory interface
+``+trace_axi`` prints the translation and AXI read traffic. Its element-path store streams (four
+``vsse32.v``, four ``vsoxei32.v`` and four ``vsseg3e16.v`` in a row) pass write permission on a
+cycle after a store finishes, as ``bv_commit`` does, and fail when the second store of a stream
+finds more than two idle AW cycles or when no store sends its first W beat in the cycle it is
+started. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.
