@@ -282,8 +282,8 @@ commits it and flushes every younger one, as after an interrupted report, becaus
 specification flushes them in both cases. A register mismatch at an interrupt prints the
 instruction, the abort cycle and every differing element with its reference and old bytes, and
 ``+trace_axi`` prints the translation and AXI read traffic. Its element-path store streams (four
-``vsse32.v``, four ``vsoxei32.v`` and four ``vsseg3e16.v`` in a row) pass write permission on a
-cycle after a store finishes, as ``bv_commit`` does, and fail when the second store of a stream
+``vsse32.v``, four ``vsoxei32.v`` and four ``vsseg3e16.v`` in a row) hand on write permission two
+cycles after a store's completion report, as ``bv_commit`` does, and fail when the second store of a stream
 finds more than two idle AW cycles or when no store sends its first W beat in the cycle it is
 started. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
