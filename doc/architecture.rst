@@ -689,7 +689,8 @@ testbench.
 With two generators, the probe pass of a third store can start only when the second store takes
 the store path, and then runs beside the second store's access pass at one field per cycle. It
 ends a few cycles after that pass for a strided store, the round trip of its first translation,
-and 30 to 40 cycles after it for an indexed store. The cause of the indexed lag is not traced. In
+and 30 to 40 cycles after it for an indexed store, whose index reads wait behind the store data
+and index reads of the access pass on the element path's one scoreboard question. In
 ``unit:lsu``, with B answering in 2 cycles and write permission handed on as late as
 ``bv_commit`` does it, the AW port idles 2, 5 and 5 cycles before the second, third and fourth
 of four ``vsse32.v`` of 64 elements, 2, 35 and 42 cycles for four ``vsoxei32.v`` and 2, 2 and 2

@@ -123,7 +123,7 @@ Weaknesses found by reasoning
    * - Scoreboard answer against a 1,000 ps budget
      - ``make synth SYN_TOP=bv_scoreboard`` gives +692.3 ps on the scoreboard's own registers, but -104.6 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). In the design the answer sits at the start of the one path between units that stays inside a cycle. A version that compares the question's EGs with this cycle's announces directly, instead of waiting for the moved write pointer, gave +25.9 ps and passed ``unit:sb``, but its ``formal:sb`` induction did not finish in the job's 300 s where the current scoreboard is proved in 92 s, so it was not kept.
    * - Streams of three or more element-path stores
-     - Two element-path stores in a row meet the bound of two idle AW cycles, because the younger one probes and walks during the older one's probe and access passes (``top:mem_elem_gap``). With two address generators, the probe pass of a third store can start only when the second takes the store path, and it then runs beside the second store's access pass and ends after it. In ``unit:lsu`` (B after 2 cycles) the AW port idles 2, 5 and 5 cycles before the second, third and fourth of four ``vsse32.v`` of 64 elements, and 2, 35 and 42 cycles for four ``vsoxei32.v``. Four ``vsseg3e16.v`` stay at 2, 2 and 2. For the strided stores the lag is the round trip of the probe's first translation. For the indexed stores it is not traced. A trial build that let the probe's index question go ahead of the access pass's whenever that pass only read ahead gave 34 and 38 cycles, so the index reads are not the main cause, and the change was not kept. A probe pass faster than the access pass, or a third generator, would close the strided gap.
+     - Two element-path stores in a row meet the bound of two idle AW cycles, because the younger one probes and walks during the older one's probe and access passes (``top:mem_elem_gap``). With two address generators, the probe pass of a third store can start only when the second takes the store path, and it then runs beside the second store's access pass and ends after it. In ``unit:lsu`` (B after 2 cycles) the AW port idles 2, 5 and 5 cycles before the second, third and fourth of four ``vsse32.v`` of 64 elements, and 2, 35 and 42 cycles for four ``vsoxei32.v``. Four ``vsseg3e16.v`` stay at 2, 2 and 2. For the strided stores the lag is the round trip of the probe's first translation. For the indexed stores a trace of ``unit:lsu`` shows the probe waiting for its index EGs. The store data reads, the access pass's index reads and the probe's index reads share the element path's one scoreboard question, which answers a question a cycle after it is asked and serves the store data first and the access pass next. At 64-bit indices each pass needs a new index EG every four elements, so the probe got about one index EG in eight to nine cycles and ran at about half speed. A trial build that let the probe's question go first whenever the access pass only read ahead gave 34 and 38 cycles, and it was not kept. A second question for the probe's reads would remove this wait. For the strided gap a probe pass faster than the access pass, or a third generator, would be needed.
    * - Element-path stores with more than eight new pages translate every page twice
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
