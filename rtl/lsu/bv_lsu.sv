@@ -175,6 +175,8 @@ module bv_lsu #(
   logic           [                 TagW-1:0] st_q_tag;
   logic                                       st_rd_valid;
   logic           [                  EgW-1:0] st_rd_eg;
+  logic                                       st_rd_gnt;
+  logic                                       st_rd_take;
   logic                                       st_aw_valid;
   logic           [                     63:0] st_aw_addr;
   logic           [bv_mem_pkg::MemBurstW-1:0] st_aw_len;
@@ -206,6 +208,8 @@ module bv_lsu #(
   logic                                       el_wb_go;
   logic                                       el_q_req;
   bv_sb_query_t                               el_query;
+  bv_sb_query_t                               el_data_want;
+  bv_vrf_rd_req_t [          NumOperands-1:0] el_rd_req;
   logic                                       el_wr_q_req;
   logic           [                 TagW-1:0] el_wr_q_tag;
   logic           [                  EgW-1:0] el_wr_q_eg;
@@ -493,6 +497,7 @@ module bv_lsu #(
       .v0_i           (v0_i),
       .q_req_o        (el_q_req),
       .query_o        (el_query),
+      .data_want_o    (el_data_want),
       .q_gnt_i        (el_q_gnt),
       .q_ok_i         (el_ok),
       .wr_q_req_o     (el_wr_q_req),
@@ -506,7 +511,7 @@ module bv_lsu #(
       .rd_eg_o        (el_rd_eg),
       .rd_tag_o       (el_rd_tag),
       .rd_idx_gnt_i   (vrf_rd_gnt_i[OpndVs2]),
-      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd]),
+      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd] && el_rd_req[OpndVd].valid),
       .rd_idx_i       (vrf_rd_data_i[OpndVs2]),
       .rd_data_i      (vrf_rd_data_i[OpndVd]),
       .rd_prog_o      (el_prog),
@@ -606,7 +611,8 @@ module bv_lsu #(
       .sb_ok_i        (sb_ok_i),
       .rd_valid_o     (st_rd_valid),
       .rd_eg_o        (st_rd_eg),
-      .rd_gnt_i       (vrf_rd_gnt_i[OpndVd]),
+      .rd_gnt_i       (st_rd_gnt),
+      .rd_take_o      (st_rd_take),
       .rd_data_i      (vrf_rd_data_i[OpndVd]),
       .aw_valid_o     (st_aw_valid),
       .aw_ready_i     (mem2lsu_i.aw_ready),
@@ -643,14 +649,15 @@ module bv_lsu #(
   assign lsu2mem_o.kill                  = kill_i;
   assign el_aw_fire                      = el_aw_valid && mem2lsu_i.aw_ready;
 
+  // Register reads, from registers and the scoreboard answer only
   always_comb begin
-    vrf_rd_req_o = '0;
-    vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg};
-    if (el_rd_data_valid) begin
-      vrf_rd_req_o[OpndVd] = '{valid: 1'b1, tag: el_rd_tag, eg: el_rd_eg};
+    vrf_rd_req_o = el_rd_req;
+    if (!el_rd_req[OpndVd].valid) begin
+      vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg};
     end
-    vrf_rd_req_o[OpndVs2] = '{valid: el_rd_idx_valid, tag: el_rd_tag, eg: el_rd_eg};
   end
+
+  assign st_rd_gnt = vrf_rd_gnt_i[OpndVd] && !el_rd_req[OpndVd].valid;
 
   // Scoreboard question, from a register
   bv_lsu_query #(
@@ -684,6 +691,8 @@ module bv_lsu #(
       .el_query_i (el_query),
       .el_gnt_o   (el_q_gnt),
       .el_ok_o    (el_ok),
+      .el_want_i  (el_data_want),
+      .el_rd_req_o(el_rd_req),
       .sb_query_o (sb_query_o),
       .sb_ok_i    (sb_ok_i)
   );
@@ -694,7 +703,7 @@ module bv_lsu #(
       prog_q <= '0;
     end else begin
       prog_q <= el_prog;
-      if (st_rd_valid && vrf_rd_gnt_i[OpndVd]) begin
+      if (st_rd_take) begin
         prog_q.valid   <= 1'b1;
         prog_q.tag     <= st_tag;
         prog_q.opnd    <= OpndVd;
@@ -709,7 +718,16 @@ module bv_lsu #(
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_one_reader :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_rd_data_valid && st_rd_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(el_rd_req[OpndVd].valid && st_rd_valid));
+  a_el_data_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    el_rd_data_valid |-> el_rd_req[OpndVd].valid && (el_rd_req[OpndVd].tag == el_rd_tag)
+    && (el_rd_req[OpndVd].eg == el_rd_eg));
+  a_el_index_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    el_rd_idx_valid |-> el_rd_req[OpndVs2].valid && (el_rd_req[OpndVs2].tag == el_rd_tag)
+    && (el_rd_req[OpndVs2].eg == el_rd_eg));
   a_one_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ar_valid && ar_valid));
   a_one_w :

@@ -31,6 +31,7 @@ module bv_lsu_elem #(
     // Scoreboard questions through the unit arbiter: reads now, register writes a cycle ahead
     output logic                                          q_req_o,
     output bv_pkg::bv_sb_query_t                          query_o,
+    output bv_pkg::bv_sb_query_t                          data_want_o,    // before abort and kill
     input  logic                                          q_gnt_i,
     input  logic                                          q_ok_i,
     output logic                                          wr_q_req_o,
@@ -229,6 +230,7 @@ module bv_lsu_elem #(
   logic                        st_piece_ready;
   logic                        st_stop;
   logic                        st_q_req;
+  logic                        st_q_want;
   logic          [    EgW-1:0] st_q_eg;
   logic                        st_rd_valid;
   logic                        st_rd_prog;
@@ -463,6 +465,7 @@ module bv_lsu_elem #(
       .gen_quiet_i  (gen_quiet),
       .gen_stop_o   (st_stop),
       .q_req_o      (st_q_req),
+      .q_want_o     (st_q_want),
       .q_eg_o       (st_q_eg),
       .q_gnt_i      (gnt_st),
       .sb_ok_i      (q_ok_i),
@@ -512,6 +515,15 @@ module bv_lsu_elem #(
       query_o.rd_use = {g_masked_q[ag_sel], 3'b010};
       query_o.eg_vs2 = g_q_eg[ag_sel];
     end
+  end
+
+  // Store data question as query_o gives it, without the terms that only hold it back
+  always_comb begin
+    data_want_o          = '0;
+    data_want_o.valid    = st_q_want;
+    data_want_o.tag      = inst_q.tag;
+    data_want_o.rd_use   = {inst_q.masked, 3'b100};
+    data_want_o.eg_vd_rd = st_q_eg;
   end
 
   assign rd_idx_valid_o  = (g_rd_valid != '0);

@@ -26,6 +26,7 @@ module bv_lsu_est #(
 
     // Source EG reads through the scoreboard
     output logic                         q_req_o,
+    output logic                         q_want_o,    // q_req_o before abort, kill and room
     output logic [  bv_lsu_pkg::EgW-1:0] q_eg_o,
     input  logic                         q_gnt_i,
     input  logic                         sb_ok_i,
@@ -117,8 +118,8 @@ module bv_lsu_est #(
   assign send = active_q && !probe_q && ws_vld_q && !stop_now && aw_ready_i && w_room_i;
   assign ws_free = !ws_vld_q || send;
   assign need_read = !(have_eg_q && (have_eg_q_eg == piece_i.eg));
-  assign q_req_o = active_q && !probe_q && !abort_i && piece_valid_i && !piece_fault && need_read
-                   && ws_free && !kill_i;
+  assign q_want_o = active_q && !probe_q && piece_valid_i && !piece_fault && need_read;
+  assign q_req_o = q_want_o && !abort_i && ws_free && !kill_i;
   assign q_eg_o = piece_i.eg;
   assign rd_valid_o = q_req_o && q_gnt_i && sb_ok_i;
   assign read_go = rd_valid_o && rd_gnt_i;

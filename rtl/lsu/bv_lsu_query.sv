@@ -3,9 +3,10 @@
 // next cycle. The writeback engine, the store sequencer and the element load path's register
 // writes form their next question themselves. The translation pointer and the element path's
 // index, v0 and store data reads present the question they wait on, which is answered a cycle
-// later if it is still the same. The last eight ok answers of those element-path reads are kept
-// and answer a repeated question at once, so a segment store that reads a field of another
-// register group at every piece asks about each group only once.
+// later if it is still the same. The last eight ok answers of element-path store data reads are
+// kept and answer a repeated question at once, so a segment store that reads a field of another
+// register group at every piece asks about each group only once. The element path's register
+// reads are requested from here, from the question register, the kept answers and the answer.
 module bv_lsu_query #(
     parameter bv_pkg::bv_cfg_t Cfg = bv_pkg::BvDefaultCfg
 ) (
@@ -43,6 +44,11 @@ module bv_lsu_query #(
     output logic                                          el_gnt_o,
     output logic                                          el_ok_o,
 
+    // Element-path store data question without its abort, kill and write stage terms, and the
+    // register reads of the element path
+    input  bv_pkg::bv_sb_query_t                             el_want_i,
+    output bv_pkg::bv_vrf_rd_req_t [bv_pkg::NumOperands-1:0] el_rd_req_o,
+
     // Scoreboard
     output bv_pkg::bv_sb_query_t sb_query_o,
     input  logic                 sb_ok_i
@@ -73,6 +79,8 @@ module bv_lsu_query #(
   logic                                      prep_now;
   logic                                      el_now;
   logic                                      el_kept;
+  logic                                      want_kept;
+  logic                                      want_asked;
 
   // Questions in the scoreboard's form
   always_comb begin
@@ -105,13 +113,32 @@ module bv_lsu_query #(
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
   assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
+  // Kept answers are matched against the store data question before its abort, kill and
+  // write stage terms, so the read request below depends on registers only. When the element
+  // path presents a store data question, it is this same question.
   for (genvar k = 0; k < Kept; k++) begin : g_kept
-    assign kept_hit[k] = kept_valid_q[k] && (kept_q[k] == question[SrcElem]);
+    assign kept_hit[k] = kept_valid_q[k] && (kept_q[k] == el_want_i);
   end
 
-  assign el_kept = el_req_i && (kept_hit != '0);
+  assign want_kept = el_want_i.valid && (kept_hit != '0);
+  assign el_kept = el_req_i && el_query_i.rd_use[OpndVd] && want_kept;
   assign el_gnt_o = el_now || el_kept;
   assign el_ok_o = el_kept || (el_now && sb_ok_i);
+
+  // Register reads of the element path. The store data read goes out when its question is kept
+  // or was asked in the cycle before, and the index read when it was asked. An abort or kill of
+  // this cycle does not withdraw them, and the element path leaves such a grant unused.
+  assign want_asked = src_q[SrcElem] && (query_q == el_want_i);
+
+  always_comb begin
+    el_rd_req_o                = '0;
+    el_rd_req_o[OpndVd].valid  = want_kept || (want_asked && sb_ok_i);
+    el_rd_req_o[OpndVd].tag    = el_want_i.tag;
+    el_rd_req_o[OpndVd].eg     = el_want_i.eg_vd_rd;
+    el_rd_req_o[OpndVs2].valid = src_q[SrcElem] && query_q.rd_use[OpndVs2] && sb_ok_i;
+    el_rd_req_o[OpndVs2].tag   = query_q.tag;
+    el_rd_req_o[OpndVs2].eg    = query_q.eg_vs2;
+  end
 
   // Next cycle's question, oldest first. A question answered ok in this cycle is not asked
   // again.
@@ -159,7 +186,7 @@ module bv_lsu_query #(
       src_q   <= gnt;
       if ((kill_i != '0) || abort_i || retire_i) begin
         kept_valid_q <= '0;
-      end else if (el_now && sb_ok_i && !el_kept) begin
+      end else if (el_now && sb_ok_i && !el_kept && query_q.rd_use[OpndVd]) begin
         kept_q[kept_next_q]       <= query_q;
         kept_valid_q[kept_next_q] <= 1'b1;
         kept_next_q               <= kept_next_q + 1'b1;
@@ -178,6 +205,12 @@ module bv_lsu_query #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(kept_hit));
   a_asked_with_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) query_q.valid == (src_q != '0));
+  a_data_question_wanted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    el_req_i && el_query_i.rd_use[OpndVd] |-> question[SrcElem] == el_want_i);
+  a_kept_data_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (kept_hit != '0) |-> el_want_i.rd_use[OpndVd]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

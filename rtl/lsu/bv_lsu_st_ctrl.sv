@@ -55,6 +55,7 @@ module bv_lsu_st_ctrl #(
     output logic                         rd_valid_o,
     output logic [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
     input  logic                         rd_gnt_i,
+    output logic                         rd_take_o,
     input  logic [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
 
     // Memory interface
@@ -339,6 +340,7 @@ module bv_lsu_st_ctrl #(
       .split_i    (sq_head.split),
       .ppn_i      (sq_head.ppn),
       .abort_i    (st_abort),
+      .aborted_i  (act_abort_q),
       .kill_i     (st_kill),
       .v0_i       (v0_i),
       .q_req_o    (q_req_o),
@@ -349,6 +351,7 @@ module bv_lsu_st_ctrl #(
       .rd_valid_o (rd_valid_o),
       .rd_eg_o    (rd_eg_o),
       .rd_gnt_i   (rd_gnt_i),
+      .rd_take_o  (rd_take_o),
       .rd_data_i  (rd_data_i),
       .aw_valid_o (st_aw_valid),
       .aw_ready_i (aw_ready_i),

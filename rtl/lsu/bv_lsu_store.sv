@@ -23,6 +23,7 @@ module bv_lsu_store #(
     input logic [1:0][bv_lsu_pkg::PpnW-1:0] ppn_i,
 
     input logic                abort_i,
+    input logic                aborted_i,  // abort seen in an earlier cycle
     input logic                kill_i,
     input logic [Cfg.Vlen-1:0] v0_i,
 
@@ -37,6 +38,7 @@ module bv_lsu_store #(
     output logic                         rd_valid_o,
     output logic [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
     input  logic                         rd_gnt_i,
+    output logic                         rd_take_o,
     input  logic [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
 
     // Memory interface
@@ -186,8 +188,14 @@ module bv_lsu_store #(
     end
   end
 
-  assign rd_valid_o = read && !stop && room_ok && permitted;
+  // The read request is formed from registers and this cycle's answer only, to keep commit's
+  // abort and the memory interface's ready off the path into the bank arbiter. A request in
+  // the cycle of an abort, a kill or a full write queue goes out anyway, and the step then
+  // leaves its grant unused.
+  assign rd_valid_o = busy_q && !pad_q && !aborted_i && (pre_q || (emit && (beat_q <= k1_q)))
+                      && permitted;
   assign rd_eg_o = eg0_q + 7'(k);
+  assign rd_take_o = read && go;
 
   assign beat_va = beat0_q + (12'(beat_q) << BeatShift);
   // The AW does not wait for the scoreboard or the read grant, which keeps both off the path
@@ -352,6 +360,8 @@ module bv_lsu_store #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_sent_q |-> busy_q && !finish);
   a_read_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> k <= perm_q);
+  a_take_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_take_o |-> rd_valid_o && rd_gnt_i);
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && emit |-> w_room_i);
   a_burst_page :
