@@ -471,10 +471,23 @@ it waits for the write port, so a segment load writes a field per cycle although
 segment lies in another register group. The translation pointer and the element path's index,
 ``v0`` and store data reads present the question they wait on. It is asked in the next cycle and
 answered if it is still the same, so their first answer comes a cycle later than it would from
-the same cycle. The last eight ok answers to those reads are kept and answer a repeated question
-at once, so a segment store, which reads a field of another register group at every piece, asks
+the same cycle. The last eight ok answers to store data reads are kept and answer a repeated
+question at once, so a segment store, which reads a field of another register group at every piece, asks
 about each group only once (``unit:lsu`` measures 0.91 W beats per cycle for four
 ``vsseg3e16.v`` in a row, against 0.49 with only the last answer kept).
+
+The LSU's register reads are formed from its registers and the scoreboard answer only. The store
+sequencer requests the EG at its read pointer when that EG was cleared earlier or is cleared by
+this cycle's answer. The element path requests its store data EG when the question is kept, or
+when it was asked in the cycle before and the answer is ok, and its index EG when the question
+register holds that read and the answer is ok. Commit's abort and kill and the memory
+interface's AW and W ready never withdraw a request. They only decide whether the step takes its
+grant, so a grant can go unused in the cycle of an abort or a kill, and in every cycle that a
+store waits for W room with its read already cleared. Read progress counts only the reads that
+were taken, because a younger writer may overwrite an EG once it counts as read. Only store data
+answers are kept. The index read is requested from the question register, and a kept answer to
+an index question would let the address generator take a grant meant for another EG. A ``v0``
+question is answered once per access, so keeping it gains nothing.
 
 A unit-stride store leaves its pre-translation entry as soon as it is translated and its ordering
 waits are met. The store issue pointer then moves it into a 4-entry store queue in

@@ -13,7 +13,8 @@ permute units and of the timing changes to the ``v0`` read, the scoreboard and t
 that tests found after the reviews follow, then hangs of earlier designs traced later and the
 faults found on the write ports of the mask and permute units, then the review of the timing rule
 at the unit boundaries, and the timing faults of the lane units and the faults found while
-building the LSU's requested writes close the document. Test names are those of
+building the LSU's requested writes follow. The timing fault of the LSU's read requests, with
+the faults found while fixing it, closes the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -616,3 +617,37 @@ design before it ran, and each was fixed before the first run. No reviewer worke
      - data corruption
      - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
      - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on
+
+The LSU's read requests
+-----------------------
+
+The last whole-design ``make synth`` (README, Timing at 400 MHz) started the worst path of every
+failing unit at commit's registered abort tag and ran it through the LSU's read request. The fix
+was worked out by reading the LSU's request logic, and the two faults after it were found by
+reasoning about the fixed design before it ran. No reviewer worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-80
+     - An abort names the unit-stride store in work in the cycle the scoreboard clears its next EG. The store's read request was gated by the compare of ``abort_tag_i`` with its tag, by the pad and stop decisions built on it and by the AW and W ready of the memory interface. The element path's store data and index requests also carried the abort, the kill and the write stage's room, through its question, the compare with the question register and the eight kept answers. Commit's abort tag therefore reached the register file's read arbiter through about 1.1 ns of LSU logic, and from there every unit's question register.
+     - timing
+     - The requests depend on LSU registers and the scoreboard answer only. The store sequencer requests from its step registers, its permission pointer and the abort it registered in an earlier cycle. The element path requests store data from the question as it stands before the abort, kill and room terms, matched against the kept answers and the question register, and index EGs from the question register. The abort, the kill and the ready signals now only decide whether the step takes its grant. A register term (the element path wants store data) picks the owner of the vd slot, so the answer reaches only the valid bits. Assertions check that every taken read had its request on the slot and that the element path and the store sequencer never want the vd slot together.
+     - ``unit:lsu``, ``unit:lsu_stream``, ``unit:lsu_wport`` and ``unit:memif`` (the rates of ``unit:lsu`` are unchanged), ``top:mem_*``, ``top:intr_latency``, ``top:fault_resume``, ``top:store_rate`` and the other rows named in the README, Timing at 400 MHz. ``make synth SYN_TOP=bv_lsu`` for the path.
+   * - DR-81
+     - A ``vse32.v`` of ``v8`` at the head of the store path is cleared for EG 3 and its read of ``v8`` EG 3 is granted in a cycle when the W queue is full, so the step does not go. With the request no longer waiting for W room, read progress taken from the grant would count EG 3 as read, and a younger ``vadd.vv v8`` could overwrite it before the store reads it again.
+     - data corruption
+     - Read progress counts the reads the step takes, not the grants. The element path already counted taken reads only.
+     - Assertion ``a_take_requested`` in ``bv_lsu_store``. No test places a younger writer on an EG whose grant went unused, and ``unit:lsu`` has no other writer, so this case rests on reasoning.
+   * - DR-82
+     - An indexed load's index question for EG 2 of ``v4`` is answered ok and its read loses the bank, so the question is asked again and meets a kept answer. The index request now comes from the question register, which holds another question in that cycle, so the address generator would take a grant meant for another EG, or a grant of nothing.
+     - data corruption
+     - Only store data answers are kept. An index question is always answered through the question register, which also forms its request, so an index read that loses its bank costs two more cycles instead of one.
+     - Assertions ``a_el_index_requested`` and ``a_el_data_requested`` in ``bv_lsu`` and ``a_kept_data_only`` in ``bv_lsu_query``, on in ``unit:lsu`` (indexed loads and stores with random grants) and ``top:mem_idx_resume``.
+

@@ -511,7 +511,7 @@ module bv_lsu #(
       .rd_eg_o        (el_rd_eg),
       .rd_tag_o       (el_rd_tag),
       .rd_idx_gnt_i   (vrf_rd_gnt_i[OpndVs2]),
-      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd] && el_rd_req[OpndVd].valid),
+      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd] && el_data_want.valid),
       .rd_idx_i       (vrf_rd_data_i[OpndVs2]),
       .rd_data_i      (vrf_rd_data_i[OpndVd]),
       .rd_prog_o      (el_prog),
@@ -649,15 +649,17 @@ module bv_lsu #(
   assign lsu2mem_o.kill                  = kill_i;
   assign el_aw_fire                      = el_aw_valid && mem2lsu_i.aw_ready;
 
-  // Register reads, from registers and the scoreboard answer only
+  // Register reads, from registers and the scoreboard answer only. The element path and the
+  // store sequencer never read at once, so a register term picks the owner of the vd slot and
+  // the answer reaches only the valid bits.
   always_comb begin
     vrf_rd_req_o = el_rd_req;
-    if (!el_rd_req[OpndVd].valid) begin
+    if (!el_data_want.valid) begin
       vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg};
     end
   end
 
-  assign st_rd_gnt = vrf_rd_gnt_i[OpndVd] && !el_rd_req[OpndVd].valid;
+  assign st_rd_gnt = vrf_rd_gnt_i[OpndVd] && !el_data_want.valid;
 
   // Scoreboard question, from a register
   bv_lsu_query #(
@@ -718,8 +720,7 @@ module bv_lsu #(
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_one_reader :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(el_rd_req[OpndVd].valid && st_rd_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_data_want.valid && st_rd_valid));
   a_el_data_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     el_rd_data_valid |-> el_rd_req[OpndVd].valid && (el_rd_req[OpndVd].tag == el_rd_tag)
