@@ -121,7 +121,7 @@ Weaknesses found by reasoning
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers to store data questions, so a repeated one is answered at once, but every EG asked about for the first time costs a cycle, and an index read that loses its bank is asked again (design review DR-82). In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Unused read grants of the LSU
-     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens once in the cycle of an abort or a kill, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. No test measures what this costs the other units.
+     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. No test measures what this costs the other units.
    * - Scoreboard answer against a 1,000 ps budget
      - ``make synth SYN_TOP=bv_scoreboard`` gives +692.3 ps on the scoreboard's own registers, but -104.6 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). In the design the answer sits at the start of the one path between units that stays inside a cycle. A version that compares the question's EGs with this cycle's announces directly, instead of waiting for the moved write pointer, gave +25.9 ps and passed ``unit:sb``, but its ``formal:sb`` induction did not finish in the job's 300 s where the current scoreboard is proved in 92 s, so it was not kept.
    * - Element-path stores with more than eight new pages translate every page twice
