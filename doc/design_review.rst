@@ -639,7 +639,7 @@ reasoning about the fixed design before it ran. No reviewer worked these cases.
      - An abort names the unit-stride store in work in the cycle the scoreboard clears its next EG. The store's read request was gated by the compare of ``abort_tag_i`` with its tag, by the pad and stop decisions built on it and by the AW and W ready of the memory interface. The element path's store data and index requests also carried the abort, the kill and the write stage's room, through its question, the compare with the question register and the eight kept answers. Commit's abort tag therefore reached the register file's read arbiter through about 1.1 ns of LSU logic, and from there every unit's question register.
      - timing
      - The requests depend on LSU registers and the scoreboard answer only. The store sequencer requests from its step registers, its permission pointer and the abort it registered in an earlier cycle. The element path requests store data from the question as it stands before the abort, kill and room terms, matched against the kept answers and the question register, and index EGs from the question register. The abort, the kill and the ready signals now only decide whether the step takes its grant. A register term (the element path wants store data) picks the owner of the vd slot, so the answer reaches only the valid bits. Assertions check that every taken read had its request on the slot and that the element path and the store sequencer never want the vd slot together.
-     - ``unit:lsu`` (its CI seed and Verilator seeds 2, 3, 5, 7, 11 and 13), ``unit:lsu_stream``, ``unit:lsu_wport`` and ``unit:memif``, with every rate that ``unit:lsu`` prints unchanged. Every row of ``dv/tests/ci.list`` on one ``tb_top`` build of this RTL: 120 pass, and ``top:store_rate``, ``top:chain_mask`` and ``top:chain_perm`` fail as listed in the known issues. ``top:kernel_a`` gives 9 cycles, ``top:kernel_b`` 0.906 FMA EGs per cycle and ``top:intr_latency`` at most 59 cycles from abort to ``quiesced_o``. The Spike replays were not run on it.
+     - ``unit:lsu`` (its CI seed and Verilator seeds 2, 3, 5, 7, 11 and 13), ``unit:lsu_stream``, ``unit:lsu_wport`` and ``unit:memif``, with every rate that ``unit:lsu`` prints unchanged. Every row of ``dv/tests/ci.list`` on one ``tb_top`` build of this RTL: 120 pass, and ``top:store_rate``, ``top:chain_mask`` and ``top:chain_perm`` fail as listed in the known issues. ``top:kernel_a`` gives 9 cycles, ``top:kernel_b`` 0.906 FMA EGs per cycle and ``top:intr_latency`` at most 59 cycles from abort to ``quiesced_o``. The Spike replays were not run on it. On the netlist of ``make synth SYN_TOP=bv_lsu`` OpenSTA finds no path from ``abort_tag_i``, ``abort_i`` or ``kill_i`` to ``vrf_rd_req_o``, and the read request has +645.8 ps from ``sb_ok_i`` with 750 ps on each port.
    * - DR-81
      - A ``vse32.v`` of ``v8`` at the head of the store path is cleared for EG 3 and its read of ``v8`` EG 3 is granted in a cycle when the W queue is full, so the step does not go. With the request no longer waiting for W room, read progress taken from the grant would count EG 3 as read, and a younger ``vadd.vv v8`` could overwrite it before the store reads it again.
      - data corruption

@@ -177,10 +177,18 @@ tag and passes the LSU, whose read request is formed through about 1.1 ns of its
 that tag, and then the register file's read arbiter, before it ends in the unit (95 cells into
 the LSU's scoreboard question register). The scoreboard's worst path starts at the ALU
 sequencer's registered write reservation and passes the scoreboard, the LSU and the register
-file. The LSU's read request must be formed from its question register and the scoreboard
-answer only, as the rule at the unit boundaries says, to cut it. The figures include the buffer
-chains that ABC builds on high-fanout nets, which the layout flow removes before it buffers the
-placed design.
+file. The figures include the buffer chains that ABC builds on high-fanout nets, which the
+layout flow removes before it buffers the placed design.
+
+After that run the LSU's read requests were changed to depend on its registers and the
+scoreboard answer only (design review DR-80). `make synth SYN_TOP=bv_lsu` on that RTL, with
+750 ps on every port and one job, took 11 minutes beside top-level test runs. Its worst slack is
+-25.3 ps, on the one failing path, from `sb_ok_i` to the write request `vrf_wr_req_o`, and every
+register endpoint of the LSU meets (+76.1 ps in the element path). Queried with OpenSTA on the
+same netlist, the read request `vrf_rd_req_o` has +645.8 ps from `sb_ok_i` (about 340 ps of LSU
+logic) and +833.3 ps from the LSU's registers, and no path reaches it from `abort_tag_i`,
+`abort_i`, `kill_i`, `head_tag_i`, `wr_perm_i` or the memory interface. No whole-design run has
+been made on this RTL, so the table above still shows the old path.
 
 ### Layout piece by piece
 
