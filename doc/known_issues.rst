@@ -30,7 +30,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 9ea1c26, gave 97.6% of line points (1,894 of 1,940) and 99.2% of branch points (2,100 of 2,116) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 79 of the 82 cover properties hit. The three missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the fourth attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -1,778.4 ps before placement at the slow corner (``bv_lsu``), with ``bv_fpu`` at -1,645.0 ps, ``bv_alu``, ``bv_mdu`` and ``bv_mask`` at -1,480 to -1,500 ps, ``bv_perm`` at -1,373.9 ps, ``bv_scoreboard`` at -1,331.7 ps, the lanes at -880.4 ps (their register-file banks) and ``bv_vrf`` at -839.4 ps, while ``bv_issue`` (+760.7 ps), ``bv_commit`` (+342.9 ps) and ``bv_mem_if`` (+102.9 ps) meet. The release before had -2,153.2 ps. The LSU, mask and permute units now win their write slots a cycle before their announces, and the multiplier and FMA announces no longer carry the kill (DR-75), so the chain no longer starts at the kill or passes the multiply and divide unit. It now starts at commit's registered abort tag, from which the LSU forms its register-file read request through about 1.1 ns of its own logic, and passes the register file's read arbiter into every unit's question register (95 cells into the LSU). The LSU's read request must come from its question register and the scoreboard answer only. The ALU stage piece has +337.8 ps with ``vnclip.wv`` at SEW 32 in its one stage, against the +250 ps asked of it (design review DR-56), and the FP divide piece +599.2 ps. No unit that misses has +250 ps. Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_scoreboard`` misses by 104.6 ps from ``fix_ann_i`` to ``ok_o``, ``bv_mask`` by 194.6 ps from ``v0_i``, and ``bv_lsu`` by 375.3 ps (the read-error search, split after that run), and ``bv_perm`` did not finish synthesis whole in 33 minutes.
+     - Not met, after the fourth attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -1,778.4 ps before placement at the slow corner (``bv_lsu``), with ``bv_fpu`` at -1,645.0 ps, ``bv_alu``, ``bv_mdu`` and ``bv_mask`` at -1,480 to -1,500 ps, ``bv_perm`` at -1,373.9 ps, ``bv_scoreboard`` at -1,331.7 ps, the lanes at -880.4 ps (their register-file banks) and ``bv_vrf`` at -839.4 ps, while ``bv_issue`` (+760.7 ps), ``bv_commit`` (+342.9 ps) and ``bv_mem_if`` (+102.9 ps) meet. The release before had -2,153.2 ps. The LSU, mask and permute units now win their write slots a cycle before their announces, and the multiplier and FMA announces no longer carry the kill (DR-75), so the chain no longer starts at the kill or passes the multiply and divide unit. It now starts at commit's registered abort tag, from which the LSU forms its register-file read request through about 1.1 ns of its own logic, and passes the register file's read arbiter into every unit's question register (95 cells into the LSU). The LSU's read requests were then changed to come from its registers and the scoreboard answer only (design review DR-80), and no whole-design run has been made on that RTL. The ALU stage piece has +337.8 ps with ``vnclip.wv`` at SEW 32 in its one stage, against the +250 ps asked of it (design review DR-56), and the FP divide piece +599.2 ps. No unit that misses has +250 ps. Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_scoreboard`` misses by 104.6 ps from ``fix_ann_i`` to ``ok_o``, ``bv_mask`` by 194.6 ps from ``v0_i``, and ``bv_perm`` did not finish synthesis whole in 33 minutes. ``bv_lsu`` alone missed by 375.3 ps in the read-error search, which was split after that run. On the RTL of DR-80 it misses by 25.3 ps from ``sb_ok_i`` to its write request ``vrf_wr_req_o``, every register endpoint meets (+76.1 ps), and OpenSTA on that netlist gives its read request +645.8 ps from ``sb_ok_i`` and no path from commit's abort tag, abort or kill.
 
 Coverage shortfalls
 -------------------
@@ -113,7 +113,9 @@ Weaknesses found by reasoning
    * - Look-ahead generator of the element path without a design review
      - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had. The same holds for the hand-over between element-path stores (design review DR-100 to DR-103), in which a store reports its end before its last beat and the store behind it takes the store path before it is started. It was tested with ``unit:lsu`` (CI seed and seeds 2 to 9), ``unit:lsu_wport``, the CI rows of ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume``, every ``top:mem_idx_resume`` and ``top:intr_latency`` row, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_rate_seg``, ``top:random``, ``top:dr7``, ``top:dr10``, ``top:dr11``, ``top:reset_mid``, ``top:reset_quiesced`` and ``top:kernel_a``, and outside CI with the same ``tb_top`` binary seeds 2 to 20 of ``top:mem_elem_gap``, ``top:mem_probe`` and ``top:dr10``, 1 to 20 of ``top:fault_resume``, ``top:intr_latency`` and ``top:random``, 2 to 40 of ``top:mem_idx_resume`` and 2 to 10 of ``top:mem_elem`` (all passed, worst abort to ``quiesced_o`` 71 cycles, ``top:intr_latency`` seed 16).
    * - Element-path reads ask their question in the cycle they need it
-     - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 296 cycles (0.86 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 818 (0.94), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
+     - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers to store data questions, so a repeated one is answered at once, but every EG asked about for the first time costs a cycle, and an index read that loses its bank is asked again (design review DR-82). In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
+   * - Unused read grants of the LSU
+     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. No test measures what this costs the other units.
    * - Scoreboard answer against a 1,000 ps budget
      - ``make synth SYN_TOP=bv_scoreboard`` gives +692.3 ps on the scoreboard's own registers, but -104.6 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). In the design the answer sits at the start of the one path between units that stays inside a cycle. A version that compares the question's EGs with this cycle's announces directly, instead of waiting for the moved write pointer, gave +25.9 ps and passed ``unit:sb``, but its ``formal:sb`` induction did not finish in the job's 300 s where the current scoreboard is proved in 92 s, so it was not kept.
    * - Streams of three or more element-path stores
