@@ -155,6 +155,9 @@ module bv_commit
 
   logic [SumW-1:0] charge_sum;
   logic [ChargeW-1:0] cand_charge;
+  logic [Window-1:0] store_live;
+  logic store_run;
+  logic [SumW-1:0] budget_left;
 
   // Summed as a balanced tree, because a chain of Window adds does not fit the cycle
   logic [SumW-1:0] charge_tree[2*Window-1];
@@ -172,6 +175,17 @@ module bv_commit
   assign charge_sum  = charge_tree[0];
 
   assign cand_charge = live_charge(cand_info.charge, landed_q[cand]);
+
+  // Write round trip, charged once while any committed store is incomplete
+  always_comb begin
+    for (int t = 0; t < Window; t++) begin
+      store_live[t] = valid_q[t] && committed_q[t] && !done_q[t] && info_q[t].store_run;
+    end
+  end
+
+  assign store_run = (store_live != '0) || cand_info.store_run;
+  assign budget_left = store_run ? SumW'(Cfg.CommitBudget - StoreRunCharge) :
+      SumW'(Cfg.CommitBudget);
 
   // Commit decision
   logic abort_active;
@@ -203,7 +217,7 @@ module bv_commit
   end
 
   // The charges and the budget are derived next to their definitions in bv_ctrl_pkg
-  assign budget_ok = done_q[cand] || ((charge_sum + SumW'(cand_charge)) <= SumW'(Cfg.CommitBudget));
+  assign budget_ok = done_q[cand] || ((charge_sum + SumW'(cand_charge)) <= budget_left);
   assign do_fault = cand_valid && cand_fault && rsp_free;
   // From the first cycle of abort_req_i only a tag whose done report has arrived may commit,
   // and a fault already recorded on the candidate is answered as an exception, not aborted.
@@ -483,6 +497,7 @@ module bv_commit
           res_kind: iss2cm_i.res_kind,
           vs_dirty: iss2cm_i.vs_dirty,
           charge: iss2cm_i.charge,
+          store_run: iss2cm_i.store_run,
           vl: disp_uop_i.vl,
           vstart: disp_uop_i.vstart,
           keep_vstart: iss2cm_i.keep_vstart,
@@ -704,6 +719,10 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     do_commit && !done_q[cand] |-> (charge_sum + SumW'(cand_charge)) <=
       SumW'(Cfg.CommitBudget));
+  a_budget_store_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_commit && !done_q[cand] && store_run |-> (charge_sum + SumW'(cand_charge) +
+      SumW'(StoreRunCharge)) <= SumW'(Cfg.CommitBudget));
   a_land_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_land_valid_i |-> valid_q[lsu_land_tag_i]);

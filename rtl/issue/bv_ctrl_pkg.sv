@@ -15,6 +15,10 @@ package bv_ctrl_pkg;
   // landed in the LROB, and from then on only realignment and write. Kernel B (8 EGs) then
   // keeps the running vfmacc, the load being written, the next vfmacc and the load after it
   // committed together (14 + 10 + 14 + 10 = 48).
+  //
+  // A unit-stride store is charged per write burst and per beat, and the write round trip once
+  // for all committed stores, because stores share the in-order write slots and only the first
+  // of them can find the slots held by finished stores.
 
   // Read-to-write latency charged per unit, in cycles, before the EG count is added
   localparam int unsigned AluCharge = 2;
@@ -28,6 +32,12 @@ package bv_ctrl_pkg;
   localparam int unsigned CompressCharge = 6;
   localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
   localparam int unsigned MemLandedCharge = 2;  // load with all its data in the LROB
+  // Eight write slots turn over once per 32-cycle round trip, which is 4 cycles a burst
+  localparam int unsigned StoreBurstCharge = 4;
+  // The first committed burst can wait 40 cycles for a slot (9 beats of finished stores still in
+  // the write-data buffer ahead of the one it needs, 30 cycles to B and a cycle to free the slot),
+  // of which its own burst charge covers 4
+  localparam int unsigned StoreRunCharge = 36;
   localparam int unsigned IntRedCharge = 14;  // integer reduction tree, whole
   // An unordered FP reduction is latency-bound, because every accumulator add and every fold
   // level waits for the one before it. Decode charges it one adder latency per add and per level,
@@ -41,6 +51,7 @@ package bv_ctrl_pkg;
     bv_res_kind_e       res_kind;     // kind of the scalar the commit response returns
     logic               vs_dirty;     // the instruction changes vector state if it commits
     logic [ChargeW-1:0] charge;       // commit budget charge, 0 for long instructions
+    logic               store_run;    // unit-stride store, which adds StoreRunCharge once
     logic               mem_safe;     // commits once the LSU names it safe
     logic               fof;          // fault-only-first load: vl may be trimmed at completion
     logic               keep_vstart;  // CSR instruction that leaves vstart as it is
@@ -84,6 +95,7 @@ package bv_ctrl_pkg;
     bv_res_kind_e       res_kind;
     logic               vs_dirty;
     logic [ChargeW-1:0] charge;
+    logic               store_run;
     logic [9:0]         vl;
     logic [9:0]         vstart;
     logic               keep_vstart;

@@ -269,6 +269,30 @@ module bv_decode
       .vl_o      (mem_vl)
   );
 
+  // Store charge, per write burst and per beat. A burst never crosses a page or passes the burst
+  // cap, so a register group of at most 512 bytes takes at most two. The span is taken from
+  // element 0, which can only overcount, and covers the extra read step of a resumed store.
+  localparam int unsigned BeatShift = $clog2(dlen(Cfg) / 8);
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned BurstCapBytes = (1 << bv_mem_pkg::MemBurstW) << BeatShift;
+  localparam int unsigned SpanW = 14;
+
+  logic [SpanW-1:0] store_bytes;
+  logic [SpanW-1:0] store_page_end;
+  logic [SpanW-1:0] store_beat_end;
+  logic [ChargeW-1:0] store_beats;
+  logic store_two_bursts;
+  logic [ChargeW-1:0] store_charge;
+
+  assign store_bytes = SpanW'(mem_vl) << mem_eew;
+  assign store_page_end = SpanW'(req_i.rs1[11:0]) + store_bytes;
+  assign store_beat_end = SpanW'(req_i.rs1[BeatShift-1:0]) + store_bytes;
+  assign store_beats = ChargeW'((store_beat_end + SpanW'((1 << BeatShift) - 1)) >> BeatShift);
+  assign store_two_bursts = (store_page_end > SpanW'(PageBytes)) ||
+      (store_beat_end > SpanW'(BurstCapBytes));
+  assign store_charge = (store_two_bursts ? ChargeW'(2 * StoreBurstCharge) :
+      ChargeW'(StoreBurstCharge)) + store_beats;
+
   // vset* and CSR instructions
   logic             cfg_bad;
   bv_vtype_t        cfg_vtype;
@@ -333,6 +357,7 @@ module bv_decode
   // Micro-op
   logic [ChargeW-1:0] charge;
   logic               long_op;
+  logic               store_run;
   logic               returns_scalar;
 
   always_comb begin
@@ -357,6 +382,7 @@ module bv_decode
     u.vxrm = vxrm_i;
     u.st_cnt = req_i.st_cnt;
     long_op = 1'b0;
+    store_run = 1'b0;
     returns_scalar = 1'b0;
     unit_charge = '0;
 
@@ -433,6 +459,7 @@ module bv_decode
       end
       unit_charge = 6'(MemCharge);
       long_op = (mop != 2'b00) || mem_segment;
+      store_run = is_store && !long_op;
     end
 
     egs = u.rng_vd.cnt;
@@ -443,12 +470,16 @@ module bv_decode
       egs = u.rng_vs1.cnt;
     end
     charge = ChargeW'(unit_charge) + ChargeW'(egs);
+    if (store_run) begin
+      charge = store_charge;
+    end
     if (is_opv && opv.fp_reduction) begin
       charge = ChargeW'(FredLatency * ((int'(u.rng_vs2.cnt) << opv.dst_wide) + DlenLog - sew_log -
                                        int'(opv.dst_wide)) + FpRedPortCharge);
     end
-    if (int'(charge) > int'(Cfg.CommitBudget)) begin
-      long_op = 1'b1;
+    if (int'(charge) + (store_run ? int'(StoreRunCharge) : 0) > int'(Cfg.CommitBudget)) begin
+      long_op   = 1'b1;
+      store_run = 1'b0;
     end
     u.long_op = long_op;
     u.returns_scalar = returns_scalar;
@@ -496,6 +527,7 @@ module bv_decode
     end
     c.vs_dirty = !illegal && (!is_csr || csr_write);
     c.charge = (illegal || is_cfg || is_csr || long_op) ? '0 : charge;
+    c.store_run = !illegal && store_run;
     c.mem_safe = !illegal && is_mem && !long_op && !mem_fof;
     c.fof = fof_o;
     c.keep_vstart = is_csr || illegal;

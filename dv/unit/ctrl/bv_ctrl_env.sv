@@ -1076,6 +1076,75 @@ module bv_ctrl_env
     drain();
     release_hold = 1'b0;
 
+    // Unit-stride stores: 4 cycles per write burst plus one per beat, and the 36-cycle write round
+    // trip once while any committed store is incomplete
+    begin
+      int beat_bytes;
+      int elems;
+      int expected;
+      beat_bytes = int'(dlen(Cfg)) / 8;
+      elems = beat_bytes / 4;
+      void'(add_insn(enc_vsetvli(1, 2, vtypei(5, 3'b000)), elems));
+      drain();
+
+      // One aligned beat each, so (72 - 36) / 5 = 7 commit
+      rsp_committed = 0;
+      for (int k = 0; k < 12; k++) begin
+        int s;
+        s = add_insn(enc_mem(1, 0, 0, 1, 0, 10, 3'b110, 8), 64'h8000 + 64'(k * beat_bytes));
+        plan[s].hold = 1;
+        plan[s].safe_delay = 0;
+      end
+      wait_cycles(150);
+      expected = (int'(Cfg.CommitBudget) - 36) / (4 + 1);
+      check(rsp_committed == expected, $sformatf(
+            "store run: %0d of 12 one-beat stores committed, expected %0d", rsp_committed, expected
+            ));
+      release_hold = 1'b1;
+      drain();
+      release_hold = 1'b0;
+      check(rsp_committed == 12, "store run: all commit once the stores complete");
+
+      // Half a beat before a page end: two bursts and two beats, (72 - 36) / 10 = 3 commit
+      rsp_committed = 0;
+      for (int k = 0; k < 6; k++) begin
+        int s;
+        s = add_insn(enc_mem(1, 0, 0, 1, 0, 10, 3'b110, 8),
+                     64'h9000 + 64'(k * 4096) - 64'(beat_bytes / 2));
+        plan[s].hold = 1;
+        plan[s].safe_delay = 0;
+      end
+      wait_cycles(150);
+      expected = (int'(Cfg.CommitBudget) - 36) / (2 * 4 + 2);
+      check(rsp_committed == expected, $sformatf(
+            "page-crossing stores: %0d of 6 committed, expected %0d", rsp_committed, expected));
+      release_hold = 1'b1;
+      drain();
+      release_hold = 1'b0;
+
+      // A load of one register (32 + its EGs) leaves no room for the round trip and a store
+      // (34 + 36 + 5 = 75 by default, 74 in the reduced build)
+      rsp_committed = 0;
+      s_a = add_insn(enc_mem(0, 0, 0, 1, 0, 10, 3'b110, 8), 64'h4000);
+      plan[s_a].hold = 1;
+      plan[s_a].safe_delay = 0;
+      for (int k = 0; k < 3; k++) begin
+        int s;
+        s = add_insn(enc_mem(1, 0, 0, 1, 0, 10, 3'b110, 16), 64'ha000 + 64'(k * beat_bytes));
+        plan[s].hold = 1;
+        plan[s].safe_delay = 0;
+      end
+      wait_cycles(150);
+      check(rsp_committed == 1, $sformatf(
+            "load and stores: %0d of 4 committed, expected only the load", rsp_committed));
+      release_hold = 1'b1;
+      drain();
+      release_hold = 1'b0;
+
+      void'(add_insn(enc_vsetvli(1, 2, vtypei(5, 3'b000)), 8));
+      drain();
+    end
+
     // A fault decided in the cycle a younger instruction is dispatched: the younger one is killed,
     // gets no response of its own, and gets its tag again when it is sent again
     for (int k = 1; k <= 10; k++) begin
