@@ -1935,8 +1935,8 @@ class bv_tb_tests;
         trev = new(name, tif, vlen, dbytes);
         t = trev;
       end
-      "dr16_rd_err", "dr18_flush", "intr_mask_chain", "store_rate", "tmrev_bank",
-          "tmrev_full_abort": begin
+      "dr16_rd_err", "dr18_flush", "intr_mask_chain", "store_rate", "intr_store_run",
+          "tmrev_bank", "tmrev_full_abort": begin
         tmrev = new(name, tif, vlen, dbytes);
         t = tmrev;
       end

@@ -1,5 +1,6 @@
 // Cases of the timing rule at the unit boundaries: read errors classified by commit, flush by
-// age, an interrupt over a committed mask and permute chain, and streams of unit-stride stores
+// age, interrupts over a committed mask and permute chain and over committed store streams, and
+// streams of unit-stride stores
 
 class bv_test_tmrev extends bv_tb_test;
   localparam longint unsigned ErrBase = 64'h5000_0000;
@@ -338,6 +339,31 @@ class bv_test_tmrev extends bv_tb_test;
     env.axi.b_lat = 2;
   endfunction
 
+  // Committed store streams held up by the eight write slots: B answers 30 cycles after WLAST,
+  // so the slots are full when the abort comes 0 to 78 cycles after the last store is sent. Odd
+  // rounds put an LMUL 8 store that crosses a page in front, and every fourth round misaligns
+  // the one-EG stores.
+  function void store_run();
+    env.add_reg_init(p);
+    env.use_shadow = 1;
+    for (int r = 0; r < 40; r++) begin
+      longint unsigned base = StoreBase + 64'h1_0000 + 8192 * (r % 8);
+      open_case($sformatf("abort %0d cycles after a store stream, B after 30 cycles", 2 * r));
+      if (r % 2 == 1) begin
+        p.vset(128, 32, 3);
+        p.st(32, 16, base + 4096 - 100);
+      end
+      p.vset(8, 32, 0);
+      for (int k = 0; k < 16; k++) p.st(32, 1 + k % 7, base + 32 * k + (r % 4 == 3 ? 4 : 0));
+      p.abort_after(2 * r);
+      p.check($sformatf("round %0d", r));
+    end
+    env.add_final(p);
+    env.axi.b_lat = 30;
+    env.axi.r_lat_min = 30;
+    env.axi.r_lat_max = 30;
+  endfunction
+
   function void check_store_rate();
     foreach (cases[i]) begin
       bv_tm_case_t c = cases[i];
@@ -426,6 +452,7 @@ class bv_test_tmrev extends bv_tb_test;
       "dr18_flush": flush();
       "intr_mask_chain": mask_chain();
       "store_rate": store_rate();
+      "intr_store_run": store_run();
       "tmrev_bank": bank_triple();
       "tmrev_full_abort": full_abort();
       default: env.log.error({"unknown test ", name});
