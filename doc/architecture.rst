@@ -320,16 +320,30 @@ that depends on it. The charges below are set in ``bv_ctrl_pkg``.
    * - Unordered FP reduction
      - 3 per add and per fold level, plus 13
      - the serial adds, then the add of ``vs1[0]``, the port pipeline, the first read and the write
-   * - Memory
+   * - Load
      - 32 + EGs, 2 + EGs once landed
      - the 30-cycle round trip plus realignment and write, and only realignment and write once
-       every burst of a load is in the LROB
+       every burst of the load is in the LROB
+   * - Unit-stride store
+     - 4 per write burst and 1 per beat, plus 36 once for all committed stores
+     - the turnover of the eight write slots, and the wait of the first committed bursts for a
+       slot that a finished store still holds (see Interrupt bound)
 
 For example ``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 70,
 and ``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 115) is treated as long. The charge of a tag is
-released when it completes. An instruction whose own charge exceeds the budget is treated as long.
-With the default budget of 72 cycles a committed chain drains in at most 72 cycles, which leaves 24
-of the 96 for the oldest uncommitted instruction to reach its boundary and for bank conflicts.
+released when it completes, which for a store is when its last beat goes to the write-data
+buffer. An instruction whose own charge exceeds the budget is treated as long. The default budget
+is 72 cycles, and Interrupt bound below shows that it keeps an interrupt within 96.
+
+Decode counts a store's bursts and beats from the page offset of its base address and its byte
+span from element 0 (``vl`` times EEW, or the whole register group). A burst ends at a page
+boundary or after 16 beats, so a register group takes at most two. An aligned one-EG
+``vse32.v`` is charged 4 + 1 = 5, the same store at a misaligned base 4 + 2 = 6, and an LMUL 8
+``vse32.v`` that crosses a page 2 x 4 + 17 = 25. Commit checks the candidate against 72 - 36 = 36
+while any committed store is incomplete or the candidate is itself a store, and against 72
+otherwise. Seven aligned one-EG stores fit beside the round trip (36 + 7 x 5 = 71), so with the
+oldest uncommitted store eight stores may write at once, which is enough for a stream of one-EG
+stores to move one W beat per cycle.
 
 A mask or permute hop runs as follows when the banks never refuse. The producer announces EG
 ``p`` from a register in cycle ``N`` and writes it in ``N + 1``, and the scoreboard counts it as
@@ -365,6 +379,69 @@ hold 32 single-beat accesses. The vstart-zero instructions restart from the begi
 tags are flushed and committed tags drain. Translation requests are not waited for: the LSU counts
 the requests outstanding at the abort and discards that many responses as they arrive. Then
 ``quiesced_o`` rises.
+
+Interrupt bound
+~~~~~~~~~~~~~~~
+
+From ``abort_req_i`` we wait for the committed work to drain, for the oldest uncommitted tag to
+stop, and for the trap path from the last done report to ``quiesced_o``, which takes about 6
+cycles (done report, commit, kill, idle, flush, quiesced). Committed work drains within the sum of
+its charges, and the budget keeps that sum within 72 cycles, so 78 of the 96 are accounted for.
+The oldest uncommitted tag stops alongside the committed work, at its next EG or element boundary
+or once its outstanding reads return. An uncommitted store stops after the committed stores ahead
+of it, as worked below. The remaining 18 cycles cover bank and write-port conflicts, which the charges do
+not model.
+
+The sum holds because a tag writes one EG per cycle once older work is out of its way, and a
+consumer writes its EG ``k`` at most one hop after its producer writes EG ``k``. The last EG of a
+committed chain is therefore written at most the sum of the charges (hop plus EGs) after the
+abort. A committed load never waits for the reads of a flushed load, because reads are sent in
+program order, and a committed memory instruction has met its ordering waits, so committed loads
+and stores never wait for each other.
+
+Stores share the eight write slots in program order. A store is done once its last beat has a place
+in the write-data buffer, which is never later than that beat leaves on W, so it is enough to bound
+when the beats leave. The bound assumes the requirement's 30-cycle memory for writes too (B 30
+cycles after WLAST, AW and W never stalled), so a slot is free again 31 cycles after the WLAST of
+its burst. Number the bursts of the committed stores 1, 2 and so on in program order. Burst ``j``
+takes the slot that burst ``j - 8`` frees, and its AW leaves within 36 + 4j cycles of the abort plus
+the charges of the older work.
+
+- For ``j`` above 8, burst ``j - 8`` is committed and bounded the same way. The eight bursts from
+  ``j - 8`` to ``j - 1`` are charged 4 each, and their 32 cycles cover the 31 of the slot.
+- For ``j`` up to 8, burst ``j - 8`` belongs to a store that finished before the abort and is no
+  longer charged. If it still has beats to send, they sit in the 16-beat write-data buffer ahead
+  of at least one beat of each of the ``8 - j`` finished bursts behind it, so at most ``8 + j``
+  of them are left. They leave by cycle ``8 + j``, B follows 30 cycles later and the slot is free
+  in cycle ``39 + j``, which is within 36 + 4j for every ``j``.
+
+Only the first eight bursts can meet a slot held by a store that is no longer charged, which is
+why the round trip is charged once for all committed stores and not once per store. The budget
+leaves 36 cycles for the stores themselves, so at most seven committed bursts are unfinished at a
+time, and the oldest uncommitted store's burst is at most the eighth.
+
+.. list-table:: Worst cases of the interrupt bound
+   :header-rows: 1
+
+   * - Case
+     - Charged
+     - Walk from the abort
+   * - A committed LMUL 8 ``vle32.v`` whose reads left just before the abort, with a chained LMUL 8
+       ``vfmacc.vv`` behind it
+     - 48 + 22 = 70, and nothing else fits
+     - The R beats come in cycles 30 to 45, the load writes its last EG by 47 and the FMA its last
+       EG about 7 cycles later, so ``quiesced_o`` rises by about 60 against the bound of 76
+   * - Seven committed aligned one-EG stores, with the eight write slots held by finished stores
+       whose beats fill the write-data buffer
+     - 36 + 7 x 5 = 71
+     - The AW of burst ``j`` leaves by cycle ``39 + j``, so the seventh store's beat leaves by 47
+       and ``quiesced_o`` rises by about 53 against the bound of 77
+   * - As above, with an LMUL 8 ``vse32.v`` across a page as the oldest uncommitted tag (its 25 does
+       not fit)
+     - 71
+     - Its first burst is the eighth, and its AW leaves by 47. The abort pads the rest of that
+       burst, at most 16 beats with no data to wait for, so the store stops by 63 and
+       ``quiesced_o`` rises by about 69
 
 Signals to the units
 ~~~~~~~~~~~~~~~~~~~~
