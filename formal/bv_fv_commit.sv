@@ -75,14 +75,16 @@ module bv_fv_commit
     end
   end
 
-  // Reports: one done per live tag from its own unit. Only the LSU faults or trims vl, before
-  // it names the tag safe, a unit stops for an interrupt only at the tag commit aborts, and only
-  // the mask and permute units return scalars.
+  // Reports: one done per live tag from its own unit. Only the LSU faults or trims vl, and it
+  // faults only before the cycle it names the tag safe. A unit stops for an interrupt only at
+  // the tag commit aborts, and only the mask and permute units return scalars.
   bv_done_t [NumUnits-1:0] done;
   logic                    lsu_safe_valid;
   logic                    lsu_land_valid;
 
   always_comb begin
+    lsu_safe_valid = lsu_safe_valid_i && live_q[lsu_safe_tag_i] &&
+        (unit_q[lsu_safe_tag_i] == UnitLsu) && !reported_q[lsu_safe_tag_i];
     done = done_i;
     for (int u = 0; u < NumUnits; u++) begin
       tag_t tag;
@@ -91,7 +93,7 @@ module bv_fv_commit
       if (!live_q[tag] || reported_q[tag] || (unit_q[tag] != bv_unit_e'(u))) begin
         done[u].valid = 1'b0;
       end
-      if ((u != int'(UnitLsu)) || safe_q[tag]) begin
+      if ((u != int'(UnitLsu)) || safe_q[tag] || (lsu_safe_valid && (lsu_safe_tag_i == tag))) begin
         done[u].exc = 1'b0;
       end
       if ((u != int'(UnitLsu)) || !fof_q[tag]) begin
@@ -104,8 +106,6 @@ module bv_fv_commit
         done[u].res_valid = 1'b0;
       end
     end
-    lsu_safe_valid = lsu_safe_valid_i && live_q[lsu_safe_tag_i] &&
-        (unit_q[lsu_safe_tag_i] == UnitLsu) && !reported_q[lsu_safe_tag_i];
     lsu_land_valid = lsu_land_valid_i && live_q[lsu_land_tag_i] &&
         (unit_q[lsu_land_tag_i] == UnitLsu);
   end

@@ -197,12 +197,18 @@ module bv_commit
   logic cand_fault;
   logic cand_safe;
   logic err_now;
+  logic safe_now;
   logic budget_ok;
   logic do_commit;
   logic do_fault;
 
   assign rsp_free   = !rsp_valid_q || commit_ready_i;
   assign cand_fault = done_q[cand] && (cand_result.exc || cand_result.intr);
+
+  // The LSU names a store safe in the cycle it can start, so the report is taken in its own
+  // cycle. Waiting for the registered flag would give the next store write permission a cycle
+  // late and leave a gap after the first store of a stream.
+  assign safe_now   = lsu_safe_valid_i && (lsu_safe_tag_i == cand);
 
   always_comb begin
     if (done_q[cand]) begin
@@ -212,7 +218,7 @@ module bv_commit
     end else if (cand_info.long_op || cand_info.returns_scalar || cand_info.fof) begin
       cand_safe = 1'b0;
     end else begin
-      cand_safe = !cand_info.mem_safe || safe_q[cand];
+      cand_safe = !cand_info.mem_safe || safe_q[cand] || safe_now;
     end
   end
 
