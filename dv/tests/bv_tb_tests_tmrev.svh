@@ -341,8 +341,8 @@ class bv_test_tmrev extends bv_tb_test;
 
   // Committed store streams held up by the eight write slots: B answers 30 cycles after WLAST,
   // so the slots are full when the abort comes 0 to 78 cycles after the last store is sent. Odd
-  // rounds put an LMUL 8 store that crosses a page in front, and every fourth round misaligns
-  // the one-EG stores.
+  // rounds put an LMUL 8 store that crosses a page in front, rounds 2, 6, 10 and so on put one
+  // behind, and every fourth round misaligns the one-EG stores.
   function void store_run();
     env.add_reg_init(p);
     env.use_shadow = 1;
@@ -355,6 +355,10 @@ class bv_test_tmrev extends bv_tb_test;
       end
       p.vset(8, 32, 0);
       for (int k = 0; k < 16; k++) p.st(32, 1 + k % 7, base + 32 * k + (r % 4 == 3 ? 4 : 0));
+      if (r % 4 == 2) begin
+        p.vset(128, 32, 3);
+        p.st(32, 24, base + 8192 - 100);
+      end
       p.abort_after(2 * r);
       p.check($sformatf("round %0d", r));
     end
