@@ -12,8 +12,9 @@ are in the fourth table. The fifth table holds the review of the later changes t
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
 that tests found after the reviews follow, then hangs of earlier designs traced later and the
 faults found on the write ports of the mask and permute units, then the review of the timing rule
-at the unit boundaries, and the timing faults of the lane units and the faults found while
-building the LSU's requested writes close the document. Test names are those of
+at the unit boundaries, the timing faults of the lane units, the faults found while building
+the LSU's requested writes, and the cases of the store charge in the commit budget close the
+document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -616,3 +617,37 @@ design before it ran, and each was fixed before the first run. No reviewer worke
      - data corruption
      - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
      - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on
+
+Store charge in the commit budget
+---------------------------------
+
+The commit budget charged a unit-stride store the memory round trip plus its EGs until it
+completed. It now charges a store per write burst and per beat, with the write round trip once
+for all committed stores, and the interrupt bound in ``architecture.rst`` (Interrupt bound) was
+worked again for that charge. These cases were found by tests and by reasoning while the change
+was made. No reviewer has worked cases through the new charge or the new bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-76
+     - Sixteen one-EG ``vse32.v`` with AW, W and B never stalled took 26 cycles for their 16 W beats. Decode charged each store 32 + 2 until its completion, so the 72-cycle budget held only two committed, unfinished stores, and the store at the head of the store queue waited for write permission.
+     - target missed
+     - A unit-stride store is charged 4 per write burst and 1 per beat, counted in decode from the page offset of its base and its byte span. Commit adds 36 once while any committed store is incomplete or the candidate is a store. The interrupt bound now bounds the wait of every committed burst for one of the eight write slots.
+     - ``top:store_rate`` (16 W beats in 16 cycles for one-EG stores, 32 in 32 and 64 in 64 for 2 and 4-EG stores, after DR-77); ``top:intr_store_run`` (worst 34 cycles from ``abort_req_i`` to ``quiesced_o`` over 40 aborts, with 8 writes outstanding); ``unit:ctrl`` (how many aligned, page-crossing and load-led stores commit)
+   * - DR-77
+     - With that charge the same stream took 17 cycles. The first store starts in the cycle the LSU names it safe, commit took the safe flag a cycle later, and the second store's write permission came two cycles after the first store started.
+     - target missed
+     - Commit takes the safe report of the candidate in its own cycle. The formal harness of commit lets the LSU fault only before the cycle it names a tag safe, which the LSU already keeps.
+     - ``top:store_rate`` (17 cycles before the fix, 16 after); the commit job of ``make formal`` (``formal/bv_fv_commit.sby``) passes by k-induction, run alone
+   * - DR-78
+     - Seven committed one-EG stores fill the budget (36 + 35 = 71) while the write slots are held by finished stores, and an LMUL 8 ``vse32.v`` across a page (charged 25) is the oldest uncommitted tag behind them. Adding its charge to the sum would give 96 + 6 cycles.
+     - none
+     - None needed. Its first burst is at most the eighth committed burst, whose AW leaves by cycle 47, and an interrupt pads the rest of that burst (at most 16 beats) without waiting for data, so the store stops by cycle 63 and ``quiesced_o`` rises by about 69.
+     - ``top:intr_store_run`` (every fourth round puts that store behind sixteen one-EG stores, with B after 30 cycles)

@@ -15,8 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top:store_rate``
-     - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. The LSU is not the limit (``unit:lsu_stream`` moves 48 one-EG stores in 48 cycles, with a commit model that has no budget). The commit budget is. Decode charges a unit-stride store the memory round trip plus the EGs of its register group (32 + 2 = 34 cycles for a one-EG store at LMUL 1), and a store keeps its charge until its completion reaches commit, so with the 72-cycle budget only two stores are committed and unfinished at once. A trace of the CI seed shows the store at the head of the store queue waiting for write permission while commit's budget check fails (68 charged plus the candidate's 34), and a store's charge is released 4 cycles after it starts, which gives 3 starts in 5 cycles. A fix would charge stores per write transaction against the 8 writes outstanding, as the architecture's budget rule states, with the round trip counted once for a run of committed stores. The interrupt bound would have to be worked again for that charge.
    * - ``top:chain_mask``
      - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. A trace of the SEW 32 case shows that the scoreboard lets the ``vadd.vv`` read every EG as the mask unit writes it, each write requested a cycle ahead, but the ``vadd.vv`` read of ``v16`` EG 32 (bank 2) loses the bank to the older ``viota.m``, which reads its mask EG (``v1`` EG 2, also bank 2) again on every one of its 16 steps, so the consumer starts 13 cycles late. The specification promises nothing about bank conflicts, so the bound of 5 holds only when the mask unit stops rereading its source: it should read a mask EG once per mask EG and hold it, as slides hold their source.
    * - ``top:chain_perm``
@@ -139,13 +137,13 @@ Weaknesses found by reasoning
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
-     - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput.
+     - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput. Stores are now charged per write burst and beat with the write round trip once for all committed stores (design review DR-76), which removed the round trip per store, but a committed store still keeps its whole charge until its last beat. A store behind a committed load that has not landed cannot commit (34 + 36 + 5 is over 72) and waits as the oldest uncommitted tag, which may write, so only one such store moves at a time. No test measures what that costs a stream of loads and stores.
    * - FPU results are not forwarded
      - Only the ALU and the multiplier flag full writes, so a chained read of an FPU result always takes a bank read port and can lose it to an older read on the same bank.
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles). The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before and has not been timed (``make synth`` was not run on this design).
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before and has not been timed (``make synth`` was not run on this design).
    * - Hang of ``top:intr_latency`` at cycle 66772 after commit a91d87a
      - Commit a91d87a ended a unit-stride store with the step of its last beat, and ``top:intr_latency`` with its CI seed (4) then hung at cycle 66772 with stores and loads in flight. It was reverted, and the store queue design does not contain that change in the same form, but the hang has not been traced, so its cause is not known and it is not known whether the design still has it. The top-level testbench of a91d87a has not been rebuilt to reproduce it. The LSU testbench of a91d87a runs seeds 1 to 40 without a hang, so the hang needs more of the design than the LSU and the memory interface.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes

@@ -171,7 +171,7 @@ Test plan
    * - Forwarded chained reads
      - Interrupts swept over the announce cycles of forwarded multiplier and ALU writes with resumed runs (``top:karev_abort``); a fault on an older load that flushes a forwarding chain (``top:karev_fault``); masked, tail-undisturbed, prestart, narrowing, compare, widening and extension results read by chained ALU and multiplier consumers (``top:karev_partial``); ALU, multiplier, FPU and LSU writes on one bank pair under interrupts (``top:karev_bank``); a multiplier and an ALU write of one EG back to back, read by the multiplier, the FPU and a store (``top:karev_waw``); a load that meets a stream of ALU and multiplier writes on its banks and is then overwritten by a younger ALU write, under interrupts (``top:karev_starve``); a load overwritten by a younger ALU or multiplier write while multiplier writes hold its banks (``top:karev_load_waw``); ``v0`` written in full by the ALU ahead of masked readers (``top:karev_v0``). Each runs 440 to 3,900 cycles, about a second
    * - Traps and interrupts
-     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``); an LMUL 8 ``vle32.v`` at a 30-cycle memory with nine dependent one-EG mask and permute instructions behind it, aborted 0 to 47 cycles after the last issue, with ``quiesced_o`` within 96 cycles (``top:intr_mask_chain``); sixteen one-EG stores, with an LMUL 8 store across a page in front in odd rounds, held by the eight write slots while B answers 30 cycles after WLAST, aborted 0 to 78 cycles after the last store (``top:intr_store_run``)
+     - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``); an LMUL 8 ``vle32.v`` at a 30-cycle memory with nine dependent one-EG mask and permute instructions behind it, aborted 0 to 47 cycles after the last issue, with ``quiesced_o`` within 96 cycles (``top:intr_mask_chain``); sixteen one-EG stores, with an LMUL 8 store across a page in front of them in odd rounds and behind them in every fourth round, held by the eight write slots while B answers 30 cycles after WLAST, aborted 0 to 78 cycles after the last store (``top:intr_store_run``)
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Reset
