@@ -124,12 +124,12 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 9 cycles | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 75 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 75 over 48 aborts), `top:intr_latency` (59 over 133 aborts, 70 in its seed rows), `top:trev_pend` (71 over 36), `top:karev_abort` (71 over 48), `top:rev5` (71), `top:trev_v0_abort` (69 over 40), `top:dr3` (69), `top:qrev_intr` (68), `top:intr_fred`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
+| Interrupt to `quiesced` | at most 96 cycles | 76 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 76 over 48 aborts), `top:intr_latency` (59 over 141 aborts, 70 in its seed rows), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 34 over 40), `top:trev_pend` (71 over 36), `top:karev_abort` (71 over 48), `top:rev5` (71), `top:trev_v0_abort` (69 over 40), `top:dr3` (69), `top:qrev_intr` (68), `top:intr_fred`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
-| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 0.62, 1.00 and 1.00 at the top level (16 stores each), a listed failure for 1-EG stores; 1.00, 1.00 and 1.00 in the LSU testbench (48 stores each, B after 2 cycles) | `top:store_rate`, `unit:lsu_stream` |
+| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 1.00, 1.00 and 1.00 at the top level (16 stores each); 1.00, 1.00 and 1.00 in the LSU testbench (48 stores each, B after 2 cycles) | `top:store_rate`, `unit:lsu_stream` |
 | Idle AR cycles between two element-path loads (strided, indexed, segment) at 8-cycle memory | at most 2 | 1, 1 and 1 (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); idle AW cycles between two element-path stores 11, 14 and 11 | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
