@@ -343,7 +343,10 @@ boundary or after 16 beats, so a register group takes at most two. An aligned on
 while any committed store is incomplete or the candidate is itself a store, and against 72
 otherwise. Seven aligned one-EG stores fit beside the round trip (36 + 7 x 5 = 71), so with the
 oldest uncommitted store eight stores may write at once, which is enough for a stream of one-EG
-stores to move one W beat per cycle.
+stores to move one W beat per cycle (``top:store_rate``). Commit takes the LSU's safe report in
+the cycle it arrives rather than from its own flag a cycle later. The first store of a stream
+starts in the cycle it is reported safe, and with the registered flag the second store got its
+write permission a cycle after the first store's only beat.
 
 A mask or permute hop runs as follows when the banks never refuse. The producer announces EG
 ``p`` from a register in cycle ``N`` and writes it in ``N + 1``, and the scoreboard counts it as
