@@ -155,6 +155,9 @@ module bv_commit
 
   logic [SumW-1:0] charge_sum;
   logic [ChargeW-1:0] cand_charge;
+  logic [Window-1:0] store_live;
+  logic store_run;
+  logic [SumW-1:0] budget_left;
 
   // Summed as a balanced tree, because a chain of Window adds does not fit the cycle
   logic [SumW-1:0] charge_tree[2*Window-1];
@@ -173,6 +176,17 @@ module bv_commit
 
   assign cand_charge = live_charge(cand_info.charge, landed_q[cand]);
 
+  // Write round trip, charged once while any committed store is incomplete
+  always_comb begin
+    for (int t = 0; t < Window; t++) begin
+      store_live[t] = valid_q[t] && committed_q[t] && !done_q[t] && info_q[t].store_run;
+    end
+  end
+
+  assign store_run = (store_live != '0) || cand_info.store_run;
+  assign budget_left = store_run ? SumW'(Cfg.CommitBudget - StoreRunCharge) :
+      SumW'(Cfg.CommitBudget);
+
   // Commit decision
   logic abort_active;
   logic abort_start;
@@ -183,12 +197,18 @@ module bv_commit
   logic cand_fault;
   logic cand_safe;
   logic err_now;
+  logic safe_now;
   logic budget_ok;
   logic do_commit;
   logic do_fault;
 
   assign rsp_free   = !rsp_valid_q || commit_ready_i;
   assign cand_fault = done_q[cand] && (cand_result.exc || cand_result.intr);
+
+  // The LSU names a store safe in the cycle it can start, so the report is taken in its own
+  // cycle. Waiting for the registered flag would give the next store write permission a cycle
+  // late and leave a gap after the first store of a stream.
+  assign safe_now   = lsu_safe_valid_i && (lsu_safe_tag_i == cand);
 
   always_comb begin
     if (done_q[cand]) begin
@@ -198,12 +218,12 @@ module bv_commit
     end else if (cand_info.long_op || cand_info.returns_scalar || cand_info.fof) begin
       cand_safe = 1'b0;
     end else begin
-      cand_safe = !cand_info.mem_safe || safe_q[cand];
+      cand_safe = !cand_info.mem_safe || safe_q[cand] || safe_now;
     end
   end
 
   // The charges and the budget are derived next to their definitions in bv_ctrl_pkg
-  assign budget_ok = done_q[cand] || ((charge_sum + SumW'(cand_charge)) <= SumW'(Cfg.CommitBudget));
+  assign budget_ok = done_q[cand] || ((charge_sum + SumW'(cand_charge)) <= budget_left);
   assign do_fault = cand_valid && cand_fault && rsp_free;
   // From the first cycle of abort_req_i only a tag whose done report has arrived may commit,
   // and a fault already recorded on the candidate is answered as an exception, not aborted.
@@ -483,6 +503,7 @@ module bv_commit
           res_kind: iss2cm_i.res_kind,
           vs_dirty: iss2cm_i.vs_dirty,
           charge: iss2cm_i.charge,
+          store_run: iss2cm_i.store_run,
           vl: disp_uop_i.vl,
           vstart: disp_uop_i.vstart,
           keep_vstart: iss2cm_i.keep_vstart,
@@ -704,6 +725,10 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     do_commit && !done_q[cand] |-> (charge_sum + SumW'(cand_charge)) <=
       SumW'(Cfg.CommitBudget));
+  a_budget_store_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_commit && !done_q[cand] && store_run |-> (charge_sum + SumW'(cand_charge) +
+      SumW'(StoreRunCharge)) <= SumW'(Cfg.CommitBudget));
   a_land_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_land_valid_i |-> valid_q[lsu_land_tag_i]);
