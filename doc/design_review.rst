@@ -442,7 +442,8 @@ Hangs traced on earlier designs
 Hangs that were seen on earlier commits and never traced were traced later on a copy of the
 commit that hung, with printouts of the commit window, dispatch, every unit's scoreboard
 questions, reports and writes, and the multiply and divide sequencer's front and back end in
-each cycle. No reviewer worked these cases.
+each cycle. DR-88 was traced instead on a waveform of cycles 45,900 to 47,000, from a build of
+that commit with tracing compiled in. No reviewer worked these cases.
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +464,11 @@ each cycle. No reviewer worked these cases.
      - hang
      - DR-51's fix, as for DR-40.
      - ``top:qrev_units_seed12``, which hangs on that design as above
+   * - DR-88
+     - ``top:intr_latency`` with its CI seed (4) on commit a91d87a, which ended a unit-stride store with the step of its last beat. It hung with no progress from cycle 46,772 (reported at 66,772) and seven memory instructions left in the LSU's queue. Traced on that commit, the cause is DR-51 and not the store change. An abort names the oldest uncommitted ``vdiv.vv v16,v8,v24`` (LMUL 8, SEW 64, tag 15) in cycle 46,730 while its first step is in the iterative divider. The back end of the multiply and divide sequencer stops it, reports it interrupted with ``vstart`` 0 and records tag 15 for dropping. The only step that reaches the back end's head before the divide is sent again is a second step of tag 15, which the front pushed in cycle 46,732 and the flush killed, and a dead step does not clear the record. The re-sent divide gets tag 15 again (dispatched in cycle 46,749), and the back end drops all 16 of its steps in cycles 46,753 to 46,768. Tag 15 never reports and stays at the head of a full window as the only tag with write permission, so the LSU's entries (tags 0 to 14) wait for permission. The store sequencer is idle and every AW has had its B (8,492 of each), so no write is left open.
+     - hang
+     - DR-51's fix, as for DR-40. The current store path ends a store the same way and also starts the next store in that cycle (``architecture.rst``, Memory), so the store ending needs no fix of its own.
+     - ``top:intr_latency`` with seed 4 on a91d87a, which hangs as above, and on a copy of a91d87a with the fixes of DR-51 and DR-52 ported by hand, which passes. On that copy seeds 1 to 40 end without a hang, but seeds 2, 6 and 18 stop on ``a_ann_with_entry`` of ``bv_lsu``. In seed 6, traced on a91d87a itself, an element-path load announces a register write in cycle 53,172, 15 cycles after a flush killed its entry, with the store sequencer idle. Seed 6 stops the same way on the parent of a91d87a with the same ported fixes, so that fault does not come from the store change, and seeds 2, 6 and 18 pass on the current design. On a copy of the current design with DR-51's fix taken out, ``top:intr_latency`` (seed 4) and ``top:intr_latency_seed31`` hang (no progress from cycles 50,676 and 13,288, not traced), and both pass on the current design.
 
 Faults found on the write ports of the mask and permute units
 -------------------------------------------------------------
