@@ -281,15 +281,10 @@ class bv_tb_env;
       $display("stall: oldest without a completion report: %s, issued at cycle %0d, committed at cycle %0d",
                item_text(compl_q[0].item, compl_q[0].idx), compl_q[0].issue_cycle,
                compl_q[0].commit_cycle);
-    foreach (inflight[i]) begin
-      if (i == 8) begin
-        $display("stall: %0d more without a commit response", inflight.size() - 8);
-        break;
-      end
+    foreach (inflight[i])
       $display("stall: %s without a commit response: %s, issued at cycle %0d (rs1 0x%0h, rs2 0x%0h)",
                i == 0 ? "oldest" : "then", item_text(inflight[i].item, inflight[i].idx),
                inflight[i].issue_cycle, inflight[i].item.rs1, inflight[i].item.rs2);
-    end
     if (compl_q.size() == 0 && inflight.size() == 0) $display("stall: nothing owed by the unit");
     if (pres_valid) $display("stall: offered, not accepted: %s", item_text(pres, send_idx));
     $display("stall: ports at cycle %0d: abort_req_i %0d (since cycle %0d) quiesced_o %0d, issue_ready_o %0d, commit_valid_o %0d, compl_pending_o %0d, AXI reads out %0d writes out %0d, translations pending %0d, last R at cycle %0d, last WLAST at cycle %0d",
