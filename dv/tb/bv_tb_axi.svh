@@ -20,6 +20,8 @@ class bv_tb_axi;
   // error injection by beat address: 2 SLVERR, 3 DECERR
   bit              [1:0] rd_err[longint unsigned];
   bit              [1:0] wr_err[longint unsigned];
+  // extra read latency by beat address: a burst that holds such a beat is answered later
+  int                    rd_delay[longint unsigned];
 
   typedef struct {
     bit [3:0]        id;
@@ -121,6 +123,10 @@ class bv_tb_axi;
       r.beat = 0;
       r.due = cycle + r_lat_min +
           (r_lat_max > r_lat_min ? $urandom_range(r_lat_max - r_lat_min) : 0);
+      for (int b = 0; b <= r.len; b++) begin
+        longint unsigned ba = r.addr + longint'(b * dbytes);
+        if (rd_delay.exists(ba)) r.due += rd_delay[ba];
+      end
       // read IDs come from a free pool
       foreach (rds[i])
       log.check(rds[i].id != r.id, $sformatf(

@@ -1767,6 +1767,7 @@ endclass
 `include "bv_tb_tests_qrev.svh"
 `include "bv_tb_tests_trev.svh"
 `include "bv_tb_tests_tmrev.svh"
+`include "bv_tb_tests_rderr.svh"
 `include "bv_tb_tests_chain.svh"
 
 // Test names
@@ -1805,6 +1806,7 @@ class bv_tb_tests;
     bv_test_qrev qrev;
     bv_test_trev trev;
     bv_test_tmrev tmrev;
+    bv_test_rderr rderr;
     bv_test_chain chain;
     case (name)
       "smoke": begin
@@ -1939,6 +1941,10 @@ class bv_tb_tests;
           "tmrev_full_abort": begin
         tmrev = new(name, tif, vlen, dbytes);
         t = tmrev;
+      end
+      "dr73_rd_err_order": begin
+        rderr = new(name, tif, vlen, dbytes);
+        t = rderr;
       end
       "chain_lsu", "chain_mask", "chain_perm": begin
         chain = new(name, tif, vlen, dbytes);
