@@ -610,7 +610,7 @@ design before it ran, and each was fixed before the first run. No reviewer worke
      - A ``vle32.v`` at LMUL 8 reads in two bursts, and memory answers the second one first. Beat 10 fails and is reported first, and commit answers precise, so the load would stop at the element in beat 10. Beat 3 of the first burst also fails but arrives later. A report on the first failing beat by arrival alone would write beat 3 as returned and raise the fault above it.
      - data corruption
      - A failing beat is reported again when it lies below the last reported beat of its load, and the lowest precise answer sets the limit.
-     - None yet. ``unit:lsu`` injects failing beats at random and reorders reads across IDs, but it does not check that no failing beat lies below a precise fault.
+     - ``top:dr73_rd_err_order``: in 54 cases an LMUL 8 ``vle32.v`` across a page fails on one beat of each page, and the burst with the lower beat is answered 24 to 200 cycles after the other while a ``vdivu.vv`` holds the load uncommitted. Every case must fault at the lower beat's element, and all 54 do on the RTL of commit ef1a6f5.
    * - DR-74
      - Commit answers a precise report in cycle A, and the new byte limit reaches the writeback engine's register in A + 1. The failing beat, held only while the report is on its way, moves in A + 1 with the old limit and writes bytes of the faulting element.
      - data corruption

@@ -114,8 +114,6 @@ Weaknesses found by reasoning
      - Reason
    * - ``vmv.s.x`` published at finish
      - The scoreboard treats ``vmv.s.x`` as publishing its destination at finish, while the architecture's list of instructions that publish at finish (segment accesses, whole-register moves, slides, gathers and reductions) does not name it. Either the list or the scoreboard must change. Found while tracing ``top:chain_perm``, and not tested.
-   * - Two failing beats of one load, the lower one later
-     - Design review DR-73 makes the LSU report a failing beat again when it lies below the last beat it reported for its load, so the lowest precise answer sets the limit. No test makes two beats of one load fail with the lower beat arriving later, so that path runs only when ``unit:lsu``'s random errors happen to produce it, and nothing counts whether they do.
    * - Look-ahead generator of the element path without a design review
      - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
    * - Element-path reads ask their question in the cycle they need it

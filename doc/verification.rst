@@ -23,7 +23,7 @@ The testbench in ``dv/tb`` instantiates ``bv_vpu`` and surrounds it with three m
    * - TLB
      - Configurable latency, up to four requests outstanding, in-order responses, page and access faults on chosen pages.
    * - AXI memory
-     - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
+     - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), extra latency for a read burst that holds a chosen beat, reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
 
 The reference model executes each issued instruction on an architectural copy of the vector
 state and covers integer, fixed-point, mask, permute and memory semantics. FP expected values come
@@ -179,7 +179,7 @@ Test plan
    * - Performance
      - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
-     - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``)
+     - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``). Two beats of one LMUL 8 ``vle32.v`` that crosses a page fail, one on each page, and the memory model holds the lower one (SLVERR) back by 24, 80 or 200 cycles, so it arrives after the higher one (DECERR). An LMUL 8 ``vdivu.vv`` of large quotients in front keeps the load uncommitted. The load must take exactly one load access fault, at the first element with a byte in the lower beat and with ``tval`` at that element's first byte in the beat, and raise no bus-error interrupt. The base is 32-byte aligned or 2 bytes past, so that an element can straddle the beats. A case fails unless the lower beat's error came after the higher one's and the divide committed more than four cycles after the higher one, because otherwise either answer is allowed (``top:dr73_rd_err_order``)
    * - Flush by age
      - A load that page-faults (on element 0 or 3, TLB answering in 1 to 12 cycles), an illegal instruction behind 0 to 5 others (with and without issue gaps) and an abort 0 to 19 cycles after the last issue over an uncommitted ``vdivu.vv``, each followed by seven in-place ALU, multiplier, mask and permute instructions and a store of their result, so that a younger instruction is dispatched in the cycle of the flush. A flushed instruction that wrote, answered or ran twice changes the registers, the stored bytes or the response order; the resumed run must equal the unbroken run (``top:dr18_flush``). An abort while every tag is committed, with a committed load at the head and 11 to 16 ``vsetvli`` behind it, so that the window is full in some rounds (``top:tmrev_full_abort``)
    * - Register-file banks
