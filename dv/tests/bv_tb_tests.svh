@@ -36,8 +36,11 @@ class bv_tb_test;
   endtask
 
   task run();
+    longint limit;
     $display("test %s: building", name);
     build();
+    // a lower cycle limit makes the watchdog fire in mid-run, to check its dump
+    if ($value$plusargs("MAX_CYCLES=%d", limit)) env.max_cycles = limit;
     reset_dut(8);
     body();
     env.end_checks();
