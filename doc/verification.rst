@@ -286,6 +286,65 @@ testbench resets the unit with the LROB full, then checks that the LROB accepts 
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.
 
+Seed sweeps
+-----------
+
+CI runs each random top-level test on its own seed and on the extra seeds listed in
+``dv/tests/ci.list``. Wider sweeps run outside CI on one ``tb_top`` binary, with the arguments of
+the test's row and ``+SEED=<n> +verilator+seed+<n>``, three runs at a time. A run passes when the
+testbench's closing line counts no failed check, and a crash or a wall-clock time-out counts as a
+failure.
+
+The last sweep used the binary that ``dv/bv_run_tests.py`` built from commit 836f2fe. Its RTL is
+that of commit ef1a6f5. Its testbench adds ``top:dr73_rd_err_order``, the memory model's read
+delay and the full list of unanswered instructions in the watchdog's dump. None of the six tests
+sets a read delay, and the delay draws no random number, so they run as on the testbench of
+ef1a6f5.
+
+.. list-table:: Seeds 1 to 100 on the RTL of commit ef1a6f5
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Test
+     - Seeds run
+     - Passed
+     - Mean wall time per run
+   * - ``top:intr_latency``
+     - 100
+     - 100
+     - 15.2 s
+   * - ``top:mem_idx_resume``
+     - 100
+     - 100
+     - 0.7 s
+   * - ``top:fault_resume``
+     - 100
+     - 100
+     - 2.5 s
+   * - ``top:qrev_units``
+     - 100
+     - 100
+     - 1.1 s
+   * - ``top:random``
+     - 100
+     - 100
+     - 2.2 s
+   * - ``top:axi_stress``
+     - 100
+     - 100
+     - 7.5 s
+
+No seed failed, so the sweep added no row to ``dv/tests/ci.list``. The 600 runs took 17 minutes
+on a machine shared with other builds.
+
+Because no seed failed, the watchdog's dump was checked on runs cut short with
+``+MAX_CYCLES=<n>``, on the binary of commit 0877fdc. ``top:intr_latency`` with seed 4, stopped at
+cycle 20,000, listed all 22 instructions without a commit response, oldest first, each with its
+program item, bits, disassembly and issue cycle, and then the port state. ``top:random`` with
+seed 3, stopped at cycle 3,000, also named the oldest committed instruction without a completion
+report. Before that commit the dump stopped after eight instructions and gave only the count of
+the rest.
+
 Cover points
 ------------
 
