@@ -101,8 +101,6 @@ Weaknesses found by reasoning
 
    * - Weakness
      - Reason
-   * - Two failing beats of one load, the lower one later
-     - Design review DR-73 makes the LSU report a failing beat again when it lies below the last beat it reported for its load, so the lowest precise answer sets the limit. No test makes two beats of one load fail with the lower beat arriving later, so that path runs only when ``unit:lsu``'s random errors happen to produce it, and nothing counts whether they do.
    * - Look-ahead generator of the element path without a design review
      - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had. The same holds for the hand-over between element-path stores (design review DR-100 to DR-103), in which a store reports its end before its last beat and the store behind it takes the store path before it is started. It was tested with ``unit:lsu`` (CI seed and seeds 2 to 9), ``unit:lsu_wport``, the CI rows of ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume``, every ``top:mem_idx_resume`` and ``top:intr_latency`` row, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_rate_seg``, ``top:random``, ``top:dr7``, ``top:dr10``, ``top:dr11``, ``top:reset_mid``, ``top:reset_quiesced`` and ``top:kernel_a``, and outside CI with the same ``tb_top`` binary seeds 2 to 20 of ``top:mem_elem_gap``, ``top:mem_probe`` and ``top:dr10``, 1 to 20 of ``top:fault_resume``, ``top:intr_latency`` and ``top:random``, 2 to 40 of ``top:mem_idx_resume`` and 2 to 10 of ``top:mem_elem`` (all passed, worst abort to ``quiesced_o`` 71 cycles, ``top:intr_latency`` seed 16).
    * - Element-path reads ask their question in the cycle they need it
@@ -138,7 +136,7 @@ Weaknesses found by reasoning
    * - Streams of unit-stride stores
      - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before and has not been timed (``make synth`` was not run on this design).
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
-     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68), and so was the hang of the CI seed (4) on commit a91d87a, which ended unit-stride stores with the step of their last beat (design review DR-88). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only. On the RTL of commit 35ce9cd, with its tb_top binary run outside CI, seeds 1 to 53 of ``top:intr_latency`` and ``top:axi_stress``, 1 to 54 of ``top:fault_resume``, ``top:qrev_units`` and ``top:random``, and 1 to 55 of ``top:mem_idx_resume`` all pass. Seeds past those were not run, and the sweep was not repeated on the later RTL.
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68), and so was the hang of the CI seed (4) on commit a91d87a, which ended unit-stride stores with the step of their last beat (design review DR-88). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only. On the RTL of commit 35ce9cd, with its tb_top binary run outside CI, seeds 1 to 53 of ``top:intr_latency`` and ``top:axi_stress``, 1 to 54 of ``top:fault_resume``, ``top:qrev_units`` and ``top:random``, and 1 to 55 of ``top:mem_idx_resume`` all pass. On the RTL of commit ef1a6f5 seeds 1 to 100 of those six tests pass (verification plan, Seed sweeps), the nine seeds above among them. That shows only that these seeds no longer hang, not why, so the seeds that were not traced are still attributed to DR-51 by their symptom only.
    * - One more cycle before a mask or permute step reads
      - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 31 (30 before).
    * - Bank conflicts inside a mask or permute step

@@ -23,7 +23,7 @@ The testbench in ``dv/tb`` instantiates ``bv_vpu`` and surrounds it with three m
    * - TLB
      - Configurable latency, up to four requests outstanding, in-order responses, page and access faults on chosen pages.
    * - AXI memory
-     - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
+     - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), extra latency for a read burst that holds a chosen beat, reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
 
 The reference model executes each issued instruction on an architectural copy of the vector
 state and covers integer, fixed-point, mask, permute and memory semantics. FP expected values come
@@ -179,7 +179,7 @@ Test plan
    * - Performance
      - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
-     - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``)
+     - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``). Two beats of one LMUL 8 ``vle32.v`` that crosses a page fail, one on each page, and the memory model holds the lower one (SLVERR) back by 24, 80 or 200 cycles, so it arrives after the higher one (DECERR). An LMUL 8 ``vdivu.vv`` of large quotients in front keeps the load uncommitted. The load must take exactly one load access fault, at the first element with a byte in the lower beat and with ``tval`` at that element's first byte in the beat, and raise no bus-error interrupt. The base is 32-byte aligned or 2 bytes past, so that an element can straddle the beats. A case fails unless the lower beat's error came after the higher one's and the divide committed more than four cycles after the higher one, because otherwise either answer is allowed (``top:dr73_rd_err_order``)
    * - Flush by age
      - A load that page-faults (on element 0 or 3, TLB answering in 1 to 12 cycles), an illegal instruction behind 0 to 5 others (with and without issue gaps) and an abort 0 to 19 cycles after the last issue over an uncommitted ``vdivu.vv``, each followed by seven in-place ALU, multiplier, mask and permute instructions and a store of their result, so that a younger instruction is dispatched in the cycle of the flush. A flushed instruction that wrote, answered or ran twice changes the registers, the stored bytes or the response order; the resumed run must equal the unbroken run (``top:dr18_flush``). An abort while every tag is committed, with a committed load at the head and 11 to 16 ``vsetvli`` behind it, so that the window is full in some rounds (``top:tmrev_full_abort``)
    * - Register-file banks
@@ -289,6 +289,65 @@ started. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.
+
+Seed sweeps
+-----------
+
+CI runs each random top-level test on its own seed and on the extra seeds listed in
+``dv/tests/ci.list``. Wider sweeps run outside CI on one ``tb_top`` binary, with the arguments of
+the test's row and ``+SEED=<n> +verilator+seed+<n>``, three runs at a time. A run passes when the
+testbench's closing line counts no failed check, and a crash or a wall-clock time-out counts as a
+failure.
+
+The last sweep used the binary that ``dv/bv_run_tests.py`` built from commit 836f2fe. Its RTL is
+that of commit ef1a6f5. Its testbench adds ``top:dr73_rd_err_order``, the memory model's read
+delay and the full list of unanswered instructions in the watchdog's dump. None of the six tests
+sets a read delay, and the delay draws no random number, so they run as on the testbench of
+ef1a6f5.
+
+.. list-table:: Seeds 1 to 100 on the RTL of commit ef1a6f5
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Test
+     - Seeds run
+     - Passed
+     - Mean wall time per run
+   * - ``top:intr_latency``
+     - 100
+     - 100
+     - 15.2 s
+   * - ``top:mem_idx_resume``
+     - 100
+     - 100
+     - 0.7 s
+   * - ``top:fault_resume``
+     - 100
+     - 100
+     - 2.5 s
+   * - ``top:qrev_units``
+     - 100
+     - 100
+     - 1.1 s
+   * - ``top:random``
+     - 100
+     - 100
+     - 2.2 s
+   * - ``top:axi_stress``
+     - 100
+     - 100
+     - 7.5 s
+
+No seed failed, so the sweep added no row to ``dv/tests/ci.list``. The 600 runs took 17 minutes
+on a machine shared with other builds.
+
+Because no seed failed, the watchdog's dump was checked on runs cut short with
+``+MAX_CYCLES=<n>``, on the binary of commit 0877fdc. ``top:intr_latency`` with seed 4, stopped at
+cycle 20,000, listed all 22 instructions without a commit response, oldest first, each with its
+program item, bits, disassembly and issue cycle, and then the port state. ``top:random`` with
+seed 3, stopped at cycle 3,000, also named the oldest committed instruction without a completion
+report. Before that commit the dump stopped after eight instructions and gave only the count of
+the rest.
 
 Cover points
 ------------
