@@ -15,6 +15,8 @@ class bv_tb_axi;
   int                    b_valid_pct               = 100;
   bit                    reorder;
   bit                    interleave;
+  // serve the read issued last among those due, so a later burst overtakes an earlier one
+  bit                    newest_first;
   int                    max_reads                 = 16;
   int                    max_writes                = 8;
   // error injection by beat address: 2 SLVERR, 3 DECERR
@@ -232,7 +234,7 @@ class bv_tb_axi;
         end
       end
       if (cand.size() != 0 && $urandom_range(99) < r_valid_pct)
-        cur_r = reorder ? cand[$urandom_range(cand.size()-1)] : cand[0];
+        cur_r = reorder ? cand[$urandom_range(cand.size()-1)] : newest_first ? cand[$] : cand[0];
     end
     if (cur_r >= 0) begin
       longint unsigned ba = rds[cur_r].addr + longint'(rds[cur_r].beat * dbytes);

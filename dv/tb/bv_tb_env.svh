@@ -56,6 +56,8 @@ class bv_tb_env;
   bit expect_bus_err;
   // a read error on a unit-stride load may be answered precisely or as a bus-error interrupt
   bit us_err_either;
+  // a read error on a fault-only-first load is answered precisely, so it trims vl or traps
+  bit fof_err_precise;
   // instructions the core sends after each trap response, before it restores vstart
   bv_item after_trap[$];
   bit trace_on;
@@ -507,7 +509,8 @@ class bv_tb_env;
     ref_model.rd_err = axi.rd_err;
     ref_model.beat_bytes = dbytes;
     ref_model.us_err_fault = us_err_either && rsp_q.status == RspException &&
-        rsp_q.cause == CauseLoadAccess;
+        rsp_q.cause == CauseLoadAccess || fof_err_precise && it.is_vload() &&
+        it.insn[27:26] == 2'd0 && it.insn[24:20] == LumFof;
     if (int'(rsp_q.status) < 3) begin
       it.rsp_count[rsp_q.status]++;
       if (it.rsp_first[rsp_q.status] < 0) it.rsp_first[rsp_q.status] = cycle;

@@ -1767,6 +1767,7 @@ endclass
 `include "bv_tb_tests_qrev.svh"
 `include "bv_tb_tests_trev.svh"
 `include "bv_tb_tests_tmrev.svh"
+`include "bv_tb_tests_lrev.svh"
 `include "bv_tb_tests_chain.svh"
 
 // Test names
@@ -1805,6 +1806,7 @@ class bv_tb_tests;
     bv_test_qrev qrev;
     bv_test_trev trev;
     bv_test_tmrev tmrev;
+    bv_test_lrev lrev;
     bv_test_chain chain;
     case (name)
       "smoke": begin
@@ -1939,6 +1941,11 @@ class bv_tb_tests;
           "tmrev_full_abort": begin
         tmrev = new(name, tif, vlen, dbytes);
         t = tmrev;
+      end
+      "lrev_fof_err", "lrev_wperm_err", "lrev_wperm_abort", "lrev_two_err", "lrev_xlat_flush",
+          "lrev_lookahead_order", "lrev_compress_intr", "lrev_reset_err": begin
+        lrev = new(name, tif, vlen, dbytes);
+        t = lrev;
       end
       "chain_lsu", "chain_mask", "chain_perm": begin
         chain = new(name, tif, vlen, dbytes);
