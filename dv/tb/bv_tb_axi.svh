@@ -22,6 +22,9 @@ class bv_tb_axi;
   // error injection by beat address: 2 SLVERR, 3 DECERR
   bit              [1:0] rd_err[longint unsigned];
   bit              [1:0] wr_err[longint unsigned];
+  // SLVERR only for reads sent before the given cycle, so the reads of a flushed copy still fail
+  // after the beat was repaired for the copy sent again
+  longint                rd_err_before[longint unsigned];
 
   typedef struct {
     bit [3:0]        id;
@@ -29,6 +32,7 @@ class bv_tb_axi;
     int              len;
     int              beat;
     longint          due;
+    longint          ar_cycle;
   } rd_t;
 
   typedef struct {
@@ -121,6 +125,7 @@ class bv_tb_axi;
       r.addr = req_q.ar.addr;
       r.len = int'(req_q.ar.len);
       r.beat = 0;
+      r.ar_cycle = cycle;
       r.due = cycle + r_lat_min +
           (r_lat_max > r_lat_min ? $urandom_range(r_lat_max - r_lat_min) : 0);
       // read IDs come from a free pool
@@ -242,8 +247,9 @@ class bv_tb_axi;
       rsp.r.id = rds[cur_r].id;
       rsp.r.last = rds[cur_r].beat == rds[cur_r].len;
       for (int k = 0; k < dbytes; k++) rsp.r.data[8*k+:8] = mem.rd(ba + k);
-      rsp.r.resp = rd_err.exists(ba) ? rd_err[ba] : 2'b00;
-      if (rd_err.exists(ba)) err_count++;
+      rsp.r.resp = rd_err.exists(ba) ? rd_err[ba] :
+          rd_err_before.exists(ba) && rds[cur_r].ar_cycle < rd_err_before[ba] ? 2'b10 : 2'b00;
+      if (rsp.r.resp != 2'b00) err_count++;
     end
     // B channel
     if (bq.size() != 0 && bq[0].due <= cycle && (vif.axi_rsp.b_valid && !b_fire || $urandom_range(

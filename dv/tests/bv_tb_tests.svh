@@ -1943,7 +1943,8 @@ class bv_tb_tests;
         t = tmrev;
       end
       "lrev_fof_err", "lrev_wperm_err", "lrev_wperm_abort", "lrev_two_err", "lrev_xlat_flush",
-          "lrev_lookahead_order", "lrev_compress_intr", "lrev_reset_err": begin
+          "lrev_lookahead_order", "lrev_lookahead_err", "lrev_compress_intr",
+          "lrev_reset_err": begin
         lrev = new(name, tif, vlen, dbytes);
         t = lrev;
       end

@@ -25,6 +25,7 @@ class bv_test_lrev extends bv_tb_test;
     int              rlat;
     int              drain;         // scalar store drain delay from the mark on, 0 to keep it
     bit              repair;        // the handler repairs every failing beat of the case
+    bit              stale_err;     // repaired for the copy sent again, not for the flushed one
     bit              need_order;    // the higher failing beat must come back first
     bit              need_precise;  // the load is uncommitted when its report arrives
   } bv_lrev_case_t;
@@ -46,6 +47,7 @@ class bv_test_lrev extends bv_tb_test;
     c.rlat = rlat;
     c.drain = 0;
     c.repair = 0;
+    c.stale_err = 0;
     c.need_order = 0;
     c.need_precise = 0;
     cases.push_back(c);
@@ -169,6 +171,11 @@ class bv_test_lrev extends bv_tb_test;
         cases[cur].issues.push_back(env.cycle);
         if (cases[cur].repair && cases[cur].issues.size() >= 2)
           foreach (cases[cur].err_pa[k]) env.axi.rd_err.delete(cases[cur].err_pa[k]);
+        if (cases[cur].stale_err && cases[cur].issues.size() == 2)
+          foreach (cases[cur].err_pa[k]) begin
+            env.axi.rd_err.delete(cases[cur].err_pa[k]);
+            env.axi.rd_err_before[cases[cur].err_pa[k]] = env.cycle;
+          end
       end
     end
   endtask
@@ -519,6 +526,76 @@ class bv_test_lrev extends bv_tb_test;
     env.add_final(p);
   endfunction
 
+  // A read error on the younger of two element-path loads, which the look-ahead generator
+  // started while the older one was still reading. The older one page-faults, so the younger one
+  // is flushed with its reads outstanding, and its failing beat comes back before or after the
+  // flush. The handler repairs the beat for the copy it sends again, so the only error left is
+  // the flushed copy's, which must not fault the copy sent again or raise the bus-error
+  // interrupt.
+  function void lookahead_err();
+    longint unsigned offs[];
+    int r = 0;
+    env.add_reg_init(p);
+    env.use_shadow = 1;
+    offs = new[16];
+    foreach (offs[i]) offs[i] = 64 * ((5 * i) % 16) + 8;
+    env.init_words(IdxBase, 4, offs);
+    void'(p.v(bv_asm::vlr(1, 5'd24, 32), IdxBase));
+    for (int kind = 0; kind < 2; kind++)
+    for (int f = 0; f < 3; f++)
+    for (int j = 0; j < 3; j++) begin
+      longint unsigned older = PageBase + r * 4 * 4096;
+      longint unsigned younger = older + 2 * 4096;
+      int fault_elem = 2 + 4 * f;
+      int err_elem = 5 * j;
+      open_case($sformatf(
+                "vlse32.v v8 page-faults at element %0d, %s v16 behind it fails on element %0d",
+                fault_elem,
+                kind ? "vluxei32.v" : "vlse32.v",
+                err_elem
+                ), 2, 30);
+      cases[$].stale_err = 1;
+      p.vset(16, 32, 0);
+      p.arm(older + 4096, 0, 1);
+      void'(p.v(bv_asm::vlse(32, 5'd8), older + 4096 - 64 * fault_elem, 64));
+      if (kind) begin
+        arm_err(younger + offs[err_elem]);
+        void'(p.v(bv_asm::vlx(32, 5'd16, 5'd24), younger));
+      end else begin
+        arm_err(younger + 12 + 64 * err_elem);
+        void'(p.v(bv_asm::vlse(32, 5'd16), younger + 12, 64));
+      end
+      cases[$].load = p.items[$];
+      save(8, 1);
+      save(16, 1);
+      r++;
+    end
+    env.add_final(p);
+  endfunction
+
+  function void check_lookahead_err();
+    int seen = 0;
+    foreach (cases[i]) begin
+      bv_lrev_case_t c = cases[i];
+      if (c.start < 0) continue;
+      if (c.seen_r.size() != 0) seen++;
+      env.log.check(
+          c.issues.size() == 2 && c.load.rsp_count[int'(RspCommitted)] == 1 &&
+                    c.load.rsp_count[int'(RspException)] == 0,
+          $sformatf(
+          "%s: expected the younger load flushed once and then committed, seen %0d issues, %0d committed and %0d exception responses",
+          c.label,
+          c.issues.size(),
+          c.load.rsp_count[int'(RspCommitted)],
+          c.load.rsp_count[int'(RspException)]
+          ));
+    end
+    measured.push_back(
+        $sformatf("%0d cases, the flushed copy's failing beat returned in %0d", cases.size(), seen
+        ));
+    env.log.check(seen != 0, "no case had the flushed copy's failing beat return");
+  endfunction
+
   // A scalar store between two element-path loads, to a byte that the younger load reads. The
   // look-ahead generator walks and translates the younger load while the older one reads, but
   // the younger one must not read before the store has drained, which the core allows only once
@@ -595,6 +672,7 @@ class bv_test_lrev extends bv_tb_test;
       "lrev_two_err": two_err();
       "lrev_xlat_flush": xlat_flush();
       "lrev_lookahead_order": lookahead_order();
+      "lrev_lookahead_err": lookahead_err();
       "lrev_compress_intr": compress_intr();
       "lrev_reset_err": ;
       default: env.log.error({"unknown test ", name});
@@ -606,6 +684,7 @@ class bv_test_lrev extends bv_tb_test;
     env.log.check(cases[i].start >= 0, $sformatf("%s: the case never started", cases[i].label));
     case (name)
       "lrev_fof_err", "lrev_wperm_err", "lrev_two_err": check_err();
+      "lrev_lookahead_err": check_lookahead_err();
       default: ;
     endcase
     if (name == "lrev_xlat_flush")
