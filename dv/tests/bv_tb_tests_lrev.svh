@@ -325,6 +325,63 @@ class bv_test_lrev extends bv_tb_test;
     env.add_final(p);
   endfunction
 
+  // A precise read error inside an EG of a vle8.v v0 that holds write permission. The load
+  // starts a few bytes into a beat, so the EG of the fault element is written only below it,
+  // with byte enables. After the trap a masked store reads the mask from the v0 shadow, which
+  // must hold the old bits above the fault, as the banks do.
+  function void v0_err();
+    bv_item it;
+    env.add_reg_init(p);
+    env.us_err_either = 1;
+    it = new(ItVec);
+    it.insn = bv_asm::vsetvli(5'd5, 5'd11, bv_asm::vtypei(8, 3));
+    it.rs1 = 512;
+    it.label = "e8 m8 for the masked dump after the trap";
+    env.after_trap.push_back(it);
+    it = new(ItVec);
+    it.insn = bv_asm::vse(8, 5'd8, 0);
+    it.rs1 = DumpBase;
+    it.label = "masked dump of v8 to v15 under v0 after the trap";
+    env.after_trap.push_back(it);
+    it = new(ItVec);
+    it.insn = bv_asm::vsr(1, 5'd0);
+    it.rs1 = DumpBase + 1024;
+    it.label = "dump of v0 after the trap";
+    env.after_trap.push_back(it);
+    it = new(ItVec);
+    it.insn = bv_asm::vsetvli(5'd5, 5'd11, bv_asm::vtypei(8, 0));
+    it.rs1 = 64;
+    it.label = "e8 m1 again for the load sent again";
+    env.after_trap.push_back(it);
+    for (int b = 1; b <= 2; b++)
+    for (int o = 0; o < 4; o++) begin
+      int off = 4 + 8 * o;
+      longint unsigned beat0 = ErrBase + (4 * b + o) * 1024;
+      open_case($sformatf(
+                "SLVERR on beat %0d of vle8.v v0 from %0d bytes into a beat behind %s, fault element %0d",
+                b,
+                off,
+                front_name(
+                    1
+                ),
+                32 * b - off
+                ), 2, 8);
+      cases[$].need_precise = 1;
+      env.init_random(beat0, 96);
+      arm_err(beat0 + 32 * b);
+      front(1);
+      p.vset(64, 8, 0);
+      p.ld(8, 0, beat0 + off);
+      cases[$].load = p.items[$];
+      it = p.v(bv_asm::csrr(CsrVbuserr));
+      it.has_res = 1;
+      it.res = 0;
+      cases[$].syndrome = it;
+      save(0, 1);
+    end
+    env.add_final(p);
+  endfunction
+
   // Two failing beats of one load, the lower one later. The load crosses a page after its
   // twelfth beat, so it reads in two bursts, and memory answers the second burst as soon as it
   // is due, ahead of the rest of the first. The higher failing beat is reported first and
@@ -670,6 +727,7 @@ class bv_test_lrev extends bv_tb_test;
       "lrev_wperm_err": wperm_err();
       "lrev_wperm_abort": wperm_abort();
       "lrev_two_err": two_err();
+      "lrev_v0_err": v0_err();
       "lrev_xlat_flush": xlat_flush();
       "lrev_lookahead_order": lookahead_order();
       "lrev_lookahead_err": lookahead_err();
@@ -683,7 +741,7 @@ class bv_test_lrev extends bv_tb_test;
     foreach (cases[i])
     env.log.check(cases[i].start >= 0, $sformatf("%s: the case never started", cases[i].label));
     case (name)
-      "lrev_fof_err", "lrev_wperm_err", "lrev_two_err": check_err();
+      "lrev_fof_err", "lrev_wperm_err", "lrev_two_err", "lrev_v0_err": check_err();
       "lrev_lookahead_err": check_lookahead_err();
       default: ;
     endcase
