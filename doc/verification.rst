@@ -184,6 +184,12 @@ Test plan
      - A load that page-faults (on element 0 or 3, TLB answering in 1 to 12 cycles), an illegal instruction behind 0 to 5 others (with and without issue gaps) and an abort 0 to 19 cycles after the last issue over an uncommitted ``vdivu.vv``, each followed by seven in-place ALU, multiplier, mask and permute instructions and a store of their result, so that a younger instruction is dispatched in the cycle of the flush. A flushed instruction that wrote, answered or ran twice changes the registers, the stored bytes or the response order; the resumed run must equal the unbroken run (``top:dr18_flush``). An abort while every tag is committed, with a committed load at the head and 11 to 16 ``vsetvli`` behind it, so that the window is full in some rounds (``top:tmrev_full_abort``)
    * - Register-file banks
      - A load of ``v17`` landing at 24 to 39 cycles of memory latency into back-to-back multiplier writes of ``v5`` and ALU writes of ``v10``, in phase and one cycle apart, so that a load write, a reserved multiplier write and an ALU write meet on one bank in one cycle, with chained readers of ``v17`` in the ALU, the multiplier and a store (``top:tmrev_bank``)
+   * - Read errors with write permission
+     - SLVERR on each beat of an LMUL 8 ``vle32.v`` that is the oldest uncommitted instruction behind a committed LMUL 8 ``vfredusum.vs``, whose charge of 70 keeps the load from committing while its EGs are written as the beats come, at 8 and 16 cycles of memory and from a base 4 bytes into a beat. Every case must take the precise load access fault, with nothing at or past ``vstart`` written, no syndrome and no interrupt (``top:lrev_wperm_err``). The same for a ``vle8.v v0`` whose fault lies inside an EG, with a masked store under ``v0`` after the trap (``top:lrev_v0_err``). A ``vle32ff.v`` with SLVERR on beats 0 to 15 behind that reduction or an LMUL 8 ``vdivu.vv`` must trap on beat 0 and otherwise commit with ``vl`` trimmed to the first element of the beat, which ``csrr vl`` and a younger ``vadd.vv`` show (``top:lrev_fof_err``). Two failing beats of one page-crossing load, the higher one returned first because memory serves the second burst ahead of the first, must fault at the lower one (``top:lrev_two_err``). Aborts 0 to 44 cycles after such a load (``top:lrev_wperm_abort``), and resets 1 to 7 cycles after a failing beat followed by loads and a store from the first cycle after reset (``top:lrev_reset_err``)
+   * - Element-path look-ahead
+     - Two element-path loads in a row at a 20 or 40-cycle TLB, the older touching two pages and page-faulting on the second, the younger (strided or indexed) with a page per element, so that the younger is flushed with translations outstanding and the re-sent loads translate before those are answered; aborts 0 to 150 cycles into the same pair at a 120-cycle TLB; two strided stores whose older one faults during the younger's probe pass. At most four translations may be outstanding, and the results must equal the unbroken run (``top:lrev_xlat_flush``). A scalar store between two element-path loads to a byte that the younger one reads, drained 3, 15 or 40 cycles after it retires (``top:lrev_lookahead_order``). A read error on the younger load of such a pair whose older load page-faults, kept only for the flushed copy's reads, which must not fault the copy sent again (``top:lrev_lookahead_err``)
+   * - Cross-lane port under abort
+     - Aborts 0 to 45 cycles after a committed LMUL 8 load and a ``vcompress.vm`` that reads it (charges 48 and 22 of 72) at SEW 8 and 32, with one-EG mask and slide instructions behind them, within 96 cycles and with resumed runs equal to the unbroken run (``top:lrev_compress_intr``)
    * - Hangs
      - Every test has a cycle watchdog (no issue, response or retired item for 20,000 cycles, or the test's cycle limit). When it fires, the testbench prints the oldest instruction without a completion report and every instruction without a commit response, oldest first, with the program item, the instruction bits and their disassembly and the cycle of the issue handshake (the ports carry no tag), then the abort, quiesce, AXI and translation state at the ports
 

@@ -34,8 +34,18 @@ class bv_test_lrev extends bv_tb_test;
   int cur = -1;
   longint seen_mark = -1;
 
+  // +CASE=<n> builds only case n of a test, to run one case alone
+  int only_case = -1;
+  int case_count = 0;
+
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
+    void'($value$plusargs("CASE=%d", only_case));
+  endfunction
+
+  function bit want();
+    case_count++;
+    return only_case < 0 || only_case == case_count - 1;
   endfunction
 
   function void open_case(string label, int tlb_lat = 2, int rlat = 0);
@@ -133,6 +143,11 @@ class bv_test_lrev extends bv_tb_test;
             !vif.bus_err_irq, $sformatf(
             "reset %0d cycles after a failing R beat: bus_err_irq_o high after the next program", k
             ));
+        // the next round starts from a reset of the quiet unit and its models
+        if (k < 7) begin
+          reset_dut(6);
+          env.sync_mem();
+        end
       end
     end
   endtask
@@ -231,6 +246,7 @@ class bv_test_lrev extends bv_tb_test;
     for (int k = 0; k < 6; k++) begin
       longint unsigned va = ErrBase + (6 * f + k) * 1024;
       bv_item it;
+      if (!want()) continue;
       open_case($sformatf(
                 "SLVERR on beat %0d of vle32ff.v v8 at e32 m8 behind %s", beats[k], front_name(f)),
                 2, 8);
@@ -267,6 +283,7 @@ class bv_test_lrev extends bv_tb_test;
       // the third set starts one element into a beat, so every EG takes two beats
       longint unsigned va = ErrBase + (17 * l + beat) * 1024 + (l == 2 ? 4 : 0);
       bv_item it;
+      if (!want()) continue;
       open_case($sformatf(
                 "SLVERR on beat %0d of vle32.v v8 at e32 m8%s behind %s, %0d-cycle memory",
                 beat,
@@ -305,6 +322,7 @@ class bv_test_lrev extends bv_tb_test;
     env.use_shadow = 1;
     for (int r = 0; r < 24; r++) begin
       int rlat = r < 12 ? 16 : 30;
+      if (!want()) continue;
       open_case($sformatf(
                 "abort %0d cycles after vle32.v v8 at e32 m8 behind %s, %0d-cycle memory",
                 4 * (r % 12),
@@ -357,6 +375,7 @@ class bv_test_lrev extends bv_tb_test;
     for (int o = 0; o < 4; o++) begin
       int off = 4 + 8 * o;
       longint unsigned beat0 = ErrBase + (4 * b + o) * 1024;
+      if (!want()) continue;
       open_case($sformatf(
                 "SLVERR on beat %0d of vle8.v v0 from %0d bytes into a beat behind %s, fault element %0d",
                 b,
@@ -400,6 +419,7 @@ class bv_test_lrev extends bv_tb_test;
       int n = 9 * f + 3 * a + b;
       longint unsigned va = ErrBase + n * 8192 + 4096 - 384;
       bv_item it;
+      if (!want()) continue;
       open_case($sformatf(
                 "SLVERR on beats %0d and %0d of a page-crossing vle32.v v8 at e32 m8 behind %s",
                 lo[a],
@@ -529,6 +549,7 @@ class bv_test_lrev extends bv_tb_test;
       longint unsigned older = PageBase + r * 64 * 4096;
       longint unsigned younger = older + 32 * 4096;
       int fault_elem = fe ? 6 : 2;
+      if (!want()) continue;
       open_case($sformatf(
                 "vlse32.v v8 page-faults at element %0d on its second page, %s v16 behind it, %0d-cycle TLB",
                 fault_elem,
@@ -551,6 +572,7 @@ class bv_test_lrev extends bv_tb_test;
       longint unsigned older = PageBase + r * 64 * 4096;
       longint unsigned younger = older + 32 * 4096;
       int when[5] = '{0, 20, 125, 135, 150};
+      if (!want()) continue;
       open_case($sformatf(
                 "abort %0d cycles after vlse32.v v8 and %s v16, 120-cycle TLB",
                 when[at],
@@ -569,6 +591,7 @@ class bv_test_lrev extends bv_tb_test;
       longint unsigned older = PageBase + r * 64 * 4096;
       longint unsigned younger = older + 32 * 4096;
       int fault_elem = fe ? 6 : 2;
+      if (!want()) continue;
       open_case($sformatf(
                 "vsse32.v v8 page-faults at element %0d on its second page, vsse32.v v16 behind it, 40-cycle TLB",
                 fault_elem
@@ -605,6 +628,7 @@ class bv_test_lrev extends bv_tb_test;
       longint unsigned younger = older + 2 * 4096;
       int fault_elem = 2 + 4 * f;
       int err_elem = 5 * j;
+      if (!want()) continue;
       open_case($sformatf(
                 "vlse32.v v8 page-faults at element %0d, %s v16 behind it fails on element %0d",
                 fault_elem,
@@ -673,6 +697,7 @@ class bv_test_lrev extends bv_tb_test;
       longint unsigned younger = older + 4096;
       int elem = k ? 7 : 0;
       int drain[3] = '{3, 15, 40};
+      if (!want()) continue;
       open_case($sformatf(
                 "sw to element %0d of %s v16 behind vlse32.v v8, store drained %0d cycles after it retires",
                 elem,
@@ -700,6 +725,7 @@ class bv_test_lrev extends bv_tb_test;
     env.use_shadow = 1;
     for (int r = 0; r < 32; r++) begin
       int sew = r % 2 ? 8 : 32;
+      if (!want()) continue;
       open_case(
           $sformatf(
           "abort %0d cycles after a load, vcompress.vm at e%0d m8 and a chain", 3 * (r / 2), sew),
@@ -721,6 +747,35 @@ class bv_test_lrev extends bv_tb_test;
     env.add_final(p);
   endfunction
 
+  // Aborts right after committed FP reductions, charged 3 cycles per add and per fold level plus
+  // 13: an LMUL 8 vfredusum.vs at SEW 32 alone (70 of the 72-cycle budget), and one at SEW 64
+  // (67) with a one-EG mask instruction that reads its result (5). The vadd.vv behind them does
+  // not fit the budget, so the abort stops it while the committed work drains.
+  function void fred_budget();
+    env.add_reg_init(p);
+    for (int c = 0; c < 2; c++)
+    for (int at = 0; at < 8; at++) begin
+      if (!want()) continue;
+      open_case($sformatf(
+                "abort %0d cycles after vfredusum.vs at e%0d m8%s",
+                at,
+                c ? 64 : 32,
+                c ? " and a vmand.mm that reads its result" : ""
+                ));
+      p.vset(-1, c ? 64 : 32, 3);
+      p.fvv(F6Fredusum, 24, 16, 24);
+      p.vset(8, 32, 0);
+      if (c) p.mvv(F6Mand, 2, 24, 3);
+      p.vv(F6Add, 4, 5, 6);
+      p.abort_after(at);
+      p.check($sformatf("case %0d", 8 * c + at));
+      save(24, 1);
+      save(2, 1);
+      save(4, 1);
+    end
+    env.add_final(p);
+  endfunction
+
   virtual function void build();
     case (name)
       "lrev_fof_err": fof_err();
@@ -732,6 +787,7 @@ class bv_test_lrev extends bv_tb_test;
       "lrev_lookahead_order": lookahead_order();
       "lrev_lookahead_err": lookahead_err();
       "lrev_compress_intr": compress_intr();
+      "lrev_fred_budget": fred_budget();
       "lrev_reset_err": ;
       default: env.log.error({"unknown test ", name});
     endcase
