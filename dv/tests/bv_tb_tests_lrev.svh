@@ -749,28 +749,46 @@ class bv_test_lrev extends bv_tb_test;
 
   // Aborts right after committed FP reductions, charged 3 cycles per add and per fold level plus
   // 13: an LMUL 8 vfredusum.vs at SEW 32 alone (70 of the 72-cycle budget), and one at SEW 64
-  // (67) with a one-EG mask instruction that reads its result (5). The vadd.vv behind them does
-  // not fit the budget, so the abort stops it while the committed work drains.
+  // (67) with a one-EG mask instruction that reads its result (5). In the first two sets a
+  // vadd.vv behind them does not fit the budget, so the abort stops it while the committed work
+  // drains. In the last three the abort follows the committed work at once, and the masked
+  // vmsbf.m reads its old destination from the bank of the reduction's result.
   function void fred_budget();
     env.add_reg_init(p);
-    for (int c = 0; c < 2; c++)
-    for (int at = 0; at < 8; at++) begin
+    for (int c = 0; c < 5; c++)
+    for (int at = 0; at < (c < 2 ? 8 : 6); at++) begin
+      int sew = c == 0 || c == 4 ? 32 : 64;
+      string tail[5] = '{
+          "",
+          " and a vmand.mm that reads its result",
+          " and a vmand.mm that reads its result",
+          " and a masked vmsbf.m that reads its result",
+          ""
+      };
       if (!want()) continue;
       open_case($sformatf(
-                "abort %0d cycles after vfredusum.vs at e%0d m8%s",
+                "abort %0d cycles after vfredusum.vs at e%0d m8%s%s",
                 at,
-                c ? 64 : 32,
-                c ? " and a vmand.mm that reads its result" : ""
+                sew,
+                tail[c],
+                c < 2 ? " with a vadd.vv behind" : ""
                 ));
-      p.vset(-1, c ? 64 : 32, 3);
+      p.vset(-1, sew, 3);
       p.fvv(F6Fredusum, 24, 16, 24);
-      p.vset(8, 32, 0);
-      if (c) p.mvv(F6Mand, 2, 24, 3);
-      p.vv(F6Add, 4, 5, 6);
+      if (c == 1) begin
+        p.vset(8, 32, 0);
+        p.mvv(F6Mand, 2, 24, 3);
+      end
+      if (c == 2) p.mvv(F6Mand, 2, 24, 3);
+      if (c == 3) p.mvv(F6Munary0, 3, 24, int'(UnMsbf), 0);
+      if (c < 2) begin
+        p.vset(8, 32, 0);
+        p.vv(F6Add, 4, 5, 6);
+      end
       p.abort_after(at);
-      p.check($sformatf("case %0d", 8 * c + at));
+      p.check($sformatf("case %0d", case_count - 1));
       save(24, 1);
-      save(2, 1);
+      save(2, 2);
       save(4, 1);
     end
     env.add_final(p);
