@@ -12,8 +12,10 @@ are in the fourth table. The fifth table holds the review of the later changes t
 permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
 that tests found after the reviews follow, then hangs of earlier designs traced later and the
 faults found on the write ports of the mask and permute units, then the review of the timing rule
-at the unit boundaries, and the timing faults of the lane units and the faults found while
-building the LSU's requested writes close the document. Test names are those of
+at the unit boundaries, the timing faults of the lane units and the faults found while building
+the LSU's requested writes. The review of the LSU's requested writes and early read-error
+reports, the element path's look-ahead generator and the cross-lane port of the mask and permute
+units closes the document. Test names are those of
 ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -484,7 +486,7 @@ worked these cases.
      - A committed ``vcompress.vm v8,v16,v0`` at LMUL 8 behind a chain of mask instructions. Which destination EG a source EG fills, and whether it fills one at all, follows from the popcount of its mask bits, so the result is known only in the cycle it returns from the datapath. The port asked the write question for such a result in that cycle from the datapath's outputs, which is a question that does not leave a register. Asked from the write queue in the next cycle instead, the result requests its port a cycle later still and writes two cycles after a slide result, so a compress hop takes 6 cycles against its charge of 4 plus its EGs, and a committed chain can drain past the budget.
      - requirement missed (96-cycle bound), timing
      - Every write question leaves a register: the write of a step is asked while its operands arrive, and a reduction names its result a cycle ahead. A ``vcompress`` result is asked from the queue, and decode charges ``vcompress`` 6 plus its EGs.
-     - ``unit:perm`` (every op, SEW and LMUL with random grants, results and reports checked). No test measures a ``vcompress`` hop or interrupts a chain with one.
+     - ``unit:perm`` (every op, SEW and LMUL with random grants, results and reports checked). No test measures a ``vcompress`` hop. ``top:lrev_compress_intr`` interrupts a committed chain with one (DR-107).
    * - DR-71
      - A stream of one-EG ``vmand.mm`` behind an LMUL 8 ``vle32.v`` whose reads take banks every cycle. The port took the step offered in cycle c only if the held step's last read slot was granted in c, and the read grant depends on the other units' read requests, which follow from their scoreboard answers in c. The grant then reached the mask sequencer's step counter, its contexts and the dispatch intake in the same cycle, past the grant register that the rule allows.
      - timing
@@ -610,9 +612,72 @@ design before it ran, and each was fixed before the first run. No reviewer worke
      - A ``vle32.v`` at LMUL 8 reads in two bursts, and memory answers the second one first. Beat 10 fails and is reported first, and commit answers precise, so the load would stop at the element in beat 10. Beat 3 of the first burst also fails but arrives later. A report on the first failing beat by arrival alone would write beat 3 as returned and raise the fault above it.
      - data corruption
      - A failing beat is reported again when it lies below the last reported beat of its load, and the lowest precise answer sets the limit.
-     - None yet. ``unit:lsu`` injects failing beats at random and reorders reads across IDs, but it does not check that no failing beat lies below a precise fault.
+     - ``top:lrev_two_err`` (18 cases with the higher failing beat returned first, see DR-98). ``unit:lsu`` injects failing beats at random and reorders reads across IDs, but it does not check that no failing beat lies below a precise fault.
    * - DR-74
      - Commit answers a precise report in cycle A, and the new byte limit reaches the writeback engine's register in A + 1. The failing beat, held only while the report is on its way, moves in A + 1 with the old limit and writes bytes of the faulting element.
      - data corruption
      - The engine holds a failing beat one cycle past the answer, and an assertion checks that a failing beat never moves while a lower limit is pending.
      - ``unit:lsu`` and ``top:dr16_rd_err`` with the assertion on
+
+Review of the LSU's requested writes, the look-ahead generator and the cross-lane port
+---------------------------------------------------------------------------------------
+
+The LSU's write port requested a cycle ahead and its early read-error report (DR-72 to DR-74),
+the look-ahead address generator of the element path (DR-61, DR-62) and the cross-lane port of
+the mask and permute units with its request register, waiting step register and promised results
+(DR-70, DR-71) had been worked through only while they were designed. This review took them from
+the requirements, ``architecture.rst`` and ``interface.rst``, without the RTL. Each case became a
+top-level test with expected values from the reference model, and the tests with interrupts also
+compare the resumed run with an unbroken one. The testbench sees only the ports, so a passing
+test shows that results, responses and the interrupt bound are right under the stated traffic,
+not that a given path inside the LSU or the port was taken. Figures are from the CI seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-96
+     - A precise read error on a load that may write. An LMUL 8 ``vle32.v v8`` at SEW 32 sits behind a committed LMUL 8 ``vfredusum.vs``, whose charge of 70 keeps the load from committing, so the load is the oldest uncommitted tag, holds write permission and writes its EGs as the beats come, asking for the slot of each bypassed beat from its R handshake. SLVERR comes on beat k. A slot request for the beat above the failing one, or a failing beat that moved before the answer, would write bytes at or past the fault. From a base 4 bytes into a beat, the EG of the fault element also takes bytes of the beat below and is written only in part. In ``top:dr16_rd_err`` no load that was uncommitted at its error had write permission, so its writeback always reached the failing beat after the answer. The same case on a ``vle8.v v0`` whose fault element lies inside an EG, with a masked store after the trap that takes its mask from the ``v0`` shadow.
+     - data corruption
+     - None needed. 48 cases at 8 and 16 cycles of memory latency, 16 of them from the misaligned base, gave 48 precise load access faults with nothing at or past ``vstart`` written (register dump after the trap). 8 cases on ``v0`` gave 8 precise faults, and the masked stores after the trap match.
+     - ``top:lrev_wperm_err``; ``top:lrev_v0_err``
+   * - DR-97
+     - ``vle32ff.v v8`` at SEW 32, LMUL 8 and ``vl`` 128, behind an uncommitted LMUL 8 ``vdivu.vv`` or behind the ``vfredusum.vs`` of DR-96, with SLVERR on beat 1, 2, 5, 9 or 15. The load is uncommitted when its error is classified, so the answer is precise. The interface specification (AXI4 usage) then trims ``vl`` to the first element of the beat and commits the load. The architecture document (Load bus errors) says that the tag never commits after a precise answer, and that commit raises the fault only when the done report carries no trimmed ``vl``, so for this case it gives neither a commit nor a fault. In the design the load commits once the instruction in front has finished, and in that cycle the commit unit's assertion ``a_err_no_commit`` stops the simulation. With SLVERR on beat 0 the load traps as it should.
+     - hang or stopped simulation, from a contradiction between the two documents
+     - Not fixed, because this review changes no RTL. The architecture document must let a precise answer end in a commit when the done report carries a trimmed ``vl``, as the interface says, and ``a_err_no_commit`` must allow that commit. Whether the design then sets ``vl`` and runs the younger ``csrr vl`` and ``vadd.vv`` at the trimmed length could not be seen, because the simulation stops at the commit.
+     - ``top:lrev_fof_err``, which fails (see the known issues). Run whole it stops at its second case, and run alone (``+CASE=n``) each of the 10 cases with the failing beat past beat 0 stops the same way, while the two cases with beat 0 pass.
+   * - DR-98
+     - The case of DR-73. A page-crossing ``vle32.v v8`` at SEW 32 and LMUL 8 reads beats 0 to 11 in one burst and beats 12 to 15 in another, and memory serves the second burst as soon as it is due, ahead of beats 1 to 11. SLVERR comes on beat 12, 14 or 15 and on beat 6, 9 or 11, so the higher failing beat is reported first and answered precise, and the lower one is reported again later. A design that kept the first answer would fault at the higher beat and write the elements in between.
+     - data corruption
+     - None needed. In all 18 cases, behind an uncommitted ``vdivu.vv`` and behind the ``vfredusum.vs`` of DR-96 (so that the load writes as the beats come), the higher beat returned first, and the load faulted at the first element of the lower beat with nothing at or past it written.
+     - ``top:lrev_two_err``
+   * - DR-99
+     - An abort 0 to 44 cycles after the load of DR-96 without an error, at 16 and 30 cycles of memory latency, with a chained ``vadd.vv`` behind it. Once its reads have left, the aborted load writes every EG and has then finished, so it must commit rather than report an interrupt with ``vstart`` at ``vl`` (interface, Requests that meet at abort), and a slot granted before the abort must still be written.
+     - data corruption, duplicated response
+     - None needed. 24 aborts gave 4 interrupted responses (aborts before the reads left) and 20 committed loads, every resumed run equals the unbroken run, and ``quiesced_o`` came within 87 cycles, which is the drain of the committed ``vfredusum.vs`` (DR-107).
+     - ``top:lrev_wperm_abort``
+   * - DR-104
+     - A reset of the unit with the TLB and memory models 1 to 7 cycles after a SLVERR beat of a ``vle32.v`` held uncommitted behind an LMUL 8 ``vdivu.vv``, so that the error report (4 cycles after the beat), commit's answer (5) or the hold of the failing beat (6) is on its way. Two loads, an add and a store follow from the first cycle after reset. A report, an answer or a held beat that outlived the reset would fault a load or raise ``bus_err_irq_o``.
+     - spurious fault or interrupt
+     - None needed. After each of the seven resets the results match, no exception came, ``vbuserr`` read 0 and ``bus_err_irq_o`` stayed low.
+     - ``top:lrev_reset_err``
+   * - DR-105
+     - Two strided loads in a row, or a strided and an indexed one, at a 20 or 40-cycle TLB. The older one touches two pages and page-faults on the second at element 2 or 6, while the look-ahead generator has sent translations for the younger one (a page per element). The exception flushes the younger load with those requests outstanding, and the core sends both loads again at once, so the re-sent older load asks for its page before the flushed requests are answered. Then the same pair with aborts 0 to 150 cycles after the issue at a 120-cycle TLB, so that the older load's own requests or the look-ahead's are outstanding at ``quiesced_o`` and answered after the re-send, and two strided stores whose older one faults while the younger one runs its probe pass. A response paired with the wrong request would access the wrong page, and a unit that forgot the flushed requests would have more than four outstanding. The interface gives the outcome for requests outstanding at an abort (Requests that meet at abort), but not for those of an instruction flushed by an exception. Whether their responses are taken and discarded, and whether they count toward the four outstanding, is not stated.
+     - data corruption; gap in the specification
+     - None needed in the design. 8 exceptions, 10 aborts (10 interrupted responses, ``quiesced_o`` within 21 cycles) and 2 store faults kept at most 4 translations outstanding, and all results equal the unbroken run. The interface should state that responses owed to flushed instructions are taken, discarded and counted toward the four outstanding, for an exception as for an abort.
+     - ``top:lrev_xlat_flush``
+   * - DR-106
+     - Two cases of the load waiting in the look-ahead generator. A scalar store between two element-path loads writes a word that the younger load reads at element 0 or 7 (strided and indexed), and drains 3, 15 or 40 cycles after it retires, which the core allows only once the older load is done, so the younger load, already walked and translated, must wait for its ``st_cnt``. And the older of two such loads page-faults at element 2, 6 or 10 while the younger one has reads outstanding, one of which returns SLVERR before or after the flush. The core repairs that beat for the copy it sends again, so only the flushed copy's read fails, and it must neither fault the re-sent load nor raise ``bus_err_irq_o``.
+     - data corruption, spurious fault
+     - None needed. The 12 store cases read the stored word, and in all 18 flush cases the flushed copy's failing beat returned and the re-sent load committed without a fault.
+     - ``top:lrev_lookahead_order``; ``top:lrev_lookahead_err``
+   * - DR-107
+     - Two points of the cross-lane port and its budget. First, the documents disagree on when a write of the mask unit, the permute unit or the LSU counts as written. The register file section says that these units win their slot a cycle before their announce and that no variable writer announces unrequested, and the mask and permute hop under Commit, traps and interrupts counts such an announce as written in its own cycle. The chaining section still says that the three units send announces granted in their own cycle, which count only from the next cycle, and the chained hop table says that consumers of mask and permute results are granted a cycle later. A test of a hop cannot take its bound from this, and the bound of 5 cycles in ``top:chain_mask`` and ``top:chain_perm`` rests on the older text. Second, the commit charges. The port charge of the FP reductions (3 cycles per add and per fold level, plus 13) follows the integer one by reasoning only. With the abort right behind the committed work, an LMUL 8 ``vfredusum.vs`` at SEW 32 (charged 70) drains in up to 88 cycles, and one at SEW 64 (67) with a one-EG ``vmand.mm`` or masked ``vmsbf.m`` that reads its result (5) in up to 94, against the 72 cycles in which the architecture says committed work drains. That leaves 2 cycles of the 96 instead of 24 for the oldest uncommitted instruction and for bank conflicts. A committed LMUL 8 load and a ``vcompress.vm`` that reads it (48 and 22) drained within 70.
+     - requirement at risk (96-cycle bound); contradiction in the specification
+     - Not fixed. The chaining section and the chained hop table must drop the announces granted in their own cycle, and the bounds of ``top:chain_mask`` and ``top:chain_perm`` must be derived again from the hop under Commit, traps and interrupts. The FP reduction charges must follow their measured drain (the two figures fit about 4 cycles per add and fold level, not 3), or the port must feed the adder faster. No abort passed 96 cycles: 34 aborts over the reductions gave 7 interrupted responses and a worst of 94 cycles, and 32 aborts over the ``vcompress.vm`` chain gave 4 interrupted responses and a worst of 70, with every resumed run equal to the unbroken run.
+     - ``top:lrev_fred_budget``; ``top:lrev_compress_intr``

@@ -17,6 +17,8 @@ Failing tests
      - Reason
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. The LSU is not the limit (``unit:lsu_stream`` moves 48 one-EG stores in 48 cycles, with a commit model that has no budget). The commit budget is. Decode charges a unit-stride store the memory round trip plus the EGs of its register group (32 + 2 = 34 cycles for a one-EG store at LMUL 1), and a store keeps its charge until its completion reaches commit, so with the 72-cycle budget only two stores are committed and unfinished at once. A trace of the CI seed shows the store at the head of the store queue waiting for write permission while commit's budget check fails (68 charged plus the candidate's 34), and a store's charge is released 4 cycles after it starts, which gives 3 starts in 5 cycles. A fix would charge stores per write transaction against the 8 writes outstanding, as the architecture's budget rule states, with the round trip counted once for a run of committed stores. The interrupt bound would have to be worked again for that charge.
+   * - ``top:lrev_fof_err``
+     - A ``vle32ff.v`` at SEW 32, LMUL 8 and ``vl`` 128 that is still uncommitted when a beat past beat 0 returns SLVERR (behind an LMUL 8 ``vdivu.vv`` or a committed LMUL 8 ``vfredusum.vs``) must commit with ``vl`` trimmed to the first element of that beat (interface specification, AXI4 usage). The design commits it, and in that cycle the commit unit's assertion ``a_err_no_commit`` stops the simulation, because the architecture document (Load bus errors) says that a tag answered precise never commits. The two documents disagree (design review DR-97), and whether ``vl`` and the younger instructions come out right behind the commit could not be seen. Each of the 10 cases with the failing beat past beat 0 stops this way when run alone, and the two cases with beat 0 trap as they should.
    * - ``top:chain_mask``
      - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. A trace of the SEW 32 case shows that the scoreboard lets the ``vadd.vv`` read every EG as the mask unit writes it, each write requested a cycle ahead, but the ``vadd.vv`` read of ``v16`` EG 32 (bank 2) loses the bank to the older ``viota.m``, which reads its mask EG (``v1`` EG 2, also bank 2) again on every one of its 16 steps, so the consumer starts 13 cycles late. The specification promises nothing about bank conflicts, so the bound of 5 holds only when the mask unit stops rereading its source: it should read a mask EG once per mask EG and hold it, as slides hold their source.
    * - ``top:chain_perm``
@@ -114,10 +116,10 @@ Weaknesses found by reasoning
      - Reason
    * - ``vmv.s.x`` published at finish
      - The scoreboard treats ``vmv.s.x`` as publishing its destination at finish, while the architecture's list of instructions that publish at finish (segment accesses, whole-register moves, slides, gathers and reductions) does not name it. Either the list or the scoreboard must change. Found while tracing ``top:chain_perm``, and not tested.
-   * - Two failing beats of one load, the lower one later
-     - Design review DR-73 makes the LSU report a failing beat again when it lies below the last beat it reported for its load, so the lowest precise answer sets the limit. No test makes two beats of one load fail with the lower beat arriving later, so that path runs only when ``unit:lsu``'s random errors happen to produce it, and nothing counts whether they do.
-   * - Look-ahead generator of the element path without a design review
-     - The second address generator, which walks and translates the element-path access behind the one in work (design review DR-62), changes how the element path shares the translation port, the scoreboard question and the index reads between two instructions. It was designed and tested from the specification (``unit:lsu`` with its CI seed and seeds 2 to 9, and ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI with the same ``tb_top`` binary seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``), but no reviewer has worked cases through it from the requirements and the specification, as the other architecture changes had.
+   * - LSU's requested writes and early read-error reports seen at the ports only
+     - Design review DR-96 to DR-99 and DR-104 worked the write port requested a cycle ahead and the early read-error report through from the specification, DR-73's two failing beats with the lower one later included. With the CI seed ``top:lrev_wperm_err`` (48 precise errors on a load that holds write permission, 16 of them from a base 4 bytes into a beat), ``top:lrev_v0_err`` (8 on ``v0``), ``top:lrev_two_err`` (18 cases, the higher failing beat first in all of them), ``top:lrev_wperm_abort`` (24 aborts) and ``top:lrev_reset_err`` (7 resets with a report on its way) pass, and ``top:lrev_fof_err`` fails (failing tests above). The ports do not show whether a write was requested from the R handshake of a bypassed beat or from the LROB, so these tests show the results only. Other seeds were not run.
+   * - Look-ahead generator of the element path seen at the ports only
+     - Design review DR-105 and DR-106 worked the second address generator (DR-62) through from the specification: the translations of two loads on one port across an exception flush and across aborts with a slow TLB, two stores whose younger one runs its probe pass when the older one faults, a scalar store that the younger load must wait for, and a read error on a flushed look-ahead load. ``top:lrev_xlat_flush``, ``top:lrev_lookahead_order`` and ``top:lrev_lookahead_err`` pass with the CI seed, beside the tests it was designed with (``unit:lsu`` with its CI seed and seeds 2 to 9, ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``). The ports do not show that the younger load was in the look-ahead generator when the flush came, and an index read that meets a kill in one cycle was swept by the fault element and the TLB latency, not aimed at.
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Scoreboard answer against a 1,000 ps budget
@@ -126,8 +128,14 @@ Weaknesses found by reasoning
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
-   * - Later changes of the mask and permute units without a design review
-     - The cross-lane port's request register with held scoreboard answers and early write queries, the shared dispatch intake, the byte-level compress network and the partitioned reduction adder came after the runs behind design review rows DR-42 to DR-49. The tests of those rows run on them in CI, but no reviewer has worked cases through them. The same holds for the write ports requested a cycle ahead, the promised results and the waiting step register of the port (design review rows DR-70 and DR-71), which were worked through only while they were designed.
+   * - Later changes of the mask and permute units partly reviewed
+     - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over committed FP reductions), which pass with the CI seed. The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
+   * - Hop timing of LSU, mask and permute writes stated two ways
+     - ``architecture.rst`` says in its chaining section and its chained hop table that announces of the LSU, the mask unit and the permute unit are granted in their own cycle and count as written from the next cycle, and in its register file section and the mask and permute hop that they are requested a cycle ahead and count in their own cycle (design review DR-107). The bound of 5 cycles in ``top:chain_mask`` and ``top:chain_perm`` follows the first reading.
+   * - FP reduction charges below their drain
+     - A committed LMUL 8 ``vfredusum.vs`` at SEW 32 is charged 70 and drains in up to 88 cycles after an abort, and one at SEW 64 with a one-EG mask instruction that reads its result (72 together) in up to 94, in ``top:lrev_fred_budget`` (design review DR-107). The 96-cycle bound held there with 2 cycles to spare instead of the 24 that the budget keeps, so a bank conflict or a slower case could pass it. No case above 96 cycles was found.
+   * - Translation responses of flushed instructions not specified
+     - The interface gives the outcome of translation requests outstanding at an abort, but not of those owed to an instruction flushed by an exception (design review DR-105). In ``top:lrev_xlat_flush`` the design took and discarded them and kept at most four outstanding, but there is no stated rule to check this against.
    * - Read grant formed inside the arbiter
      - The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the register file's arbiter, not from EG compares beside it. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
    * - Replay reference takes Spike's values of undefined register bytes

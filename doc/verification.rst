@@ -189,7 +189,7 @@ Test plan
    * - Element-path look-ahead
      - Two element-path loads in a row at a 20 or 40-cycle TLB, the older touching two pages and page-faulting on the second, the younger (strided or indexed) with a page per element, so that the younger is flushed with translations outstanding and the re-sent loads translate before those are answered; aborts 0 to 150 cycles into the same pair at a 120-cycle TLB; two strided stores whose older one faults during the younger's probe pass. At most four translations may be outstanding, and the results must equal the unbroken run (``top:lrev_xlat_flush``). A scalar store between two element-path loads to a byte that the younger one reads, drained 3, 15 or 40 cycles after it retires (``top:lrev_lookahead_order``). A read error on the younger load of such a pair whose older load page-faults, kept only for the flushed copy's reads, which must not fault the copy sent again (``top:lrev_lookahead_err``)
    * - Cross-lane port under abort
-     - Aborts 0 to 45 cycles after a committed LMUL 8 load and a ``vcompress.vm`` that reads it (charges 48 and 22 of 72) at SEW 8 and 32, with one-EG mask and slide instructions behind them, within 96 cycles and with resumed runs equal to the unbroken run (``top:lrev_compress_intr``)
+     - Aborts 0 to 45 cycles after a committed LMUL 8 load and a ``vcompress.vm`` that reads it (charges 48 and 22 of 72) at SEW 8 and 32, with one-EG mask and slide instructions behind them, within 96 cycles and with resumed runs equal to the unbroken run (``top:lrev_compress_intr``). Aborts right behind a committed LMUL 8 ``vfredusum.vs`` at SEW 32 (charged 70), and one at SEW 64 with a one-EG ``vmand.mm`` or masked ``vmsbf.m`` that reads its result (72 together), within 96 cycles (``top:lrev_fred_budget``)
    * - Hangs
      - Every test has a cycle watchdog (no issue, response or retired item for 20,000 cycles, or the test's cycle limit). When it fires, the testbench prints the oldest instruction without a completion report and every instruction without a commit response, oldest first, with the program item, the instruction bits and their disassembly and the cycle of the issue handshake (the ports carry no tag), then the abort, quiesce, AXI and translation state at the ports
 
