@@ -117,9 +117,9 @@ Weaknesses found by reasoning
    * - ``vmv.s.x`` published at finish
      - The scoreboard treats ``vmv.s.x`` as publishing its destination at finish, while the architecture's list of instructions that publish at finish (segment accesses, whole-register moves, slides, gathers and reductions) does not name it. Either the list or the scoreboard must change. Found while tracing ``top:chain_perm``, and not tested.
    * - LSU's requested writes and early read-error reports seen at the ports only
-     - Design review DR-96 to DR-99 and DR-104 worked the write port requested a cycle ahead and the early read-error report through from the specification, DR-73's two failing beats with the lower one later included. With the CI seed ``top:lrev_wperm_err`` (48 precise errors on a load that holds write permission, 16 of them from a base 4 bytes into a beat), ``top:lrev_v0_err`` (8 on ``v0``), ``top:lrev_two_err`` (18 cases, the higher failing beat first in all of them), ``top:lrev_wperm_abort`` (24 aborts) and ``top:lrev_reset_err`` (7 resets with a report on its way) pass, and ``top:lrev_fof_err`` fails (failing tests above). The ports do not show whether a write was requested from the R handshake of a bypassed beat or from the LROB, so these tests show the results only. Other seeds were not run.
+     - Design review DR-96 to DR-99 and DR-104 worked the write port requested a cycle ahead and the early read-error report through from the specification, DR-73's two failing beats with the lower one later included. With the CI seed ``top:lrev_wperm_err`` (48 precise errors on a load that holds write permission, 16 of them from a base 4 bytes into a beat), ``top:lrev_v0_err`` (8 on ``v0``), ``top:lrev_two_err`` (18 cases, the higher failing beat first in all of them), ``top:lrev_wperm_abort`` (24 aborts) and ``top:lrev_reset_err`` (7 resets with a report on its way) pass, and ``top:lrev_fof_err`` fails (failing tests above). The ports do not show whether a write was requested from the R handshake of a bypassed beat or from the LROB, so these tests show the results only. Seeds 2 to 6 of each also pass, run outside CI on the same ``tb_top`` binary, and they change the data, not the timing of the cases.
    * - Look-ahead generator of the element path seen at the ports only
-     - Design review DR-105 and DR-106 worked the second address generator (DR-62) through from the specification: the translations of two loads on one port across an exception flush and across aborts with a slow TLB, two stores whose younger one runs its probe pass when the older one faults, a scalar store that the younger load must wait for, and a read error on a flushed look-ahead load. ``top:lrev_xlat_flush``, ``top:lrev_lookahead_order`` and ``top:lrev_lookahead_err`` pass with the CI seed, beside the tests it was designed with (``unit:lsu`` with its CI seed and seeds 2 to 9, ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``). The ports do not show that the younger load was in the look-ahead generator when the flush came, and an index read that meets a kill in one cycle was swept by the fault element and the TLB latency, not aimed at.
+     - Design review DR-105 and DR-106 worked the second address generator (DR-62) through from the specification: the translations of two loads on one port across an exception flush and across aborts with a slow TLB, two stores whose younger one runs its probe pass when the older one faults, a scalar store that the younger load must wait for, and a read error on a flushed look-ahead load. ``top:lrev_xlat_flush``, ``top:lrev_lookahead_order`` and ``top:lrev_lookahead_err`` pass with the CI seed and with seeds 2 to 6 (outside CI), beside the tests it was designed with (``unit:lsu`` with its CI seed and seeds 2 to 9, ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``). The ports do not show that the younger load was in the look-ahead generator when the flush came, and an index read that meets a kill in one cycle was swept by the fault element and the TLB latency, not aimed at.
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers, so a repeated question is answered at once, but every EG asked about for the first time costs a cycle. In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Scoreboard answer against a 1,000 ps budget
@@ -129,7 +129,7 @@ Weaknesses found by reasoning
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Later changes of the mask and permute units partly reviewed
-     - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over committed FP reductions), which pass with the CI seed. The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
+     - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over committed FP reductions), which pass with the CI seed and with seeds 2 to 6 (outside CI). The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
    * - Hop timing of LSU, mask and permute writes stated two ways
      - ``architecture.rst`` says in its chaining section and its chained hop table that announces of the LSU, the mask unit and the permute unit are granted in their own cycle and count as written from the next cycle, and in its register file section and the mask and permute hop that they are requested a cycle ahead and count in their own cycle (design review DR-107). The bound of 5 cycles in ``top:chain_mask`` and ``top:chain_perm`` follows the first reading.
    * - FP reduction charges below their drain
