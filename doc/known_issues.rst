@@ -18,7 +18,7 @@ Failing tests
    * - ``top:store_rate``
      - Streams of sixteen unit-stride stores with AW, W and B never stalled move one W beat per cycle for 2 and 4-EG stores (1.00 EG per cycle), but 16 one-EG stores take 26 cycles (0.62 EG per cycle) against 16. The LSU is not the limit (``unit:lsu_stream`` moves 48 one-EG stores in 48 cycles, with a commit model that has no budget). The commit budget is. Decode charges a unit-stride store the memory round trip plus the EGs of its register group (32 + 2 = 34 cycles for a one-EG store at LMUL 1), and a store keeps its charge until its completion reaches commit, so with the 72-cycle budget only two stores are committed and unfinished at once. A trace of the CI seed shows the store at the head of the store queue waiting for write permission while commit's budget check fails (68 charged plus the candidate's 34), and a store's charge is released 4 cycles after it starts, which gives 3 starts in 5 cycles. A fix would charge stores per write transaction against the 8 writes outstanding, as the architecture's budget rule states, with the round trip counted once for a run of committed stores. The interrupt bound would have to be worked again for that charge.
    * - ``top:lrev_fof_err``
-     - A ``vle32ff.v`` at SEW 32, LMUL 8 and ``vl`` 128 that is still uncommitted when a beat past beat 0 returns SLVERR (behind an LMUL 8 ``vdivu.vv`` or a committed LMUL 8 ``vfredusum.vs``) must commit with ``vl`` trimmed to the first element of that beat (interface specification, AXI4 usage). The design commits it, and in that cycle the commit unit's assertion ``a_err_no_commit`` stops the simulation, because the architecture document (Load bus errors) says that a tag answered precise never commits. The two documents disagree (design review DR-97), and whether ``vl`` and the younger instructions come out right behind the commit could not be seen. Each of the 10 cases with the failing beat past beat 0 stops this way when run alone, and the two cases with beat 0 trap as they should.
+     - A ``vle32ff.v`` at SEW 32, LMUL 8 and ``vl`` 128 that is still uncommitted when a beat past beat 0 returns SLVERR (behind an LMUL 8 ``vdivu.vv`` or a committed LMUL 8 ``vfredusum.vs``) must commit with ``vl`` trimmed to the first element of that beat (interface specification, AXI4 usage). The design commits it, and in that cycle the commit unit's assertion ``a_err_no_commit`` stops the simulation, because the architecture document (Load bus errors) says that a tag answered precise never commits. The two documents disagree (design review DR-97). Each of the 10 cases with the failing beat past beat 0 stops this way when run alone, and the two cases with beat 0 trap as they should. With every assertion switched off on a scratch copy of the testbench, the whole test passes, so the trimmed ``vl`` and the younger instructions are right and only the assertion and the architecture text are at fault.
    * - ``top:chain_mask``
      - A ``vadd.vv`` queued right behind ``viota.m v8,v1`` does not chain on it EG by EG. At SEW 32, LMUL 8 and ``vl`` 125 its completion report comes 14 cycles after the ``viota.m`` report (13 at SEW 8 and ``vl`` 509, 14 at SEW 64 and ``vl`` 61, 6 at SEW 32, LMUL 4), against at most 5 (the 3-cycle hop behind a writer granted in its announce cycle and 2 cycles for the reporting paths). ``vid.v`` at the same sizes and ``vl`` equal to VLMAX stays within 5. The specification publishes only segment accesses, whole-register moves, slides, gathers and reductions at finish, so ``viota.m`` must chain EG by EG. A trace of the SEW 32 case shows that the scoreboard lets the ``vadd.vv`` read every EG as the mask unit writes it, each write requested a cycle ahead, but the ``vadd.vv`` read of ``v16`` EG 32 (bank 2) loses the bank to the older ``viota.m``, which reads its mask EG (``v1`` EG 2, also bank 2) again on every one of its 16 steps, so the consumer starts 13 cycles late. The specification promises nothing about bank conflicts, so the bound of 5 holds only when the mask unit stops rereading its source: it should read a mask EG once per mask EG and hold it, as slides hold their source.
    * - ``top:chain_perm``
