@@ -15,6 +15,8 @@ class bv_tb_axi;
   int                    b_valid_pct               = 100;
   bit                    reorder;
   bit                    interleave;
+  // serve the read issued last among those due, so a later burst overtakes an earlier one
+  bit                    newest_first;
   int                    max_reads                 = 16;
   int                    max_writes                = 8;
   // error injection by beat address: 2 SLVERR, 3 DECERR
@@ -22,6 +24,9 @@ class bv_tb_axi;
   bit              [1:0] wr_err[longint unsigned];
   // extra read latency by beat address: a burst that holds such a beat is answered later
   int                    rd_delay[longint unsigned];
+  // SLVERR only for reads sent before the given cycle, so the reads of a flushed copy still fail
+  // after the beat was repaired for the copy sent again
+  longint                rd_err_before[longint unsigned];
 
   typedef struct {
     bit [3:0]        id;
@@ -29,6 +34,7 @@ class bv_tb_axi;
     int              len;
     int              beat;
     longint          due;
+    longint          ar_cycle;
   } rd_t;
 
   typedef struct {
@@ -121,6 +127,7 @@ class bv_tb_axi;
       r.addr = req_q.ar.addr;
       r.len = int'(req_q.ar.len);
       r.beat = 0;
+      r.ar_cycle = cycle;
       r.due = cycle + r_lat_min +
           (r_lat_max > r_lat_min ? $urandom_range(r_lat_max - r_lat_min) : 0);
       for (int b = 0; b <= r.len; b++) begin
@@ -238,7 +245,7 @@ class bv_tb_axi;
         end
       end
       if (cand.size() != 0 && $urandom_range(99) < r_valid_pct)
-        cur_r = reorder ? cand[$urandom_range(cand.size()-1)] : cand[0];
+        cur_r = reorder ? cand[$urandom_range(cand.size()-1)] : newest_first ? cand[$] : cand[0];
     end
     if (cur_r >= 0) begin
       longint unsigned ba = rds[cur_r].addr + longint'(rds[cur_r].beat * dbytes);
@@ -246,8 +253,9 @@ class bv_tb_axi;
       rsp.r.id = rds[cur_r].id;
       rsp.r.last = rds[cur_r].beat == rds[cur_r].len;
       for (int k = 0; k < dbytes; k++) rsp.r.data[8*k+:8] = mem.rd(ba + k);
-      rsp.r.resp = rd_err.exists(ba) ? rd_err[ba] : 2'b00;
-      if (rd_err.exists(ba)) err_count++;
+      rsp.r.resp = rd_err.exists(ba) ? rd_err[ba] :
+          rd_err_before.exists(ba) && rds[cur_r].ar_cycle < rd_err_before[ba] ? 2'b10 : 2'b00;
+      if (rsp.r.resp != 2'b00) err_count++;
     end
     // B channel
     if (bq.size() != 0 && bq[0].due <= cycle && (vif.axi_rsp.b_valid && !b_fire || $urandom_range(

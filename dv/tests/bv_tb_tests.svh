@@ -1771,6 +1771,7 @@ endclass
 `include "bv_tb_tests_trev.svh"
 `include "bv_tb_tests_tmrev.svh"
 `include "bv_tb_tests_rderr.svh"
+`include "bv_tb_tests_lrev.svh"
 `include "bv_tb_tests_chain.svh"
 
 // Test names
@@ -1810,6 +1811,7 @@ class bv_tb_tests;
     bv_test_trev trev;
     bv_test_tmrev tmrev;
     bv_test_rderr rderr;
+    bv_test_lrev lrev;
     bv_test_chain chain;
     case (name)
       "smoke": begin
@@ -1948,6 +1950,11 @@ class bv_tb_tests;
       "dr73_rd_err_order": begin
         rderr = new(name, tif, vlen, dbytes);
         t = rderr;
+      "lrev_fof_err", "lrev_wperm_err", "lrev_wperm_abort", "lrev_two_err", "lrev_v0_err",
+          "lrev_xlat_flush", "lrev_lookahead_order", "lrev_lookahead_err", "lrev_compress_intr",
+          "lrev_fred_budget", "lrev_reset_err": begin
+        lrev = new(name, tif, vlen, dbytes);
+        t = lrev;
       end
       "chain_lsu", "chain_mask", "chain_perm": begin
         chain = new(name, tif, vlen, dbytes);
