@@ -499,12 +499,14 @@ committed state a cycle late. The LSU reports the errored element on ``ld_err_i`
 is doing, and holds that EG until the answer is in. Commit looks at its own window in the cycle
 the report arrives and answers in the next cycle.
 
-- If the tag has not committed, the answer is precise. The tag never commits from the report
-  cycle on, a commit of it in that same cycle included. The LSU writes the elements below the
-  reported one and nothing at or past it, and reports the tag done. Commit then raises a load
-  access fault (cause 5) at that element with the reported ``tval`` when the tag is the oldest
-  uncommitted tag, unless the done report carries an exception, an interrupt stop or a trimmed
-  ``vl`` of its own.
+- If the tag has not committed, the answer is precise. The tag cannot commit before its done
+  report from the report cycle on, a commit of it in that same cycle included. The LSU writes the
+  elements below the reported one and nothing at or past it, and reports the tag done. Commit
+  then raises a load access fault (cause 5) at that element with the reported ``tval`` when the
+  tag is the oldest uncommitted tag, unless the done report carries an exception or an interrupt
+  stop of its own. A fault-only-first load whose failing element is not element 0 reports a
+  trimmed ``vl`` instead, and it commits with that ``vl`` and raises no fault (interface
+  specification, AXI4 usage).
 - If the tag has committed, the answer is imprecise. The syndrome CSR latches the error,
   ``bus_err_irq_o`` rises and the LSU writes the data as returned.
 

@@ -794,9 +794,9 @@ not that a given path inside the LSU or the port was taken. Figures are from the
      - ``top:lrev_wperm_err``; ``top:lrev_v0_err``
    * - DR-97
      - ``vle32ff.v v8`` at SEW 32, LMUL 8 and ``vl`` 128, behind an uncommitted LMUL 8 ``vdivu.vv`` or behind the ``vfredusum.vs`` of DR-96, with SLVERR on beat 1, 2, 5, 9 or 15. The load is uncommitted when its error is classified, so the answer is precise. The interface specification (AXI4 usage) then trims ``vl`` to the first element of the beat and commits the load. The architecture document (Load bus errors) says that the tag never commits after a precise answer, and that commit raises the fault only when the done report carries no trimmed ``vl``, so for this case it gives neither a commit nor a fault. In the design the load commits once the instruction in front has finished, and in that cycle the commit unit's assertion ``a_err_no_commit`` stops the simulation. With SLVERR on beat 0 the load traps as it should.
-     - stopped simulation (assertion), from a contradiction between the two documents
-     - Not fixed, because this review changes no RTL. The design follows the interface: on a scratch copy of the testbench that switched every assertion off with ``$assertoff`` (not committed), all 12 cases pass, the 10 loads commit with ``vl`` trimmed (``csrr vl`` reads 8 for beat 1, 19 cycles after the divide's response), and the younger ``vadd.vv`` runs at that length. The architecture document must let a precise answer end in a commit when the done report carries a trimmed ``vl``, as the interface says, and ``a_err_no_commit`` must allow that commit.
-     - ``top:lrev_fof_err``, which fails (see the known issues). Run whole it stops at its second case, and run alone (``+CASE=n``) each of the 10 cases with the failing beat past beat 0 stops the same way, while the two cases with beat 0 pass.
+     - commit assertion stopped the simulation, from a contradiction between the two documents
+     - The design follows the interface. The architecture document (Load bus errors) now says that a fault-only-first load whose failing element is not element 0 reports a trimmed ``vl``, commits with it and raises no fault, and ``a_err_no_commit`` allows the commit of a completed fault-only-first load with a trimmed ``vl``.
+     - ``top:lrev_fof_err``: 12 cases, 2 precise load access faults at beat 0, and 10 fault-only-first loads committed with ``vl`` trimmed and no trap.
    * - DR-98
      - The case of DR-73. A page-crossing ``vle32.v v8`` at SEW 32 and LMUL 8 reads beats 0 to 11 in one burst and beats 12 to 15 in another, and memory serves the second burst as soon as it is due, ahead of beats 1 to 11. SLVERR comes on beat 12, 14 or 15 and on beat 6, 9 or 11, so the higher failing beat is reported first and answered precise, and the lower one is reported again later. A design that kept the first answer would fault at the higher beat and write the elements in between.
      - data corruption

@@ -9,14 +9,7 @@ failing CI.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top:lrev_fof_err``
-     - A ``vle32ff.v`` at SEW 32, LMUL 8 and ``vl`` 128 that is still uncommitted when a beat past beat 0 returns SLVERR (behind an LMUL 8 ``vdivu.vv`` or a committed LMUL 8 ``vfredusum.vs``) must commit with ``vl`` trimmed to the first element of that beat (interface specification, AXI4 usage). The design commits it, and in that cycle the commit unit's assertion ``a_err_no_commit`` stops the simulation, because the architecture document (Load bus errors) says that a tag answered precise never commits. The two documents disagree (design review DR-97). Each of the 10 cases with the failing beat past beat 0 stops this way when run alone, and the two cases with beat 0 trap as they should. With every assertion switched off on a scratch copy of the testbench, the whole test passes, so the trimmed ``vl`` and the younger instructions are right and only the assertion and the architecture text are at fault.
+No test is listed here, because every test of ``dv/tests/ci.list`` and every unit testbench passes.
 
 Targets not met
 ---------------
@@ -109,7 +102,7 @@ Weaknesses found by reasoning
    * - Weakness
      - Reason
    * - LSU's requested writes and early read-error reports seen at the ports only
-     - Design review DR-96 to DR-99 and DR-104 worked the write port requested a cycle ahead and the early read-error report through from the specification, DR-73's two failing beats with the lower one later included. With the CI seed ``top:lrev_wperm_err`` (48 precise errors on a load that holds write permission, 16 of them from a base 4 bytes into a beat), ``top:lrev_v0_err`` (8 on ``v0``), ``top:lrev_two_err`` (18 cases, the higher failing beat first in all of them), ``top:lrev_wperm_abort`` (24 aborts) and ``top:lrev_reset_err`` (7 resets with a report on its way) pass, and ``top:lrev_fof_err`` fails (failing tests above). The ports do not show whether a write was requested from the R handshake of a bypassed beat or from the LROB, so these tests show the results only. Seeds 2 to 6 of each also pass, run outside CI on the same ``tb_top`` binary, and they change the data, not the timing of the cases.
+     - Design review DR-96 to DR-99 and DR-104 worked the write port requested a cycle ahead and the early read-error report through from the specification, DR-73's two failing beats with the lower one later included. With the CI seed ``top:lrev_wperm_err`` (48 precise errors on a load that holds write permission, 16 of them from a base 4 bytes into a beat), ``top:lrev_v0_err`` (8 on ``v0``), ``top:lrev_two_err`` (18 cases, the higher failing beat first in all of them), ``top:lrev_wperm_abort`` (24 aborts) and ``top:lrev_reset_err`` (7 resets with a report on its way) pass, and so does ``top:lrev_fof_err`` since the fix of DR-97. The ports do not show whether a write was requested from the R handshake of a bypassed beat or from the LROB, so these tests show the results only. Seeds 2 to 6 of each also pass, run outside CI on the same ``tb_top`` binary, and they change the data, not the timing of the cases.
    * - Look-ahead generator of the element path seen at the ports only
      - Design review DR-105 and DR-106 worked the second address generator (DR-62) through from the specification: the translations of two loads on one port across an exception flush and across aborts with a slow TLB, two stores whose younger one runs its probe pass when the older one faults, a scalar store that the younger load must wait for, and a read error on a flushed look-ahead load. ``top:lrev_xlat_flush``, ``top:lrev_lookahead_order`` and ``top:lrev_lookahead_err`` pass with the CI seed and with seeds 2 to 6 (outside CI), beside the tests it was designed with (``unit:lsu`` with its CI seed and seeds 2 to 9, ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_rate_seg``, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume`` and every ``top:mem_idx_resume`` row of the CI list, and outside CI seeds 2 to 40 of ``top:mem_idx_resume`` and 1 to 10 of ``top:fault_resume``). The ports do not show that the younger load was in the look-ahead generator when the flush came, and an index read that meets a kill in one cycle was swept by the fault element and the TLB latency, not aimed at. The hand-over between element-path stores (design review DR-100 to DR-103), in which a store reports its end before its last beat and the store behind it takes the store path before it is started, came after this review and has had none. It was tested with ``unit:lsu`` (CI seed and seeds 2 to 9), ``unit:lsu_wport``, the CI rows of ``top:mem_elem_gap``, ``top:mem_elem_overlap``, ``top:mem_elem``, ``top:mem_probe``, ``top:fault_resume``, every ``top:mem_idx_resume`` and ``top:intr_latency`` row, ``top:mem_rate_stride``, ``top:mem_rate_index``, ``top:mem_rate_seg``, ``top:random``, ``top:dr7``, ``top:dr10``, ``top:dr11``, ``top:reset_mid``, ``top:reset_quiesced`` and ``top:kernel_a``, and outside CI with the same ``tb_top`` binary seeds 2 to 20 of ``top:mem_elem_gap``, ``top:mem_probe`` and ``top:dr10``, 1 to 20 of ``top:fault_resume``, ``top:intr_latency`` and ``top:random``, 2 to 40 of ``top:mem_idx_resume`` and 2 to 10 of ``top:mem_elem`` (all passed, worst abort to ``quiesced_o`` 71 cycles, ``top:intr_latency`` seed 16).
    * - Element-path reads ask their question in the cycle they need it

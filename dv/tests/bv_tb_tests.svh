@@ -1950,6 +1950,7 @@ class bv_tb_tests;
       "dr73_rd_err_order": begin
         rderr = new(name, tif, vlen, dbytes);
         t = rderr;
+      end
       "lrev_fof_err", "lrev_wperm_err", "lrev_wperm_abort", "lrev_two_err", "lrev_v0_err",
           "lrev_xlat_flush", "lrev_lookahead_order", "lrev_lookahead_err", "lrev_compress_intr",
           "lrev_fred_budget", "lrev_reset_err": begin

@@ -714,8 +714,11 @@ module bv_commit
   a_lost_stop_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stop_req & ~stop_sel) != '0 |-> stop_exc || kill_next[stop_tag]);
+  // A precise read error stops the load, except a fault-only-first load that trimmed vl below
+  // the failing element and completed
   a_err_no_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) do_commit |-> !err_q[cand] && !err_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_commit && !(done_q[cand] && cand_info.fof && cand_result.trim) |-> !err_q[cand] && !err_now);
   a_err_not_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ld_err_i.valid && valid_q[tag_t'(ld_err_i.tag)] |-> !done_q[tag_t'(ld_err_i.tag)]);

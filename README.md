@@ -126,7 +126,7 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 9 cycles | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 94 cycles worst seen | `top:lrev_fred_budget` (committed LMUL 8 `vfredusum.vs` with a dependent mask instruction, 94 over 34 aborts), `top:lrev_wperm_abort` (87 over 24), `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 76 over 48 aborts), `top:intr_latency` (59 over 141 aborts, 70 in its seed rows), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 34 over 40), `top:trev_pend` (71 over 36), `top:karev_abort` (71 over 48), `top:rev5` (71), `top:trev_v0_abort` (69 over 40), `top:dr3` (69), `top:qrev_intr` (68), `top:intr_fred`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
+| Interrupt to `quiesced` | at most 96 cycles | 94 cycles worst seen | `top:lrev_fred_budget` (committed LMUL 8 `vfredusum.vs` with a dependent mask instruction, 94 over 34 aborts), `top:lrev_wperm_abort` (87 over 24), `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 76 over 48 aborts), `top:intr_latency` (59 over 149 aborts, 70 in its seed rows), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 34 over 40), `top:trev_pend` (71 over 36), `top:karev_abort` (71 over 48), `top:rev5` (71), `top:trev_v0_abort` (69 over 40), `top:dr3` (69), `top:qrev_intr` (68), `top:intr_fred`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
