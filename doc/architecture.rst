@@ -190,10 +190,11 @@ Registered announces are those of the fixed-latency pipelines and the variable w
 their write slot a cycle before (see the register file below). The multiplier and the FMA
 announce from the pipeline stage before their last, and the one-stage ALU reserves its slot and
 registers its announce in the cycle before it issues. A step whose write the ALU has announced
-always issues with that write, so an abort stops the ALU at a later boundary. An announce that is granted in its own
-cycle, which is what the LSU, the mask unit and the permute unit still send, counts as written
-only from the next cycle. It costs a chained reader of such a writer one cycle, but no grant of
-one unit then reaches another unit's answer in the same cycle.
+always issues with that write, so an abort stops the ALU at a later boundary. The dividers, the
+LSU, the mask unit and the permute unit request their write slot a cycle before they announce, so
+their announces are registered too. An announce granted in its own cycle would count as written
+only from the next cycle, because no grant of one unit may reach another unit's answer in the
+same cycle, but no writer sends one in this release.
 
 Each sequencer's question leaves a register. The front forms the question of the next cycle from
 the state it takes at the clock edge (the next step, the loaded micro-op, the operands granted so
@@ -1094,11 +1095,9 @@ announce cycle A (the producer writes in A + 1).
      - A + 7
 
 The FMA read-to-read loop of a dependent accumulation is therefore six cycles. The same-cycle
-bypass covers the registered announces, those of the fixed pipelines and of the divider writes
-granted a cycle ahead and of the LSU writes requested a cycle ahead. Consumers of mask and permute
-results are granted one cycle later, because those writers are still granted in the announce
-cycle itself. A divider EG spends one
-cycle between its write request and its announce. The read data of a hop from the ALU or the
+bypass covers the registered announces, those of the fixed pipelines and of the divider, LSU,
+mask and permute writes requested a cycle ahead, so a consumer of any of them follows the table.
+A divider EG spends one cycle between its write request and its announce. The read data of a hop from the ALU or the
 multiplier comes from the producer's write bus when the write is full, and from the bank
 otherwise, with the same timing.
 

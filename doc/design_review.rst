@@ -648,12 +648,12 @@ traces and the architecture document, and no reviewer worked these cases.
      - ``viota.m v8,v1`` at SEW 32, LMUL 8 and ``vl`` 125, with ``vadd.vv v24,v8,v16`` queued right behind it. The mask unit reads ``v1`` EG 2 (bank 2) on every one of its 16 steps, and as the older tag it wins bank 2 in every cycle. The ``vadd.vv`` read of ``v16`` EG 32, also in bank 2, waits until the last step, so the consumer reports 14 cycles after the ``viota.m`` instead of at most 5.
      - target missed
      - A ``viota`` step reads its mask EG only in the first of the 8 << ``vsew`` steps that EG serves, and the unit holds it in a register for the others. The step record says whether the EG came with it.
-     - ``top:chain_mask`` (worst 3 cycles, limit 5). ``unit:mask``, which fails its register compare on ``viota.m`` at SEW 8 and LMUL 8 when the read of the second mask EG is removed on a copy.
+     - ``top:chain_mask`` (worst 3 cycles, limit 4 since the fix of DR-107, 5 before). ``unit:mask``, which fails its register compare on ``viota.m`` at SEW 8 and LMUL 8 when the read of the second mask EG is removed on a copy.
    * - DR-85
      - ``vcompress.vm v8,v16,v3`` keeping every element at LMUL 8, with ``vadd.vv v24,v8,v16`` behind it. The scoreboard counts every permute tag as a writer that publishes its destination at finish, so the consumer reads nothing before the compress reports and follows it by 3 + EGs cycles (19 at LMUL 8). Once the compress writes were counted at their announces, the compress still read its mask EG (``v3`` EG 6, bank 3) on every step and held back the consumer's reads of bank 3, which in a build with only the scoreboard change left 10 cycles at SEW 32.
      - target missed
      - ``vcompress`` counts as an ordered writer in ``bv_scoreboard``, in the checker ``bv_sb_check``, in the proof harness and in the ``unit:sb`` model, because it writes every destination EG once, in increasing order, and publishes only its tail at finish. The compress step reads the mask EG of ``vs1`` once per mask EG and the unit holds it, as for ``viota``.
-     - ``top:chain_perm`` (worst 3 cycles over the EG-by-EG cases, limit 5). ``formal:sb``. ``unit:sb``, whose model reports mismatches against a copy with the old rule. ``unit:perm``, which fails its register compare on ``vcompress.vm`` at SEW 8 and LMUL 8 when the read of the second mask EG is removed on a copy.
+     - ``top:chain_perm`` (worst 3 cycles over the EG-by-EG cases, limit 4 since the fix of DR-107, 5 before). ``formal:sb``. ``unit:sb``, whose model reports mismatches against a copy with the old rule. ``unit:perm``, which fails its register compare on ``vcompress.vm`` at SEW 8 and LMUL 8 when the read of the second mask EG is removed on a copy.
    * - DR-86
      - The scoreboard published the destination of ``vmv.s.x`` and ``vfmv.s.f`` at finish, while the architecture document's list of instructions that publish at finish does not name them. A consumer of ``v8`` behind ``vmv.s.x v8`` then waits for the move's report before reading EG 0.
      - minor
@@ -825,5 +825,5 @@ not that a given path inside the LSU or the port was taken. Figures are from the
    * - DR-107
      - Two points of the cross-lane port and its budget. First, the documents disagree on when a write of the mask unit, the permute unit or the LSU counts as written. The register file section says that these units win their slot a cycle before their announce and that no variable writer announces unrequested, and the mask and permute hop under Commit, traps and interrupts counts such an announce as written in its own cycle. The chaining section still says that the three units send announces granted in their own cycle, which count only from the next cycle, and the chained hop table says that consumers of mask and permute results are granted a cycle later. A test of a hop cannot take its bound from this, and the bound of 5 cycles in ``top:chain_mask`` and ``top:chain_perm`` rests on the older text. Second, the commit charges. The port charge of the FP reductions (3 cycles per add and per fold level, plus 13) follows the integer one by reasoning only. With the abort right behind the committed work, an LMUL 8 ``vfredusum.vs`` at SEW 32 (charged 70) drains in up to 88 cycles, and one at SEW 64 (67) with a one-EG ``vmand.mm`` or masked ``vmsbf.m`` that reads its result (5) in up to 94, against the 72 cycles in which the architecture says committed work drains. That leaves 2 cycles of the 96 instead of 24 for the oldest uncommitted instruction and for bank conflicts. A committed LMUL 8 load and a ``vcompress.vm`` that reads it (48 and 22) drained within 70.
      - requirement at risk (96-cycle bound); contradiction in the specification
-     - Not fixed. The chaining section and the chained hop table must drop the announces granted in their own cycle, and the bounds of ``top:chain_mask`` and ``top:chain_perm`` must be derived again from the hop under Commit, traps and interrupts. The FP reduction charges must follow their measured drain (the two figures fit about 4 cycles per add and fold level, not 3), or the port must feed the adder faster. No abort passed 96 cycles: 34 aborts over the reductions gave 7 interrupted responses and a worst of 94 cycles, and 32 aborts over the ``vcompress.vm`` chain gave 4 interrupted responses and a worst of 70, with every resumed run equal to the unbroken run.
+     - The first point is fixed. The chaining section and the text under the chained hop table now say that the LSU, mask and permute writes are requested a cycle ahead and count as written in their announce cycle, and ``top:chain_lsu``, ``top:chain_mask`` and ``top:chain_perm`` take their bound from that hop (an ALU consumer writes two cycles after its producer, plus two cycles for the reports, so 4 cycles instead of 5). They pass with worst figures of 2, 3 and 3 cycles. The second point is not fixed (see the known issues). The FP reduction charges must follow their measured drain (the two figures fit about 4 cycles per add and fold level, not 3), or the port must feed the adder faster. No abort passed 96 cycles: 34 aborts over the reductions gave 7 interrupted responses and a worst of 94 cycles, and 32 aborts over the ``vcompress.vm`` chain gave 4 interrupted responses and a worst of 70, with every resumed run equal to the unbroken run.
      - ``top:lrev_fred_budget``; ``top:lrev_compress_intr``

@@ -119,8 +119,6 @@ Weaknesses found by reasoning
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Later changes of the mask and permute units partly reviewed
      - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over committed FP reductions), which pass with the CI seed and with seeds 2 to 6 (outside CI). The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
-   * - Hop timing of LSU, mask and permute writes stated two ways
-     - ``architecture.rst`` says in its chaining section and its chained hop table that announces of the LSU, the mask unit and the permute unit are granted in their own cycle and count as written from the next cycle, and in its register file section and the mask and permute hop that they are requested a cycle ahead and count in their own cycle (design review DR-107). The bound of 5 cycles in ``top:chain_mask`` and ``top:chain_perm`` follows the first reading.
    * - FP reduction charges below their drain
      - A committed LMUL 8 ``vfredusum.vs`` at SEW 32 is charged 70 and drains in up to 88 cycles after an abort, and one at SEW 64 with a one-EG mask instruction that reads its result (72 together) in up to 94, in ``top:lrev_fred_budget`` (design review DR-107). The 96-cycle bound held there with 2 cycles to spare instead of the 24 that the budget keeps, so a bank conflict or a slower case could pass it. No case above 96 cycles was found.
    * - Translation responses of flushed instructions not specified

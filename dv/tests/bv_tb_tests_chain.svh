@@ -4,11 +4,11 @@ class bv_test_chain extends bv_tb_test;
   localparam longint unsigned ChainData = 64'h4800_0000;
   localparam longint unsigned ChainRes = 64'h4c00_0000;
 
-  // An ALU consumer of a writer granted in its announce cycle A writes in A + 4, three cycles
-  // after the producer's write, and reads one EG per cycle once a destination is published at
-  // finish. The completion reports may differ by up to two more cycles, because the
-  // specification fixes no latency from a unit's last write to its report.
-  localparam int HopWrite = 3;
+  // Every writer announces from a register, so an ALU consumer of an announce in cycle A writes
+  // in A + 3, two cycles after the producer's write, and reads one EG per cycle once a
+  // destination is published at finish. The completion reports may differ by up to two more
+  // cycles, because the specification fixes no latency from a unit's last write to its report.
+  localparam int HopWrite = 2;
   localparam int ReportSlack = 2;
 
   typedef enum int {
