@@ -141,56 +141,51 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,778.4 ps (`bv_lsu`) before placement, was -2,153.2 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` and `bv_commit` have been laid out, and they have no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` and `bv_commit` have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of this release's RTL (checkout bde3549,
-whose RTL the release keeps): ASAP7 RVT cells at the slow corner against the 2,500 ps clock,
-before placement, data pins only (the reset and clock nets are unbuffered until layout). Ports
-carry 750 ps of external delay. The netlists of all units are linked, so a path is charged to
-the unit of its endpoint wherever it starts. The run took 63 minutes on 3 jobs beside other
-builds. `bv_perm` and the lane are synthesized as pieces (`SYN_SPLIT`). The earlier column is
-the release before (35ce9cd), from a run of the same flow.
+Worst setup slack per unit from one `make synth` run of this release's RTL (commit b11507e,
+whose RTL the release keeps apart from one assertion of `bv_commit`): ASAP7 RVT cells at the
+slow corner against the 2,500 ps clock, before placement, data pins only (the reset and clock
+nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists of all
+units are linked, so a path is charged to the unit of its endpoint wherever it starts. The run
+took 19 minutes on 3 jobs beside top-level test runs. `bv_perm` and the lane are synthesized as
+pieces (`SYN_SPLIT`). The earlier column is the release before (bde3549), from a run of the
+same flow.
 
-| Unit | Earlier (35ce9cd) | Endpoints | Failing | Worst slack |
+| Unit | Earlier (bde3549) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +693.4 ps | 1,880 | 0 | +760.7 ps |
-| `bv_commit` | +384.8 ps | 3,165 | 0 | +342.9 ps |
-| `bv_mem_if` | -1,122.3 ps | 8,212 | 0 | +102.9 ps |
-| `bv_vrf` | -476.0 ps | 2,000 | 117 | -839.4 ps |
-| lane (each of 4) | -612.9 ps | 8,970 | 16 | -880.4 ps |
-| `bv_scoreboard` | -1,329.1 ps | 960 | 112 | -1,331.7 ps |
-| `bv_perm` | -1,502.7 ps | 9,394 | 2,167 | -1,373.9 ps |
-| `bv_mask` | -1,272.0 ps | 4,154 | 281 | -1,479.5 ps |
-| `bv_mdu` | -1,449.5 ps | 5,892 | 866 | -1,497.1 ps |
-| `bv_alu` | -1,437.4 ps | 4,536 | 865 | -1,500.4 ps |
-| `bv_fpu` | -1,437.7 ps | 7,432 | 874 | -1,645.0 ps |
-| `bv_lsu` | -2,153.2 ps | 22,346 | 4,619 | -1,778.4 ps |
-| output ports | +489.6 ps | 726 | 0 | +412.4 ps |
+| `bv_issue` | +760.7 ps | 1,881 | 0 | +680.3 ps |
+| `bv_commit` | +342.9 ps | 3,181 | 0 | +301.7 ps |
+| `bv_mem_if` | +102.9 ps | 8,212 | 0 | +72.7 ps |
+| lane (each of 4) | -880.4 ps | 8,970 | 0 | +271.1 ps |
+| `bv_vrf` | -839.4 ps | 2,000 | 96 | -376.7 ps |
+| `bv_alu` | -1,500.4 ps | 4,536 | 857 | -379.7 ps |
+| `bv_mdu` | -1,497.1 ps | 5,892 | 857 | -384.6 ps |
+| `bv_fpu` | -1,645.0 ps | 7,432 | 865 | -391.8 ps |
+| `bv_perm` | -1,373.9 ps | 9,654 | 2,156 | -416.3 ps |
+| `bv_mask` | -1,479.5 ps | 4,412 | 279 | -471.5 ps |
+| `bv_lsu` | -1,778.4 ps | 22,353 | 6,158 | -705.0 ps |
+| `bv_scoreboard` | -1,331.7 ps | 960 | 112 | -1,430.4 ps |
+| output ports | +412.4 ps | 726 | 0 | +417.5 ps |
 
-The lane pieces alone: divider +765.8 ps, FP divide +599.2 ps (-612.9 ps before), FMA +551.9
-ps, multiplier +345.9 ps, ALU stage +337.8 ps with `vnclip.wv` in its one stage (+74.3 ps
-before), banks -819 to -880 ps. In `bv_perm` the FP reduction meets (+312.0 ps), and the gather
-(-192.2 ps) and reduction (-215.0 ps) datapaths miss on paths from the cross-lane port's
-registered outputs. The kill no longer starts the chain across units, and the multiply and
-divide unit is off it. Every failing unit's worst path now starts at commit's registered abort
-tag and passes the LSU, whose read request is formed through about 1.1 ns of its own logic from
-that tag, and then the register file's read arbiter, before it ends in the unit (95 cells into
-the LSU's scoreboard question register). The scoreboard's worst path starts at the ALU
-sequencer's registered write reservation and passes the scoreboard, the LSU and the register
-file. The figures include the buffer chains that ABC builds on high-fanout nets, which the
+The lane pieces alone: divider +722.2 ps, FMA +521.9 ps, FP divide +473.3 ps, multiplier +349.3
+ps, banks +306.1 to +314.6 ps and ALU stage +271.1 to +290.6 ps, so the lane meets. In
+`bv_perm` the FP reduction meets (+312.0 ps), and the gather (-307.6 ps) and reduction (-143.3
+ps) datapaths miss on paths from the cross-lane port's registered step record, as the port
+itself does (-416.3 ps into its write queue through the gather). With the LSU's read requests
+formed from its registers and the scoreboard answer only (design review DR-80), commit's abort
+tag no longer starts the chain across units. The worst path of the register file, the ALU, the
+multiply and divide unit, the FPU, the mask unit and the LSU now starts at the ALU sequencer's
+registered write reservation, which the scoreboard counts in its announce cycle, and runs
+through the scoreboard's answer, the LSU's read request and the register file's read arbiter
+into the unit's next scoreboard question (73 cells into the LSU's). The scoreboard's own worst
+path is the same chain ending in its write pointers, which take the register file's read
+progress in the cycle of the grant. The rule at the unit boundaries lets the chain end in a
+grant register, so the questions and the read progress must be formed from the registered grant
+to cut it. The figures include the buffer chains that ABC builds on high-fanout nets, which the
 layout flow removes before it buffers the placed design.
-
-After that run the LSU's read requests were changed to depend on its registers and the
-scoreboard answer only (design review DR-80). `make synth SYN_TOP=bv_lsu` on that RTL, with
-750 ps on every port and one job, took 11 minutes beside top-level test runs. Its worst slack is
--25.3 ps, on the one failing path, from `sb_ok_i` to the write request `vrf_wr_req_o`, and every
-register endpoint of the LSU meets (+76.1 ps in the element path). Queried with OpenSTA on the
-same netlist, the read request `vrf_rd_req_o` has +645.8 ps from `sb_ok_i` (about 340 ps of LSU
-logic) and +833.3 ps from the LSU's registers, and no path reaches it from `abort_tag_i`,
-`abort_i`, `kill_i`, `head_tag_i`, `wr_perm_i` or the memory interface. No whole-design run has
-been made on this RTL, so the table above still shows the old path.
 
 ### Layout piece by piece
 
