@@ -227,8 +227,8 @@ reads meet the ALU's on the banks, and the specification bounds neither.
 
 The cover points ``c_chained_read_lsu``, ``c_chained_read_mask`` and ``c_chained_read_perm`` count
 a read granted in the cycle the producer's write is announced. These tests place a consumer at the
-earliest cycle the specification allows, so they aim at those points, one test each. The known
-issues say which of them ``make coverage`` has not yet seen hit.
+earliest cycle the specification allows, so they aim at those points, one test each, and
+``make coverage`` sees all three hit.
 
 Memory corner tests
 -------------------

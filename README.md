@@ -139,7 +139,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` (sb 86 s, commit 467 s, memif_write 57 s, memif_read 61 s, side by side on a loaded machine) |
 | Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | not timed whole with coverage: lint, coverage, elab and formal took 35 min 50 s in a fresh clone with an empty HOME on 9ea1c26, installs included, beside a `make synth` and the 2,000-seed replay, and stopped there because the read proof timed out at depth 12; with depth 10, `make formal` took 593 s and `make mutants` 29 min 18 s on their own (see the known issues) | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
-| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,894 of 1,940), branches 99.2% (2,100 of 2,116), 79 of 82 cover points, from `.ci/run` on commit 9ea1c26 (the RTL of this release); the three points missed are listed in the known issues | `make coverage` (part of `make ci`) |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,904 of 1,950), branches 99.3% (2,129 of 2,144), 80 of 82 cover points, from `.ci/run` on commit 89b74ad (the RTL of this release); the two points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` and `bv_commit` have been laid out, and they have no negative slack (see below) |
 
