@@ -127,8 +127,6 @@ Weaknesses found by reasoning
      - Register contents are undefined after reset (interface specification, Reset), and the reference model marks such bytes unknown. When a program spills a register that no instruction wrote and loads it back, the trace's register record carries Spike's value (zero, because Spike starts with a cleared register file), and the model takes it as known from then on. In replay seed 1136 the unit spilled zeros for these registers too, so the comparison held. A unit whose register file held other values after reset would fail such a comparison although it follows the specification.
    * - Bounded proof of the memory interface's read path
      - ``make formal`` proves the chaining invariant on the scoreboard, the commit invariant and the write path of the memory interface for every trace (k-induction), but the read path (``memif_read``) holds only to depth 10, lowered from 12 because step 11 did not finish in 10 minutes once the LROB held the state of the early read-error report. In 10 cycles no 16-beat burst completes and the 64-slot LROB never turns over. The AR queue and the LROB's run table are tied to the harness counters (``a_read_state``), but k-induction on the AR order and ID properties with them did not decide the induction step, and the contents of the LROB banks, staging registers and output queue are not tied to the beat marks, which ``a_read_exact`` and ``a_read_progress`` would need. The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
-   * - ``make ci`` with coverage not yet run whole in one ``.ci/run``
-     - ``.ci/run`` on commit 9ea1c26, in a fresh clone with an empty HOME and beside a ``make synth`` and the 2,000-seed replay, ran lint, coverage, elab and formal side by side in 35 min 50 s, installs included. Every test passed on the instrumented builds apart from the listed failures, and the coverage figures are those above. The ``memif_read`` job timed out at depth 12 after 900 s, so ``make ci`` stopped before the mutants. After its depth was lowered to 10 (commit c63136a), ``make formal`` passed alone in 593 s and ``make mutants`` in 29 min 18 s (28 killed, 2 waived), again beside other builds. A whole ``.ci/run`` with coverage and mutants has not been timed, so whether it stays near half an hour is not known. The instrumented top-level build took 21 minutes of that run.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
@@ -138,7 +136,7 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before and has not been timed (``make synth`` was not run on this design).
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. ``make synth`` on this release's RTL puts no LSU path among the worst (README, Timing at 400 MHz), but these paths were not looked at one by one.
    * - Untraced hang of ``top:intr_latency`` on a design that did not land
      - A version of the registered chain cut (the scoreboard counting only registered announces in their announce cycle, commit's abort from a register and the sequencer fronts' step EGs from a register, without the read grant formed beside the arbiter) hung ``top:intr_latency`` with its CI seed (4) at cycle 50,984. During an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` that read a committed ``vle32.v v24``, never answered. That version did not land, and its RTL was not kept in the repository, so the hang cannot be rebuilt and was never traced. Its symptom is the one design review DR-51 gives (the multiply and divide sequencer dropping a resumed instruction that reuses a stopped tag), and that version predates DR-51's fix, but this is inferred from the symptom only. The parts of it that later landed run in every ``top:intr_latency`` row of CI and in the sweep of seeds 1 to 100 (verification plan, Seed sweeps) without a hang.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes

@@ -109,10 +109,10 @@ took an address with two writes of unknown value (spills of registers never writ
 as fully known. After that was corrected, the two traces were built again and replayed alone, and
 both match. The other 1,998 seeds have not been replayed with the corrected check, so the
 measured figure of that run stays 99.90%. For this release the first step of ``make regress``
-built all 2,000 traces again with 2 jobs in 64 min under a load near 20, and the second step
-replayed them on 2 jobs in 37 min 20 s, with the testbench binary of commit bde3549 (whose RTL
-this release keeps) given by ``--top-binary`` so that no second top-level build was needed. All
-2,000 match (100.00%), with the corrected store-order check.
+built all 2,000 traces again with 2 jobs in 16 min 15 s, at low priority beside ``.ci/run``, and
+the second step replayed them on 2 jobs in 8 min 34 s, with a testbench binary of this release's
+RTL (built for the top-level tests of commit d7b4f06) given by ``--top-binary`` so that no second
+top-level build was needed. All 2,000 match (100.00%).
 
 The store-order check compares, per address, the distinct values the unit wrote with the ones
 the model wrote in program order. When one of the model's writes has an unknown value, the unit's
@@ -795,11 +795,10 @@ CI run
 once, on the builds with coverage counters, which go to ``build/cov`` so that a plain ``make
 test`` keeps its own builds. The runner's list of passes, failures and known failures comes
 first, then the coverage figures and the cover points. A test that fails fails the command after
-the figures, and so does a shortfall that ``known_issues.rst`` does not name. The instrumented
-top-level build took 1,054 s on 3 jobs in the one whole coverage run (Code coverage), against 8
-to 11 minutes for the plain build in earlier CI runs, and ``.ci/run`` has not been timed with
-``make coverage`` in it. The mutants follow
-alone, because their builds beside those of the tests would pass the 23 GB of the build machine. The longest single
+the figures, and so does a shortfall that ``known_issues.rst`` does not name. The mutants follow
+alone, because their builds beside those of the tests would pass the 23 GB of the build machine.
+The whole ``.ci/run`` took 19 min 46 s in a fresh clone with an empty HOME on commit 89b74ad,
+installs included, beside other jobs (README, Measured results). The longest single
 step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
 it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches
 beside it with two jobs each. The top-level tests start as soon as their binary exists and do
