@@ -136,7 +136,7 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. ``make synth`` on this release's RTL puts no LSU path among the worst (README, Timing at 400 MHz), but these paths were not looked at one by one.
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. ``make synth`` ran on this release's RTL, and the LSU's worst path there is the chain across the units (README, Timing at 400 MHz), but these paths were not looked up in its report.
    * - Untraced hang of ``top:intr_latency`` on a design that did not land
      - A version of the registered chain cut (the scoreboard counting only registered announces in their announce cycle, commit's abort from a register and the sequencer fronts' step EGs from a register, without the read grant formed beside the arbiter) hung ``top:intr_latency`` with its CI seed (4) at cycle 50,984. During an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` that read a committed ``vle32.v v24``, never answered. That version did not land, and its RTL was not kept in the repository, so the hang cannot be rebuilt and was never traced. Its symptom is the one design review DR-51 gives (the multiply and divide sequencer dropping a resumed instruction that reuses a stopped tag), and that version predates DR-51's fix, but this is inferred from the symptom only. The parts of it that later landed run in every ``top:intr_latency`` row of CI and in the sweep of seeds 1 to 100 (verification plan, Seed sweeps) without a hang.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
