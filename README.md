@@ -181,10 +181,12 @@ multiply and divide unit, the FPU, the mask unit and the LSU now starts at the A
 registered write reservation, which the scoreboard counts in its announce cycle, and runs
 through the scoreboard's answer, the LSU's read request and the register file's read arbiter
 into the unit's next scoreboard question (73 cells into the LSU's). The scoreboard's own worst
-path is the same chain ending in its write pointers, which take the register file's read
-progress in the cycle of the grant. The rule at the unit boundaries lets the chain end in a
-grant register, so the questions and the read progress must be formed from the registered grant
-to cut it. The figures include the buffer chains that ABC builds on high-fanout nets, which the
+path is the same chain ending in its write pointers, which count an announced write in the cycle
+the register file grants it (`wr_gnt_o` of `bv_vrf`), and that grant still carries the same-cycle
+path of an announce that was not requested a cycle ahead, although no writer sends one in this
+release. The rule at the unit boundaries lets the chain end in a grant register, so the units'
+next questions must be formed from the registered grant, and the write grant from the request
+of the cycle before only, to cut it. The figures include the buffer chains that ABC builds on high-fanout nets, which the
 layout flow removes before it buffers the placed design.
 
 ### Layout piece by piece
