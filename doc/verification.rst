@@ -305,13 +305,11 @@ the test's row and ``+SEED=<n> +verilator+seed+<n>``, three runs at a time. A ru
 testbench's closing line counts no failed check, and a crash or a wall-clock time-out counts as a
 failure.
 
-The last sweep used the binary that ``dv/bv_run_tests.py`` built from commit 836f2fe. Its RTL is
-that of commit ef1a6f5. Its testbench adds ``top:dr73_rd_err_order``, the memory model's read
-delay and the full list of unanswered instructions in the watchdog's dump. None of the six tests
-sets a read delay, and the delay draws no random number, so they run as on the testbench of
-ef1a6f5.
+The last sweep used the ``tb_top`` binary of the top-level tests of commit d7b4f06, whose RTL is
+that of this release. An earlier sweep of the same seeds on the RTL of commit ef1a6f5, with the
+binary of commit 836f2fe, passed every run as well.
 
-.. list-table:: Seeds 1 to 100 on the RTL of commit ef1a6f5
+.. list-table:: Seeds 1 to 100 on the RTL of this release
    :header-rows: 1
    :widths: 30 20 20 30
 
@@ -322,15 +320,15 @@ ef1a6f5.
    * - ``top:intr_latency``
      - 100
      - 100
-     - 15.2 s
+     - 12.1 s
    * - ``top:mem_idx_resume``
      - 100
      - 100
-     - 0.7 s
+     - 0.6 s
    * - ``top:fault_resume``
      - 100
      - 100
-     - 2.5 s
+     - 2.3 s
    * - ``top:qrev_units``
      - 100
      - 100
@@ -338,14 +336,14 @@ ef1a6f5.
    * - ``top:random``
      - 100
      - 100
-     - 2.2 s
+     - 2.4 s
    * - ``top:axi_stress``
      - 100
      - 100
-     - 7.5 s
+     - 7.6 s
 
-No seed failed, so the sweep added no row to ``dv/tests/ci.list``. The 600 runs took 17 minutes
-on a machine shared with other builds.
+No seed failed in either sweep, so neither added a row to ``dv/tests/ci.list``. Each took 14 to
+17 minutes for its 600 runs on a machine shared with other builds.
 
 Because no seed failed, the watchdog's dump was checked on runs cut short with
 ``+MAX_CYCLES=<n>``, on the binary of commit 0877fdc. ``top:intr_latency`` with seed 4, stopped at
