@@ -52,7 +52,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so one run of ``bv_issue`` and ``bv_commit`` was made. Both routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. That run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the new bench was run on both netlists with the target's commands afterwards. The other 24 pieces have not been laid out on this release. Every piece has a row in the bench's table, but the rows of the pieces other than ``bv_issue`` and ``bv_commit`` were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro.
+     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so two runs were made, and six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on the RTL of commit ef1a6f5, and the lane's divider, bank, ALU stage and FP divide on this release's RTL. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. The store charge of the commit budget changed ``bv_decode`` and ``bv_commit`` after their layout, and they were not laid out again. The first run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the second was stopped in the synthesis of ``bv_issue``. The report check and the bench of both were run on their pieces with the target's commands afterwards. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 

@@ -772,9 +772,11 @@ groups and payload that travel with a valid are left out. The bench was run on t
 
    * - Netlist
      - Result
-   * - ``bv_issue`` and ``bv_commit`` routed by ``make pnr`` (this release)
+   * - ``bv_issue``, ``bv_commit``, ``bv_div_lane``, ``bv_alu_lane`` and ``bv_fdiv_lane`` routed by ``make pnr``
      - control outputs known through and after reset
-   * - the same netlist with the reset net of its 43 reset flops tied high
+   * - ``bv_ram_1r1w`` routed by ``make pnr``
+     - simulated, no control output to check
+   * - the routed ``bv_issue`` with the reset net of its 43 reset flops tied high
      - fails, ``disp_valid_o`` unknown from cycle 0 and ``issue_ready_o`` after reset
    * - all 26 pieces, Yosys ``synth -flatten -noabc`` to generic cells
      - control outputs known through and after reset in every piece with a control output

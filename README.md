@@ -141,7 +141,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,904 of 1,950), branches 99.3% (2,129 of 2,144), 80 of 82 cover points, from `.ci/run` on commit 89b74ad (the RTL of this release); the two points missed are listed in the known issues | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` only `bv_issue` and `bv_commit` have been laid out, and they have no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
@@ -235,15 +235,24 @@ output: `bv_ram_1r1w` (read data only), `bv_lsu_mask` (no reset) and `bv_perm_sl
 Last, the routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the
 top-level testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
 
-`bv_issue` and `bv_commit` have been through the whole flow on this release's RTL, in one
-`make pnr` run on 6 cores (15 minutes for `bv_issue`, 42 for `bv_commit`), and both pass. Cells
-do not count fill cells.
+Six pieces have been through the whole flow, in two `make pnr` runs on 6 cores, and all six
+pass. `bv_issue` and `bv_commit` were laid out from the RTL of commit ef1a6f5, before the store
+charge of the commit budget changed `bv_decode` and `bv_commit`, and the lane's divider,
+register-file bank, ALU stage and FP divide from this release's RTL (commit 4266858, in which
+these four are unchanged since ef1a6f5). Cells do not count fill cells.
 
-| Piece | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
-|---|---|---|---|---|---|---|---|
-| `bv_issue` | 13,645 | 1,741 µm² | +371.2 ps | +808.2 ps | +20.9 ps | +10.8 ps | 0 |
-| `bv_commit` | 36,409 | 4,111 µm² | +205.3 ps | +859.1 ps | +72.6 ps | +36.7 ps | 0 |
+| Piece | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
+|---|---|---|---|---|---|---|---|---|
+| `bv_issue` | 15 min | 13,645 | 1,741 µm² | +371.2 ps | +808.2 ps | +20.9 ps | +10.8 ps | 0 |
+| `bv_commit` | 42 min | 36,409 | 4,111 µm² | +205.3 ps | +859.1 ps | +72.6 ps | +36.7 ps | 0 |
+| `bv_div_lane` | 9 min | 6,199 | 708 µm² | +660.8 ps | +920.3 ps | +8.8 ps | +23.4 ps | 0 |
+| `bv_ram_1r1w` | 8 min | 5,922 | 800 µm² | +538.4 ps | +786.7 ps | +11.5 ps | +23.4 ps | 0 |
+| `bv_alu_lane` | 17 min | 9,579 | 1,018 µm² | +60.0 ps | +997.5 ps | +20.1 ps | +23.8 ps | 0 |
+| `bv_fdiv_lane` | 16 min | 11,105 | 1,298 µm² | +309.9 ps | +922.6 ps | +8.0 ps | +15.4 ps | 0 |
 
-Both routed netlists leave reset with their control outputs known in the bench from X, and
-`top:smoke` passes with the routed `bv_issue` in place of its RTL. The other 24 pieces have not
-been laid out on this release (see the known issues).
+Every routed netlist leaves reset with its control outputs known in the bench from X (the bank
+has no control output, so nothing is checked in it), and `top:smoke` passes with the routed
+`bv_issue` of the first run in place of its RTL. The second run was stopped after the FP divide,
+in the synthesis of `bv_issue`, so its report check and bench from X were run on its four pieces
+with the target's commands, and its top-level step did not run. The other 20 pieces have not
+been laid out (see the known issues).
