@@ -666,7 +666,7 @@ module bv_lsu #(
   always_comb begin
     vrf_rd_req_o = el_rd_req;
     if (!el_data_want.valid) begin
-      vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg};
+      vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg, wt: 1'b0};
     end
   end
 

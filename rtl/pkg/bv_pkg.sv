@@ -293,18 +293,22 @@ package bv_pkg;
     bv_eg_range_t rng_vd;      // written range, also read when use_vd
   } bv_uop_t;
 
-  // Read request from a unit to the register file, one per operand slot
+  // Read request from a unit to the register file, one per operand slot. wt asks for the
+  // write-through serve that the registered scoreboard answer promised for this cycle.
   typedef struct packed {
     logic       valid;
     logic [UopTagW-1:0] tag;
     logic [6:0] eg;
+    logic       wt;
   } bv_vrf_rd_req_t;
 
-  // Write announce from a unit, the cycle before its data
+  // Write slot request or announce from a unit, the cycle before its data. full: every byte of
+  // the EG is written.
   typedef struct packed {
     logic       valid;
     logic [UopTagW-1:0] tag;
     logic [6:0] eg;
+    logic       full;
   } bv_vrf_wr_ann_t;
 
   // Scoreboard query of one unit for the EG it wants to issue next.
@@ -319,6 +323,13 @@ package bv_pkg;
     logic       wr_use;
     logic [6:0] eg_wr;
   } bv_sb_query_t;
+
+  // Registered scoreboard answer, in the cycle after the question. wt: that source EG is
+  // written whole in this cycle, so a request sent now is served from the write-through.
+  typedef struct packed {
+    logic                   go;
+    logic [NumOperands-1:0] wt;
+  } bv_sb_ans_t;
 
   // Read progress: every EG of that operand below next_eg has been read;
   // release drops the whole operand, used for v0 and at finish
