@@ -50,7 +50,7 @@ coverage: fpu-vectors fred-vectors spike-ci
 	[ $$tests = 0 ] && [ $$figures = 0 ]
 
 spike-ci:
-	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_ci.txt --classes $(SPIKE_CI_CLASSES) --out $(BUILD)/spike/ci -j 4
+	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/tests/cases/spike_seeds_ci.txt --classes $(SPIKE_CI_CLASSES) --out $(BUILD)/spike/ci -j 4
 
 # softfloat and Spike expected values for the FP lane testbenches
 fpu-vectors:
@@ -59,7 +59,7 @@ fpu-vectors:
 	$(PYTHON) dv/unit/fdiv/bv_gen_fdiv_vectors.py
 	$(PYTHON) dv/unit/fred/bv_gen_fred_vectors.py
 
-# SoftFloat expected values of the top-level FP reduction tests, kept in dv/cases
+# SoftFloat expected values of the top-level FP reduction tests, kept in dv/tests/cases
 fred-vectors:
 	$(PYTHON) dv/tests/bv_gen_fred_vectors.py
 
@@ -125,7 +125,7 @@ model:
 
 # Full Spike replay: 2,000 seeds against the 99% target
 regress:
-	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/cases/spike_seeds_regress.txt --out $(BUILD)/spike/regress -j 4
+	PATH=$(dir $(PYTHON)):$$PATH $(PYTHON) dv/spike/bv_spike_flow.py all --seeds dv/tests/cases/spike_seeds_regress.txt --out $(BUILD)/spike/regress -j 4
 	$(PYTHON) dv/bv_run_tests.py --no-unit --top-list /dev/null --vtrace-dir $(BUILD)/spike/regress --jobs 4 --target 99
 
 # Deliberate test bugs in copies of CI traces, each of which the replay must report; outside CI

@@ -35,7 +35,7 @@ FP reduction vectors
 --------------------
 
 ``make fred-vectors`` runs ``dv/tests/bv_gen_fred_vectors.py``, which writes
-``dv/cases/bv_fred_vectors.txt`` from a fixed seed. Each line holds one reduction: the
+``dv/tests/cases/bv_fred_vectors.txt`` from a fixed seed. Each line holds one reduction: the
 instruction, SEW, LMUL, ``vl``, ``vm``, ``frm``, ``vstart``, the kind of data, the expected
 ``vd[0]`` and ``fflags``, and the images of ``vs1``, ``v0`` and the ``vs2`` group. The expected
 values come from SoftFloat. The unordered sums use the tree order of ``architecture.rst``
@@ -88,10 +88,10 @@ The core model replays a file as its issue stream, and the checks fall in three 
   at every address are checked in program order, which covers the results that later blocks
   overwrite.
 
-CI replays the 34 seeds of ``dv/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
+CI replays the 34 seeds of ``dv/tests/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
 permute and unit-stride classes, and three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
 ``imem``, ``seg`` and ``fred`` alone. Building their traces from scratch takes about 70 s with
-2 jobs on a loaded machine, and a replay takes about 1.5 s. ``make regress`` runs the 2,000 seeds of ``dv/cases/spike_seeds_regress.txt`` over all
+2 jobs on a loaded machine, and a replay takes about 1.5 s. ``make regress`` runs the 2,000 seeds of ``dv/tests/cases/spike_seeds_regress.txt`` over all
 15 classes and reports the match rate against the 99% target, with one line per failing seed that
 gives the instruction and the first mismatch with its expected and seen values. A trace records a
 digest of the generator, the converter and the compiler and Spike options, and it is rebuilt only

@@ -176,7 +176,7 @@ def make_case(rng, op, sew, l2, vl, vm, frm, kind, vstart=0, scalar=None, no_act
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default=str(ROOT / "dv" / "cases" / "bv_fred_vectors.txt"))
+    parser.add_argument("--out", default=str(ROOT / "dv" / "tests" / "cases" / "bv_fred_vectors.txt"))
     parser.add_argument("--seed", type=int, default=2026)
     args = parser.parse_args()
     rng = random.Random(args.seed)

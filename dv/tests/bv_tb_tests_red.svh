@@ -3,7 +3,7 @@
 localparam longint unsigned FredBase = 64'h4000_0000;
 localparam int FredCaseBytes = 1024;
 
-// One line of dv/cases/bv_fred_vectors.txt
+// One line of dv/tests/cases/bv_fred_vectors.txt
 class bv_fred_case;
   string                 op;
   int                    sew;
@@ -107,7 +107,7 @@ class bv_test_fred_base extends bv_tb_test;
   function void read_cases();
     string file, line;
     int fd, row;
-    if (!$value$plusargs("FRED_VECTORS=%s", file)) file = "dv/cases/bv_fred_vectors.txt";
+    if (!$value$plusargs("FRED_VECTORS=%s", file)) file = "dv/tests/cases/bv_fred_vectors.txt";
     fd = $fopen(file, "r");
     if (fd == 0) begin
       env.log.error({"fred: cannot open ", file, " (run make fred-vectors)"});

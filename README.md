@@ -36,7 +36,7 @@ core's TLB, an ordering sideband and one AXI4 manager with 256-bit data.
 | `rtl/` | RTL, one module per file; `rtl/bv_vpu.f` lists the sources of both builds |
 | `include/bv_csr.h` | CSR numbers and fields seen by software |
 | `doc/` | Specification (`interface.rst`, `architecture.rst`), test plan, design review, known issues |
-| `dv/` | Top-level testbench, unit testbenches, Spike trace flow, mutation table |
+| `dv/` | Top-level testbench, unit testbenches, Spike trace flow, mutation table; the test inputs the project writes itself (seed lists, FP reduction vectors) in `dv/tests/cases/`. No test input is taken from elsewhere, so there is no `dv/tests/fixtures/` |
 | `model/` | Murphi models of the commit, abort and translation protocol |
 | `syn/` | Elaboration checks run by `make elab`, Yosys and OpenSTA scripts and the SDC of `make synth` |
 | `pnr/` | Config and SDC of `make pnr` for the stock OpenROAD flow, its report check, and the Icarus bench of the routed pieces with its table |
