@@ -51,6 +51,9 @@ if {[string match bv_vpu* $top]} {
     }
   }
   hierarchy -check -top $top
+} elseif {[lsearch -exact $::env(BV_SYN_SPLIT) $top] >= 0} {
+  dict set pieces $top [split_children $top $elab]
+  hierarchy -check -top $top
 }
 
 # One checkpoint per unit and piece, with its own submodules. A split unit keeps its pieces as
@@ -77,10 +80,20 @@ foreach unit $units {
   lappend modules {*}$children $unit
 }
 
-# The top with the units as black boxes, or a lone unit whole
+# The top with the units as black boxes, or a lone unit whole or with its pieces as black boxes
 if {[llength $units] > 0} {
   blackbox {*}$units
   hierarchy -top $top
+} elseif {[dict exists $pieces $top]} {
+  foreach piece [dict get $pieces $top] {
+    design -push-copy
+    hierarchy -top $piece
+    write_rtlil $elab/$piece.il
+    design -pop
+  }
+  blackbox {*}[dict get $pieces $top]
+  hierarchy -top $top
+  lappend modules {*}[dict get $pieces $top]
 }
 write_rtlil $elab/$top.il
 

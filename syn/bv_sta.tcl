@@ -43,7 +43,7 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0"] {
 set pieces {}
 foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1"] {
   set name [string map {\\ {}} [get_full_name $cell]]
-  if {[string match */* $name]} {
+  if {[string match */* $name] || !$full} {
     lappend pieces $name
   }
 }
@@ -76,7 +76,7 @@ foreach pin $data_pins {
   if {$full} {
     set found [regexp {^([^/]+)/.+/} $name match unit]
   } else {
-    set found [regexp {^((g_[^./]+\.)*u_[^./]+)\.} $name match unit]
+    set found [regexp {^((g_[^./]+\.)*u_[^./]+)[./]} $name match unit]
   }
   if {!$found} {
     set unit $top
