@@ -405,6 +405,7 @@ module bv_mask
       .res_next_i      (1'b0),
       .res_next_tag_i  ('0),
       .res_next_eg_i   ('0),
+      .res_pend_i      (1'b0),
       .busy_o          (port_busy),
       .sb_query_o      (sb_query_o),
       .sb_ok_i         (sb_ok_i),

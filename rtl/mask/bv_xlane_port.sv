@@ -46,6 +46,7 @@ module bv_xlane_port
     input  logic                           res_next_i,      // a result of this tag and EG follows
     input  logic [ bv_pkg::tag_w(Cfg)-1:0] res_next_tag_i,
     input  logic [                    6:0] res_next_eg_i,
+    input  logic                           res_pend_i,      // a result on its way in the unit
     output logic [         Cfg.Window-1:0] busy_o,
 
     // Scoreboard
@@ -185,7 +186,7 @@ module bv_xlane_port
   logic        [     Dlen-1:0] wr_data_q;
   logic        [DlenBytes-1:0] wr_be_q;
 
-  assign in_flight  = 2'(arrive_valid_q) + 2'(ready_valid_q);
+  assign in_flight  = 2'(arrive_valid_q) + 2'(ready_valid_q) + 2'(res_pend_i);
   assign credit_ok  = (32'(wq_count) + 32'(in_flight)) < WqDepth;
   assign slot_need  = req_use_q & ~slot_got_q;
   assign req_killed = req_valid_q && kill_i[req_tag_q];

@@ -159,6 +159,11 @@ module bv_perm
   logic          [  DlenBytes-1:0]             int_be;
   logic                                        fred_step_ok;
 
+  // Gather and compress steps
+  logic                                        gather_step;
+  logic                                        gather_busy;
+  logic          [       TagW-1:0]             gather_tag;
+
   // Take and report
   logic                                        pend_abort;
   logic                                        take;
@@ -250,7 +255,8 @@ module bv_perm
       ctx_finished[c] = ctx_q[c].valid && !ctx_killed[c]
           && (ctx_q[c].issued_all || ctx_q[c].stopped) && !port_busy[ctx_q[c].uop.tag]
           && !((issue_q == CtxW'(c)) && presented_q)
-          && !(red_fold_q && (red_ctx_q == CtxW'(c)));
+          && !(red_fold_q && (red_ctx_q == CtxW'(c)))
+          && !(gather_busy && (gather_tag == ctx_q[c].uop.tag));
       if (ctx_finished[c]) begin
         report     = 1'b1;
         report_ctx = CtxW'(c);
@@ -342,9 +348,50 @@ module bv_perm
     end
   end
 
+  // A gather or compress result leaves a cycle after its step, so a step that brings its result
+  // back with it must not return right behind a gather step. Such steps wait until every gather
+  // step handed to the port has returned. A kill drops steps in the port unseen, so after one they
+  // wait until the port is empty. A step already presented is never withdrawn.
+  localparam int unsigned GatherCountW = 3;  // steps in the port, at most four
+
+  // Kind of the issuing context, set when it is taken
+  logic                    issue_gather_q;
+  logic                    issue_result_q;
+  logic                    gather_hold;
+  logic                    kill_seen_q;
+  logic [GatherCountW-1:0] gather_steps_q;
+
+  assign gather_hold = issue_result_q && !presented_q && ((gather_steps_q != '0) || kill_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_gather_q <= 1'b0;
+      issue_result_q <= 1'b0;
+    end else if (take) begin
+      issue_gather_q <= setup_kind inside {KindGather, KindGatherScalar, KindCompress};
+      issue_result_q <= setup_kind inside {KindSlide, KindFromScalar, KindCopy};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_steps_q <= '0;
+      kill_seen_q    <= 1'b0;
+    end else if (kill_i != '0) begin
+      gather_steps_q <= '0;
+      kill_seen_q    <= 1'b1;
+    end else begin
+      gather_steps_q <= gather_steps_q + GatherCountW'(step_valid && step_ready && issue_gather_q)
+          - GatherCountW'(gather_step && (gather_steps_q != '0));
+      if (port_busy == '0) begin
+        kill_seen_q <= 1'b0;
+      end
+    end
+  end
+
   // An FP reduction asks for its next source EG once the held one has gone into the adder
   assign step_valid = issuing && (!issue_ctx.aborting || presented_q)
-      && ((issue_ctx.kind != KindFred) || fred_step_ok);
+      && ((issue_ctx.kind != KindFred) || fred_step_ok) && !gather_hold;
 
   bv_perm_step #(
       .Cfg(Cfg)
@@ -375,18 +422,27 @@ module bv_perm
       .src_in_group_o(src_in_group)
   );
 
-  // Steps whose result comes back with them: slides, copies, moves, and the last source EG of a
-  // gather destination
+  // Steps whose result comes back with them: slides, copies and moves
   logic step_wr;
 
-  assign step_wr = (issue_ctx.kind inside {KindSlide, KindFromScalar, KindCopy})
-      || ((issue_ctx.kind inside {KindGather, KindGatherScalar}) && !step_info.index
-          && step_info.dest_last);
+  assign step_wr = issue_result_q;
 
-  // The reduction result, named a cycle ahead so that its write question is answered on time
-  logic red_next;
+  // The reduction result and the gather result of a returning step's destination, named a cycle
+  // ahead so that their write question is answered on time
+  logic              red_next;
+  logic              gather_next;
+  logic              res_next;
+  logic [  TagW-1:0] res_next_tag;
+  logic [RegEgW-1:0] res_next_eg;
+  logic [RegEgW-1:0] red_eg;
 
   assign red_next = red_fold_q && !ctx_killed[red_ctx_q] && (red_fp ? fred_next : int_next);
+  assign red_eg = reg_eg(ctx_q[red_ctx_q].uop.vd, '0, EprLog2);
+  assign gather_next = out_valid && ((out_ctx.kind == KindGather)
+      || (out_ctx.kind == KindGatherScalar)) && !out_info.index && out_info.dest_last;
+  assign res_next = red_next || gather_next;
+  assign res_next_tag = red_fold_q ? ctx_q[red_ctx_q].uop.tag : out_ctx.uop.tag;
+  assign res_next_eg = red_fold_q ? red_eg : reg_eg(out_ctx.uop.vd, out_info.step, EprLog2);
 
   bv_xlane_port #(
       .Cfg     (Cfg),
@@ -419,9 +475,10 @@ module bv_perm
       .res_eg_i(res_eg),
       .res_data_i(res_data),
       .res_be_i(res_be),
-      .res_next_i(red_next),
-      .res_next_tag_i(ctx_q[red_ctx_q].uop.tag),
-      .res_next_eg_i(reg_eg(ctx_q[red_ctx_q].uop.vd, '0, EprLog2)),
+      .res_next_i(res_next),
+      .res_next_tag_i(res_next_tag),
+      .res_next_eg_i(res_next_eg),
+      .res_pend_i(gather_busy),
       .busy_o(port_busy),
       .sb_query_o(sb_query_o),
       .sb_ok_i(sb_ok_i),
@@ -603,10 +660,9 @@ module bv_perm
   logic [     Dlen-1:0] mask_held_q;
   logic [     Dlen-1:0] gather_vs1;
   logic                 gather_push;
-  logic [    StepW-1:0] gather_dest;
+  logic [   RegEgW-1:0] gather_eg;
   logic [     Dlen-1:0] gather_data;
   logic [DlenBytes-1:0] gather_be;
-  logic                 gather_step;
 
   assign gather_step = out_valid && ((out_ctx.kind == KindGather)
       || (out_ctx.kind == KindGatherScalar) || (out_ctx.kind == KindCompress));
@@ -642,10 +698,14 @@ module bv_perm
       .step_src_i  (out_info.sub),
       .vs1_i       (gather_vs1),
       .vs2_i       (out_opnd[OpndVs2]),
+      .step_tag_i  (out_ctx.uop.tag),
+      .dest_base_i (reg_eg(out_ctx.uop.vd, '0, EprLog2)),
       .push_o      (gather_push),
-      .push_dest_o (gather_dest),
+      .push_tag_o  (gather_tag),
+      .push_eg_o   (gather_eg),
       .push_data_o (gather_data),
-      .push_be_o   (gather_be)
+      .push_be_o   (gather_be),
+      .busy_o      (gather_busy)
   );
 
   // Result to the write queue
@@ -658,20 +718,17 @@ module bv_perm
     if (red_fold_q) begin
       res_valid = red_fold_done && !ctx_killed[red_ctx_q];
       res_tag   = ctx_q[red_ctx_q].uop.tag;
-      res_eg    = reg_eg(ctx_q[red_ctx_q].uop.vd, '0, EprLog2);
+      res_eg    = red_eg;
       res_data  = red_data;
       res_be    = red_be;
+    end else if (gather_busy) begin
+      res_valid = gather_push;
+      res_tag   = gather_tag;
+      res_eg    = gather_eg;
+      res_data  = gather_data;
+      res_be    = gather_be;
     end else if (out_valid) begin
-      case (out_ctx.kind)
-        KindSlide, KindFromScalar, KindCopy: res_valid = 1'b1;
-        KindGather, KindGatherScalar, KindCompress: begin
-          res_valid = gather_push;
-          res_eg    = reg_eg(out_ctx.uop.vd, gather_dest, EprLog2);
-          res_data  = gather_data;
-          res_be    = gather_be;
-        end
-        default: res_valid = 1'b0;
-      endcase
+      res_valid = out_ctx.kind inside {KindSlide, KindFromScalar, KindCopy};
     end
   end
 
@@ -730,6 +787,18 @@ module bv_perm
       out_info.mask_read);
   a_fold_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) red_fold_q |-> !out_valid);
+  // A gather or compress result never meets another result
+  a_gather_result_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gather_busy |-> !red_fold_q && !(out_valid && (out_ctx.kind inside {KindSlide, KindFromScalar,
+        KindCopy})));
+  a_gather_steps_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gather_steps_q <= 3'd4);
+  a_issue_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_ctx.valid |->
+      (issue_gather_q == (issue_ctx.kind inside {KindGather, KindGatherScalar, KindCompress})) &&
+      (issue_result_q == (issue_ctx.kind inside {KindSlide, KindFromScalar, KindCopy})));
   for (genvar a = 0; a < NumCtx; a++) begin : g_tags
     for (genvar b = a + 1; b < NumCtx; b++) begin : g_pair
       a_distinct_tags :

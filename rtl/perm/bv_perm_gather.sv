@@ -3,7 +3,8 @@
 // fills each destination element whose index falls in that EG through a byte crossbar, and the
 // EG is written after the last source EG. vcompress packs the selected bytes of each source EG
 // with a log-step compress network and appends them to a two-EG window, writing every EG that
-// fills up.
+// fills up. A register after the crossbar and the compress network splits each step into two
+// cycles, so every result leaves a cycle after its step.
 module bv_perm_gather
   import bv_pkg::*;
   import bv_perm_pkg::*;
@@ -23,21 +24,25 @@ module bv_perm_gather
     input logic        [bv_pkg::dlen(Cfg)/8-1:0] v0_elems_i,  // v0 bits of the destination EG
 
     // Step with its operands
-    input logic                         step_valid_i,
-    input logic                         step_first_i,  // first step of the instruction
-    input logic                         step_index_i,  // loads indices from vs1
-    input logic                         step_flush_i,  // writes the partial compress EG
-    input logic                         step_last_i,   // last source EG of this destination
-    input logic [            StepW-1:0] step_dest_i,
-    input logic [            StepW-1:0] step_src_i,    // source EG, or index EG for a load
-    input logic [bv_pkg::dlen(Cfg)-1:0] vs1_i,
-    input logic [bv_pkg::dlen(Cfg)-1:0] vs2_i,
+    input logic                          step_valid_i,
+    input logic                          step_first_i,  // first step of the instruction
+    input logic                          step_index_i,  // loads indices from vs1
+    input logic                          step_flush_i,  // writes the partial compress EG
+    input logic                          step_last_i,   // last source EG of this destination
+    input logic [             StepW-1:0] step_dest_i,
+    input logic [             StepW-1:0] step_src_i,    // source EG, or index EG for a load
+    input logic [ bv_pkg::dlen(Cfg)-1:0] vs1_i,
+    input logic [ bv_pkg::dlen(Cfg)-1:0] vs2_i,
+    input logic [bv_pkg::tag_w(Cfg)-1:0] step_tag_i,
+    input logic [            RegEgW-1:0] dest_base_i,   // physical EG of the destination's EG 0
 
-    // Result EG
+    // Result EG, a cycle after its step
     output logic                           push_o,
-    output logic [              StepW-1:0] push_dest_o,
+    output logic [ bv_pkg::tag_w(Cfg)-1:0] push_tag_o,
+    output logic [             RegEgW-1:0] push_eg_o,
     output logic [  bv_pkg::dlen(Cfg)-1:0] push_data_o,
-    output logic [bv_pkg::dlen(Cfg)/8-1:0] push_be_o
+    output logic [bv_pkg::dlen(Cfg)/8-1:0] push_be_o,
+    output logic                           busy_o        // a step is in the second cycle
 );
 
   localparam int unsigned Dlen = bv_pkg::dlen(Cfg);
@@ -47,6 +52,7 @@ module bv_perm_gather
   localparam int unsigned IndexW = 11;
   localparam int unsigned ByteW = $clog2(DlenBytes);
   localparam int unsigned FillW = ByteW + 1;
+  localparam int unsigned TagW = bv_pkg::tag_w(Cfg);
 
   logic is_compress;
   logic is_scalar_index;
@@ -189,28 +195,9 @@ module bv_perm_gather
     end
   end
 
-  // Gather buffer, cleared by the first source EG of each destination
-  logic [Dlen-1:0] gather_q;
-  logic [Dlen-1:0] gather_next;
-  logic            first_src;
+  logic first_src;
 
   assign first_src = is_scalar_index || (step_src_i == '0);
-
-  always_comb begin
-    for (int unsigned b = 0; b < DlenBytes; b++) begin
-      if (byte_hit[b]) begin
-        gather_next[b*8+:8] = picked[b*8+:8];
-      end else begin
-        gather_next[b*8+:8] = first_src ? 8'h00 : gather_q[b*8+:8];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_valid_i && !step_index_i && !is_compress) begin
-      gather_q <= gather_next;
-    end
-  end
 
   // Body and mask of the destination EG
   logic [ MaxElems-1:0] dest_active;
@@ -253,17 +240,69 @@ module bv_perm_gather
       ElemW'(vl_i), step_src_i, elem_log_i
   ));
 
+  // Selected bytes of the source EG
+  logic [DlenBytes-1:0] keep;
+
+  always_comb begin
+    for (int unsigned b = 0; b < DlenBytes; b++) begin
+      keep[b] = select[b>>sew_i];
+    end
+  end
+
+  // Step register. A gather step is cut after its crossbar and a compress step after its mask
+  // select, where one EG of data and a flag per byte are all that is left of the two source EGs.
+  logic                 stage_valid_q;
+  logic                 stage_compress_q;
+  logic                 stage_first_q;
+  logic                 stage_flush_q;
+  logic                 stage_push_q;
+  logic                 stage_first_src_q;
+  logic [     TagW-1:0] stage_tag_q;
+  logic [   RegEgW-1:0] stage_base_q;
+  logic [    StepW-1:0] stage_dest_q;
+  logic [     Dlen-1:0] stage_data_q;  // picked bytes, or the compress source
+  logic [DlenBytes-1:0] stage_hit_q;  // bytes picked, or bytes kept
+  logic [DlenBytes-1:0] stage_be_q;
+  logic                 stage_gather;
+
+  assign stage_gather = step_valid_i && !step_index_i && !is_compress;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q    <= 1'b0;
+      stage_compress_q <= 1'b0;
+      stage_flush_q    <= 1'b0;
+      stage_push_q     <= 1'b0;
+    end else begin
+      stage_valid_q    <= stage_gather || (step_valid_i && is_compress);
+      stage_compress_q <= is_compress;
+      stage_flush_q    <= step_flush_i;
+      stage_push_q     <= stage_gather && step_last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_valid_i) begin
+      stage_first_q     <= step_first_i;
+      stage_first_src_q <= first_src;
+      stage_tag_q       <= step_tag_i;
+      stage_base_q      <= dest_base_i;
+      stage_dest_q      <= step_dest_i;
+      stage_data_q      <= is_compress ? vs2_i : picked;
+      stage_hit_q       <= is_compress ? keep : byte_hit;
+      stage_be_q        <= gather_be;
+    end
+  end
+
   // Each selected byte moves down by the number of dropped bytes below it. The moves are made
   // by 1, 2, 4, 8 and 16 bytes in turn, which never lets two kept bytes meet.
-  logic [DlenBytes-1:0]            keep;
   logic [DlenBytes-1:0][FillW-1:0] dropped;
   logic [    FillW-1:0]            kept_bytes;
   logic [     Dlen-1:0]            packed_data;
 
   always_comb begin
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      keep[b]    = select[b>>sew_i];
-      dropped[b] = FillW'(!keep[b]);
+      dropped[b] = FillW'(!stage_hit_q[b]);
     end
 
     // Log-step prefix count of the dropped bytes
@@ -280,9 +319,9 @@ module bv_perm_gather
     logic [DlenBytes-1:0][ByteW-1:0] shift;
     logic [DlenBytes-1:0][      7:0] data;
     for (int unsigned b = 0; b < DlenBytes; b++) begin
-      valid[b] = keep[b];
+      valid[b] = stage_hit_q[b];
       shift[b] = ByteW'(dropped[b]);
-      data[b]  = vs2_i[b*8+:8];
+      data[b]  = stage_data_q[b*8+:8];
     end
     for (int unsigned s = 0; s < ByteW; s++) begin
       for (int unsigned b = 0; b < DlenBytes; b++) begin
@@ -300,6 +339,26 @@ module bv_perm_gather
     end
   end
 
+  // Gather buffer, cleared by the first source EG of each destination
+  logic [Dlen-1:0] gather_q;
+  logic [Dlen-1:0] gather_next;
+
+  always_comb begin
+    for (int unsigned b = 0; b < DlenBytes; b++) begin
+      if (stage_hit_q[b]) begin
+        gather_next[b*8+:8] = stage_data_q[b*8+:8];
+      end else begin
+        gather_next[b*8+:8] = stage_first_src_q ? 8'h00 : gather_q[b*8+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q && !stage_compress_q) begin
+      gather_q <= gather_next;
+    end
+  end
+
   // Compress window: fill_q bytes wait in window_q for the next destination EG
   logic [     Dlen-1:0] window_q;
   logic [    FillW-1:0] fill_q;
@@ -312,8 +371,8 @@ module bv_perm_gather
   logic [     Dlen-1:0] window_kept;
   logic [DlenBytes-1:0] window_be;
 
-  assign fill  = step_first_i ? '0 : fill_q;
-  assign write = step_first_i ? '0 : write_q;
+  assign fill  = stage_first_q ? '0 : fill_q;
+  assign write = stage_first_q ? '0 : write_q;
 
   always_comb begin
     for (int unsigned b = 0; b < DlenBytes; b++) begin
@@ -322,16 +381,16 @@ module bv_perm_gather
     end
   end
 
-  assign merged     = {{Dlen{1'b0}}, window_kept} | ({{Dlen{1'b0}}, packed_data} << {fill, 3'b000});
+  assign merged = {{Dlen{1'b0}}, window_kept} | ({{Dlen{1'b0}}, packed_data} << {fill, 3'b000});
   assign fill_total = (FillW + 1)'(fill) + (FillW + 1)'(kept_bytes);
-  assign fill_full  = fill_total >= (FillW + 1)'(DlenBytes);
+  assign fill_full = fill_total >= (FillW + 1)'(DlenBytes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_q  <= '0;
       write_q <= '0;
-    end else if (step_valid_i && is_compress) begin
-      if (step_flush_i) begin
+    end else if (stage_valid_q && stage_compress_q) begin
+      if (stage_flush_q) begin
         fill_q  <= '0;
         write_q <= write;
       end else if (fill_full) begin
@@ -345,32 +404,33 @@ module bv_perm_gather
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_valid_i && is_compress && !step_flush_i) begin
+    if (stage_valid_q && stage_compress_q && !stage_flush_q) begin
       window_q <= fill_full ? merged[2*Dlen-1:Dlen] : merged[Dlen-1:0];
     end
   end
 
   // Result selection
   always_comb begin
-    push_o      = 1'b0;
-    push_dest_o = step_dest_i;
+    push_o      = stage_push_q;
+    push_tag_o  = stage_tag_q;
+    push_eg_o   = stage_base_q + RegEgW'(stage_dest_q);
     push_data_o = gather_next;
-    push_be_o   = gather_be;
-    if (is_compress) begin
-      push_dest_o = write;
-      if (step_flush_i) begin
-        push_o      = step_valid_i && (fill != '0);
+    push_be_o   = stage_be_q;
+    if (stage_compress_q) begin
+      push_eg_o = stage_base_q + RegEgW'(write);
+      if (stage_flush_q) begin
+        push_o      = stage_valid_q && (fill != '0);
         push_data_o = window_kept;
         push_be_o   = window_be;
       end else begin
-        push_o      = step_valid_i && fill_full;
+        push_o      = stage_valid_q && fill_full;
         push_data_o = merged[Dlen-1:0];
         push_be_o   = '1;
       end
-    end else begin
-      push_o = step_valid_i && !step_index_i && step_last_i;
     end
   end
+
+  assign busy_o = stage_valid_q;
 
 `ifndef SYNTHESIS
   a_fill_below_eg :

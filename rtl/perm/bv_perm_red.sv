@@ -1,7 +1,9 @@
 // Integer reduction datapath: an element-wise accumulator EG, then a log-step butterfly fold.
 // Every source EG is combined into the accumulator element by element, with inactive elements
 // replaced by the identity of the operation. The fold then combines the two halves of the
-// accumulator once per cycle until one element is left, which is combined with vs1[0].
+// accumulator once per cycle until one element is left, which is combined with vs1[0]. A source
+// EG is registered once its inactive elements are replaced and accumulated in the next cycle, so
+// the fold starts a cycle after the last step.
 module bv_perm_red
   import bv_pkg::*;
   import bv_perm_pkg::*;
@@ -34,13 +36,21 @@ module bv_perm_red
   localparam int unsigned MaxElems = Dlen / 8;
   localparam int unsigned LevelW = 3;
 
-  logic       widen;
-  logic       widen_signed;
-  logic [1:0] work_sew;
+  // Step register: the source EG with its inactive elements replaced, and the operation
+  logic                   stage_valid_q;
+  logic                   stage_first_q;
+  logic        [Dlen-1:0] stage_source_q;
+  bv_perm_op_e            op_q;
+  logic        [     1:0] sew_q;
+  logic                   fold_go;
 
-  assign widen        = (op_i == PrmWredsumu) || (op_i == PrmWredsum);
-  assign widen_signed = (op_i == PrmWredsum);
-  assign work_sew     = widen ? sew_i + 2'd1 : sew_i;
+  logic                   widen;
+  logic                   widen_signed;
+  logic        [     1:0] work_sew;
+
+  assign widen        = (op_q == PrmWredsumu) || (op_q == PrmWredsum);
+  assign widen_signed = (op_q == PrmWredsum);
+  assign work_sew     = widen ? sew_q + 2'd1 : sew_q;
 
   // Element-wise operation over a whole EG at element width 8 << ew. Every 64-bit word is added
   // as 72 bits with a spare bit above each byte: the spare bit passes the carry on inside an
@@ -144,35 +154,63 @@ module bv_perm_red
     end
   end
 
-  // Source EG with inactive elements replaced, widened into two halves when needed
+  // Source EG with inactive elements replaced, registered with the operation
   logic [Dlen-1:0] source;
+
+  assign source = (vs2_i & active_bits) | (identity(op_i, sew_i) & ~active_bits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_first_q <= 1'b0;
+      op_q          <= PrmRedsum;
+      sew_q         <= '0;
+    end else begin
+      stage_valid_q <= step_valid_i;
+      if (step_valid_i) begin
+        stage_first_q <= step_first_i;
+        op_q          <= op_i;
+        sew_q         <= sew_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_valid_i) begin
+      stage_source_q <= source;
+    end
+  end
+
+  // Registered source, widened into two halves when needed
   logic [Dlen-1:0] wide_lo;
   logic [Dlen-1:0] wide_hi;
 
   always_comb begin
-    source  = (vs2_i & active_bits) | (identity(op_i, sew_i) & ~active_bits);
     wide_lo = '0;
     wide_hi = '0;
-    case (sew_i)
+    case (sew_q)
       2'd0: begin
         for (int k = 0; k < Dlen / 16; k++) begin
-          wide_lo[k*16+:16] = widen_signed ? 16'($signed(source[k*8+:8])) : 16'(source[k*8+:8]);
-          wide_hi[k*16+:16] = widen_signed ? 16'($signed(source[Dlen/2+k*8+:8])) :
-              16'(source[Dlen/2+k*8+:8]);
+          wide_lo[k*16+:16] = widen_signed ? 16'($signed(stage_source_q[k*8+:8])) :
+              16'(stage_source_q[k*8+:8]);
+          wide_hi[k*16+:16] = widen_signed ? 16'($signed(stage_source_q[Dlen/2+k*8+:8])) :
+              16'(stage_source_q[Dlen/2+k*8+:8]);
         end
       end
       2'd1: begin
         for (int k = 0; k < Dlen / 32; k++) begin
-          wide_lo[k*32+:32] = widen_signed ? 32'($signed(source[k*16+:16])) : 32'(source[k*16+:16]);
-          wide_hi[k*32+:32] = widen_signed ? 32'($signed(source[Dlen/2+k*16+:16])) :
-              32'(source[Dlen/2+k*16+:16]);
+          wide_lo[k*32+:32] = widen_signed ? 32'($signed(stage_source_q[k*16+:16])) :
+              32'(stage_source_q[k*16+:16]);
+          wide_hi[k*32+:32] = widen_signed ? 32'($signed(stage_source_q[Dlen/2+k*16+:16])) :
+              32'(stage_source_q[Dlen/2+k*16+:16]);
         end
       end
       default: begin
         for (int k = 0; k < Dlen / 64; k++) begin
-          wide_lo[k*64+:64] = widen_signed ? 64'($signed(source[k*32+:32])) : 64'(source[k*32+:32]);
-          wide_hi[k*64+:64] = widen_signed ? 64'($signed(source[Dlen/2+k*32+:32])) :
-              64'(source[Dlen/2+k*32+:32]);
+          wide_lo[k*64+:64] = widen_signed ? 64'($signed(stage_source_q[k*32+:32])) :
+              64'(stage_source_q[k*32+:32]);
+          wide_hi[k*64+:64] = widen_signed ? 64'($signed(stage_source_q[Dlen/2+k*32+:32])) :
+              64'(stage_source_q[Dlen/2+k*32+:32]);
         end
       end
     endcase
@@ -205,32 +243,35 @@ module bv_perm_red
     end
   end
 
-  assign red_op    = widen ? PrmRedsum : op_i;
-  assign acc_start = step_first_i ? identity(red_op, work_sew) : acc_q;
+  assign red_op    = widen ? PrmRedsum : op_q;
+  assign acc_start = stage_first_q ? identity(red_op, work_sew) : acc_q;
   // The widening sum adds both halves in one carry-save row, to keep one adder in the stage
   assign carry_row = ((acc_start & wide_lo) | (acc_start & wide_hi) | (wide_lo & wide_hi)) << 1;
   assign step_a    = widen ? acc_start ^ wide_lo ^ wide_hi : acc_start;
-  assign step_b    = widen ? carry_row & ~element_lsb(work_sew) : source;
+  assign step_b    = widen ? carry_row & ~element_lsb(work_sew) : stage_source_q;
   assign acc_step  = simd_op(red_op, work_sew, step_a, step_b);
 
   // The fold and the final combine with vs1[0] share one adder
   assign fold_b   = (level_q == levels) ? Dlen'(scalar_q) : acc_half;
   assign acc_fold = simd_op(red_op, work_sew, acc_q, fold_b);
 
+  // The fold waits for the last source EG to leave the step register
+  assign fold_go = fold_i && !stage_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q <= '0;
     end else if (step_valid_i) begin
       level_q <= '0;
-    end else if (fold_i && (level_q != levels)) begin
+    end else if (fold_go && (level_q != levels)) begin
       level_q <= level_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_valid_i) begin
+    if (stage_valid_q) begin
       acc_q <= acc_step;
-    end else if (fold_i && (level_q != levels)) begin
+    end else if (fold_go && (level_q != levels)) begin
       acc_q <= acc_fold;
     end
     if (step_valid_i && step_first_i) begin
@@ -239,8 +280,8 @@ module bv_perm_red
   end
 
   // Element 0 of the result
-  assign next_o = fold_i && (level_q == levels - 1'b1);
-  assign done_o = fold_i && (level_q == levels);
+  assign next_o = fold_go && (level_q == levels - 1'b1);
+  assign done_o = fold_go && (level_q == levels);
 
   always_comb begin
     data_o = acc_fold;
@@ -250,6 +291,8 @@ module bv_perm_red
 `ifndef SYNTHESIS
   a_next_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_o |=> done_o || !fold_i);
+  a_fold_after_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fold_i |-> !step_valid_i);
 `endif
 
 endmodule
