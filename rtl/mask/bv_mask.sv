@@ -437,6 +437,7 @@ module bv_mask
   bv_mask_dp #(
       .Cfg(Cfg)
   ) u_dp (
+      .clk_i     (clk_i),
       .op_i      (out_info.op),
       .sew_i     (out_info.sew),
       .vm_i      (out_info.vm),

@@ -1,9 +1,11 @@
-// Mask unit datapath for one EG step, combinational from the captured operands.
+// Mask unit datapath for one EG step, combinational from the captured operands and a registered
+// copy of v0.
 module bv_mask_dp
   import bv_pkg::*;
 #(
     parameter bv_cfg_t Cfg = BvDefaultCfg
 ) (
+    input  logic                                  clk_i,
     input  bv_mask_op_e                           op_i,
     input  logic        [                    1:0] sew_i,
     input  logic                                  vm_i,
@@ -73,6 +75,16 @@ module bv_mask_dp
   logic [MaxElems-1:0] elem_src;
   logic [MaxElems-1:0] src_window;
 
+  // v0 as it was a cycle ago, which keeps the register file's v0 port off the step's path. A
+  // masked step's answer came at least two cycles before the step returns, and the scoreboard
+  // answers a masked read only once the shadow holds v0 in the cycle after the answer, so the
+  // copy is never older than the step needs. Younger writers of v0 wait for the step's tag.
+  logic [Vlen-1:0] v0_q;
+
+  always_ff @(posedge clk_i) begin
+    v0_q <= v0_i;
+  end
+
   assign vstart     = 32'(vstart_i);
   assign vl         = 32'(vl_i);
   assign bit_base   = CountW'(32'(step_i) << DlenLog2);
@@ -83,7 +95,7 @@ module bv_mask_dp
     v0_bits = '0;
     for (int c = 0; c < Vlen / Dlen; c++) begin
       if (32'(step_i) == c) begin
-        v0_bits = v0_i[c*Dlen+:Dlen];
+        v0_bits = v0_q[c*Dlen+:Dlen];
       end
     end
   end
@@ -137,7 +149,7 @@ module bv_mask_dp
     src_window = '0;
     for (int unsigned l = 0; l <= ElemLogMax; l++) begin
       if (32'(elem_log_i) == l) begin
-        elem_v0    = MaxElems'(v0_i >> (32'(step_i) << l));
+        elem_v0    = MaxElems'(v0_q >> (32'(step_i) << l));
         src_window = MaxElems'(vs2_i >> ((32'(step_i) << l) & (Dlen - 1)));
       end
     end
