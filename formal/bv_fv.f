@@ -12,6 +12,7 @@ rtl/commit/bv_commit.sv
 rtl/commit/bv_commit_abort.sv
 rtl/commit/bv_commit_csr.sv
 rtl/commit/bv_commit_ld_err.sv
+rtl/commit/bv_commit_entry.sv
 formal/bv_fv_sb.sv
 formal/bv_fv_commit.sv
 formal/bv_fv_memif.sv

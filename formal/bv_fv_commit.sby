@@ -8,7 +8,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_ctrl_pkg.sv bv_commit.sv bv_commit_abort.sv bv_commit_csr.sv bv_commit_ld_err.sv bv_fv_commit.sv --top bv_fv_commit
+read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_ctrl_pkg.sv bv_commit.sv bv_commit_abort.sv bv_commit_csr.sv bv_commit_ld_err.sv bv_commit_entry.sv bv_fv_commit.sv --top bv_fv_commit
 prep -top bv_fv_commit
 
 [files]
@@ -20,4 +20,5 @@ bv_commit.sv ../rtl/commit/bv_commit.sv
 bv_commit_abort.sv ../rtl/commit/bv_commit_abort.sv
 bv_commit_csr.sv ../rtl/commit/bv_commit_csr.sv
 bv_commit_ld_err.sv ../rtl/commit/bv_commit_ld_err.sv
+bv_commit_entry.sv ../rtl/commit/bv_commit_entry.sv
 bv_fv_commit.sv

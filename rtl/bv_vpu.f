@@ -16,6 +16,7 @@ rtl/commit/bv_commit.sv
 rtl/commit/bv_commit_abort.sv
 rtl/commit/bv_commit_csr.sv
 rtl/commit/bv_commit_ld_err.sv
+rtl/commit/bv_commit_entry.sv
 rtl/common/bv_age_arb.sv
 rtl/common/bv_fifo.sv
 rtl/common/bv_ram_1r1w.sv

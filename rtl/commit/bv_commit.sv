@@ -63,85 +63,52 @@ module bv_commit
   typedef logic [TagW-1:0] tag_t;
   typedef logic [PtrW-1:0] ptr_t;
 
-  // Completion status of an entry
-  typedef struct packed {
-    logic       exc;
-    logic       intr;
-    logic       trim;
-    logic [4:0] fflags;
-    logic       vxsat;
-  } status_t;
-
-  // Candidate view of the done report
-  typedef struct packed {
-    logic        exc;
-    logic        intr;
-    logic        trim;
-    logic [5:0]  cause;
-    logic [9:0]  vstart;
-    logic [4:0]  fflags;
-    logic        vxsat;
-    logic [63:0] value;   // scalar result, or tval of an exception
-  } result_t;
-
   // Window
-  logic        [Window-1:0] valid_q;
-  logic        [Window-1:0] committed_q;
-  logic        [Window-1:0] done_q;
-  logic        [Window-1:0] safe_q;
-  logic        [Window-1:0] landed_q;
-  logic        [Window-1:0] err_q;
-  info_t                    info_q        [Window];
-  status_t                  status_q      [Window];
-  logic        [       5:0] cause_q       [Window];
-  logic        [       9:0] stop_q        [Window];
-  logic        [      63:0] value_q       [Window];
-  ptr_t                     head_q;
-  ptr_t                     cm_q;
-  ptr_t                     tail_q;
+  logic          [Window-1:0] valid_q;
+  logic          [Window-1:0] committed_q;
+  logic          [Window-1:0] done_q;
+  logic          [Window-1:0] safe_q;
+  logic          [Window-1:0] landed_q;
+  logic          [Window-1:0] err_q;
+  info_t                      info_q        [Window];
+  logic          [       4:0] head_fflags;
+  logic                       head_vxsat;
+  ptr_t                       head_q;
+  ptr_t                       cm_q;
+  ptr_t                       tail_q;
 
   // Committed state
-  bv_vtype_t                arch_vtype;
-  logic        [       9:0] arch_vl;
-  logic        [       9:0] arch_vstart;
-  logic        [       1:0] arch_vxrm;
-  logic                     arch_vxsat;
-  logic        [      63:0] syndrome;
+  bv_vtype_t                  arch_vtype;
+  logic          [       9:0] arch_vl;
+  logic          [       9:0] arch_vstart;
+  logic          [       1:0] arch_vxrm;
+  logic                       arch_vxsat;
+  logic          [      63:0] syndrome;
 
   // Control
-  logic        [Window-1:0] kill_q;
-  logic                     flush_q;
-  logic                     ff_done_q;
-  logic        [       9:0] ff_vl_q;
-  logic                     rsp_valid_q;
-  tag_t                     rsp_tag_q;
-  commit_rsp_t              rsp_q;
-  logic                     compl_valid_q;
-  compl_rpt_t               compl_q;
+  logic          [Window-1:0] kill_q;
+  logic                       flush_q;
+  logic                       ff_done_q;
+  logic          [       9:0] ff_vl_q;
+  logic                       rsp_valid_q;
+  tag_t                       rsp_tag_q;
+  commit_rsp_t                rsp_q;
+  logic                       compl_valid_q;
+  compl_rpt_t                 compl_q;
 
   // Oldest uncommitted tag
-  tag_t                     cand;
-  logic                     cand_valid;
+  tag_t                       cand;
+  logic                       cand_valid;
   // verilator lint_off UNUSEDSIGNAL
-  info_t                    cand_info;
+  info_t                      cand_info;
   // verilator lint_on UNUSEDSIGNAL
-  result_t                  cand_result;
-  tag_t                     head;
-  logic                     window_empty;
+  bv_cm_result_t              cand_result;
+  tag_t                       head;
+  logic                       window_empty;
 
   assign cand = cm_q[TagW-1:0];
   assign cand_valid = (cm_q != tail_q);
   assign cand_info = info_q[cand];
-  assign cand_result = '{
-          exc: status_q[cand].exc || (err_q[cand] && !status_q[cand].intr && !status_q[cand].trim),
-          intr: status_q[cand].intr,
-          trim: status_q[cand].trim,
-          cause: cause_q[cand],
-          vstart: stop_q[cand],
-          fflags: status_q[cand].fflags,
-          vxsat: status_q[cand].vxsat,
-          value: value_q[cand]
-      };
   assign head = head_q[TagW-1:0];
   assign window_empty = (head_q == tail_q);
 
@@ -441,121 +408,42 @@ module bv_commit
     end
   end
 
-  // Faults, interrupt stops and fault-only-first trims share one write bus into the window for
-  // their cause, vstart and tval. When two units report in one cycle the oldest tag takes the
-  // bus. The younger report is lost, which is safe only because the winner is then an exception
-  // whose response will flush the loser, or is itself being killed. Kills are not looked at
-  // here, to keep the commit response handshake off this path. Only uncommitted tags report
-  // stops and a kill takes every uncommitted tag from some point on, so a killed winner means
-  // killed losers, and writing a dead entry does no harm.
-  logic                stop_valid;
-  logic                stop_exc;
-  tag_t                stop_tag;
-  logic [         5:0] stop_cause;
-  logic [         9:0] stop_vstart;
-  logic [        63:0] stop_tval;
-  logic [NumUnits-1:0] stop_req;
-  logic [NumUnits-1:0] stop_sel;
+  // Window entries
+  logic stop_valid;
+  logic stop_lost;
+  logic stop_exc;
+  tag_t stop_tag;
 
-  tag_t [NumUnits-1:0] stop_ages;
-
-  // The oldest requester is found by comparing every pair at once, not along a chain
-  always_comb begin
-    for (int u = 0; u < NumUnits; u++) begin
-      stop_req[u] = done_i[u].valid && valid_q[done_i[u].tag] &&
-          (done_i[u].exc || done_i[u].intr || done_i[u].vl_trim);
-      stop_ages[u] = tag_t'(done_i[u].tag - head);
-    end
-    for (int u = 0; u < NumUnits; u++) begin
-      stop_sel[u] = stop_req[u];
-      for (int v = 0; v < NumUnits; v++) begin
-        if (stop_req[v] && ((stop_ages[v] < stop_ages[u]) ||
-                            ((stop_ages[v] == stop_ages[u]) && (v < u)))) begin
-          stop_sel[u] = 1'b0;
-        end
-      end
-    end
-    stop_valid = |stop_req;
-    stop_exc = 1'b0;
-    stop_tag = '0;
-    stop_cause = '0;
-    stop_vstart = '0;
-    stop_tval = '0;
-    for (int u = 0; u < NumUnits; u++) begin
-      if (stop_sel[u]) begin
-        stop_exc = stop_exc | done_i[u].exc;
-        stop_tag = stop_tag | done_i[u].tag;
-        stop_cause = stop_cause | done_i[u].cause;
-        stop_vstart = stop_vstart | done_i[u].vstart;
-        stop_tval = stop_tval | done_i[u].tval;
-      end
-    end
-  end
-
-  // Entry contents
-  always_ff @(posedge clk_i) begin
-    if (disp_valid_i) begin
-      info_q[disp_tag] <= '{
-          long_op: disp_uop_i.long_op,
-          mem_safe: iss2cm_i.mem_safe,
-          fof: iss2cm_i.fof,
-          returns_scalar: disp_uop_i.returns_scalar,
-          res_kind: iss2cm_i.res_kind,
-          vs_dirty: iss2cm_i.vs_dirty,
-          charge: iss2cm_i.charge,
-          store_run: iss2cm_i.store_run,
-          vl: disp_uop_i.vl,
-          vstart: disp_uop_i.vstart,
-          keep_vstart: iss2cm_i.keep_vstart,
-          set_vtype: iss2cm_i.set_vtype,
-          new_vtype: iss2cm_i.vtype,
-          set_vl: iss2cm_i.set_vl,
-          new_vl: iss2cm_i.vl,
-          set_vxrm: iss2cm_i.set_vxrm,
-          new_vxrm: iss2cm_i.vxrm,
-          set_vstart: iss2cm_i.set_vstart,
-          new_vstart: iss2cm_i.vstart,
-          set_vxsat: iss2cm_i.set_vxsat,
-          new_vxsat: iss2cm_i.vxsat,
-          clr_buserr: iss2cm_i.clr_buserr
-      };
-      status_q[disp_tag] <= '{exc: iss2cm_i.dec_done.exc, default: '0};
-      cause_q[disp_tag] <= iss2cm_i.dec_done.cause;
-      stop_q[disp_tag] <= iss2cm_i.dec_done.vstart;
-      value_q[disp_tag] <= iss2cm_i.dec_done.exc ? iss2cm_i.dec_done.tval : iss2cm_i.dec_done.res;
-    end
-    for (int u = 0; u < NumUnits; u++) begin
-      if (done_i[u].valid && valid_q[done_i[u].tag]) begin
-        status_q[done_i[u].tag] <= '{
-            exc: done_i[u].exc,
-            intr: done_i[u].intr,
-            trim: done_i[u].vl_trim,
-            fflags: done_i[u].fflags,
-            vxsat: done_i[u].vxsat
-        };
-      end
-    end
-    if (err_record) begin
-      cause_q[err_record_tag] <= CauseLoadAccess;
-      stop_q[err_record_tag]  <= err_record_elem;
-      value_q[err_record_tag] <= err_record_tval;
-    end
-    if (stop_valid) begin
-      cause_q[stop_tag] <= stop_cause;
-      stop_q[stop_tag]  <= stop_vstart;
-      if (stop_exc) begin
-        value_q[stop_tag] <= stop_tval;
-      end
-    end
-
-    // Only the mask unit (vcpop, vfirst) and the permute unit (vmv.x.s, vfmv.f.s) return scalars
-    if (done_i[UnitMask].valid && done_i[UnitMask].res_valid && valid_q[done_i[UnitMask].tag]) begin
-      value_q[done_i[UnitMask].tag] <= done_i[UnitMask].res;
-    end
-    if (done_i[UnitPerm].valid && done_i[UnitPerm].res_valid && valid_q[done_i[UnitPerm].tag]) begin
-      value_q[done_i[UnitPerm].tag] <= done_i[UnitPerm].res;
-    end
-  end
+  bv_commit_entry #(
+      .Cfg     (Cfg),
+      .uop_t   (uop_t),
+      .done_t  (done_t),
+      .iss2cm_t(iss2cm_t),
+      .info_t  (info_t)
+  ) u_entry (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .disp_valid_i     (disp_valid_i),
+      .disp_uop_i       (disp_uop_i),
+      .iss2cm_i         (iss2cm_i),
+      .done_i           (done_i),
+      .valid_i          (valid_q),
+      .head_i           (head),
+      .err_record_i     (err_record),
+      .err_record_tag_i (err_record_tag),
+      .err_record_elem_i(err_record_elem),
+      .err_record_tval_i(err_record_tval),
+      .info_o           (info_q),
+      .cand_i           (cand),
+      .cand_err_i       (err_q[cand]),
+      .cand_result_o    (cand_result),
+      .head_fflags_o    (head_fflags),
+      .head_vxsat_o     (head_vxsat),
+      .stop_valid_o     (stop_valid),
+      .stop_lost_o      (stop_lost),
+      .stop_exc_o       (stop_exc),
+      .stop_tag_o       (stop_tag)
+  );
 
   // Committed copies and the bus-error syndrome
   bv_commit_csr #(
@@ -571,7 +459,7 @@ module bv_commit
       .cand_trim_i   (cand_result.trim),
       .cand_stop_i   (cand_result.vstart),
       .cand_vxsat_i  (cand_result.vxsat),
-      .retire_vxsat_i(retire && status_q[head].vxsat),
+      .retire_vxsat_i(retire && head_vxsat),
       .buserr_i      (syn_err),
       .vtype_o       (arch_vtype),
       .vl_o          (arch_vl),
@@ -640,8 +528,8 @@ module bv_commit
     end else begin
       compl_valid_q <= retire;
       if (retire) begin
-        compl_q.fflags <= status_q[head].fflags;
-        compl_q.vxsat  <= status_q[head].vxsat;
+        compl_q.fflags <= head_fflags;
+        compl_q.vxsat  <= head_vxsat;
       end
     end
   end
@@ -709,11 +597,9 @@ module bv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(done_i[UnitAlu].res_valid || done_i[UnitMdu].res_valid || done_i[UnitFpu].res_valid ||
       done_i[UnitLsu].res_valid));
-  a_one_stop_winner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_valid |-> $onehot(stop_sel));
   a_lost_stop_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (stop_req & ~stop_sel) != '0 |-> stop_exc || kill_next[stop_tag]);
+    stop_valid && stop_lost |-> stop_exc || kill_next[stop_tag]);
   // A precise read error stops the load, except a fault-only-first load that trimmed vl below
   // the failing element and completed
   a_err_no_commit :

@@ -86,6 +86,18 @@ package bv_ctrl_pkg;
     logic [9:0]         ff_vl;
   } bv_cm2iss_t;
 
+  // The candidate's done report as commit sees it
+  typedef struct packed {
+    logic        exc;
+    logic        intr;
+    logic        trim;
+    logic [5:0]  cause;
+    logic [9:0]  vstart;
+    logic [4:0]  fflags;
+    logic        vxsat;
+    logic [63:0] value;   // scalar result, or tval of an exception
+  } bv_cm_result_t;
+
   // Commit window entry, written at dispatch
   typedef struct packed {
     logic               long_op;

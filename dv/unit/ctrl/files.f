@@ -12,6 +12,7 @@ rtl/issue/bv_issue.sv
 rtl/commit/bv_commit_abort.sv
 rtl/commit/bv_commit_csr.sv
 rtl/commit/bv_commit_ld_err.sv
+rtl/commit/bv_commit_entry.sv
 rtl/commit/bv_commit.sv
 dv/unit/ctrl/bv_ctrl_ref_pkg.sv
 dv/unit/ctrl/bv_ctrl_env.sv
