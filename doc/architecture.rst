@@ -313,15 +313,16 @@ that depends on it. The charges below are set in ``bv_ctrl_pkg``.
      - the cross-lane port's request register, the bank read, the operand return and the write
        port requested in the cycle the result returns
    * - ``vcompress``
-     - 6 + EGs
-     - as for permutes, with the write question asked from the write queue a cycle after the
-       result returns and the write port requested a cycle after that
+     - 7 + EGs
+     - as for permutes, with the result formed a cycle after the step returns, the write question
+       asked from the write queue a cycle after that and the write port requested a cycle later
    * - Integer reduction
-     - 14 + EGs
-     - the butterfly tree
+     - 15 + EGs
+     - the step register and the butterfly tree
    * - Unordered FP reduction
-     - 3 per add and per fold level, plus 13
-     - the serial adds, then the add of ``vs1[0]``, the port pipeline, the first read and the write
+     - 3 per add and per fold level, 1 per source EG, plus 13
+     - the serial adds, each source EG asked for once the one before is in the adder, then the add
+       of ``vs1[0]``, the port pipeline, the first read and the write
    * - Load
      - 32 + EGs, 2 + EGs once landed
      - the 30-cycle round trip plus realignment and write, and only realignment and write once
@@ -331,8 +332,9 @@ that depends on it. The charges below are set in ``bv_ctrl_pkg``.
      - the turnover of the eight write slots, and the wait of the first committed bursts for a
        slot that a finished store still holds (see Interrupt bound)
 
-For example ``vfredusum`` at SEW 32 and LMUL 8 makes 16 adds and 3 fold levels and is charged 70,
-and ``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 115) is treated as long. The charge of a tag is
+For example ``vfredusum`` at SEW 32 and LMUL 4 makes 8 adds and 3 fold levels over 8 source EGs
+and is charged 3 x 11 + 8 + 13 = 54. At LMUL 8 (16 adds, 3 levels, 16 source EGs, 86) it is over
+the budget and treated as long, and so is ``vfwredusum`` at LMUL 8 (32 adds, 2 levels, 131). The charge of a tag is
 released when it completes, which for a store is when its last beat goes to the write-data
 buffer. An instruction whose own charge exceeds the budget is treated as long. The default budget
 is 72 cycles, and Interrupt bound below shows that it keeps an interrupt within 96.
@@ -356,14 +358,17 @@ written in ``N``. The consumer's question for its step is answered in ``N``, its
 leave from the request register in ``N + 1``, the operands arrive in ``N + 2`` and the step
 returns in ``N + 3``. Its write question was asked in ``N + 2``, so the result requests its write
 port in ``N + 3``, announces in ``N + 4`` and writes in ``N + 5``, four cycles after the producer.
-A reduction result names itself a cycle before it is ready, so it writes in the same way. A
-``vcompress`` result is known only when it returns, because the EG that fills up depends on the
-mask bits, so it writes two cycles later and is charged 6. The reduction charges are one cycle
-above what the unit needs, because a reduction result no longer waits a cycle in the write queue
-for its question. In ``unit:mask`` and ``unit:perm`` a 16-EG ``vid.v`` and a 17-EG
-slide take 25 cycles from dispatch to report, and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 31.
-No unit test measures an FP reduction, whose port charge follows the integer one by the same
-reasoning.
+A reduction result names itself a cycle before it is ready, so it writes in the same way. A gather
+or ``vcompress`` step is registered after its byte crossbar or its mask select, and its result
+leaves a cycle after the step returns. A gather result names itself when its step returns, so it
+writes a cycle after a slide would. A ``vcompress`` result is known only after the register,
+because the EG that fills up depends on the mask bits, so it writes three cycles after a slide
+would and is charged 7. An integer reduction registers each source EG before it adds it, so its
+fold starts a cycle after its last step returns, which the charge of 15 covers. In ``unit:mask``
+and ``unit:perm`` a 16-EG ``vid.v`` and a 17-EG slide take 25 cycles from dispatch to report, and
+an LMUL 8 ``vredsum.vs`` at SEW 8 takes 32. An FP reduction asks for a source EG only once the one
+before has gone into its adder, and the step then takes 4 cycles through the port, one more than
+an add, which is why it is charged a cycle per source EG on top of the adds.
 
 A memory fault is raised when the faulting tag is the oldest uncommitted tag. Elements below the
 faulting element finish, nothing at or past it is written, and the response carries the cause,

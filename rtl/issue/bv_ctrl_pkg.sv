@@ -27,9 +27,10 @@ package bv_ctrl_pkg;
   // The cross-lane port's request register adds a cycle to the mask and permute hops
   localparam int unsigned MaskCharge = 4;
   localparam int unsigned PermCharge = 4;
-  // A vcompress result is known only when it comes back, so its write question is asked a cycle
-  // later and its write port requested a cycle after that
-  localparam int unsigned CompressCharge = 6;
+  // A vcompress result is known only a cycle after its step comes back, because the step is cut
+  // after its mask select, so its write question is asked two cycles later and its write port
+  // requested a cycle after that
+  localparam int unsigned CompressCharge = 7;
   localparam int unsigned MemCharge = 32;  // AXI round trip of 30 plus realignment and write
   localparam int unsigned MemLandedCharge = 2;  // load with all its data in the LROB
   // Eight write slots turn over once per 32-cycle round trip, which is 4 cycles a burst
@@ -38,10 +39,14 @@ package bv_ctrl_pkg;
   // the write-data buffer ahead of the one it needs, 30 cycles to B and a cycle to free the slot),
   // of which its own burst charge covers 4
   localparam int unsigned StoreRunCharge = 36;
-  localparam int unsigned IntRedCharge = 14;  // integer reduction tree, whole
+  // Integer reduction: the step register, the butterfly tree and the write
+  localparam int unsigned IntRedCharge = 15;
   // An unordered FP reduction is latency-bound, because every accumulator add and every fold
-  // level waits for the one before it. Decode charges it one adder latency per add and per level,
-  // plus this for the add of vs1[0], the port pipeline, the first read and the write.
+  // level waits for the one before it, and a source EG is asked for only once the one before has
+  // gone into the adder, which takes a cycle longer than an add. Decode charges it one adder
+  // latency per add and per level, FpRedEgCharge per source EG, and FpRedPortCharge for the add
+  // of vs1[0], the port pipeline, the first read and the write.
+  localparam int unsigned FpRedEgCharge = 1;
   localparam int unsigned FpRedPortCharge = 13;
   localparam int unsigned ChargeW = 8;
 

@@ -475,7 +475,8 @@ module bv_decode
     end
     if (is_opv && opv.fp_reduction) begin
       charge = ChargeW'(FredLatency * ((int'(u.rng_vs2.cnt) << opv.dst_wide) + DlenLog - sew_log -
-                                       int'(opv.dst_wide)) + FpRedPortCharge);
+                                       int'(opv.dst_wide)) + FpRedEgCharge * int'(u.rng_vs2.cnt) +
+                        FpRedPortCharge);
     end
     if (int'(charge) + (store_run ? int'(StoreRunCharge) : 0) > int'(Cfg.CommitBudget)) begin
       long_op   = 1'b1;

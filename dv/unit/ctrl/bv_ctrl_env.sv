@@ -114,6 +114,24 @@ module bv_ctrl_env
   assign failed_o   = failed;
   int unsigned cycle = 0;
 
+  // An unordered FP reduction is charged 3 cycles per add and per fold level, 1 per source EG and
+  // 13 (architecture specification, Commit charges), and one whose own charge exceeds the commit
+  // budget is treated as long
+  function automatic bit fp_red_long(string name, int sew, int src_egs);
+    int wide;
+    int adds;
+    int levels;
+    int charge;
+    if (!(name inside {"vfredusum.vs", "vfredmin.vs", "vfredmax.vs", "vfwredusum.vs"})) begin
+      return 0;
+    end
+    wide   = (name == "vfwredusum.vs") ? 1 : 0;
+    adds   = src_egs << wide;
+    levels = $clog2(dlen(Cfg) / (sew << wide));
+    charge = 3 * (adds + levels) + src_egs + 13;
+    return charge > int'(Cfg.CommitBudget);
+  endfunction
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -387,13 +405,12 @@ module bv_ctrl_env
             st.vstart,
             st.vxrm
             ));
-      check(
-          u.vstart_zero == e.vstart_zero && u.long_op == e.long_op &&
-                u.returns_scalar == e.returns_scalar,
-          $sformatf("seq %0d %s uop class flags", s, e.name));
       begin
         bv_uop_t x;
         x = expect_uop(prog[s].insn, prog[s].rs1, prog[s].rs2, st, int'(Cfg.Vlen));
+        check(u.vstart_zero == e.vstart_zero && u.long_op == (e.long_op || fp_red_long(
+              e.name, 8 << st.vsew, x.rng_vs2.cnt)) && u.returns_scalar == e.returns_scalar,
+              $sformatf("seq %0d %s uop class flags", s, e.name));
         check(u.rng_vd == x.rng_vd && u.rng_vs2 == x.rng_vs2 && u.rng_vs1 == x.rng_vs1, $sformatf(
               "seq %0d %s %h ranges vd %0d+%0d vs2 %0d+%0d vs1 %0d+%0d, expected %0d+%0d %0d+%0d %0d+%0d",
               s,
