@@ -116,9 +116,9 @@ Weaknesses found by reasoning
    * - Review of the mask and permute contexts seen at the ports only
      - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Later changes of the mask and permute units partly reviewed
-     - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over committed FP reductions), which pass with the CI seed and with seeds 2 to 6 (outside CI). The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
-   * - FP reduction charges below their drain
-     - A committed LMUL 8 ``vfredusum.vs`` at SEW 32 is charged 70 and drains in up to 88 cycles after an abort, and one at SEW 64 with a one-EG mask instruction that reads its result (72 together) in up to 94, in ``top:lrev_fred_budget`` (design review DR-107). The 96-cycle bound held there with 2 cycles to spare instead of the 24 that the budget keeps, so a bank conflict or a slower case could pass it. No case above 96 cycles was found.
+     - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over LMUL 8 FP reductions, which were committed then and are treated as long since their charge counts a cycle per source EG), which pass with the CI seed and with seeds 2 to 6 (outside CI). The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
+   * - LMUL 8 unordered FP reductions treated as long
+     - An unordered FP reduction asks for a source EG only once the one before has gone into its adder, and that step takes 4 cycles through the port against the adder's 3. Before it was charged the extra cycle per source EG, a committed LMUL 8 ``vfredusum.vs`` at SEW 32 was charged 70 and drained in up to 88 cycles after an abort in ``top:lrev_fred_budget`` (design review DR-107). With that cycle the LMUL 8 forms at SEW 32 (86) and SEW 64 (83) exceed the 72-cycle budget, so they now commit only when complete, and an interrupt stops them and they restart from the beginning (``top:lrev_fred_budget``, worst 11 cycles from ``abort_req_i`` to ``quiesced_o`` over 34 aborts). No test drains a committed FP reduction at LMUL 4 or below (54 cycles at SEW 32 and LMUL 4), so those charges rest on the reasoning in the architecture specification (Commit charges) only. Asking for the next source EG a step ahead would bring the charge back to 3 cycles per EG.
    * - Translation responses of flushed instructions not specified
      - The interface gives the outcome of translation requests outstanding at an abort, but not of those owed to an instruction flushed by an exception (design review DR-105). In ``top:lrev_xlat_flush`` the design took and discarded them and kept at most four outstanding, but there is no stated rule to check this against.
    * - Read grant formed inside the arbiter

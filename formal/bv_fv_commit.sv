@@ -290,7 +290,7 @@ module bv_fv_commit
           entry_ok = 1'b0;
         end
         if (u_commit.committed_q[t] && u_commit.done_q[t] &&
-            (u_commit.status_q[t].exc || u_commit.status_q[t].intr)) begin
+            (u_commit.u_entry.status_q[t].exc || u_commit.u_entry.status_q[t].intr)) begin
           entry_ok = 1'b0;
         end
         if (u_commit.committed_q[t] && !u_commit.done_q[t] &&
@@ -306,7 +306,7 @@ module bv_fv_commit
       end
 
       if (u_commit.valid_q[t] && (pos < watch_pos) && u_commit.done_q[t] &&
-          (u_commit.status_q[t].exc || u_commit.status_q[t].intr)) begin
+          (u_commit.u_entry.status_q[t].exc || u_commit.u_entry.status_q[t].intr)) begin
         older_stopped = 1'b1;
       end
     end
@@ -346,13 +346,13 @@ module bv_fv_commit
     if (watch_live_q && watch_stop_q) begin
       if (u_commit.valid_q[watch_tag_i]) begin
         if (u_commit.committed_q[watch_tag_i] || !u_commit.done_q[watch_tag_i] ||
-            !(u_commit.status_q[watch_tag_i].exc || u_commit.status_q[watch_tag_i].intr)) begin
+            !(u_commit.u_entry.status_q[watch_tag_i].exc || u_commit.u_entry.status_q[watch_tag_i].intr)) begin
           stop_ok = 1'b0;
         end
-        if (!older_stopped && ((u_commit.stop_q[watch_tag_i] != watch_vstart_q) ||
-            (u_commit.status_q[watch_tag_i].exc != watch_exc_q) ||
-            !(watch_exc_q || u_commit.status_q[watch_tag_i].intr) ||
-            (watch_exc_q && (u_commit.cause_q[watch_tag_i] != watch_cause_q)))) begin
+        if (!older_stopped && ((u_commit.u_entry.stop_q[watch_tag_i] != watch_vstart_q) ||
+            (u_commit.u_entry.status_q[watch_tag_i].exc != watch_exc_q) ||
+            !(watch_exc_q || u_commit.u_entry.status_q[watch_tag_i].intr) ||
+            (watch_exc_q && (u_commit.u_entry.cause_q[watch_tag_i] != watch_cause_q)))) begin
           stop_ok = 1'b0;
         end
       end else if (!kill[watch_tag_i] || ((after_q & u_commit.valid_q) != '0)) begin
