@@ -54,6 +54,7 @@ rtl/lsu/bv_lsu_access.sv
 rtl/lsu/bv_lsu_ar.sv
 rtl/lsu/bv_lsu_bq.sv
 rtl/lsu/bv_lsu_eagen.sv
+rtl/lsu/bv_lsu_gen_pair.sv
 rtl/lsu/bv_lsu_eld.sv
 rtl/lsu/bv_lsu_elem.sv
 rtl/lsu/bv_lsu_est.sv

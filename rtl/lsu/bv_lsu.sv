@@ -197,9 +197,6 @@ module bv_lsu #(
   logic                                       el_q_gnt;
   logic                                       el_ok;
 
-  // Read progress
-  bv_sb_rd_prog_t                             prog_q;
-
   // Element path
   logic                                       el_ld_start;
   logic                                       el_st_start;
@@ -209,7 +206,7 @@ module bv_lsu #(
   logic                                       el_q_req;
   bv_sb_query_t                               el_query;
   bv_sb_query_t                               el_data_want;
-  bv_vrf_rd_req_t [          NumOperands-1:0] el_rd_req;
+  logic                                       el_data_gnt;
   logic                                       el_wr_q_req;
   logic           [                 TagW-1:0] el_wr_q_tag;
   logic           [                  EgW-1:0] el_wr_q_eg;
@@ -518,7 +515,7 @@ module bv_lsu #(
       .rd_eg_o        (el_rd_eg),
       .rd_tag_o       (el_rd_tag),
       .rd_idx_gnt_i   (vrf_rd_gnt_i[OpndVs2]),
-      .rd_data_gnt_i  (vrf_rd_gnt_i[OpndVd] && el_data_want.valid),
+      .rd_data_gnt_i  (el_data_gnt),
       .rd_idx_i       (vrf_rd_data_i[OpndVs2]),
       .rd_data_i      (vrf_rd_data_i[OpndVd]),
       .rd_prog_o      (el_prog),
@@ -660,86 +657,60 @@ module bv_lsu #(
   assign lsu2mem_o.kill                  = kill_i;
   assign el_aw_fire                      = el_aw_valid && mem2lsu_i.aw_ready;
 
-  // Register reads, from registers and the scoreboard answer only. The element path and the
-  // store sequencer never read at once, so a register term picks the owner of the vd slot and
-  // the answer reaches only the valid bits.
-  always_comb begin
-    vrf_rd_req_o = el_rd_req;
-    if (!el_data_want.valid) begin
-      vrf_rd_req_o[OpndVd] = '{valid: st_rd_valid, tag: st_tag, eg: st_rd_eg, wt: 1'b0};
-    end
-  end
-
-  assign st_rd_gnt = vrf_rd_gnt_i[OpndVd] && !el_data_want.valid;
-
   // Scoreboard question, from a register
   bv_lsu_query #(
       .Cfg(Cfg)
   ) u_query (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .head_tag_i (head_tag_i),
-      .kill_i     (kill_i),
-      .abort_i    (abort_i),
-      .retire_i   (done_o.valid || sb_fin_o.valid),
-      .wb_req_i   (wb_q_req),
-      .wb_tag_i   (wb_q_tag),
-      .wb_eg_i    (wb_q_eg),
-      .wb_masked_i(wb_q_masked),
-      .wb_gnt_o   (wb_q_gnt),
-      .st_req_i   (st_q_req),
-      .st_tag_i   (st_q_tag),
-      .st_eg_i    (st_q_eg),
-      .st_masked_i(st_q_masked),
-      .st_gnt_o   (st_q_gnt),
-      .prep_req_i (prep_q_req),
-      .prep_tag_i (prep_q_tag),
-      .prep_ok_o  (prep_ok),
-      .el_wr_req_i(el_wr_q_req),
-      .el_wr_tag_i(el_wr_q_tag),
-      .el_wr_eg_i (el_wr_q_eg),
-      .el_wr_v0_i (el_wr_q_masked),
-      .el_wr_gnt_o(el_wr_q_gnt),
-      .el_req_i   (el_q_req),
-      .el_query_i (el_query),
-      .el_gnt_o   (el_q_gnt),
-      .el_ok_o    (el_ok),
-      .el_want_i  (el_data_want),
-      .el_rd_req_o(el_rd_req),
-      .sb_query_o (sb_query_o),
-      .sb_ok_i    (sb_ok_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .head_tag_i        (head_tag_i),
+      .kill_i            (kill_i),
+      .abort_i           (abort_i),
+      .retire_i          (done_o.valid || sb_fin_o.valid),
+      .wb_req_i          (wb_q_req),
+      .wb_tag_i          (wb_q_tag),
+      .wb_eg_i           (wb_q_eg),
+      .wb_masked_i       (wb_q_masked),
+      .wb_gnt_o          (wb_q_gnt),
+      .st_req_i          (st_q_req),
+      .st_tag_i          (st_q_tag),
+      .st_eg_i           (st_q_eg),
+      .st_masked_i       (st_q_masked),
+      .st_gnt_o          (st_q_gnt),
+      .prep_req_i        (prep_q_req),
+      .prep_tag_i        (prep_q_tag),
+      .prep_ok_o         (prep_ok),
+      .el_wr_req_i       (el_wr_q_req),
+      .el_wr_tag_i       (el_wr_q_tag),
+      .el_wr_eg_i        (el_wr_q_eg),
+      .el_wr_v0_i        (el_wr_q_masked),
+      .el_wr_gnt_o       (el_wr_q_gnt),
+      .el_req_i          (el_q_req),
+      .el_query_i        (el_query),
+      .el_gnt_o          (el_q_gnt),
+      .el_ok_o           (el_ok),
+      .el_want_i         (el_data_want),
+      .st_rd_valid_i     (st_rd_valid),
+      .st_rd_tag_i       (st_tag),
+      .st_rd_eg_i        (st_rd_eg),
+      .st_rd_take_i      (st_rd_take),
+      .st_rd_gnt_o       (st_rd_gnt),
+      .el_rd_idx_valid_i (el_rd_idx_valid),
+      .el_rd_data_valid_i(el_rd_data_valid),
+      .el_rd_eg_i        (el_rd_eg),
+      .el_rd_tag_i       (el_rd_tag),
+      .el_prog_i         (el_prog),
+      .el_data_gnt_o     (el_data_gnt),
+      .sb_query_o        (sb_query_o),
+      .sb_ok_i           (sb_ok_i),
+      .sb_rd_prog_o      (sb_rd_prog_o),
+      .vrf_rd_req_o      (vrf_rd_req_o),
+      .vrf_rd_vd_gnt_i   (vrf_rd_gnt_i[OpndVd])
   );
-
-  // Read progress of the store and element paths
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prog_q <= '0;
-    end else begin
-      prog_q <= el_prog;
-      if (st_rd_take) begin
-        prog_q.valid   <= 1'b1;
-        prog_q.tag     <= st_tag;
-        prog_q.opnd    <= OpndVd;
-        prog_q.next_eg <= st_rd_eg + 1'b1;
-      end
-    end
-  end
-
-  assign sb_rd_prog_o = prog_q;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
-  a_one_reader :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_data_want.valid && st_rd_valid));
-  a_el_data_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    el_rd_data_valid |-> el_rd_req[OpndVd].valid && (el_rd_req[OpndVd].tag == el_rd_tag)
-    && (el_rd_req[OpndVd].eg == el_rd_eg));
-  a_el_index_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    el_rd_idx_valid |-> el_rd_req[OpndVs2].valid && (el_rd_req[OpndVs2].tag == el_rd_tag)
-    && (el_rd_req[OpndVs2].eg == el_rd_eg));
   a_one_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_ar_valid && ar_valid));
   a_one_w :

@@ -150,38 +150,26 @@ module bv_lsu_elem #(
   logic                        gen_done;
   logic                        gen_quiet;
 
-  // The two generators, of which cur_q serves the access in work
-  logic                        cur_q;
-  logic          [        1:0] g_start;
-  bv_lsu_einst_t               g_inst                                                  [2];
-  logic          [        1:0] g_keep;
-  logic          [        1:0] g_reuse;
-  logic          [        1:0] g_stop;
-  logic          [        1:0] g_kill;
-  logic          [        1:0] g_q_req;
-  logic          [        1:0] g_q_v0;
-  logic          [    EgW-1:0] g_q_eg                                                  [2];
-  logic          [        1:0] g_q_gnt;
-  logic          [        1:0] g_rd_valid;
-  logic          [        1:0] g_xreq_valid;
-  logic          [        1:0] g_xreq_ready;
-  logic          [   VpnW-1:0] g_xreq_vpn                                              [2];
-  logic          [        1:0] g_xrsp_valid;
-  logic          [        1:0] g_piece_valid;
-  bv_lsu_piece_t               g_piece                                                 [2];
-  bv_lsu_page_t                g_page                                                  [2];
-  logic          [        1:0] g_piece_ready;
-  logic          [        1:0] g_done;
-  logic          [        1:0] g_final;
-  logic          [        1:0] g_quiet;
-  logic          [        1:0] g_busy;
-  logic          [        1:0] g_own;
-  logic          [   IdxW-1:0] g_idx_q                                                 [2];
-  logic          [UopTagW-1:0] g_tag_q                                                 [2];
-  logic          [        1:0] g_store_q;
-  logic          [        1:0] g_masked_q;
-  logic                        ag_sel;  // generator whose read question goes out
-  logic                        xl_sel;  // generator whose translation request goes out
+  // The generators, by role
+  logic                        swap;
+  logic                        cur_final;
+  logic                        la_piece_valid;
+  // Only the segment, address and fault bits of the piece behind are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  bv_lsu_piece_t               la_piece;
+  bv_lsu_page_t                la_page;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        la_gdone;
+  logic                        la_quiet;
+  logic                        la_busy;
+  logic                        la_gstart;
+  logic                        la_gstop;
+  logic                        g_q_req;
+  logic                        g_q_v0;
+  logic          [    EgW-1:0] g_q_eg;
+  logic          [UopTagW-1:0] g_q_tag;
+  logic                        g_q_masked;
+  logic                        g_rd_valid;
 
   // Next load, walked and translated ahead by the other generator
   logic                        la_q;
@@ -306,7 +294,7 @@ module bv_lsu_elem #(
   assign next_fits = ((state_q == StLoad) && !next_e.store)
                      || (((state_q == StProbe) || (state_q == StAccessStart) || (state_q == StAccess)
                           || (state_q == StAhead)) && next_e.store);
-  assign la_start = !kill && !drop && !la_q && !g_busy[!cur_q] && g_quiet[!cur_q] && next_ok
+  assign la_start = !kill && !drop && !la_q && !la_busy && la_quiet && next_ok
                     && next_fits && !abort_all_i;
 
   // A load takes over once the load in work has sent its last read and reported that, and once
@@ -323,22 +311,22 @@ module bv_lsu_elem #(
   // stops it, and the store sequencer then ends the store without the engine. Once the probe is
   // over the store sequencer starts the store as usual, and the engine goes straight to the
   // access pass with the translations kept by the probe.
-  assign la_fault = g_page[!cur_q].page_fault || g_page[!cur_q].access_fault;
+  assign la_fault = la_page.page_fault || la_page.access_fault;
   assign la_stop = la_probing_q && la_aborting;
-  assign la_take = la_probing_q && !la_stop && g_piece_valid[!cur_q] && !la_fault;
-  assign la_fault_now = la_probing_q && !la_stop && g_piece_valid[!cur_q] && la_fault;
-  assign la_end_now = la_probing_q && !la_stop && g_done[!cur_q] && !g_piece_valid[!cur_q];
+  assign la_take = la_probing_q && !la_stop && la_piece_valid && !la_fault;
+  assign la_fault_now = la_probing_q && !la_stop && la_piece_valid && la_fault;
+  assign la_end_now = la_probing_q && !la_stop && la_gdone && !la_piece_valid;
   assign la_gone = la_q && (entries_i[la_idx_q].finished || entries_i[la_idx_q].issued);
 
   // A store whose probe found no fault walks its access pass at once in the same generator,
   // with the probe's translations. A probe that faulted or was stopped leaves the generator
   // idle, and the store starts as before.
   assign la_walk_start = la_q && la_inst_q.store && la_done_q && !la_pfault_q && !la_walk_q
-                         && !la_probing_q && !g_busy[!cur_q] && g_quiet[!cur_q] && !la_kill
+                         && !la_probing_q && !la_busy && la_quiet && !la_kill
                          && !la_gone;
   assign la_probed = la_q && la_inst_q.store && !la_probing_q
-                     && (la_walk_q || (!(la_done_q && !la_pfault_q) && !g_busy[!cur_q]
-                                       && g_quiet[!cur_q]));
+                     && (la_walk_q || (!(la_done_q && !la_pfault_q) && !la_busy
+                                       && la_quiet));
 
   // The walked store takes the write path ahead of its start, once the engine is idle or in
   // the cycle the store before sends its last piece, and then writes from its start on.
@@ -357,107 +345,67 @@ module bv_lsu_elem #(
 
   // Generators
   assign la_gen_idx = la_start ? next_idx : la_idx_q;
+  assign swap = promote || adopt_reuse || ahead_start;
+  assign la_gstart = la_start || la_walk_start;
+  assign la_gstop = la_stop || la_fault_now || la_end_now || (la_walk_q && la_gone);
 
-  always_comb begin
-    g_start               = '0;
-    g_inst[0]             = ag_inst;
-    g_inst[1]             = ag_inst;
-    g_keep                = '0;
-    g_reuse               = '0;
-    g_stop                = '0;
-    g_kill                = '0;
-    g_piece_ready         = '0;
-    g_start[cur_q]        = ag_start;
-    g_keep[cur_q]         = st_start && st_probe;
-    g_reuse[cur_q]        = (state_q == StAccessStart);
-    g_stop[cur_q]         = ag_stop || chain || drop;
-    g_kill[cur_q]         = kill;
-    g_piece_ready[cur_q]  = piece_ready;
-    g_start[!cur_q]       = la_start || la_walk_start;
-    g_inst[!cur_q]        = la_start ? make_einst(next_e) : la_inst_q;
-    g_keep[!cur_q]        = la_start && next_e.store;
-    g_reuse[!cur_q]       = la_walk_start;
-    g_kill[!cur_q]        = la_kill;
-    g_stop[!cur_q]        = la_stop || la_fault_now || la_end_now || (la_walk_q && la_gone);
-    g_piece_ready[!cur_q] = la_take;
-  end
-
-  for (genvar c = 0; c < 2; c++) begin : g_gen
-    bv_lsu_eagen #(
-        .Cfg(Cfg)
-    ) u_eagen (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .start_i      (g_start[c]),
-        .inst_i       (g_inst[c]),
-        .keep_i       (g_keep[c]),
-        .reuse_i      (g_reuse[c]),
-        .stop_i       (g_stop[c]),
-        .abort_i      (abort_all_i),
-        .kill_i       (g_kill[c]),
-        .v0_i         (v0_i),
-        .q_req_o      (g_q_req[c]),
-        .q_v0_only_o  (g_q_v0[c]),
-        .q_eg_o       (g_q_eg[c]),
-        .q_gnt_i      (g_q_gnt[c]),
-        .sb_ok_i      (q_ok_i),
-        .rd_valid_o   (g_rd_valid[c]),
-        .rd_gnt_i     (rd_idx_gnt_i),
-        .rd_data_i    (rd_idx_i),
-        .xreq_valid_o (g_xreq_valid[c]),
-        .xreq_ready_i (g_xreq_ready[c]),
-        .xreq_vpn_o   (g_xreq_vpn[c]),
-        .xrsp_valid_i (g_xrsp_valid[c]),
-        .xrsp_i       (xrsp_i),
-        .piece_valid_o(g_piece_valid[c]),
-        .piece_o      (g_piece[c]),
-        .page_o       (g_page[c]),
-        .piece_ready_i(g_piece_ready[c]),
-        .done_o       (g_done[c]),
-        .final_o      (g_final[c]),
-        .quiet_o      (g_quiet[c]),
-        .busy_o       (g_busy[c])
-    );
-
-    // A generator owns its entry's translation responses until it has stopped and is quiet
-    assign g_own[c] = g_busy[c] || !g_quiet[c];
-    assign g_xrsp_valid[c] = xrsp_valid_i && g_own[c] && (g_idx_q[c] == xrsp_idx_i);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        g_idx_q[c]    <= '0;
-        g_tag_q[c]    <= '0;
-        g_store_q[c]  <= 1'b0;
-        g_masked_q[c] <= 1'b0;
-      end else if (g_start[c]) begin
-        g_idx_q[c]    <= (c == int'(cur_q)) ? (start_i ? start_idx_i : idx_q) : la_gen_idx;
-        g_tag_q[c]    <= g_inst[c].tag;
-        g_store_q[c]  <= g_inst[c].store;
-        g_masked_q[c] <= g_inst[c].masked;
-      end
-    end
-  end
-
-  assign piece_valid = g_piece_valid[cur_q];
-  assign piece = g_piece[cur_q];
-  assign page = g_page[cur_q];
-  assign gen_done = g_done[cur_q];
-  assign gen_quiet = g_quiet[cur_q];
-  assign xrsp_mine_o = xrsp_valid_i && (g_xrsp_valid != '0);
-
-  // Translation requests, the access in work first
-  assign xl_sel = g_xreq_valid[cur_q] ? cur_q : !cur_q;
-  always_comb begin
-    g_xreq_ready         = '0;
-    g_xreq_ready[cur_q]  = xreq_ready_i;
-    g_xreq_ready[!cur_q] = xreq_ready_i && !g_xreq_valid[cur_q];
-  end
-
-  assign xreq_valid_o = (g_xreq_valid != '0);
-  assign xreq_vpn_o   = g_xreq_vpn[xl_sel];
-  assign xreq_idx_o   = g_idx_q[xl_sel];
-  assign xreq_tag_o   = g_tag_q[xl_sel];
-  assign xreq_store_o = g_store_q[xl_sel];
+  bv_lsu_gen_pair #(
+      .Cfg(Cfg)
+  ) u_gen_pair (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .swap_i           (swap),
+      .abort_all_i      (abort_all_i),
+      .v0_i             (v0_i),
+      .cur_start_i      (ag_start),
+      .cur_inst_i       (ag_inst),
+      .cur_idx_i        (start_i ? start_idx_i : idx_q),
+      .cur_keep_i       (st_start && st_probe),
+      .cur_reuse_i      (state_q == StAccessStart),
+      .cur_stop_i       (ag_stop || chain || drop),
+      .cur_kill_i       (kill),
+      .cur_piece_ready_i(piece_ready),
+      .cur_piece_valid_o(piece_valid),
+      .cur_piece_o      (piece),
+      .cur_page_o       (page),
+      .cur_done_o       (gen_done),
+      .cur_final_o      (cur_final),
+      .cur_quiet_o      (gen_quiet),
+      .la_start_i       (la_gstart),
+      .la_inst_i        (la_start ? make_einst(next_e) : la_inst_q),
+      .la_idx_i         (la_gen_idx),
+      .la_keep_i        (la_start && next_e.store),
+      .la_reuse_i       (la_walk_start),
+      .la_stop_i        (la_gstop),
+      .la_kill_i        (la_kill),
+      .la_piece_ready_i (la_take),
+      .la_piece_valid_o (la_piece_valid),
+      .la_piece_o       (la_piece),
+      .la_page_o        (la_page),
+      .la_done_o        (la_gdone),
+      .la_quiet_o       (la_quiet),
+      .la_busy_o        (la_busy),
+      .q_req_o          (g_q_req),
+      .q_v0_o           (g_q_v0),
+      .q_eg_o           (g_q_eg),
+      .q_tag_o          (g_q_tag),
+      .q_masked_o       (g_q_masked),
+      .q_gnt_i          (q_gnt_i && !st_q_req),
+      .q_ok_i           (q_ok_i),
+      .rd_valid_o       (g_rd_valid),
+      .rd_gnt_i         (rd_idx_gnt_i),
+      .rd_data_i        (rd_idx_i),
+      .xreq_valid_o     (xreq_valid_o),
+      .xreq_ready_i     (xreq_ready_i),
+      .xreq_vpn_o       (xreq_vpn_o),
+      .xreq_idx_o       (xreq_idx_o),
+      .xreq_tag_o       (xreq_tag_o),
+      .xreq_store_o     (xreq_store_o),
+      .xrsp_valid_i     (xrsp_valid_i),
+      .xrsp_idx_i       (xrsp_idx_i),
+      .xrsp_mine_o      (xrsp_mine_o),
+      .xrsp_i           (xrsp_i)
+  );
 
   bv_lsu_eld #(
       .Cfg(Cfg)
@@ -524,7 +472,7 @@ module bv_lsu_elem #(
       .page_i       (page),
       .piece_ready_o(st_piece_ready),
       .gen_done_i   (gen_done),
-      .gen_final_i  (g_final[cur_q]),
+      .gen_final_i  (cur_final),
       .gen_quiet_i  (gen_quiet),
       .gen_stop_o   (st_stop),
       .q_req_o      (st_q_req),
@@ -560,10 +508,7 @@ module bv_lsu_elem #(
   assign wr_q_eg_o     = ld_q_eg;
   assign wr_q_masked_o = ld_wb_masked;
   assign gnt_st        = q_gnt_i && st_q_req;
-  assign ag_sel        = g_q_req[cur_q] ? cur_q : !cur_q;
-  assign g_q_gnt[0]    = q_gnt_i && !st_q_req && g_q_req[0] && (ag_sel == 1'b0);
-  assign g_q_gnt[1]    = q_gnt_i && !st_q_req && g_q_req[1] && (ag_sel == 1'b1);
-  assign q_req_o       = st_q_req || (g_q_req != '0);
+  assign q_req_o       = st_q_req || g_q_req;
 
   always_comb begin
     query_o       = '0;
@@ -572,13 +517,13 @@ module bv_lsu_elem #(
     if (st_q_req) begin
       query_o.rd_use   = {inst_q.masked, 3'b100};
       query_o.eg_vd_rd = st_q_eg;
-    end else if (g_q_v0[ag_sel]) begin
-      query_o.tag    = g_tag_q[ag_sel];
+    end else if (g_q_v0) begin
+      query_o.tag    = g_q_tag;
       query_o.rd_use = 4'b1000;
     end else begin
-      query_o.tag    = g_tag_q[ag_sel];
-      query_o.rd_use = {g_masked_q[ag_sel], 3'b010};
-      query_o.eg_vs2 = g_q_eg[ag_sel];
+      query_o.tag    = g_q_tag;
+      query_o.rd_use = {g_q_masked, 3'b010};
+      query_o.eg_vs2 = g_q_eg;
     end
   end
 
@@ -591,19 +536,19 @@ module bv_lsu_elem #(
     data_want_o.eg_vd_rd = st_q_eg;
   end
 
-  assign rd_idx_valid_o  = (g_rd_valid != '0);
+  assign rd_idx_valid_o  = g_rd_valid;
   assign rd_data_valid_o = st_rd_valid;
-  assign rd_eg_o         = st_rd_valid ? st_q_eg : g_q_eg[ag_sel];
-  assign rd_tag_o        = st_rd_valid ? inst_q.tag : g_tag_q[ag_sel];
+  assign rd_eg_o         = st_rd_valid ? st_q_eg : g_q_eg;
+  assign rd_tag_o        = st_rd_valid ? inst_q.tag : g_q_tag;
 
   // Read progress of ordered reads; segment stores release their source at the end
   always_comb begin
     rd_prog_o = '0;
-    if ((g_rd_valid != '0) && rd_idx_gnt_i) begin
+    if (g_rd_valid && rd_idx_gnt_i) begin
       rd_prog_o.valid   = 1'b1;
-      rd_prog_o.tag     = g_tag_q[ag_sel];
+      rd_prog_o.tag     = g_q_tag;
       rd_prog_o.opnd    = OpndVs2;
-      rd_prog_o.next_eg = g_q_eg[ag_sel] + 1'b1;
+      rd_prog_o.next_eg = g_q_eg + 1'b1;
     end else if (st_rd_valid && rd_data_gnt_i && st_rd_prog) begin
       rd_prog_o.valid   = 1'b1;
       rd_prog_o.tag     = inst_q.tag;
@@ -691,7 +636,6 @@ module bv_lsu_elem #(
   // Look-ahead generator. A kill of the access in work also takes every younger one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q        <= 1'b0;
       la_q         <= 1'b0;
       la_idx_q     <= '0;
       la_inst_q    <= '0;
@@ -703,9 +647,6 @@ module bv_lsu_elem #(
       la_done_q    <= 1'b0;
       la_walk_q    <= 1'b0;
     end else begin
-      if (promote || adopt_reuse || ahead_start) begin
-        cur_q <= !cur_q;
-      end
       if (kill || la_kill || promote || ahead_start || (start_i && (state_q != StAhead))
           || (la_gone && !la_probing_q)) begin
         la_q         <= 1'b0;
@@ -731,9 +672,9 @@ module bv_lsu_elem #(
         end
         if (la_fault_now) begin
           la_pfault_q <= 1'b1;
-          la_pseg_q   <= g_piece[!cur_q].seg;
-          la_pcause_q <= fault_cause(1'b1, g_page[!cur_q].page_fault);
-          la_ptval_q  <= g_piece[!cur_q].va;
+          la_pseg_q   <= la_piece.seg;
+          la_pcause_q <= fault_cause(1'b1, la_page.page_fault);
+          la_ptval_q  <= la_piece.va;
         end
       end
     end
@@ -853,8 +794,7 @@ module bv_lsu_elem #(
   a_promote_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) promote |-> gen_quiet);
   a_look_ahead_no_piece_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    la_q && !la_inst_q.store |-> !g_piece_ready[!cur_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) la_q && !la_inst_q.store |-> !la_take);
   a_one_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_q_req && st_q_req));
   a_no_store_data_in_load :

@@ -44,14 +44,31 @@ module bv_lsu_query #(
     output logic                                          el_gnt_o,
     output logic                                          el_ok_o,
 
-    // Element-path store data question without its abort, kill and write stage terms, and the
-    // register reads of the element path
-    input  bv_pkg::bv_sb_query_t                             el_want_i,
-    output bv_pkg::bv_vrf_rd_req_t [bv_pkg::NumOperands-1:0] el_rd_req_o,
+    // Element-path store data question without its abort, kill and write stage terms
+    input bv_pkg::bv_sb_query_t el_want_i,
+
+    // Register reads: store data of the store sequencer, and the element path's reads as it
+    // saw them granted
+    input  logic                                            st_rd_valid_i,
+    input  logic                   [bv_pkg::tag_w(Cfg)-1:0] st_rd_tag_i,
+    input  logic                   [   bv_lsu_pkg::EgW-1:0] st_rd_eg_i,
+    input  logic                                            st_rd_take_i,
+    output logic                                            st_rd_gnt_o,
+    input  logic                                            el_rd_idx_valid_i,
+    input  logic                                            el_rd_data_valid_i,
+    input  logic                   [   bv_lsu_pkg::EgW-1:0] el_rd_eg_i,
+    input  logic                   [bv_pkg::tag_w(Cfg)-1:0] el_rd_tag_i,
+    input  bv_pkg::bv_sb_rd_prog_t                          el_prog_i,
+    output logic                                            el_data_gnt_o,
 
     // Scoreboard
-    output bv_pkg::bv_sb_query_t sb_query_o,
-    input  logic                 sb_ok_i
+    output bv_pkg::bv_sb_query_t   sb_query_o,
+    input  logic                   sb_ok_i,
+    output bv_pkg::bv_sb_rd_prog_t sb_rd_prog_o,
+
+    // Register file, of which stores use only the vd read slot
+    output bv_pkg::bv_vrf_rd_req_t [bv_pkg::NumOperands-1:0] vrf_rd_req_o,
+    input  logic                                             vrf_rd_vd_gnt_i
 );
 
   import bv_pkg::*;
@@ -65,22 +82,24 @@ module bv_lsu_query #(
   localparam int unsigned Queriers = 5;
   localparam int unsigned Kept = 8;
 
-  logic         [    Queriers-1:0]           req;
-  logic         [    Queriers-1:0][TagW-1:0] tag;
-  logic         [    Queriers-1:0]           gnt;
-  bv_sb_query_t [    Queriers-1:0]           question;
-  bv_sb_query_t                              next_q;
-  bv_sb_query_t                              query_q;
-  logic         [    Queriers-1:0]           src_q;
-  bv_sb_query_t [        Kept-1:0]           kept_q;
-  logic         [        Kept-1:0]           kept_valid_q;
-  logic         [$clog2(Kept)-1:0]           kept_next_q;
-  logic         [        Kept-1:0]           kept_hit;
-  logic                                      prep_now;
-  logic                                      el_now;
-  logic                                      el_kept;
-  logic                                      want_kept;
-  logic                                      want_asked;
+  logic           [    Queriers-1:0]           req;
+  logic           [    Queriers-1:0][TagW-1:0] tag;
+  logic           [    Queriers-1:0]           gnt;
+  bv_sb_query_t   [    Queriers-1:0]           question;
+  bv_sb_query_t                                next_q;
+  bv_sb_query_t                                query_q;
+  logic           [    Queriers-1:0]           src_q;
+  bv_sb_query_t   [        Kept-1:0]           kept_q;
+  logic           [        Kept-1:0]           kept_valid_q;
+  logic           [$clog2(Kept)-1:0]           kept_next_q;
+  logic           [        Kept-1:0]           kept_hit;
+  logic                                        prep_now;
+  logic                                        el_now;
+  logic                                        el_kept;
+  logic                                        want_kept;
+  logic                                        want_asked;
+  bv_vrf_rd_req_t [ NumOperands-1:0]           el_rd_req;
+  bv_sb_rd_prog_t                              prog_q;
 
   // Questions in the scoreboard's form
   always_comb begin
@@ -131,14 +150,48 @@ module bv_lsu_query #(
   assign want_asked = src_q[SrcElem] && (query_q == el_want_i);
 
   always_comb begin
-    el_rd_req_o                = '0;
-    el_rd_req_o[OpndVd].valid  = want_kept || (want_asked && sb_ok_i);
-    el_rd_req_o[OpndVd].tag    = el_want_i.tag;
-    el_rd_req_o[OpndVd].eg     = el_want_i.eg_vd_rd;
-    el_rd_req_o[OpndVs2].valid = src_q[SrcElem] && query_q.rd_use[OpndVs2] && sb_ok_i;
-    el_rd_req_o[OpndVs2].tag   = query_q.tag;
-    el_rd_req_o[OpndVs2].eg    = query_q.eg_vs2;
+    el_rd_req                = '0;
+    el_rd_req[OpndVd].valid  = want_kept || (want_asked && sb_ok_i);
+    el_rd_req[OpndVd].tag    = el_want_i.tag;
+    el_rd_req[OpndVd].eg     = el_want_i.eg_vd_rd;
+    el_rd_req[OpndVs2].valid = src_q[SrcElem] && query_q.rd_use[OpndVs2] && sb_ok_i;
+    el_rd_req[OpndVs2].tag   = query_q.tag;
+    el_rd_req[OpndVs2].eg    = query_q.eg_vs2;
   end
+
+  // The element path and the store sequencer never read at once, so a register term picks the
+  // owner of the vd slot and the answer reaches only the valid bits
+  always_comb begin
+    vrf_rd_req_o = el_rd_req;
+    if (!el_want_i.valid) begin
+      vrf_rd_req_o[OpndVd] = '{
+          valid: st_rd_valid_i,
+          tag: st_rd_tag_i,
+          eg: st_rd_eg_i,
+          wt: 1'b0
+      };
+    end
+  end
+
+  assign st_rd_gnt_o   = vrf_rd_vd_gnt_i && !el_want_i.valid;
+  assign el_data_gnt_o = vrf_rd_vd_gnt_i && el_want_i.valid;
+
+  // Read progress of the store and element paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_q <= '0;
+    end else begin
+      prog_q <= el_prog_i;
+      if (st_rd_take_i) begin
+        prog_q.valid   <= 1'b1;
+        prog_q.tag     <= st_rd_tag_i;
+        prog_q.opnd    <= OpndVd;
+        prog_q.next_eg <= st_rd_eg_i + 1'b1;
+      end
+    end
+  end
+
+  assign sb_rd_prog_o = prog_q;
 
   // Next cycle's question, oldest first. A question answered ok in this cycle is not asked
   // again.
@@ -208,6 +261,16 @@ module bv_lsu_query #(
   a_data_question_wanted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     el_req_i && el_query_i.rd_use[OpndVd] |-> question[SrcElem] == el_want_i);
+  a_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(el_want_i.valid && st_rd_valid_i));
+  a_el_data_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    el_rd_data_valid_i |-> el_rd_req[OpndVd].valid && (el_rd_req[OpndVd].tag == el_rd_tag_i)
+    && (el_rd_req[OpndVd].eg == el_rd_eg_i));
+  a_el_index_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    el_rd_idx_valid_i |-> el_rd_req[OpndVs2].valid && (el_rd_req[OpndVs2].tag == el_rd_tag_i)
+    && (el_rd_req[OpndVs2].eg == el_rd_eg_i));
   a_kept_data_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (kept_hit != '0) |-> el_want_i.rd_use[OpndVd]);

@@ -13,6 +13,7 @@ rtl/lsu/bv_lsu_ldwb.sv
 rtl/lsu/bv_lsu_store.sv
 rtl/lsu/bv_lsu_bq.sv
 rtl/lsu/bv_lsu_eagen.sv
+rtl/lsu/bv_lsu_gen_pair.sv
 rtl/lsu/bv_lsu_eld.sv
 rtl/lsu/bv_lsu_elem.sv
 rtl/lsu/bv_lsu_est.sv
