@@ -37,7 +37,7 @@ module bv_lsu_ldwb #(
     input  logic                          r_err_i,
     output logic                          r_ready_o,
 
-    // Beat that reaches the output in the next cycle, seen as it bypasses the LROB
+    // Beat right behind the output, from the LROB registers that took it at its R handshake
     input logic                          next_valid_i,
     input logic [bv_pkg::tag_w(Cfg)-1:0] next_tag_i,
     input logic                          next_err_i,
@@ -58,10 +58,13 @@ module bv_lsu_ldwb #(
     // Register file write through the port queue, which has room for this cycle's write
     output logic                           wr_ann_valid_o,
     output logic [    bv_lsu_pkg::EgW-1:0] wr_ann_eg_o,
+    output logic                           wr_full_o,       // every byte of the EG written
     input  logic                           wr_room_i,
     output logic                           early_valid_o,   // asks for the next cycle's write
     output logic [    bv_lsu_pkg::EgW-1:0] early_eg_o,
+    output logic                           early_full_o,
     input  logic                           early_gnt_i,     // this cycle's write was granted
+    input  logic                           early_room_i,    // an early request goes out now
     output logic [  bv_pkg::dlen(Cfg)-1:0] wr_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] wr_be_o,
 
@@ -131,6 +134,9 @@ module bv_lsu_ldwb #(
   logic                            permitted;
   logic [               BeatW-1:0] perm_next;
   logic [               BeatW-1:0] write_next;
+  logic                            next_here;
+  logic                            early_hold;
+  logic [               ByteW-1:0] next_first;
 
   // Where the beats fall
   assign start_first = ByteW'(offset_i) + r0_i;
@@ -154,7 +160,7 @@ module bv_lsu_ldwb #(
   // The entry ends in the cycle of its last write, so the next one can start right after
   assign finish    = busy_q && ((!have_beat && issued_i && !flush) || (last_take && !flush_next)
                                 || (flush && go));
-  assign emit = (emit_beat && r_valid_i && !hold) || flush;
+  assign emit = (emit_beat && r_valid_i && !hold && !early_hold) || flush;
   assign k = flush ? j1_q : emit_k;
 
   // Write permission. The EGs are written in order from k0, and every EG below perm_q has been
@@ -181,7 +187,7 @@ module bv_lsu_ldwb #(
   assign wr_ann_valid_o = emit && permitted;
   assign wr_ann_eg_o = eg0_q + 7'(k);
   assign go = wr_ann_valid_o && (wr_room_i || early_gnt_i);
-  assign take = have_beat && r_valid_i && !hold && (!emit_beat || go);
+  assign take = have_beat && r_valid_i && !hold && !early_hold && (!emit_beat || go);
   assign r_ready_o = take;
 
   // Read errors. A failing beat waits while any report is in flight, and the answers lower the
@@ -194,19 +200,28 @@ module bv_lsu_ldwb #(
   assign cut_hit = busy_q && cut_valid_i[idx_q] && (cut_byte < rlim_q);
   assign err_cut_o = cut_q;
 
-  // Early write request. When the next beat out bypasses the LROB in this cycle and completes
-  // an EG that is already cleared, we ask for the write slot now, so the announce leaves with
-  // the beat in the next cycle. The beat is next only if the output is empty or its beat is
-  // taken under an early grant, and only registered state and the bypass decide, so no
-  // scoreboard answer reaches the request. A granted EG is then written whatever the write
-  // queue holds.
+  // Early write request. When the beat we take next is already in the LROB's output registers
+  // and completes an EG that is already cleared, we ask for the write slot now and take the
+  // beat in the next cycle under the grant, with the announce. That beat is the one behind the
+  // output when this cycle's beat goes under an early grant, else the output beat, which then
+  // waits here for a cycle. Only registers decide, so no scoreboard answer reaches the request.
+  // A granted EG is then written whatever the write queue holds.
   assign next_beat = beat_q + BeatW'(early_gnt_i);
   assign next_k = (offset_q == '0) ? next_beat : next_beat - 1'b1;
-  assign early_valid_o = busy_q && !start_i && !kill_i && next_valid_i && (next_tag_i == tag_q) &&
-      !next_err_i && !err_busy_i && !cut_hit && any_req_i && (next_beat <= last_req_i) &&
-      ((offset_q == '0) || (next_beat > k0_q)) && ((ByteW'(next_k) << BeatShift) < rlim_q) &&
-      (next_k < perm_q);
+  assign next_here = early_gnt_i ? (next_valid_i && (next_tag_i == tag_q) && !next_err_i)
+                                 : (r_valid_i && (r_tag_i == tag_q) && !r_err_i);
+  assign early_valid_o = busy_q && !kill_i && early_room_i && next_here && !err_busy_i && !cut_hit &&
+      any_req_i && (next_beat <= last_req_i) && ((offset_q == '0) || (next_beat > k0_q)) &&
+      ((ByteW'(next_k) << BeatShift) < rlim_q) && (next_k < perm_q);
+  assign early_hold = early_valid_o && !early_gnt_i;
   assign early_eg_o = eg0_q + 7'(next_k);
+
+  // Whole-EG writes. The early one is judged from the registered limits, and a masked load
+  // counts as partial, which only sends a chained reader through the bank arbiter.
+  assign next_first = ByteW'(next_k) << BeatShift;
+  assign early_full_o = !masked_q && (next_first >= rs_q)
+                        && ({1'b0, next_first} + (ByteW + 1)'(BeatBytes) <= {1'b0, rlim_q});
+  assign wr_full_o = (eg_be == '1);
 
   // Realignment
   assign cur_rot = DataW'(rot_down(256'(r_data_i), 5'(offset_q), BeatBytes));

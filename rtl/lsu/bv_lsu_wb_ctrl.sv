@@ -26,9 +26,9 @@ module bv_lsu_wb_ctrl #(
     input  logic [bv_pkg::tag_w(Cfg)-1:0] r_tag_i,
     input  logic                          r_err_i,
     output logic                          r_ready_o,
-    input  logic                          byp_valid_i,
-    input  logic [bv_pkg::tag_w(Cfg)-1:0] byp_tag_i,
-    input  logic                          byp_err_i,
+    input  logic                          r_next_i,
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] r_next_tag_i,
+    input  logic                          r_next_err_i,
 
     // Read errors of unit-stride loads, classified by commit
     input  logic                                   rerr_valid_i,
@@ -106,6 +106,10 @@ module bv_lsu_wb_ctrl #(
   logic                                                early_valid;
   logic          [                 EgW-1:0]            early_eg;
   logic                                                early_gnt;
+  logic                                                early_full;
+  logic                                                early_room;
+  logic                                                wb_full;
+  logic                                                offer_full;
   logic                                                wb_take;
   logic          [        Cfg.PtqDepth-1:0]            cut_valid;
   logic          [        Cfg.PtqDepth-1:0][ByteW-1:0] cut_byte;
@@ -157,9 +161,9 @@ module bv_lsu_wb_ctrl #(
       .r_tag_i       (r_tag_i),
       .r_err_i       (r_err_i),
       .r_ready_o     (wb_take),
-      .next_valid_i  (byp_valid_i && (!r_valid_i || early_gnt)),
-      .next_tag_i    (byp_tag_i),
-      .next_err_i    (byp_err_i),
+      .next_valid_i  (r_next_i),
+      .next_tag_i    (r_next_tag_i),
+      .next_err_i    (r_next_err_i),
       .err_busy_i    (err_busy),
       .cut_valid_i   (cut_valid),
       .cut_byte_i    (cut_byte),
@@ -171,10 +175,13 @@ module bv_lsu_wb_ctrl #(
       .sb_ok_i       (sb_ok_i),
       .wr_ann_valid_o(wb_ann_valid),
       .wr_ann_eg_o   (wb_ann_eg),
+      .wr_full_o     (wb_full),
       .wr_room_i     (room),
       .early_valid_o (early_valid),
       .early_eg_o    (early_eg),
+      .early_full_o  (early_full),
       .early_gnt_i   (early_gnt),
+      .early_room_i  (early_room),
       .wr_data_o     (wb_wr_data),
       .wr_be_o       (wb_wr_be),
       .busy_o        (wb_busy),
@@ -227,10 +234,13 @@ module bv_lsu_wb_ctrl #(
     offer_valid = wb_ann_valid && room && !early_gnt;
     offer_tag   = wb_eng_e.tag;
     offer_eg    = wb_ann_eg;
+    offer_full  = wb_full;
+    // Element loads are not known to cover whole EGs, so their writes go as partial ones
     if (el_ann_valid_i) begin
       offer_valid = room;
       offer_tag   = el_wb_tag_i;
       offer_eg    = el_ann_eg_i;
+      offer_full  = 1'b0;
     end
   end
 
@@ -251,6 +261,7 @@ module bv_lsu_wb_ctrl #(
       .offer_valid_i(offer_valid),
       .offer_tag_i  (offer_tag),
       .offer_eg_i   (offer_eg),
+      .offer_full_i (offer_full),
       .offer_data_i (el_wrote_q ? el_wr_data_i : wb_wr_data),
       .offer_be_i   (el_wrote_q ? el_wr_be_i : wb_wr_be),
       .room_o       (room),
@@ -258,7 +269,9 @@ module bv_lsu_wb_ctrl #(
       .early_valid_i(early_valid),
       .early_tag_i  (wb_eng_e.tag),
       .early_eg_i   (early_eg),
+      .early_full_i (early_full),
       .early_gnt_o  (early_gnt),
+      .early_room_o (early_room),
       .wr_req_o     (vrf_wr_req_o),
       .wr_req_gnt_i (vrf_wr_req_gnt_i),
       .wr_ann_o     (vrf_wr_ann_o),

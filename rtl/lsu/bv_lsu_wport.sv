@@ -19,6 +19,7 @@ module bv_lsu_wport #(
     input  logic                           offer_valid_i,
     input  logic [ bv_pkg::tag_w(Cfg)-1:0] offer_tag_i,
     input  logic [    bv_lsu_pkg::EgW-1:0] offer_eg_i,
+    input  logic                           offer_full_i,   // every byte of the EG
     input  logic [  bv_pkg::dlen(Cfg)-1:0] offer_data_i,
     input  logic [bv_pkg::dlen(Cfg)/8-1:0] offer_be_i,
     output logic                           room_o,
@@ -28,7 +29,9 @@ module bv_lsu_wport #(
     input  logic                          early_valid_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] early_tag_i,
     input  logic [   bv_lsu_pkg::EgW-1:0] early_eg_i,
+    input  logic                          early_full_i,
     output logic                          early_gnt_o,
+    output logic                          early_room_o,   // an early request would go out
 
     // Register file
     output wr_ann_t                           wr_req_o,
@@ -46,7 +49,8 @@ module bv_lsu_wport #(
   typedef struct packed {
     logic [TagW-1:0]            tag;
     logic [bv_lsu_pkg::EgW-1:0] eg;
-    logic                       due;  // data arrives in this cycle
+    logic                       full;
+    logic                       due;   // data arrives in this cycle
   } slot_t;
 
   slot_t   [Slots-1:0]            slot_q;
@@ -91,10 +95,12 @@ module bv_lsu_wport #(
       wr_req_o.valid = live0;
       wr_req_o.tag   = slot_q[head_q].tag;
       wr_req_o.eg    = slot_q[head_q].eg;
+      wr_req_o.full  = slot_q[head_q].full;
     end else begin
       wr_req_o.valid = early_now;
       wr_req_o.tag   = early_tag_i;
       wr_req_o.eg    = early_eg_i;
+      wr_req_o.full  = early_full_i;
     end
   end
 
@@ -113,7 +119,7 @@ module bv_lsu_wport #(
         slot_q[s].due <= 1'b0;
       end
       if (push) begin
-        slot_q[tail] <= '{tag: offer_tag_i, eg: offer_eg_i, due: 1'b1};
+        slot_q[tail] <= '{tag: offer_tag_i, eg: offer_eg_i, full: offer_full_i, due: 1'b1};
       end
       head_q  <= head_q ^ pop;
       count_q <= kept - 2'(pop) + 2'(push);
@@ -173,10 +179,11 @@ module bv_lsu_wport #(
 
   // A write whose tag is killed after its grant is still announced, as the grant promised,
   // but writes no byte
-  assign wr_ann_o    = ann_q;
-  assign wr_data_o   = wsrc_q ? offer_data_i : wdata_q;
-  assign wr_be_o     = (wkill_q || kill_i[wtag_q]) ? '0 : wsrc_q ? offer_be_i : wbe_q;
-  assign early_gnt_o = early_q;
+  assign wr_ann_o     = ann_q;
+  assign wr_data_o    = wsrc_q ? offer_data_i : wdata_q;
+  assign wr_be_o      = (wkill_q || kill_i[wtag_q]) ? '0 : wsrc_q ? offer_be_i : wbe_q;
+  assign early_gnt_o  = early_q;
+  assign early_room_o = !from_queue;
 
 `ifndef SYNTHESIS
   // The assertions sample the reset as their disable condition

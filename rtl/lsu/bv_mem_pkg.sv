@@ -39,23 +39,23 @@ package bv_mem_pkg;
 
   // Memory interface to load-store unit
   typedef struct packed {
-    logic                       ar_ready;   // a read ID and len + 1 LROB slots are free
+    logic                       ar_ready;    // a read ID and len + 1 LROB slots are free
     logic                       aw_ready;
-    logic                       w_ready;    // room for two more beats, as w_valid has no handshake
-    logic                       r_valid;    // next beat in allocation order
+    logic                       w_ready;     // room for two more beats, as w_valid has no handshake
+    logic                       r_valid;     // next beat in allocation order
     logic [MemDataW-1:0]        r_data;
     logic [bv_pkg::UopTagW-1:0] r_tag;
-    logic                       r_err;      // SLVERR or DECERR
+    logic                       r_err;       // SLVERR or DECERR
     logic [1:0]                 r_resp;
-    logic                       b_done;     // one write burst completed, in program order
-    logic                       land;       // the last beat of a live read burst arrived
+    logic                       b_done;      // one write burst completed, in program order
+    logic                       land;        // the last beat of a live read burst arrived
     logic [bv_pkg::UopTagW-1:0] land_tag;
+    // beat waiting right behind r_valid's, the next one out once that is taken, from the
+    // registers that took it at its R handshake
+    logic                       r_next;
+    logic [bv_pkg::UopTagW-1:0] r_next_tag;
+    logic                       r_next_err;
     // a live R beat with SLVERR or DECERR arrived in the cycle before
-    // a live beat bypasses the LROB in this cycle and is the next one out once the current one
-    // is taken
-    logic                       byp;
-    logic [bv_pkg::UopTagW-1:0] byp_tag;
-    logic                       byp_err;
     logic                       rerr;
     logic [bv_pkg::UopTagW-1:0] rerr_tag;
     logic [MemBeatW-1:0]        rerr_beat;

@@ -32,10 +32,10 @@ module bv_lrob #(
     output logic                          land_valid_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] land_tag_o,
 
-    // Beat bypassing the banks that comes out next once the current output is taken
-    output logic                          byp_valid_o,
-    output logic [bv_pkg::tag_w(Cfg)-1:0] byp_tag_o,
-    output logic                          byp_err_o,
+    // Live beat right behind the output, the next one out once the output is taken
+    output logic                          next_valid_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] next_tag_o,
+    output logic                          next_err_o,
 
     // Errored beat of a live burst, a cycle after it arrived
     output logic                            err_valid_o,
@@ -246,10 +246,6 @@ module bv_lrob #(
 
   assign launch_go = launch_drop || launch_ram || launch_stage || launch_bypass;
 
-  // The launch stage reaches the output in the next cycle if the output queue is empty
-  assign byp_valid_o = launch_bypass && (oq_cnt_q == '0);
-  assign byp_tag_o = run_tag_q[launch_run];
-  assign byp_err_o = beat_resp_i[1];
   assign beat_taken = beat_valid_i && (beat_slot == launch_slot) && !run_empty
                       && !slot_vld_q[launch_slot] && (launch_drop || launch_bypass);
   assign beat_store = beat_valid_i && !beat_taken && !beat_killed;
@@ -428,6 +424,21 @@ module bv_lrob #(
       cand_tag    = inf_tag_q;
       cand_killed = inf_killed;
       cand_resp   = inf_resp_q;
+    end
+  end
+
+  // Beat behind the output: the second queue entry, or the launch stage behind one entry
+  always_comb begin
+    logic [OutPtrW-1:0] second;
+    second = oq_next(oq_rd_q);
+    if (oq_cnt_q >= OutPtrW'(2)) begin
+      next_valid_o = !oq_killed_q[second] && !kill_i[oq_tag_q[second]];
+      next_tag_o   = oq_tag_q[second];
+      next_err_o   = oq_resp_q[second][1];
+    end else begin
+      next_valid_o = (oq_cnt_q == OutPtrW'(1)) && inf_vld_q && !inf_killed;
+      next_tag_o   = inf_tag_q;
+      next_err_o   = inf_resp_q[1];
     end
   end
 

@@ -3,6 +3,9 @@
 // Writes use one AWID, so they leave and complete in program order, and W beats wait in a
 // 16-beat buffer and follow their AW. Write errors go to the syndrome. Read errors travel
 // with their beat to the LSU and are also reported to it a cycle after the beat arrives.
+// Besides the beat at its output, the LSU sees the live beat right behind it, from the LROB
+// registers that took it at its R handshake, so it can ask for that beat's write slot a cycle
+// before it takes the beat.
 module bv_mem_if #(
     parameter bv_pkg::bv_cfg_t Cfg       = bv_pkg::BvDefaultCfg,
     parameter type             axi_req_t = bv_pkg::bv_axi_req_t,
@@ -123,9 +126,9 @@ module bv_mem_if #(
       .beat_last_i  (axi_rsp_i.r.last),
       .land_valid_o (mem2lsu_o.land),
       .land_tag_o   (mem2lsu_o.land_tag),
-      .byp_valid_o  (mem2lsu_o.byp),
-      .byp_tag_o    (mem2lsu_o.byp_tag),
-      .byp_err_o    (mem2lsu_o.byp_err),
+      .next_valid_o (mem2lsu_o.r_next),
+      .next_tag_o   (mem2lsu_o.r_next_tag),
+      .next_err_o   (mem2lsu_o.r_next_err),
       .err_valid_o  (mem2lsu_o.rerr),
       .err_tag_o    (mem2lsu_o.rerr_tag),
       .err_beat_o   (mem2lsu_o.rerr_beat),

@@ -1805,8 +1805,10 @@ module tb_lsu #(
     compare_state("load and store latency");
     $display("last R to its register write: %0d cycles; store read to WLAST: %0d cycles",
              (t_last_vrf_write - t_last_r) / 10, (t_last_wlast - t_last_rd_gnt) / 10);
-    check((t_last_vrf_write - t_last_r) / 10 == 2,
-          "load writes the register 2 cycles after its R beat");
+    // The slot request leaves the LROB's registers a cycle after the R handshake and the
+    // announce a cycle later, so the write lands in the third cycle
+    check((t_last_vrf_write - t_last_r) / 10 == 3,
+          "load writes the register 3 cycles after its R beat");
     check((t_last_wlast - t_last_rd_gnt) / 10 == 2,
           "store sends WLAST 2 cycles after its last register read");
 

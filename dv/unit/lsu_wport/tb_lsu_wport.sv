@@ -14,34 +14,38 @@ module tb_lsu_wport;
     logic [6:0]       eg;
     logic [DataW-1:0] data;
     logic [BeW-1:0]   be;
+    bit               full;
     bit               early;
     bit               granted;
-    bit               fresh;  // accepted in this cycle
+    bit               fresh;    // accepted in this cycle
   } item_t;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic [Cfg.Window-1:0] kill;
-  logic                  offer_valid;
-  logic [           3:0] offer_tag;
-  logic [           6:0] offer_eg;
-  logic [     DataW-1:0] offer_data;
-  logic [       BeW-1:0] offer_be;
-  logic                  room;
-  logic [Cfg.Window-1:0] pend_tags;
-  logic                  early_valid;
-  logic [           3:0] early_tag;
-  logic [           6:0] early_eg;
-  logic                  early_gnt;
-  bv_vrf_wr_ann_t        wr_req;
-  logic                  wr_req_gnt;
-  bv_vrf_wr_ann_t        wr_ann;
-  logic [     DataW-1:0] wr_data;
-  logic [       BeW-1:0] wr_be;
+  logic                            clk;
+  logic                            rst_n;
+  logic           [Cfg.Window-1:0] kill;
+  logic                            offer_valid;
+  logic           [           3:0] offer_tag;
+  logic           [           6:0] offer_eg;
+  logic                            offer_full;
+  logic           [     DataW-1:0] offer_data;
+  logic           [       BeW-1:0] offer_be;
+  logic                            room;
+  logic           [Cfg.Window-1:0] pend_tags;
+  logic                            early_valid;
+  logic           [           3:0] early_tag;
+  logic           [           6:0] early_eg;
+  logic                            early_full;
+  logic                            early_gnt;
+  logic                            early_room;
+  bv_vrf_wr_ann_t                  wr_req;
+  logic                            wr_req_gnt;
+  bv_vrf_wr_ann_t                  wr_ann;
+  logic           [     DataW-1:0] wr_data;
+  logic           [       BeW-1:0] wr_be;
 
-  int unsigned passed;
-  int unsigned failed;
-  int unsigned cycle;
+  int unsigned                     passed;
+  int unsigned                     failed;
+  int unsigned                     cycle;
 
   bv_lsu_wport #(
       .Cfg(Cfg)
@@ -52,6 +56,7 @@ module tb_lsu_wport;
       .offer_valid_i(offer_valid),
       .offer_tag_i  (offer_tag),
       .offer_eg_i   (offer_eg),
+      .offer_full_i (offer_full),
       .offer_data_i (offer_data),
       .offer_be_i   (offer_be),
       .room_o       (room),
@@ -59,7 +64,9 @@ module tb_lsu_wport;
       .early_valid_i(early_valid),
       .early_tag_i  (early_tag),
       .early_eg_i   (early_eg),
+      .early_full_i (early_full),
       .early_gnt_o  (early_gnt),
+      .early_room_o (early_room),
       .wr_req_o     (wr_req),
       .wr_req_gnt_i (wr_req_gnt),
       .wr_ann_o     (wr_ann),
@@ -81,18 +88,18 @@ module tb_lsu_wport;
 
   // Writer: instructions of one to eight EGs with tags in program order. Accepted EGs wait in
   // port order until announced, and data follows its emission by a cycle.
-  item_t            expect_q [$];
-  logic [      3:0] cur_tag;
-  int               cur_left;
-  logic [      6:0] cur_eg;
-  bit               early_pend;
-  item_t            early_item;
-  logic [DataW-1:0] data_next;
-  logic [  BeW-1:0] be_next;
-  bit               data_due;
-  int unsigned      killed_after_grant;
-  int unsigned      early_grants;
-  int unsigned      writes;
+  item_t                   expect_q           [$];
+  logic        [      3:0] cur_tag;
+  int                      cur_left;
+  logic        [      6:0] cur_eg;
+  bit                      early_pend;
+  item_t                   early_item;
+  logic        [DataW-1:0] data_next;
+  logic        [  BeW-1:0] be_next;
+  bit                      data_due;
+  int unsigned             killed_after_grant;
+  int unsigned             early_grants;
+  int unsigned             writes;
 
   function automatic item_t new_item();
     item_t it;
@@ -100,6 +107,7 @@ module tb_lsu_wport;
     it.eg      = cur_eg;
     it.data    = {8{$urandom()}};
     it.be      = BeW'({$urandom(), $urandom()});
+    it.full    = $urandom_range(1) == 1;
     it.early   = 1'b0;
     it.granted = 1'b0;
     it.fresh   = 1'b1;
@@ -144,7 +152,7 @@ module tb_lsu_wport;
       if (killing) begin
         logic [3:0] from;
         from = (granted_at >= 0 && $urandom_range(1) == 1) ? expect_q[granted_at].tag :
-            expect_q[$urandom_range(expect_q.size() - 1)].tag;
+            expect_q[$urandom_range(expect_q.size()-1)].tag;
         for (logic [3:0] t = from;; t++) begin
           kill[t] = 1'b1;
           if (t == cur_tag) break;
@@ -172,6 +180,7 @@ module tb_lsu_wport;
         offer_valid = 1'b1;
         offer_tag = it.tag;
         offer_eg = it.eg;
+        offer_full = it.full;
         data_next = it.data;
         be_next = it.be;
         data_due = 1'b1;
@@ -184,10 +193,12 @@ module tb_lsu_wport;
         early_valid = 1'b1;
         early_tag = early_item.tag;
         early_eg = early_item.eg;
+        early_full = early_item.full;
       end
       early_pend = 1'b0;
       #1;
       wr_req_gnt = wr_req.valid && ($urandom_range(99) < 60);
+      check(early_room == (dut.count_q == '0), "early room while the queue is empty");
       if (early_valid && wr_req_gnt && !offer_valid && (dut.count_q == '0)) begin
         early_pend = 1'b1;
         expect_q.push_back(early_item);
@@ -243,8 +254,8 @@ module tb_lsu_wport;
       end
       if (wr_due) begin
         if (wr_killed || kill[wr_item.tag]) begin
-          check(wr_be == '0, $sformatf("killed write of tag %0d eg %0d has no byte enable",
-                                       wr_item.tag, wr_item.eg));
+          check(wr_be == '0, $sformatf(
+                "killed write of tag %0d eg %0d has no byte enable", wr_item.tag, wr_item.eg));
           killed_after_grant++;
         end else begin
           check(wr_data == wr_item.data && wr_be == wr_item.be, $sformatf(
@@ -254,9 +265,10 @@ module tb_lsu_wport;
       end
       wr_due <= 1'b0;
       if (wr_ann.valid) begin
-        check(expect_q.size() != 0 && expect_q[0].granted && expect_q[0].tag == wr_ann.tag &&
-              expect_q[0].eg == wr_ann.eg, $sformatf(
-              "announce of tag %0d eg %0d in order", wr_ann.tag, wr_ann.eg));
+        check(
+            expect_q.size() != 0 && expect_q[0].granted && expect_q[0].tag == wr_ann.tag &&
+              expect_q[0].eg == wr_ann.eg,
+            $sformatf("announce of tag %0d eg %0d in order", wr_ann.tag, wr_ann.eg));
         if (expect_q.size() != 0) begin
           if (expect_q[0].early) early_grants++;
           wr_item <= expect_q[0];
@@ -271,8 +283,11 @@ module tb_lsu_wport;
           int first;
           first = -1;
           foreach (expect_q[i]) if (!expect_q[i].granted && first < 0) first = i;
-          check(first >= 0 && expect_q[first].tag == wr_req.tag && expect_q[first].eg == wr_req.eg,
-                $sformatf("grant of tag %0d eg %0d in order", wr_req.tag, wr_req.eg));
+          check(
+              first >= 0 && expect_q[first].tag == wr_req.tag && expect_q[first].eg == wr_req.eg
+                && expect_q[first].full == wr_req.full,
+              $sformatf(
+              "grant of tag %0d eg %0d in order with its whole-EG flag", wr_req.tag, wr_req.eg));
           if (first >= 0) expect_q[first].granted = 1'b1;
         end
       end
