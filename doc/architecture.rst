@@ -536,7 +536,8 @@ pointers sit beside the engines they feed. ``bv_lsu_access`` holds the translati
 mask check and the load issue pointer with the read burst generator, ``bv_lsu_wb_ctrl`` the
 writeback pointer with the writeback engine and the register write port, and ``bv_lsu_st_ctrl``
 the store issue pointer with the store sequencer and the store completion queue. ``bv_lsu`` joins
-them with the element path and the scoreboard question.
+them with the element path and ``bv_lsu_query``, which holds the scoreboard question, the
+register read requests and the read progress.
 
 Unit-stride loads and stores, whole-register and mask accesses move one EG per cycle as INCR
 bursts of 32-byte beats that never cross a page. A shifter realigns data between memory and
@@ -633,13 +634,23 @@ waits in a queue of two EGs, which asks again from its head in every cycle ahead
 The writers see only whether the queue has room, which is a register, so no grant of the
 register file reaches the engine, the element path or the scoreboard question in its own cycle.
 
-Without more, a load's write would come a cycle later than the LROB bypass allows. When the port
-is otherwise idle, the engine therefore asks for the slot of the beat that bypasses the LROB in
-this cycle (the memory interface shows it as ``byp``, with its tag and error bit) if that beat
-completes an EG that the scoreboard has already cleared. A grant comes back from a register in
-the next cycle, when the beat reaches the engine, and the engine then writes that EG whatever the
-queue holds. This is the path from the R handshake to a grant register that the rule at the unit
-boundaries allows, and it puts the write of a load's last EG two cycles after its R handshake.
+Going through the queue, a load's write would land four cycles after its R handshake. When the
+queue is empty, the engine therefore asks for the slot of the beat it takes next straight from
+the LROB's registers, which take the beat at its R handshake. The memory interface shows the beat
+at its output (``r_valid``) and the live beat right behind it (``r_next``, with its tag and error
+bit). If this cycle's beat goes under an early grant, the engine asks for the beat behind it,
+else for the output beat, which then waits a cycle at the output. The EG it completes must
+already be cleared by the scoreboard. The grant comes back from a register in the next cycle,
+the engine takes the beat and announces the EG, and the write follows. So the slot request of a
+load's last beat leaves a register in the cycle after its R handshake, the announce in the next,
+and the write lands three cycles after the handshake, while a stream of beats still writes one EG
+per cycle.
+
+Every request and announce of a load write carries ``full`` when the EG is written whole. The
+early request takes it from the registered byte limits of the load, and a masked load counts as
+partial. A queued offer takes it from its byte enables. Element-path writes always count as
+partial. A reader of a partial write goes through the bank arbiter, which costs it a cycle but
+is always safe.
 The engine asks the scoreboard up to three EGs ahead of its next write, so a stream of beats
 finds each EG cleared in time.
 
@@ -679,7 +690,8 @@ takes the younger one with it, and a younger load flushed alone is dropped from 
 the older one has finished.
 
 The engine has two address generators, so the next access is walked and translated while the
-current one still sends. While a load sends its reads, the other generator takes the queue entry
+current one still sends. They sit in ``bv_lsu_gen_pair``, which presents them by role (the access
+in work and the one behind) and swaps the roles when the one behind takes over. While a load sends its reads, the other generator takes the queue entry
 right behind it if that is an element-path load that has not begun, and walks it, reads its
 indices and translates its pages. Its pieces wait in its own piece queue, and its translation
 requests go out only in cycles when the current load sends none. The load takes over the load path
@@ -1144,8 +1156,9 @@ the next cycle, so the multiplier's read of ``v0`` EG 7 moved a cycle later and
 ``top:kernel_a`` measured 12 cycles, exactly the limit. The multiplier's and the ALU's announces
 leave registers and keep their hops. The LSU now requests its write slot from the R handshake of
 the bypassed beat (LSU register writes, under Memory), so its announce is registered, counts in
-its own cycle, and leaves with the beat in cycle R + 1 as in the table above. ``unit:lsu``
-measures the write of a load's last EG two cycles after its R handshake. With the LSU's
+its own cycle, and leaves with the beat in cycle R + 1 as in the table above. Under the
+registered read protocol the slot request moved a cycle later, to the LROB's registers, and
+``unit:lsu`` measures the write of a load's last EG three cycles after its R handshake. With the LSU's
 requested writes, the store queue and the element path's own querier, ``top:kernel_a`` measures
 9 cycles. That chain has not been walked cycle by cycle, so which of the two cycles lost after
 the ALU were regained is not written down here.
@@ -1185,8 +1198,8 @@ register-file read arbiter. Every path between units therefore follows one rule.
 
 Each stage is cut to about 2,250 ps before placement, which leaves a tenth of the cycle for
 wires. Where the rule costs a cycle in a chain, the producer announces a cycle earlier instead.
-For example, the LSU may ask for its write port from the R handshake of a beat that bypasses the
-LROB, which is a path from an input to a grant register, and a writer that loses its port parks
+For example, the LSU asks for its write port from the LROB registers that take a beat at its R
+handshake, in the cycle after the handshake, and a writer that loses its port parks
 its data in the bank's write buffer and keeps its announce. The dividers, the LSU and the mask
 and permute units all follow the rule.
 
