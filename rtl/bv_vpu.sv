@@ -110,6 +110,11 @@ module bv_vpu
   // verilator lint_off UNUSEDSIGNAL
   logic           [NumUnits-1:0]                            sb_wr_ok;
   // verilator lint_on UNUSEDSIGNAL
+  // Registered answers, taken by each unit once it reads under them
+  // verilator lint_off UNUSEDSIGNAL
+  bv_sb_ans_t     [NumUnits-1:0]                            sb_ans;
+  logic           [NumUnits-1:0]                            sb_wr_ans;
+  // verilator lint_on UNUSEDSIGNAL
   bv_sb_rd_prog_t [NumUnits-1:0]                            sb_rd_prog;
   bv_sb_fin_t     [NumUnits-1:0]                            sb_fin;
 
@@ -251,13 +256,14 @@ module bv_vpu
       .head_tag_i  (head_tag),
       .query_i     (sb_query),
       .ok_o        (sb_ok),
+      .ans_o       (sb_ans),
       .wr_query_i  (sb_wr_query),
       .wr_ok_o     (sb_wr_ok),
+      .wr_ans_o    (sb_wr_ans),
       .rd_prog_i   (sb_rd_prog),
-      .wr_ann_i    (vrf_wr_ann),
-      .wr_gnt_i    (vrf_wr_gnt),
       .wr_early_i  (vrf_wr_early),
       .fix_ann_i   (vrf_wr_fix),
+      .fix_full_i  (vrf_wr_fix_full),
       .fin_i       (sb_fin)
   );
 

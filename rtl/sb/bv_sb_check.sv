@@ -2,8 +2,8 @@
 // For every tag we keep the EGs it still has to write, cleared by granted announces (writers go
 // in increasing EG order), by fin and by kill, and check every read grant against all older tags.
 // A read granted in the cycle of a fixed-latency announce or of a write granted a cycle ahead
-// passes, because the bank forwards the write to it. Any other granted announce clears its EGs
-// from the next cycle, which is as much as the scoreboard may promise.
+// passes, because the bank forwards the write to it. Only these registered announces count, as
+// in the scoreboard, so every granted variable announce must have been granted a cycle ahead.
 // Producers dispatched with a nonzero vstart are left out, since they never write the EGs below
 // vstart. The module holds no logic for synthesis.
 module bv_sb_check
@@ -41,9 +41,7 @@ module bv_sb_check
   logic [Window-1:0][NumEgs-1:0] pend_now;
   logic [Window-1:0]             ordered_q;
 
-  // This cycle's registered announces count as written, the others from the next cycle
-  logic [Window-1:0][NumEgs-1:0] pend_next;
-
+  // This cycle's registered announces count as written
   always_comb begin
     pend_now = pend_q;
     for (int u = 0; u < NumUnits; u++) begin
@@ -57,15 +55,6 @@ module bv_sb_check
         end
       end
     end
-    pend_next = pend_now;
-    for (int u = 0; u < NumUnits; u++) begin
-      for (int p = 0; p < NumEgs; p++) begin
-        if (wr_ann_i[u].valid && wr_gnt_i[u] && ordered_q[wr_ann_i[u].tag] &&
-            (p <= int'(wr_ann_i[u].eg))) begin
-          pend_next[wr_ann_i[u].tag][p] = 1'b0;
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,7 +62,7 @@ module bv_sb_check
       pend_q    <= '0;
       ordered_q <= '0;
     end else begin
-      pend_q <= pend_next;
+      pend_q <= pend_now;
       for (int u = 0; u < NumUnits; u++) begin
         if (fin_i[u].valid) begin
           pend_q[fin_i[u].tag] <= '0;
@@ -99,6 +88,13 @@ module bv_sb_check
         end
       end
     end
+  end
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_ann
+    a_ann_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_ann_i[u].valid && wr_gnt_i[u] |-> wr_early_i[u].valid
+        && (wr_early_i[u].tag == wr_ann_i[u].tag) && (wr_early_i[u].eg == wr_ann_i[u].eg));
   end
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_read

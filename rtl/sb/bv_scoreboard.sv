@@ -2,10 +2,8 @@
 // We keep one entry per tag with the EG ranges it reads (vs1, vs2, old vd, v0) and writes, a read
 // pointer per source and a write pointer for the destination. Every unit asks once per cycle
 // whether its tag may read its source EGs and write its destination EG; the answer is formed
-// against every older entry in parallel. Only announces that leave a register of their writer
-// count as written in their own cycle: those of the fixed-latency pipelines and the variable
-// writes granted a cycle ahead. Any other granted announce counts from the next cycle, so no
-// grant of one unit reaches another unit's answer in the same cycle.
+// against every older entry in parallel and registered, so it reaches the unit in the next cycle.
+// Only registered announces move the write pointers, and they count as written in their own cycle.
 module bv_scoreboard
   import bv_pkg::*;
 #(
@@ -14,7 +12,8 @@ module bv_scoreboard
     parameter type     query_t  = bv_sb_query_t,
     parameter type     prog_t   = bv_sb_rd_prog_t,
     parameter type     fin_t    = bv_sb_fin_t,
-    parameter type     wr_ann_t = bv_vrf_wr_ann_t
+    parameter type     wr_ann_t = bv_vrf_wr_ann_t,
+    parameter type     ans_t    = bv_sb_ans_t
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -27,13 +26,14 @@ module bv_scoreboard
     input  logic    [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
     input  query_t  [          NumUnits-1:0] query_i,
     output logic    [          NumUnits-1:0] ok_o,
+    output ans_t    [          NumUnits-1:0] ans_o,
     input  query_t  [          NumUnits-1:0] wr_query_i,
     output logic    [          NumUnits-1:0] wr_ok_o,
+    output logic    [          NumUnits-1:0] wr_ans_o,
     input  prog_t   [          NumUnits-1:0] rd_prog_i,
-    input  wr_ann_t [          NumUnits-1:0] wr_ann_i,
-    input  logic    [          NumUnits-1:0] wr_gnt_i,
     input  wr_ann_t [          NumUnits-1:0] wr_early_i,
     input  wr_ann_t [          NumUnits-1:0] fix_ann_i,
+    input  logic    [          NumUnits-1:0] fix_full_i,
     input  fin_t    [          NumUnits-1:0] fin_i
 );
 
@@ -61,6 +61,8 @@ module bv_scoreboard
   logic     [Window-1:0]                  v0_live_q;
   range_t   [Window-1:0]                  dst_q;
   ptr_t     [Window-1:0]                  wr_ptr_q;
+  ptr_t     [Window-1:0]                  wr_ptr_now;
+  logic     [Window-1:0]                  disp_tag;
 
   // Range of one operand
   function automatic range_t make_range(bv_eg_range_t rng, logic used);
@@ -106,8 +108,6 @@ module bv_scoreboard
     range_t                        dst_new;
     logic                          disp_hit;
     logic                          fin_hit;
-    logic                          ann_hit;
-    ptr_t                          ann_ptr;
     logic        [NumOperands-1:0] prog_hit;
     ptr_t        [NumOperands-1:0] prog_ptr;
     logic                          v0_rel;
@@ -126,25 +126,17 @@ module bv_scoreboard
       disp_hit = disp_valid_i && (32'(disp_uop_i.tag) == t);
     end
 
+    assign disp_tag[t] = disp_hit;
+
     // Progress from the owning unit
     always_comb begin
       fin_hit  = 1'b0;
-      ann_hit  = 1'b0;
-      ann_ptr  = '0;
       prog_hit = '0;
       prog_ptr = '0;
       v0_rel   = 1'b0;
       for (int u = 0; u < NumUnits; u++) begin
         if (fin_i[u].valid && (32'(fin_i[u].tag) == t)) begin
           fin_hit = 1'b1;
-        end
-        if (wr_ann_i[u].valid && wr_gnt_i[u] && (32'(wr_ann_i[u].tag) == t)) begin
-          ann_hit = 1'b1;
-          ann_ptr = ptr_t'(wr_ann_i[u].eg) + 1'b1;
-        end
-        if (fix_ann_i[u].valid && (32'(fix_ann_i[u].tag) == t)) begin
-          ann_hit = 1'b1;
-          ann_ptr = ptr_t'(fix_ann_i[u].eg) + 1'b1;
         end
         if (rd_prog_i[u].valid && (32'(rd_prog_i[u].tag) == t)) begin
           for (int s = 0; s < NumOperands; s++) begin
@@ -203,16 +195,13 @@ module bv_scoreboard
         if (v0_rel) begin
           v0_live_q[t] <= 1'b0;
         end
-        if (ann_hit && ordered_q[t] && (ann_ptr > wr_ptr_q[t])) begin
-          wr_ptr_q[t] <= ann_ptr;
-        end
+        wr_ptr_q[t] <= wr_ptr_now[t];
       end
     end
   end
 
-  // Write pointers seen by readers, with this cycle's registered announces counted as written
-  ptr_t [Window-1:0] wr_ptr_now;
-
+  // Write pointers seen by readers, with this cycle's registered announces counted as written.
+  // They are also the next write pointers, so the answer never runs ahead of the entry.
   for (genvar t = 0; t < Window; t++) begin : g_bypass
     always_comb begin
       wr_ptr_now[t] = wr_ptr_q[t];
@@ -243,12 +232,16 @@ module bv_scoreboard
       if (!rst_ni) begin
         v0_wait_q[t] <= 1'b0;
       end else begin
-        v0_wait_q[t] <= v0_wait[t] || g_entry[t].disp_hit;
+        v0_wait_q[t] <= v0_wait[t] || disp_tag[t];
       end
     end
   end
 
   // Hazard check of every query against every older entry
+  logic [NumUnits-1:0][     Window-1:0] query_older;
+  logic [NumUnits-1:0][NumOperands-1:0] query_wt;
+  logic [NumUnits-1:0][     Window-1:0] wr_query_older;
+
   for (genvar u = 0; u < NumUnits; u++) begin : g_query
     logic [     Window-1:0] older;
     logic [     Window-1:0] raw;
@@ -263,6 +256,7 @@ module bv_scoreboard
     assign rd_eg[OpndVs2] = ptr_t'(query_i[u].eg_vs2);
     assign rd_eg[OpndVd] = ptr_t'(query_i[u].eg_vd_rd);
     assign wr_eg = ptr_t'(query_i[u].eg_wr);
+    assign query_older[u] = older;
 
     for (genvar t = 0; t < Window; t++) begin : g_vs_entry
       logic [TagW-1:0] t_age;
@@ -310,6 +304,26 @@ module bv_scoreboard
         end
       end
     end
+
+    // Sources that an older tag writes whole in the next cycle, announced from its registers now
+    always_comb begin
+      query_wt[u] = '0;
+      for (int s = 0; s < NumOperands; s++) begin
+        for (int v = 0; v < NumUnits; v++) begin
+          if (fix_ann_i[v].valid && fix_full_i[v] && (ptr_t'(fix_ann_i[v].eg) == rd_eg[s]) &&
+              older[fix_ann_i[v].tag]) begin
+            query_wt[u][s] = 1'b1;
+          end
+          if (wr_early_i[v].valid && wr_early_i[v].full && (ptr_t'(wr_early_i[v].eg) == rd_eg[s]) &&
+              older[wr_early_i[v].tag]) begin
+            query_wt[u][s] = 1'b1;
+          end
+        end
+        if (!query_i[u].rd_use[s]) begin
+          query_wt[u][s] = 1'b0;
+        end
+      end
+    end
   end
 
   // Write-only queries of the cross-lane units, for a tag other than the one they read for
@@ -322,6 +336,7 @@ module bv_scoreboard
 
     assign q_age = TagW'(wr_query_i[u].tag) - TagW'(head_tag_i);
     assign wr_eg = ptr_t'(wr_query_i[u].eg_wr);
+    assign wr_query_older[u] = older;
 
     for (genvar t = 0; t < Window; t++) begin : g_wr_entry
       logic [TagW-1:0] t_age;
@@ -347,6 +362,22 @@ module bv_scoreboard
         && (((war | waw) & older) == '0) && wr_perm_i[wr_query_i[u].tag];
   end
 
+  // Registered answers. A go answer stays true while its tag lives, because pointers only
+  // advance, write permission is never withdrawn and older entries only leave.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ans_o    <= '0;
+      wr_ans_o <= '0;
+    end else begin
+      for (int u = 0; u < NumUnits; u++) begin
+        ans_o[u]    <= '0;
+        ans_o[u].go <= ok_o[u];
+        ans_o[u].wt <= ok_o[u] ? query_wt[u] : '0;
+      end
+      wr_ans_o <= wr_ok_o;
+    end
+  end
+
 `ifndef SYNTHESIS
   // Pointers stay inside their ranges
   for (genvar t = 0; t < Window; t++) begin : g_sva_entry
@@ -365,19 +396,17 @@ module bv_scoreboard
     a_fix_ann_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fix_ann_i[u].valid |-> valid_q[fix_ann_i[u].tag] && (unit_q[fix_ann_i[u].tag] == bv_unit_e'(u)));
-    a_ann_live :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_ann_i[u].valid && wr_gnt_i[u] |-> valid_q[wr_ann_i[u].tag]
-        && (unit_q[wr_ann_i[u].tag] == bv_unit_e'(u)));
     a_fin_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fin_i[u].valid |-> valid_q[fin_i[u].tag] && (unit_q[fin_i[u].tag] == bv_unit_e'(u)));
-    // A granted write stays inside the destination range and never moves backwards
-    a_ann_in_range :
+    // A variable write granted a cycle ahead names a tag of its unit unless that tag was killed
+    // meanwhile, and stays inside the destination range
+    a_early_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_ann_i[u].valid && wr_gnt_i[u] |->
-        (ptr_t'(wr_ann_i[u].eg) >= dst_q[wr_ann_i[u].tag].lo)
-        && (ptr_t'(wr_ann_i[u].eg) < dst_q[wr_ann_i[u].tag].hi));
+      wr_early_i[u].valid && valid_q[wr_early_i[u].tag] |->
+        (unit_q[wr_early_i[u].tag] == bv_unit_e'(u))
+        && (ptr_t'(wr_early_i[u].eg) >= dst_q[wr_early_i[u].tag].lo)
+        && (ptr_t'(wr_early_i[u].eg) < dst_q[wr_early_i[u].tag].hi));
     a_fix_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fix_ann_i[u].valid |-> (ptr_t'(fix_ann_i[u].eg) >= wr_ptr_q[fix_ann_i[u].tag])
@@ -386,15 +415,10 @@ module bv_scoreboard
     a_wr_query_reads_nothing :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_query_i[u].valid |-> (wr_query_i[u].rd_use == '0));
-    // A write granted a cycle ahead is announced unless its tag was killed meanwhile
-    a_early_announced :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_early_i[u].valid && valid_q[wr_early_i[u].tag] |-> wr_ann_i[u].valid && wr_gnt_i[u]
-        && (wr_ann_i[u].eg == wr_early_i[u].eg));
     // Only one announce per unit and cycle
     a_one_ann :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(fix_ann_i[u].valid && wr_ann_i[u].valid && wr_gnt_i[u]));
+      !(fix_ann_i[u].valid && wr_early_i[u].valid));
   end
 
   // A dispatch never reuses a live, unfinished tag
@@ -402,6 +426,116 @@ module bv_scoreboard
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     disp_valid_i && (disp_uop_i.unit != UnitNone) |->
       !valid_q[disp_uop_i.tag] || (wr_ptr_q[disp_uop_i.tag] == dst_q[disp_uop_i.tag].hi));
+
+  // Each question of the last cycle with its older entries, and that cycle's registered
+  // announces, to check the answers against the state in which they are used
+  query_t  [NumUnits-1:0]                  chk_query_q;
+  query_t  [NumUnits-1:0]                  chk_wr_query_q;
+  logic    [NumUnits-1:0][     Window-1:0] chk_older_q;
+  logic    [NumUnits-1:0][     Window-1:0] chk_wr_older_q;
+  logic    [  Window-1:0]                  chk_disp_q;
+  wr_ann_t [NumUnits-1:0]                  chk_fix_q;
+  logic    [NumUnits-1:0]                  chk_fix_full_q;
+  wr_ann_t [NumUnits-1:0]                  chk_early_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_query_q    <= '0;
+      chk_wr_query_q <= '0;
+      chk_older_q    <= '0;
+      chk_wr_older_q <= '0;
+      chk_disp_q     <= '0;
+      chk_fix_q      <= '0;
+      chk_fix_full_q <= '0;
+      chk_early_q    <= '0;
+    end else begin
+      chk_query_q    <= query_i;
+      chk_wr_query_q <= wr_query_i;
+      chk_older_q    <= query_older;
+      chk_wr_older_q <= wr_query_older;
+      chk_disp_q     <= disp_tag;
+      chk_fix_q      <= fix_ann_i;
+      chk_fix_full_q <= fix_full_i;
+      chk_early_q    <= wr_early_i;
+    end
+  end
+
+  // A go answer meets no hazard against the pointers of the cycle it arrives in. Pointers only
+  // advance and older entries only leave, so this also holds in every later cycle in which the
+  // unit reads or writes under that answer. An entry dispatched again meanwhile is a new tag.
+  function automatic logic chk_raw(logic [3:0] use_rd, ptr_t [NumOperands-1:0] eg,
+                                   int unsigned unit, int unsigned t);
+    logic hit;
+    hit = use_rd[3] && ((unit == int'(UnitLsu)) ? v0_wait_q[t] : v0_wait[t]);
+    for (int s = 0; s < NumOperands; s++) begin
+      if (use_rd[s] && (eg[s] >= wr_ptr_q[t]) && (eg[s] < dst_q[t].hi)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic chk_war_waw(logic use_wr, ptr_t eg, int unsigned t);
+    logic hit;
+    hit = (v0_live_q[t] && (eg < ptr_t'(V0Egs))) || ((eg >= wr_ptr_q[t]) && (eg < dst_q[t].hi));
+    for (int s = 0; s < NumOperands; s++) begin
+      if ((eg >= rd_ptr_q[t][s]) && (eg < src_q[t][s].hi)) begin
+        hit = 1'b1;
+      end
+    end
+    return use_wr && hit;
+  endfunction
+
+  // The EG of a source read under wt is announced whole for this cycle by an older tag
+  function automatic logic chk_written(ptr_t eg, logic [Window-1:0] older);
+    logic hit;
+    hit = 1'b0;
+    for (int v = 0; v < NumUnits; v++) begin
+      if (chk_fix_q[v].valid && chk_fix_full_q[v] && (ptr_t'(chk_fix_q[v].eg) == eg) &&
+          older[chk_fix_q[v].tag]) begin
+        hit = 1'b1;
+      end
+      if (chk_early_q[v].valid && chk_early_q[v].full && (ptr_t'(chk_early_q[v].eg) == eg) &&
+          older[chk_early_q[v].tag]) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_sva_ans
+    ptr_t [NumOperands-1:0] rd_eg;
+
+    assign rd_eg[OpndVs1] = ptr_t'(chk_query_q[u].eg_vs1);
+    assign rd_eg[OpndVs2] = ptr_t'(chk_query_q[u].eg_vs2);
+    assign rd_eg[OpndVd]  = ptr_t'(chk_query_q[u].eg_vd_rd);
+
+    for (genvar t = 0; t < Window; t++) begin : g_sva_ans_entry
+      logic live;
+
+      assign live = valid_q[t] && !chk_disp_q[t];
+
+      a_go_no_raw :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ans_o[u].go && chk_older_q[u][t] && live |->
+          !chk_raw(chk_query_q[u].rd_use, rd_eg, u, t));
+      a_go_no_war_waw :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ans_o[u].go && chk_older_q[u][t] && live |->
+          !chk_war_waw(chk_query_q[u].wr_use, ptr_t'(chk_query_q[u].eg_wr), t));
+      a_wr_go_no_war_waw :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_ans_o[u] && chk_wr_older_q[u][t] && live |->
+          !chk_war_waw(chk_wr_query_q[u].wr_use, ptr_t'(chk_wr_query_q[u].eg_wr), t));
+    end
+
+    for (genvar s = 0; s < NumOperands; s++) begin : g_sva_wt
+      a_wt_written :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ans_o[u].wt[s] |-> ans_o[u].go && chk_query_q[u].rd_use[s] &&
+          chk_written(rd_eg[s], chk_older_q[u]));
+    end
+  end
 `endif
 
 endmodule

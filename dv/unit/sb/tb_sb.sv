@@ -1,4 +1,5 @@
-// Scoreboard testbench: random producer and consumer streams against a per-EG bitmap model
+// Scoreboard testbench: random producer and consumer streams against a per-EG bitmap model,
+// with the registered answer of each question checked in the cycle after it
 module tb_sb;
   import bv_pkg::*;
 
@@ -19,11 +20,14 @@ module tb_sb;
   logic           [         3:0] head_tag;
   bv_sb_query_t   [NumUnits-1:0] query;
   logic           [NumUnits-1:0] ok;
+  bv_sb_ans_t     [NumUnits-1:0] ans;
+  bv_sb_query_t   [NumUnits-1:0] wr_query;
+  logic           [NumUnits-1:0] wr_ok;
+  logic           [NumUnits-1:0] wr_ans;
   bv_sb_rd_prog_t [NumUnits-1:0] rd_prog;
-  bv_vrf_wr_ann_t [NumUnits-1:0] wr_ann;
-  logic           [NumUnits-1:0] wr_gnt;
   bv_vrf_wr_ann_t [NumUnits-1:0] wr_early;
   bv_vrf_wr_ann_t [NumUnits-1:0] fix_ann;
+  logic           [NumUnits-1:0] fix_full;
   bv_sb_fin_t     [NumUnits-1:0] fin;
 
   bv_scoreboard #(
@@ -38,13 +42,14 @@ module tb_sb;
       .head_tag_i  (head_tag),
       .query_i     (query),
       .ok_o        (ok),
-      .wr_query_i  ('0),
-      .wr_ok_o     (),
+      .ans_o       (ans),
+      .wr_query_i  (wr_query),
+      .wr_ok_o     (wr_ok),
+      .wr_ans_o    (wr_ans),
       .rd_prog_i   (rd_prog),
-      .wr_ann_i    (wr_ann),
-      .wr_gnt_i    (wr_gnt),
       .wr_early_i  (wr_early),
       .fix_ann_i   (fix_ann),
+      .fix_full_i  (fix_full),
       .fin_i       (fin)
   );
 
@@ -70,6 +75,8 @@ module tb_sb;
   int n_pass = 0;
   int n_fail = 0;
   int n_ok_true = 0;
+  int n_wt = 0;
+  int n_wr_go = 0;
 
   function automatic int age(int t);
     return (t - head + 16) % 16;
@@ -175,6 +182,26 @@ module tb_sb;
     return res && q.valid;
   endfunction
 
+  // Sources of a go answer that an older live tag writes whole in the next cycle, announced now
+  function automatic bit [NumOperands-1:0] expect_wt(bv_sb_query_t q, bit go);
+    bit [NumOperands-1:0] res = '0;
+    int egs[NumOperands];
+    egs[0] = q.eg_vs1;
+    egs[1] = q.eg_vs2;
+    egs[2] = q.eg_vd_rd;
+    for (int s = 0; s < NumOperands; s++) begin
+      for (int v = 0; v < NumUnits; v++) begin
+        int at = -1;
+        if (fix_ann[v].valid && fix_full[v] && (int'(fix_ann[v].eg) == egs[s])) at = fix_ann[v].tag;
+        if (wr_early[v].valid && wr_early[v].full && (int'(wr_early[v].eg) == egs[s])) begin
+          at = wr_early[v].tag;
+        end
+        if ((at >= 0) && model[at].live && (at != q.tag) && (age(at) < age(q.tag))) res[s] = 1'b1;
+      end
+    end
+    return (go && q.valid) ? (res & q.rd_use[NumOperands-1:0]) : '0;
+  endfunction
+
   function automatic int lowest(bit [63:0] v);
     for (int p = 0; p < 64; p++) if (v[p]) return p;
     return -1;
@@ -193,6 +220,17 @@ module tb_sb;
   endfunction
 
   bit [63:0] byp[16];
+
+  // Expected registered answers, checked in the cycle after their question
+  bit [NumUnits-1:0] exp_go_q;
+  bit [NumUnits-1:0][NumOperands-1:0] exp_wt_q;
+  bit [NumUnits-1:0] exp_wr_q;
+  int ann_egs[$];
+
+  function automatic int pick_eg();
+    if ((ann_egs.size() > 0) && ($urandom % 3 == 0)) return ann_egs[$urandom%ann_egs.size()];
+    return $urandom % NumEgs;
+  endfunction
 
   // Permute writers in order (compress, moves from a scalar) and published at finish
   bv_perm_op_e perm_ops[8] = '{
@@ -214,13 +252,16 @@ module tb_sb;
     kill = '0;
     wr_perm = '0;
     query = '0;
+    wr_query = '0;
     rd_prog = '0;
-    wr_ann = '0;
-    wr_gnt = '0;
     wr_early = '0;
     fix_ann = '0;
+    fix_full = '0;
     fin = '0;
     head_tag = '0;
+    exp_go_q = '0;
+    exp_wt_q = '0;
+    exp_wr_q = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -230,12 +271,13 @@ module tb_sb;
       disp_uop = '0;
       kill = '0;
       query = '0;
+      wr_query = '0;
       rd_prog = '0;
-      wr_ann = '0;
-      wr_gnt = '0;
       wr_early = '0;
       fix_ann = '0;
+      fix_full = '0;
       fin = '0;
+      ann_egs.delete();
       for (int t = 0; t < 16; t++) begin
         byp[t] = '0;
       end
@@ -292,19 +334,20 @@ module tb_sb;
           automatic int eg = lowest(model[t].wr_pend) + (($urandom % 4 == 0) ? 1 : 0);
           automatic bit fixed = (u <= int'(UnitFpu)) && ($urandom % 2 == 0);
           if (eg >= model[t].wr_hi) eg = model[t].wr_hi - 1;
+          // Fixed-latency announces and variable writes granted a cycle ahead, whole or partial
           if (fixed) begin
             fix_ann[u].valid = 1;
             fix_ann[u].tag = 4'(t);
             fix_ann[u].eg = 7'(eg);
+            fix_full[u] = ($urandom % 3 != 0);
           end else begin
-            wr_ann[u].valid = 1;
-            wr_ann[u].tag = 4'(t);
-            wr_ann[u].eg = 7'(eg);
-            wr_gnt[u] = ($urandom % 3 != 0);
-            if (wr_gnt[u] && ($urandom % 2 == 0)) wr_early[u] = wr_ann[u];
+            wr_early[u].valid = 1;
+            wr_early[u].tag = 4'(t);
+            wr_early[u].eg = 7'(eg);
+            wr_early[u].full = ($urandom % 3 != 0);
           end
-          // Granted announces that were not requested a cycle ahead count only from the next
-          if (model[t].ordered && (fixed || wr_early[u].valid)) begin
+          ann_egs.push_back(eg);
+          if (model[t].ordered) begin
             for (int p = 0; p <= eg; p++) begin
               if (model[t].wr_pend[p]) byp[t][p] = 1;
             end
@@ -337,11 +380,21 @@ module tb_sb;
         query[u].valid = 1;
         query[u].tag = 4'(t);
         query[u].rd_use = 4'($urandom % 16);
-        query[u].eg_vs1 = 7'($urandom % NumEgs);
-        query[u].eg_vs2 = 7'($urandom % NumEgs);
-        query[u].eg_vd_rd = 7'($urandom % NumEgs);
+        query[u].eg_vs1 = 7'(pick_eg());
+        query[u].eg_vs2 = 7'(pick_eg());
+        query[u].eg_vd_rd = 7'(pick_eg());
         query[u].wr_use = ($urandom % 2);
         query[u].eg_wr = 7'($urandom % NumEgs);
+      end
+
+      // Write-only questions of the cross-lane units
+      for (int u = int'(UnitMask); u <= int'(UnitPerm); u++) begin
+        automatic int t = pick_tag(u);
+        if (t < 0 || $urandom % 2 == 0) continue;
+        wr_query[u].valid = 1;
+        wr_query[u].tag = 4'(t);
+        wr_query[u].wr_use = 1;
+        wr_query[u].eg_wr = 7'($urandom % NumEgs);
       end
 
       // Flush of the youngest tags now and then
@@ -356,20 +409,45 @@ module tb_sb;
         for (int u = 0; u < NumUnits; u++) begin
           if (kill[fin[u].tag]) fin[u] = '0;
           if (kill[rd_prog[u].tag]) rd_prog[u] = '0;
-          if (kill[wr_ann[u].tag]) begin
-            wr_ann[u]   = '0;
-            wr_gnt[u]   = 0;
-            wr_early[u] = '0;
-          end
+          if (kill[wr_early[u].tag]) wr_early[u] = '0;
           if (kill[fix_ann[u].tag]) fix_ann[u] = '0;
           if (kill[query[u].tag]) query[u] = '0;
+          if (kill[wr_query[u].tag]) wr_query[u] = '0;
         end
       end
 
-      // Check the answers of this cycle
+      // Registered answers to the questions of the last cycle
       #1;
       for (int u = 0; u < NumUnits; u++) begin
+        if ((ans[u].go !== exp_go_q[u]) || (ans[u].wt !== exp_wt_q[u]) ||
+            (wr_ans[u] !== exp_wr_q[u])) begin
+          n_fail++;
+          if (n_fail < 20) begin
+            $display("cycle %0d unit %0d: registered answer go %b wt %b wr %b, model %b %b %b", cyc,
+                     u, ans[u].go, ans[u].wt, wr_ans[u], exp_go_q[u], exp_wt_q[u], exp_wr_q[u]);
+          end
+        end
+      end
+
+      // Answers of this cycle
+      for (int u = 0; u < NumUnits; u++) begin
         automatic bit exp = expect_ok(u, query[u], byp);
+        automatic bv_sb_query_t wq = wr_query[u];
+        automatic bit exp_wr;
+        wq.rd_use = '0;
+        exp_wr = wr_query[u].valid && wr_query[u].wr_use && expect_ok(u, wq, byp);
+        exp_go_q[u] = exp;
+        exp_wt_q[u] = expect_wt(query[u], exp);
+        exp_wr_q[u] = exp_wr;
+        if (exp_wt_q[u] != '0) n_wt++;
+        if (exp_wr) n_wr_go++;
+        if (wr_ok[u] !== exp_wr) begin
+          n_fail++;
+          if (n_fail < 20) begin
+            $display("cycle %0d unit %0d tag %0d: wr_ok %b, model %b", cyc, u, wr_query[u].tag,
+                     wr_ok[u], exp_wr);
+          end
+        end
         if (ok[u] !== exp) begin
           n_fail++;
           if (n_fail < 20) begin
@@ -420,8 +498,8 @@ module tb_sb;
         if (fix_ann[u].valid && model[fix_ann[u].tag].ordered) begin
           for (int p = 0; p <= int'(fix_ann[u].eg); p++) model[fix_ann[u].tag].wr_pend[p] = 0;
         end
-        if (wr_ann[u].valid && wr_gnt[u] && model[wr_ann[u].tag].ordered) begin
-          for (int p = 0; p <= int'(wr_ann[u].eg); p++) model[wr_ann[u].tag].wr_pend[p] = 0;
+        if (wr_early[u].valid && model[wr_early[u].tag].ordered) begin
+          for (int p = 0; p <= int'(wr_early[u].eg); p++) model[wr_early[u].tag].wr_pend[p] = 0;
         end
         if (fin[u].valid) begin
           model[fin[u].tag].wr_pend = '0;
@@ -432,8 +510,10 @@ module tb_sb;
       end
     end
 
-    $display("queries answered ok: %0d of %0d", n_ok_true, n_pass + n_fail);
-    if ((n_pass < Cycles) || (n_ok_true < (n_pass + n_fail) / 20)) begin
+    $display("queries answered ok: %0d of %0d, with write-through sources %0d, write-only go %0d",
+             n_ok_true, n_pass + n_fail, n_wt, n_wr_go);
+    if ((n_pass < Cycles) || (n_ok_true < (n_pass + n_fail) / 20) || (n_wt < 100) ||
+        (n_wr_go < 100)) begin
       $display("too few granted queries to exercise the scoreboard");
       n_fail++;
     end
