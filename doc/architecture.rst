@@ -148,12 +148,38 @@ has to read, and for the destination, the lowest EG it has not yet written. A wi
 destination or a narrowing source covers twice the EGs of the other side. Writers write their
 destination EGs in increasing order and readers read their sources in increasing order.
 
-Each unit asks one question per cycle: may this tag read these source EGs and write this
-destination EG now. The answer is computed against every older tag in parallel on flops. The
-mask and permute units hold several instructions at once, reading for one while the results of
-an earlier one wait in their write queue, so each of them also has a write-only question of its
-own. Its read question and its write question name different tags and are answered in the same
-cycle, which lets a stream of one-EG instructions move one EG per cycle.
+Each unit asks one question per cycle from a register: may this tag read these source EGs in the
+next cycle and write this destination EG. The scoreboard checks the question of cycle ``t``
+against every older tag in parallel, using its state of ``t`` (the registered pointers, with the
+registered announces of ``t`` counted as written), and registers the answer, so the unit sees it
+in ``t + 1`` (``ans_o``). The mask and permute units hold several instructions at once, reading
+for one while the results of an earlier one wait in their write queue, so each of them also has
+a write-only question of its own, answered the same way (``wr_ans_o``). Its read question and its
+write question name different tags, which lets a stream of one-EG instructions move one EG per
+cycle.
+
+.. list-table:: Registered answer of unit ``u`` in cycle ``t + 1``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``go``
+     - The question of cycle ``t`` has no RAW, WAR or WAW hazard against an older tag and, if it
+       writes, the tag has write permission.
+   * - ``wt[s]``
+     - Only with ``go``. Source slot ``s`` is read, and its EG is written whole in ``t + 1`` by an
+       older tag whose announce was registered in ``t`` (a fixed-latency announce with its full
+       flag, or a variable write granted a cycle ahead with ``full``). A read request for it in
+       ``t + 1`` is served from the write-through.
+
+For a live tag an answer can only turn from wait to go, because write and read pointers only
+advance, write permission is never withdrawn and older tags only leave. A unit can therefore
+hold a go answer and use it in a later cycle. It drops the held answers of a tag that is killed
+or stopped. For example, when the multiplier's announce of ``v8`` EG 3 (full) is in its register
+in cycle ``t``, a chained ``vadd`` asking for that EG in ``t`` gets go with ``wt`` set in
+``t + 1``, requests the EG in ``t + 1`` and takes it from the multiplier's write data in that
+cycle. The combinational answer of the same question in its own cycle (``ok_o``, ``wr_ok_o``) is
+still given for units that read under it.
 
 * Read of EG ``p`` (RAW): no older tag writes ``p`` with its write pointer at or below ``p``.
 * Write of EG ``p`` (WAR): no older tag reads ``p`` with its read pointer at or below ``p``.
@@ -170,21 +196,21 @@ it has issued the last EG that uses those mask bits, so a younger writer of ``v0
 
 The ``v0`` check of a masked read looks at the registered write pointers only, so an announce of
 ``v0`` does not count as written until the cycle after it. A sequencer, the mask unit and the
-permute unit sample the shadow at least one cycle after their answer, which is then the cycle
-after the write. The LSU samples ``v0`` in the cycle of its answer (the page check of a masked
-unit-stride access), so for its questions the check is registered once more and the answer comes
-a cycle later still. For example, when the ALU announces the last EG of ``v0`` in cycle A, a
-masked ``vadd`` is answered in A + 1 and samples the mask in A + 2, and a masked ``vle32`` is
-answered in A + 2.
+permute unit sample the shadow at least one cycle after their question, which is then the cycle
+after the write. The LSU samples ``v0`` in the cycle of its question (the page check of a masked
+unit-stride access), so for its questions the check is registered once more and go comes a
+cycle later still. For example, when the ALU announces the last EG of ``v0`` in cycle A, a masked
+``vadd`` gets go for its question of A + 1 and samples the mask in A + 2, and a masked ``vle32``
+gets go for its question of A + 2.
 
 A writer announces each write one cycle ahead, and a bank returns the new data to a read of the
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the
-announce cycle when the announce leaves a register of its writer, and the bank arbitration for
-a chained read happens in that same cycle, so the read lands in the write cycle. A consumer
-therefore reads an EG in the cycle its producer writes it, with no extra arbitration cycle per
-hop. When the producer is the ALU or the multiplier and its write covers every byte of the EG,
-the chained read takes the data from the producer's write bus instead of the bank, so it needs
-no bank read port (see the register file below).
+announce cycle, because every announce it takes leaves a register of its writer, so a chained
+read is requested in the write cycle. A consumer therefore reads an EG in the cycle its producer
+writes it, with no extra arbitration cycle per hop. When the producer is the ALU or the
+multiplier and its write covers every byte of the EG, the chained read takes the data from the
+producer's write bus instead of the bank, so it needs no bank read port (see the register file
+below).
 
 Registered announces are those of the fixed-latency pipelines and the variable writes that won
 their write slot a cycle before (see the register file below). The multiplier and the FMA
@@ -192,16 +218,18 @@ announce from the pipeline stage before their last, and the one-stage ALU reserv
 registers its announce in the cycle before it issues. A step whose write the ALU has announced
 always issues with that write, so an abort stops the ALU at a later boundary. The dividers, the
 LSU, the mask unit and the permute unit request their write slot a cycle before they announce, so
-their announces are registered too. An announce granted in its own cycle would count as written
-only from the next cycle, because no grant of one unit may reach another unit's answer in the
-same cycle, but no writer sends one in this release.
+their announces are registered too. The write pointers move only on these two kinds of
+announce (``fix_ann_i`` and the register file's ``wr_early_i``). A variable announce that was not
+granted a cycle ahead would not be counted at all, and ``bv_sb_check`` asserts that none is sent.
 
 Each sequencer's question leaves a register. The front forms the question of the next cycle from
 the state it takes at the clock edge (the next step, the loaded micro-op, the operands granted so
 far) and asks it whether or not the step can use the answer. A step that is killed, stopped or
-has no room in the operand buffer sends no read request, whatever the answer. The only path
-between units that remains inside one cycle is therefore the question register, the scoreboard
-answer, the unit's read request, the bank read arbiter and the grant register.
+has no room in the operand buffer sends no read request, whatever the answer. For a unit that
+reads under the combinational answer, the only path between units that remains inside one cycle
+is therefore the question register, the scoreboard answer, the unit's read request, the bank read
+arbiter and the grant register. Under the registered answer that path ends at the answer
+register.
 
 Register file
 -------------

@@ -1,4 +1,5 @@
-# No element group is read before its producer writes it (bv_scoreboard, unbounded)
+# No element group is read before its producer writes it, and a registered go answer meets no
+# hazard where it is used (bv_scoreboard, unbounded)
 [options]
 mode prove
 depth 2

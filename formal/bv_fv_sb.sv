@@ -1,4 +1,5 @@
-// Proof harness of the chaining scoreboard: no element group is read before its producer writes it
+// Proof harness of the chaining scoreboard: no element group is read before its producer writes
+// it, and a registered go answer meets no hazard in the cycle it is used
 module bv_fv_sb
   import bv_pkg::*;
 #(
@@ -16,10 +17,9 @@ module bv_fv_sb
     input bv_sb_query_t   [  NumUnits-1:0] query_i,
     input bv_sb_query_t   [  NumUnits-1:0] wr_query_i,
     input bv_sb_rd_prog_t [  NumUnits-1:0] rd_prog_i,
-    input bv_vrf_wr_ann_t [  NumUnits-1:0] wr_ann_i,
-    input logic           [  NumUnits-1:0] wr_gnt_i,
     input bv_vrf_wr_ann_t [  NumUnits-1:0] wr_early_i,
     input bv_vrf_wr_ann_t [  NumUnits-1:0] fix_ann_i,
+    input logic           [  NumUnits-1:0] fix_full_i,
     input bv_sb_fin_t     [  NumUnits-1:0] fin_i
 );
 
@@ -29,8 +29,11 @@ module bv_fv_sb
   localparam int unsigned V0Egs = egs_per_reg(Cfg);
   localparam int unsigned DlenLog = $clog2(dlen(Cfg));
   localparam int unsigned WideW = 24;
+  localparam int unsigned Window = Cfg.Window;
+  localparam int unsigned PtrW = EgW + 1;
 
   typedef logic [TagW-1:0] tag_t;
+  typedef logic [PtrW-1:0] ptr_t;
 
   // Watched producer: its tag, unit and whether EG watch_eg_i is still to be written
   logic     watch_pend_q;
@@ -59,51 +62,44 @@ module bv_fv_sb
   end
 
   // An announce of the watched tag counts when it comes from the unit the tag went to
-  function automatic logic ann_of_watch(bv_vrf_wr_ann_t ann, logic gnt, int unsigned unit);
-    return ann.valid && gnt && (tag_t'(ann.tag) == watch_tag_i) && (unit == 32'(watch_unit_q));
+  function automatic logic ann_of_watch(bv_vrf_wr_ann_t ann, int unsigned unit);
+    return ann.valid && (tag_t'(ann.tag) == watch_tag_i) && (unit == 32'(watch_unit_q));
   endfunction
 
-  // Writers write their destination EGs in increasing order, so an ordered writer never
-  // announces past the watched EG while that EG is still to be written.
-  bv_vrf_wr_ann_t [NumUnits-1:0] wr_ann;
+  // Registered announces (fixed-latency ones and variable writes granted a cycle ahead) of EGs
+  // inside the register file. Writers write their destination EGs in increasing order, so an
+  // ordered writer never announces past the watched EG while that EG is still to be written.
+  bv_vrf_wr_ann_t [NumUnits-1:0] wr_early;
   bv_vrf_wr_ann_t [NumUnits-1:0] fix_ann;
 
   always_comb begin
-    wr_ann  = wr_ann_i;
-    fix_ann = fix_ann_i;
+    wr_early = wr_early_i;
+    fix_ann  = fix_ann_i;
     for (int u = 0; u < NumUnits; u++) begin
-      wr_ann[u].tag  = UopTagW'(wr_ann_i[u].tag[TagW-1:0]);
-      fix_ann[u].tag = UopTagW'(fix_ann_i[u].tag[TagW-1:0]);
+      wr_early[u].tag = UopTagW'(wr_early_i[u].tag[TagW-1:0]);
+      fix_ann[u].tag  = UopTagW'(fix_ann_i[u].tag[TagW-1:0]);
+      wr_early[u].eg  = 7'(wr_early_i[u].eg[EgW-1:0]);
+      fix_ann[u].eg   = 7'(fix_ann_i[u].eg[EgW-1:0]);
 
       // One announce per unit and cycle, and only the owning unit announces the watched tag
       if (fix_ann_i[u].valid) begin
-        wr_ann[u].valid = 1'b0;
+        wr_early[u].valid = 1'b0;
       end
-      if ((tag_t'(wr_ann_i[u].tag) == watch_tag_i) && (u != 32'(watch_unit_q))) begin
-        wr_ann[u].valid = 1'b0;
+      if ((tag_t'(wr_early_i[u].tag) == watch_tag_i) && (u != 32'(watch_unit_q))) begin
+        wr_early[u].valid = 1'b0;
       end
       if ((tag_t'(fix_ann_i[u].tag) == watch_tag_i) && (u != 32'(watch_unit_q))) begin
         fix_ann[u].valid = 1'b0;
       end
 
       if (watch_pend_q && watch_ordered_q) begin
-        if (ann_of_watch(wr_ann_i[u], wr_gnt_i[u], u) && (wr_ann_i[u].eg > 7'(watch_eg_i))) begin
-          wr_ann[u].valid = 1'b0;
+        if (ann_of_watch(wr_early_i[u], u) && (wr_early[u].eg > 7'(watch_eg_i))) begin
+          wr_early[u].valid = 1'b0;
         end
-        if (ann_of_watch(fix_ann_i[u], 1'b1, u) && (fix_ann_i[u].eg > 7'(watch_eg_i))) begin
+        if (ann_of_watch(fix_ann_i[u], u) && (fix_ann[u].eg > 7'(watch_eg_i))) begin
           fix_ann[u].valid = 1'b0;
         end
       end
-    end
-  end
-
-  // A write granted a cycle ahead is counted only as the announce of this cycle
-  bv_vrf_wr_ann_t [NumUnits-1:0] wr_early;
-
-  always_comb begin
-    for (int u = 0; u < NumUnits; u++) begin
-      wr_early[u] = wr_ann[u];
-      wr_early[u].valid = wr_ann[u].valid && wr_gnt_i[u] && wr_early_i[u].valid;
     end
   end
 
@@ -126,7 +122,9 @@ module bv_fv_sb
     end
   end
 
-  logic [NumUnits-1:0] ok;
+  logic       [NumUnits-1:0] ok;
+  bv_sb_ans_t [NumUnits-1:0] ans;
+  logic       [NumUnits-1:0] wr_ans;
 
   bv_scoreboard #(
       .Cfg(Cfg)
@@ -140,13 +138,14 @@ module bv_fv_sb
       .head_tag_i  (head_tag_i),
       .query_i     (query),
       .ok_o        (ok),
+      .ans_o       (ans),
       .wr_query_i  (wr_query),
       .wr_ok_o     (),
+      .wr_ans_o    (wr_ans),
       .rd_prog_i   (rd_prog),
-      .wr_ann_i    (wr_ann),
-      .wr_gnt_i    (wr_gnt_i),
       .wr_early_i  (wr_early),
       .fix_ann_i   (fix_ann),
+      .fix_full_i  (fix_full_i),
       .fin_i       (fin)
   );
 
@@ -177,12 +176,12 @@ module bv_fv_sb
     finished_now = kill_i[watch_tag_i];
     for (int u = 0; u < NumUnits; u++) begin
       if (watch_ordered_q && ann_of_watch(
-              wr_ann[u], wr_gnt_i[u], u
-          ) && (wr_ann[u].eg == 7'(watch_eg_i))) begin
+              wr_early[u], u
+          ) && (wr_early[u].eg == 7'(watch_eg_i))) begin
         written_now = 1'b1;
       end
       if (watch_ordered_q && ann_of_watch(
-              fix_ann[u], 1'b1, u
+              fix_ann[u], u
           ) && (fix_ann[u].eg == 7'(watch_eg_i))) begin
         written_now = 1'b1;
       end
@@ -215,8 +214,14 @@ module bv_fv_sb
 
   // A read of the watched EG by a younger tag while the EG is still to be written, and such a
   // read granted
+  logic [NumUnits-1:0] watched_ask;
   logic [NumUnits-1:0] watched_read;
   logic [NumUnits-1:0] early_read;
+  logic [NumUnits-1:0] ans_go;
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_ans_go
+    assign ans_go[u] = ans[u].go;
+  end
 
   always_comb begin
     for (int u = 0; u < NumUnits; u++) begin
@@ -228,10 +233,29 @@ module bv_fv_sb
           (query[u].rd_use[OpndVs2] && (query[u].eg_vs2 == 7'(watch_eg_i))) ||
           (query[u].rd_use[OpndVd] && (query[u].eg_vd_rd == 7'(watch_eg_i))) ||
           (query[u].rd_use[3] && (32'(watch_eg_i) < V0Egs));
-      watched_read[u] = query[u].valid && younger && reads && pend_now;
+      watched_ask[u] = query[u].valid && younger && reads;
+      watched_read[u] = watched_ask[u] && pend_now;
       early_read[u] = watched_read[u] && ok[u];
     end
   end
+
+  // The registered answer to a read of the watched EG asked in the last cycle: go only if the EG
+  // was written by then, unless the watched tag was dispatched again meanwhile
+  logic [NumUnits-1:0] watched_ask_q;
+  logic                disp_watch_q;
+  logic [NumUnits-1:0] early_answer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watched_ask_q <= '0;
+      disp_watch_q  <= 1'b0;
+    end else begin
+      watched_ask_q <= watched_ask;
+      disp_watch_q  <= disp_watch;
+    end
+  end
+
+  assign early_answer = watched_ask_q & ans_go & {NumUnits{watch_pend_q && !disp_watch_q}};
 
   // Scoreboard entry of the watched tag
   logic watch_entry_ok;
@@ -240,6 +264,138 @@ module bv_fv_sb
       (u_scoreboard.ordered_q[watch_tag_i] == watch_ordered_q) &&
       (u_scoreboard.wr_ptr_q[watch_tag_i] <= (EgW + 1)'(watch_eg_i)) &&
       ((EgW + 1)'(watch_eg_i) < u_scoreboard.dst_q[watch_tag_i].hi);
+
+  // Every question of the last cycle with its older entries, and that cycle's announces
+  bv_sb_query_t   [NumUnits-1:0]             query_q;
+  bv_sb_query_t   [NumUnits-1:0]             wr_query_q;
+  logic           [NumUnits-1:0][Window-1:0] older_q;
+  logic           [NumUnits-1:0][Window-1:0] wr_older_q;
+  logic           [  Window-1:0]             disp_q;
+  bv_vrf_wr_ann_t [NumUnits-1:0]             fix_ann_q;
+  logic           [NumUnits-1:0]             fix_full_q;
+  bv_vrf_wr_ann_t [NumUnits-1:0]             wr_early_q;
+  logic           [NumUnits-1:0][Window-1:0] older;
+  logic           [NumUnits-1:0][Window-1:0] wr_older;
+
+  always_comb begin
+    for (int u = 0; u < NumUnits; u++) begin
+      for (int t = 0; t < Window; t++) begin
+        older[u][t] = u_scoreboard.valid_q[t] && (tag_t'(t) != tag_t'(query[u].tag)) &&
+            (tag_t'(tag_t'(t) - head_tag_i) < tag_t'(tag_t'(query[u].tag) - head_tag_i));
+        wr_older[u][t] = u_scoreboard.valid_q[t] && (tag_t'(t) != tag_t'(wr_query[u].tag)) &&
+            (tag_t'(tag_t'(t) - head_tag_i) < tag_t'(tag_t'(wr_query[u].tag) - head_tag_i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_q    <= '0;
+      wr_query_q <= '0;
+      older_q    <= '0;
+      wr_older_q <= '0;
+      disp_q     <= '0;
+      fix_ann_q  <= '0;
+      fix_full_q <= '0;
+      wr_early_q <= '0;
+    end else begin
+      query_q    <= query;
+      wr_query_q <= wr_query;
+      older_q    <= older;
+      wr_older_q <= wr_older;
+      for (int t = 0; t < Window; t++) begin
+        disp_q[t] <= disp_valid && (tag_t'(disp_uop.tag) == tag_t'(t));
+      end
+      fix_ann_q  <= fix_ann;
+      fix_full_q <= fix_full_i;
+      wr_early_q <= wr_early;
+    end
+  end
+
+  // Hazards of a go answer against the pointers of the cycle it arrives in (RAW on the sources
+  // and v0, WAR and WAW on the destination), for every older entry still live. Pointers only
+  // advance and older entries only leave, so none appears later while the unit holds the answer.
+  function automatic logic war_waw(logic use_wr, logic [6:0] eg7, tag_t t);
+    ptr_t eg;
+    logic hit;
+    eg  = ptr_t'(eg7);
+    hit = (u_scoreboard.v0_live_q[t] && (eg < ptr_t'(V0Egs))) ||
+        ((eg >= u_scoreboard.wr_ptr_q[t]) && (eg < u_scoreboard.dst_q[t].hi));
+    for (int s = 0; s < NumOperands; s++) begin
+      if ((eg >= u_scoreboard.rd_ptr_q[t][s]) && (eg < u_scoreboard.src_q[t][s].hi)) begin
+        hit = 1'b1;
+      end
+    end
+    return use_wr && hit;
+  endfunction
+
+  function automatic logic entry_hazard(int unsigned u, tag_t t);
+    logic [NumOperands-1:0][6:0] eg;
+    logic                        raw;
+    logic                        hit;
+    eg[OpndVs1] = query_q[u].eg_vs1;
+    eg[OpndVs2] = query_q[u].eg_vs2;
+    eg[OpndVd]  = query_q[u].eg_vd_rd;
+    raw = query_q[u].rd_use[3] && ((u == int'(UnitLsu)) ? u_scoreboard.v0_wait_q[t] :
+        u_scoreboard.v0_wait[t]);
+    for (int s = 0; s < NumOperands; s++) begin
+      if (query_q[u].rd_use[s] && (ptr_t'(eg[s]) >= u_scoreboard.wr_ptr_q[t]) &&
+          (ptr_t'(eg[s]) < u_scoreboard.dst_q[t].hi)) begin
+        raw = 1'b1;
+      end
+    end
+    hit = ans[u].go && older_q[u][t] && (raw || war_waw(query_q[u].wr_use, query_q[u].eg_wr, t));
+    if (wr_ans[u] && wr_older_q[u][t] && war_waw(wr_query_q[u].wr_use, wr_query_q[u].eg_wr, t)) begin
+      hit = 1'b1;
+    end
+    return hit && u_scoreboard.valid_q[t] && !disp_q[t];
+  endfunction
+
+  logic [NumUnits-1:0] go_hazard;
+  logic [NumUnits-1:0] wt_unwritten;
+
+  logic [NumOperands-1:0][6:0] chk_eg;
+  logic                        chk_written;
+
+  always_comb begin
+    go_hazard    = '0;
+    wt_unwritten = '0;
+    chk_eg       = '0;
+    chk_written  = 1'b0;
+    for (int u = 0; u < NumUnits; u++) begin
+      chk_eg[OpndVs1] = query_q[u].eg_vs1;
+      chk_eg[OpndVs2] = query_q[u].eg_vs2;
+      chk_eg[OpndVd] = query_q[u].eg_vd_rd;
+`ifdef FORMAL
+      // The watched tag is arbitrary, so its entry stands for every entry
+      go_hazard[u] = entry_hazard(u, watch_tag_i);
+`else
+      for (int t = 0; t < Window; t++) begin
+        if (entry_hazard(u, tag_t'(t))) begin
+          go_hazard[u] = 1'b1;
+        end
+      end
+`endif
+
+      // A write-through source is written whole in this cycle by an older tag
+      for (int s = 0; s < NumOperands; s++) begin
+        chk_written = 1'b0;
+        for (int v = 0; v < NumUnits; v++) begin
+          if (fix_ann_q[v].valid && fix_full_q[v] && (ptr_t'(fix_ann_q[v].eg) == ptr_t'(chk_eg[s])) &&
+              older_q[u][tag_t'(fix_ann_q[v].tag)]) begin
+            chk_written = 1'b1;
+          end
+          if (wr_early_q[v].valid && wr_early_q[v].full && (ptr_t'(wr_early_q[v].eg) == ptr_t'(chk_eg[s])) &&
+              older_q[u][tag_t'(wr_early_q[v].tag)]) begin
+            chk_written = 1'b1;
+          end
+        end
+        if (ans[u].wt[s] && !(ans[u].go && query_q[u].rd_use[s] && chk_written)) begin
+          wt_unwritten[u] = 1'b1;
+        end
+      end
+    end
+  end
 
 `ifdef FORMAL
   // Reset in the first cycle, and one arbitrary watched tag and EG for the whole trace
@@ -261,15 +417,34 @@ module bv_fv_sb
 
   a_no_early_read :
   assert property (@(posedge clk_i) !rst_ni || (early_read == '0));
+  a_no_early_answer :
+  assert property (@(posedge clk_i) !rst_ni || (early_answer == '0));
+  a_go_no_hazard :
+  assert property (@(posedge clk_i) !rst_ni || (go_hazard == '0));
+  a_wt_written :
+  assert property (@(posedge clk_i) !rst_ni || (wt_unwritten == '0));
 
-  // Induction strengthening: the watched entry holds the EG as unwritten while the shadow does
+  // Induction strengthening: the watched entry holds the EG as unwritten while the shadow does,
+  // and the LSU's delayed v0 flag covers the current one
   a_watch_live :
   assert property (@(posedge clk_i) !rst_ni || !watch_pend_q || watch_entry_ok);
+  a_v0_wait_held :
+  assert property (@(posedge clk_i) !rst_ni ||
+      ((u_scoreboard.v0_wait & ~u_scoreboard.v0_wait_q) == '0));
 `else
   a_no_early_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_read == '0);
+  a_no_early_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_answer == '0);
+  a_go_no_hazard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_hazard == '0);
+  a_wt_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wt_unwritten == '0);
   a_watch_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_pend_q |-> watch_entry_ok);
+  a_v0_wait_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_scoreboard.v0_wait & ~u_scoreboard.v0_wait_q) == '0);
 `endif
 
 endmodule

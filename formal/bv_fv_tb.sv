@@ -38,10 +38,9 @@ module bv_fv_tb
   bv_sb_query_t   [            NumUnits-1:0] sb_query;
   bv_sb_query_t   [            NumUnits-1:0] sb_wr_query;
   bv_sb_rd_prog_t [            NumUnits-1:0] sb_rd_prog;
-  bv_vrf_wr_ann_t [            NumUnits-1:0] sb_wr_ann;
-  logic           [            NumUnits-1:0] sb_wr_gnt;
   bv_vrf_wr_ann_t [            NumUnits-1:0] sb_wr_early;
   bv_vrf_wr_ann_t [            NumUnits-1:0] sb_fix_ann;
+  logic           [            NumUnits-1:0] sb_fix_full;
   bv_sb_fin_t     [            NumUnits-1:0] sb_fin;
 
   // Commit inputs
@@ -89,10 +88,9 @@ module bv_fv_tb
       .query_i     (sb_query),
       .wr_query_i  (sb_wr_query),
       .rd_prog_i   (sb_rd_prog),
-      .wr_ann_i    (sb_wr_ann),
-      .wr_gnt_i    (sb_wr_gnt),
       .wr_early_i  (sb_wr_early),
       .fix_ann_i   (sb_fix_ann),
+      .fix_full_i  (sb_fix_full),
       .fin_i       (sb_fin)
   );
 
@@ -150,19 +148,25 @@ module bv_fv_tb
     sb_query = (NumUnits * $bits(bv_sb_query_t))'(random_bits());
     sb_wr_query = '0;
     sb_rd_prog = '0;
-    sb_wr_ann = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
-    sb_wr_gnt = 6'($urandom);
-    for (int u = 0; u < NumUnits; u++) sb_wr_early[u].valid = 1'($urandom);
+    sb_wr_early = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
     sb_fix_ann = (NumUnits * $bits(bv_vrf_wr_ann_t))'(random_bits());
+    sb_fix_full = 6'($urandom);
     sb_fin = '0;
     for (int u = 0; u < NumUnits; u++) begin
       sb_query[u].eg_vs1 = 7'($urandom % 32);
       sb_query[u].eg_vs2 = chance(2) ? 7'(sb_watch_eg) : 7'($urandom % 32);
       sb_query[u].eg_vd_rd = 7'($urandom % 32);
-      sb_wr_ann[u].eg = 7'($urandom % 32);
+      sb_wr_early[u].eg = 7'($urandom % 32);
       sb_fix_ann[u].eg = 7'($urandom % 32);
       sb_fin[u].valid = chance(16);
       sb_fin[u].tag = 4'($urandom);
+    end
+    // Sources that an announce of this cycle writes, for the write-through flags
+    for (int u = 0; u < NumUnits; u++) begin
+      if (chance(2)) begin
+        sb_query[u].eg_vs1 = chance(2) ? sb_fix_ann[$urandom%NumUnits].eg :
+            sb_wr_early[$urandom%NumUnits].eg;
+      end
     end
   endtask
 
@@ -219,6 +223,8 @@ module bv_fv_tb
 
   // How often each property was reached
   int unsigned sb_reads;
+  int unsigned sb_go_older;
+  int unsigned sb_wt;
   int unsigned cm_stops;
   int unsigned mi_beats;
   int unsigned cm_killed_writes;
@@ -228,6 +234,8 @@ module bv_fv_tb
   always @(posedge clk) begin
     if (rst_n) begin
       sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
+      sb_go_older <= sb_go_older + 32'((u_sb.ans_go & u_sb.watched_ask_q) != '0);
+      sb_wt <= sb_wt + 32'((u_sb.ans & {NumUnits{4'b0111}}) != '0);
       cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
       mi_beats <= mi_beats + 32'(u_memif.out_fire && u_memif.out_mark.watched);
       cm_killed_writes <= cm_killed_writes + 32'(u_commit.fault_killed_q && cm_elem_wr_valid);
@@ -247,6 +255,8 @@ module bv_fv_tb
     cm_watch_tag = 4'($urandom);
     sb_head_tag = '0;
     sb_reads = 0;
+    sb_go_older = 0;
+    sb_wt = 0;
     cm_stops = 0;
     mi_beats = 0;
     cm_killed_writes = 0;
@@ -274,7 +284,9 @@ module bv_fv_tb
     $display(
         "bv_fv_tb: %0d element writes tried by a killed stopped tag, %0d cycles with the oldest R beat due, %0d with a W beat due",
         cm_killed_writes, mi_due_beats, mi_due_writes);
-    if ((sb_reads == 0) || (cm_stops == 0) || (mi_beats == 0) || (cm_killed_writes == 0) ||
+    $display("bv_fv_tb: %0d go answers to reads of the watched EG, %0d with write-through sources",
+             sb_go_older, sb_wt);
+    if ((sb_reads == 0) || (sb_go_older == 0) || (sb_wt == 0) || (cm_stops == 0) || (mi_beats == 0) || (cm_killed_writes == 0) ||
         (mi_due_beats == 0) || (mi_due_writes == 0)) begin
       $fatal(1, "bv_fv_tb: the stimulus did not reach every property");
     end
