@@ -571,11 +571,16 @@ is picked by a free input at any accepted request, so a proof holds for every on
        ``vstart``, cleared by the owning unit's announce of that EG (ordered writers only), by fin
        and by kill. No query of a younger tag that reads the EG (``vs1``, ``vs2``, old ``vd``, or
        ``v0`` for EGs of ``v0``) is answered ok while the bit is set, counting this cycle's
-       announces as written.
-     - Register ranges inside the file with at most 16 EGs. Only the owning unit announces the
-       watched tag, one announce per unit and cycle, and an ordered writer never announces past
-       the watched EG while it is unwritten. Head tag, kills, fins, queries and write permission
-       are free.
+       announces as written, and no such query of the cycle before gets a registered go while
+       the bit is set. A registered go answer (``ans_o``, ``wr_ans_o``) has no RAW, WAR or WAW
+       hazard against the watched entry's pointers (every entry's in the Verilator run) of the
+       cycle it arrives in, if that entry was older when the question was asked and has not been
+       dispatched again. A source flagged
+       ``wt`` is read and was announced whole in the cycle before by an older tag.
+     - Register ranges inside the file with at most 16 EGs. Only registered announces, of EGs
+       inside the file. Only the owning unit announces the watched tag, one announce per unit
+       and cycle, and an ordered writer never announces past the watched EG while it is
+       unwritten. Head tag, kills, fins, queries and write permission are free.
    * - ``commit``
      - ``bv_commit``
      - Once the watched tag has reported an exception or an interrupt stop, no tag dispatched
@@ -621,9 +626,11 @@ is picked by a free input at any accepted request, so a proof holds for every on
      - Result
    * - ``sb``
      - ``smtbmc bitwuzla``, k-induction, depth 2
-     - Proved, unbounded. The harness adds one strengthening assertion, that the watched entry
-       of the scoreboard is valid and holds the watched EG at or past its write pointer while the
-       shadow bit is set.
+     - Proved, unbounded. The harness adds two strengthening assertions: the watched entry of
+       the scoreboard is valid and holds the watched EG at or past its write pointer while the
+       shadow bit is set, and the LSU's delayed ``v0`` flag of every entry covers the current
+       one. Without the second, the induction step failed at depth 2 on a state where only the
+       delayed flag was clear.
    * - ``commit``
      - ``smtbmc bitwuzla``, k-induction, depth 2
      - Proved, unbounded, so every wrap of the 16-tag window is covered. The harness asserts
@@ -703,6 +710,10 @@ from reset.
    * - ``sb``
      - ``rd_eg[s] >= seen_ptr`` becomes ``rd_eg[s] > seen_ptr`` in the read hazard check
      - k-induction fails, and a bounded run fails ``a_no_early_read`` at step 3
+   * - ``sb``
+     - ``ans_o`` and ``wr_ans_o`` formed combinationally from the question of the same cycle
+     - k-induction fails, a bounded run fails ``a_wt_written`` at step 3, and the Verilator run
+       fails ``a_go_no_hazard``
    * - ``commit``
      - Write permission for every valid tag
      - Fails ``a_no_write_after_stop``
@@ -730,7 +741,8 @@ from reset.
 
 ``formal/bv_fv_tb.sv`` runs all three harnesses for 20,000 cycles under Verilator with random
 stimulus and a two-cycle reset every 2,500 cycles, with the same properties as concurrent
-assertions. It prints how often each property was reached (reads of a pending watched EG, stop
+assertions. It prints how often each property was reached (reads of a pending watched EG,
+registered go answers to reads of the watched EG and answers with write-through sources, stop
 responses of the watched tag, delivered beats of watched bursts, element writes tried by a killed
 stopped tag, cycles with the oldest R beat or a W beat due) and fails if one of them was never
 reached. Kills of the memory interface are left out of every other reset period, so that the
