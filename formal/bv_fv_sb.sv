@@ -180,9 +180,7 @@ module bv_fv_sb
           ) && (wr_early[u].eg == 7'(watch_eg_i))) begin
         written_now = 1'b1;
       end
-      if (watch_ordered_q && ann_of_watch(
-              fix_ann[u], u
-          ) && (fix_ann[u].eg == 7'(watch_eg_i))) begin
+      if (watch_ordered_q && ann_of_watch(fix_ann[u], u) && (fix_ann[u].eg == 7'(watch_eg_i))) begin
         written_now = 1'b1;
       end
       if (fin[u].valid && (tag_t'(fin[u].tag) == watch_tag_i)) begin
@@ -318,7 +316,7 @@ module bv_fv_sb
   function automatic logic war_waw(logic use_wr, logic [6:0] eg7, tag_t t);
     ptr_t eg;
     logic hit;
-    eg  = ptr_t'(eg7);
+    eg = ptr_t'(eg7);
     hit = (u_scoreboard.v0_live_q[t] && (eg < ptr_t'(V0Egs))) ||
         ((eg >= u_scoreboard.wr_ptr_q[t]) && (eg < u_scoreboard.dst_q[t].hi));
     for (int s = 0; s < NumOperands; s++) begin
@@ -335,7 +333,7 @@ module bv_fv_sb
     logic                        hit;
     eg[OpndVs1] = query_q[u].eg_vs1;
     eg[OpndVs2] = query_q[u].eg_vs2;
-    eg[OpndVd]  = query_q[u].eg_vd_rd;
+    eg[OpndVd] = query_q[u].eg_vd_rd;
     raw = query_q[u].rd_use[3] && ((u == int'(UnitLsu)) ? u_scoreboard.v0_wait_q[t] :
         u_scoreboard.v0_wait[t]);
     for (int s = 0; s < NumOperands; s++) begin
@@ -345,14 +343,16 @@ module bv_fv_sb
       end
     end
     hit = ans[u].go && older_q[u][t] && (raw || war_waw(query_q[u].wr_use, query_q[u].eg_wr, t));
-    if (wr_ans[u] && wr_older_q[u][t] && war_waw(wr_query_q[u].wr_use, wr_query_q[u].eg_wr, t)) begin
+    if (wr_ans[u] && wr_older_q[u][t] && war_waw(
+            wr_query_q[u].wr_use, wr_query_q[u].eg_wr, t
+        )) begin
       hit = 1'b1;
     end
     return hit && u_scoreboard.valid_q[t] && !disp_q[t];
   endfunction
 
-  logic [NumUnits-1:0] go_hazard;
-  logic [NumUnits-1:0] wt_unwritten;
+  logic [   NumUnits-1:0]      go_hazard;
+  logic [   NumUnits-1:0]      wt_unwritten;
 
   logic [NumOperands-1:0][6:0] chk_eg;
   logic                        chk_written;
@@ -365,7 +365,7 @@ module bv_fv_sb
     for (int u = 0; u < NumUnits; u++) begin
       chk_eg[OpndVs1] = query_q[u].eg_vs1;
       chk_eg[OpndVs2] = query_q[u].eg_vs2;
-      chk_eg[OpndVd] = query_q[u].eg_vd_rd;
+      chk_eg[OpndVd]  = query_q[u].eg_vd_rd;
 `ifdef FORMAL
       // The watched tag is arbitrary, so its entry stands for every entry
       go_hazard[u] = entry_hazard(u, watch_tag_i);
@@ -381,11 +381,13 @@ module bv_fv_sb
       for (int s = 0; s < NumOperands; s++) begin
         chk_written = 1'b0;
         for (int v = 0; v < NumUnits; v++) begin
-          if (fix_ann_q[v].valid && fix_full_q[v] && (ptr_t'(fix_ann_q[v].eg) == ptr_t'(chk_eg[s])) &&
+          if (fix_ann_q[v].valid && fix_full_q[v] &&
+              (ptr_t'(fix_ann_q[v].eg) == ptr_t'(chk_eg[s])) &&
               older_q[u][tag_t'(fix_ann_q[v].tag)]) begin
             chk_written = 1'b1;
           end
-          if (wr_early_q[v].valid && wr_early_q[v].full && (ptr_t'(wr_early_q[v].eg) == ptr_t'(chk_eg[s])) &&
+          if (wr_early_q[v].valid && wr_early_q[v].full &&
+              (ptr_t'(wr_early_q[v].eg) == ptr_t'(chk_eg[s])) &&
               older_q[u][tag_t'(wr_early_q[v].tag)]) begin
             chk_written = 1'b1;
           end

@@ -429,14 +429,14 @@ module bv_scoreboard
 
   // Each question of the last cycle with its older entries, and that cycle's registered
   // announces, to check the answers against the state in which they are used
-  query_t  [NumUnits-1:0]                  chk_query_q;
-  query_t  [NumUnits-1:0]                  chk_wr_query_q;
-  logic    [NumUnits-1:0][     Window-1:0] chk_older_q;
-  logic    [NumUnits-1:0][     Window-1:0] chk_wr_older_q;
-  logic    [  Window-1:0]                  chk_disp_q;
-  wr_ann_t [NumUnits-1:0]                  chk_fix_q;
-  logic    [NumUnits-1:0]                  chk_fix_full_q;
-  wr_ann_t [NumUnits-1:0]                  chk_early_q;
+  query_t  [NumUnits-1:0]             chk_query_q;
+  query_t  [NumUnits-1:0]             chk_wr_query_q;
+  logic    [NumUnits-1:0][Window-1:0] chk_older_q;
+  logic    [NumUnits-1:0][Window-1:0] chk_wr_older_q;
+  logic    [  Window-1:0]             chk_disp_q;
+  wr_ann_t [NumUnits-1:0]             chk_fix_q;
+  logic    [NumUnits-1:0]             chk_fix_full_q;
+  wr_ann_t [NumUnits-1:0]             chk_early_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,22 +518,30 @@ module bv_scoreboard
       a_go_no_raw :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         ans_o[u].go && chk_older_q[u][t] && live |->
-          !chk_raw(chk_query_q[u].rd_use, rd_eg, u, t));
+          !chk_raw(
+          chk_query_q[u].rd_use, rd_eg, u, t
+      ));
       a_go_no_war_waw :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         ans_o[u].go && chk_older_q[u][t] && live |->
-          !chk_war_waw(chk_query_q[u].wr_use, ptr_t'(chk_query_q[u].eg_wr), t));
+          !chk_war_waw(
+          chk_query_q[u].wr_use, ptr_t'(chk_query_q[u].eg_wr), t
+      ));
       a_wr_go_no_war_waw :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_ans_o[u] && chk_wr_older_q[u][t] && live |->
-          !chk_war_waw(chk_wr_query_q[u].wr_use, ptr_t'(chk_wr_query_q[u].eg_wr), t));
+          !chk_war_waw(
+          chk_wr_query_q[u].wr_use, ptr_t'(chk_wr_query_q[u].eg_wr), t
+      ));
     end
 
     for (genvar s = 0; s < NumOperands; s++) begin : g_sva_wt
       a_wt_written :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         ans_o[u].wt[s] |-> ans_o[u].go && chk_query_q[u].rd_use[s] &&
-          chk_written(rd_eg[s], chk_older_q[u]));
+          chk_written(
+          rd_eg[s], chk_older_q[u]
+      ));
     end
   end
 `endif
