@@ -9,6 +9,7 @@ module bv_fv_sb
     input logic                            rst_ni,
     input logic           [tag_w(Cfg)-1:0] watch_tag_i,
     input logic           [ eg_w(Cfg)-1:0] watch_eg_i,
+    input logic           [           2:0] check_unit_i,
     input logic                            disp_valid_i,
     input bv_uop_t                         disp_uop_i,
     input logic           [Cfg.Window-1:0] kill_i,
@@ -351,52 +352,58 @@ module bv_fv_sb
     return hit && u_scoreboard.valid_q[t] && !disp_q[t];
   endfunction
 
-  logic [   NumUnits-1:0]      go_hazard;
-  logic [   NumUnits-1:0]      wt_unwritten;
-
-  logic [NumOperands-1:0][6:0] chk_eg;
-  logic                        chk_written;
-
-  always_comb begin
-    go_hazard    = '0;
-    wt_unwritten = '0;
-    chk_eg       = '0;
-    chk_written  = 1'b0;
-    for (int u = 0; u < NumUnits; u++) begin
-      chk_eg[OpndVs1] = query_q[u].eg_vs1;
-      chk_eg[OpndVs2] = query_q[u].eg_vs2;
-      chk_eg[OpndVd]  = query_q[u].eg_vd_rd;
-`ifdef FORMAL
-      // The watched tag is arbitrary, so its entry stands for every entry
-      go_hazard[u] = entry_hazard(u, watch_tag_i);
-`else
-      for (int t = 0; t < Window; t++) begin
-        if (entry_hazard(u, tag_t'(t))) begin
-          go_hazard[u] = 1'b1;
+  // A write-through source is read and written whole in this cycle by an older tag
+  function automatic logic wt_unwritten(int unsigned u);
+    logic [NumOperands-1:0][6:0] eg;
+    logic                        written;
+    logic                        bad;
+    eg[OpndVs1] = query_q[u].eg_vs1;
+    eg[OpndVs2] = query_q[u].eg_vs2;
+    eg[OpndVd] = query_q[u].eg_vd_rd;
+    bad = 1'b0;
+    for (int s = 0; s < NumOperands; s++) begin
+      written = 1'b0;
+      for (int v = 0; v < NumUnits; v++) begin
+        if (fix_ann_q[v].valid && fix_full_q[v] && (ptr_t'(fix_ann_q[v].eg) == ptr_t'(eg[s])) &&
+            older_q[u][tag_t'(fix_ann_q[v].tag)]) begin
+          written = 1'b1;
+        end
+        if (wr_early_q[v].valid && wr_early_q[v].full &&
+            (ptr_t'(wr_early_q[v].eg) == ptr_t'(eg[s])) && older_q[u][tag_t'(wr_early_q[v].tag)])
+        begin
+          written = 1'b1;
         end
       end
-`endif
-
-      // A write-through source is written whole in this cycle by an older tag
-      for (int s = 0; s < NumOperands; s++) begin
-        chk_written = 1'b0;
-        for (int v = 0; v < NumUnits; v++) begin
-          if (fix_ann_q[v].valid && fix_full_q[v] &&
-              (ptr_t'(fix_ann_q[v].eg) == ptr_t'(chk_eg[s])) &&
-              older_q[u][tag_t'(fix_ann_q[v].tag)]) begin
-            chk_written = 1'b1;
-          end
-          if (wr_early_q[v].valid && wr_early_q[v].full &&
-              (ptr_t'(wr_early_q[v].eg) == ptr_t'(chk_eg[s])) &&
-              older_q[u][tag_t'(wr_early_q[v].tag)]) begin
-            chk_written = 1'b1;
-          end
-        end
-        if (ans[u].wt[s] && !(ans[u].go && query_q[u].rd_use[s] && chk_written)) begin
-          wt_unwritten[u] = 1'b1;
-        end
+      if (ans[u].wt[s] && !(ans[u].go && query_q[u].rd_use[s] && written)) begin
+        bad = 1'b1;
       end
     end
+    return bad;
+  endfunction
+
+  // The proof checks the answers of one unit against the watched entry, which stand for every
+  // unit and entry because both are arbitrary. The Verilator run checks all of them.
+  logic go_hazard;
+  logic wt_bad;
+
+  always_comb begin
+    go_hazard = 1'b0;
+    wt_bad    = 1'b0;
+`ifdef FORMAL
+    go_hazard = entry_hazard(32'(check_unit_i), watch_tag_i);
+    wt_bad    = wt_unwritten(32'(check_unit_i));
+`else
+    for (int u = 0; u < NumUnits; u++) begin
+      for (int t = 0; t < Window; t++) begin
+        if (entry_hazard(u, tag_t'(t))) begin
+          go_hazard = 1'b1;
+        end
+      end
+      if (wt_unwritten(u)) begin
+        wt_bad = 1'b1;
+      end
+    end
+`endif
   end
 
 `ifdef FORMAL
@@ -404,27 +411,31 @@ module bv_fv_sb
   logic            init_q = 1'b1;
   logic [TagW-1:0] watch_tag_q;
   logic [ EgW-1:0] watch_eg_q;
+  logic [     2:0] check_unit_q;
 
   always_ff @(posedge clk_i) begin
-    init_q      <= 1'b0;
-    watch_tag_q <= watch_tag_i;
-    watch_eg_q  <= watch_eg_i;
+    init_q       <= 1'b0;
+    watch_tag_q  <= watch_tag_i;
+    watch_eg_q   <= watch_eg_i;
+    check_unit_q <= check_unit_i;
   end
 
   a_reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
   a_watch_fixed :
   assume property (@(posedge clk_i) init_q || ((watch_tag_i == watch_tag_q) &&
-      (watch_eg_i == watch_eg_q)));
+      (watch_eg_i == watch_eg_q) && (check_unit_i == check_unit_q)));
+  a_watch_unit :
+  assume property (@(posedge clk_i) 32'(check_unit_i) < NumUnits);
 
   a_no_early_read :
   assert property (@(posedge clk_i) !rst_ni || (early_read == '0));
   a_no_early_answer :
   assert property (@(posedge clk_i) !rst_ni || (early_answer == '0));
   a_go_no_hazard :
-  assert property (@(posedge clk_i) !rst_ni || (go_hazard == '0));
+  assert property (@(posedge clk_i) !rst_ni || !go_hazard);
   a_wt_written :
-  assert property (@(posedge clk_i) !rst_ni || (wt_unwritten == '0));
+  assert property (@(posedge clk_i) !rst_ni || !wt_bad);
 
   // Induction strengthening: the watched entry holds the EG as unwritten while the shadow does,
   // and the LSU's delayed v0 flag covers the current one
@@ -439,9 +450,9 @@ module bv_fv_sb
   a_no_early_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_answer == '0);
   a_go_no_hazard :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) go_hazard == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !go_hazard);
   a_wt_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wt_unwritten == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wt_bad);
   a_watch_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_pend_q |-> watch_entry_ok);
   a_v0_wait_held :

@@ -30,6 +30,7 @@ module bv_fv_tb
   // Scoreboard inputs
   logic           [          tag_w(Cfg)-1:0] sb_watch_tag;
   logic           [           eg_w(Cfg)-1:0] sb_watch_eg;
+  logic           [                     2:0] sb_check_unit;
   logic                                      sb_disp_valid;
   bv_uop_t                                   sb_disp_uop;
   logic           [          Cfg.Window-1:0] sb_kill;
@@ -80,6 +81,7 @@ module bv_fv_tb
       .rst_ni      (rst_n),
       .watch_tag_i (sb_watch_tag),
       .watch_eg_i  (sb_watch_eg),
+      .check_unit_i(sb_check_unit),
       .disp_valid_i(sb_disp_valid),
       .disp_uop_i  (sb_disp_uop),
       .kill_i      (sb_kill),
@@ -252,6 +254,7 @@ module bv_fv_tb
   initial begin
     sb_watch_tag = 4'($urandom);
     sb_watch_eg = 5'($urandom);
+    sb_check_unit = 3'($urandom % NumUnits);
     cm_watch_tag = 4'($urandom);
     sb_head_tag = '0;
     sb_reads = 0;
