@@ -552,8 +552,9 @@ the unit and the harness with ``read_slang``. Each invariant is a clocked assert
 expression under ``FORMAL`` and a concurrent assertion otherwise, and the unit's own assertions
 are compiled out of the proofs.
 
-The harnesses watch one arbitrary object rather than all of them. The watched tag and EG are
-inputs that the prover may choose but must hold for the whole trace, and the watched read burst
+The harnesses watch one arbitrary object rather than all of them. The watched tag and EG, and
+the unit whose answers the ``sb`` job checks, are inputs that the prover may choose but must hold
+for the whole trace, and the watched read burst
 is picked by a free input at any accepted request, so a proof holds for every one.
 
 .. list-table::
@@ -572,11 +573,11 @@ is picked by a free input at any accepted request, so a proof holds for every on
        and by kill. No query of a younger tag that reads the EG (``vs1``, ``vs2``, old ``vd``, or
        ``v0`` for EGs of ``v0``) is answered ok while the bit is set, counting this cycle's
        announces as written, and no such query of the cycle before gets a registered go while
-       the bit is set. A registered go answer (``ans_o``, ``wr_ans_o``) has no RAW, WAR or WAW
-       hazard against the watched entry's pointers (every entry's in the Verilator run) of the
-       cycle it arrives in, if that entry was older when the question was asked and has not been
-       dispatched again. A source flagged
-       ``wt`` is read and was announced whole in the cycle before by an older tag.
+       the bit is set. A registered go answer (``ans_o``, ``wr_ans_o``) of one arbitrary unit has
+       no RAW, WAR or WAW hazard against the watched entry's pointers of the cycle it arrives in,
+       if that entry was older when the question was asked and has not been dispatched again,
+       and a source it flags ``wt`` is read and was announced whole in the cycle before by an
+       older tag. The Verilator run checks every unit against every entry.
      - Register ranges inside the file with at most 16 EGs. Only registered announces, of EGs
        inside the file. Only the owning unit announces the watched tag, one announce per unit
        and cycle, and an ordered writer never announces past the watched EG while it is
