@@ -330,6 +330,15 @@ no response. ``issue_ready_o`` stays low from the cycle after such a response is
 the core has taken it, so every instruction sent before it and not answered was flushed. The core sends them again after the trap, starting with the instruction that
 trapped, with ``vstart`` restored first by a ``csrw vstart`` through the issue port.
 
+Translation requests of the instructions that an exception flushes are not waited for either.
+The unit counts the requests outstanding in the cycle the exception response is first offered on
+``commit_valid_o``, a request still being offered on ``xlat_req_valid_o`` included, and accepts
+and discards exactly that many responses as they arrive, in order. A response taken before that
+cycle belongs to its request as usual. The discarded requests count toward the four outstanding,
+so the unit never has more than four, its own and flushed ones together. A memory instruction sent
+after the exception gets the responses to its own requests, which come after the discarded ones.
+Interrupted responses follow the rule for aborts (Requests that meet at abort, below).
+
 The completion report of a committed instruction arrives after its commit response, in program
 order. The core ORs ``fflags`` into ``fcsr.fflags``. Before the core reads or writes
 ``fflags``, ``frm`` or ``fcsr`` it waits until ``compl_pending_o`` is low, so that no vector

@@ -187,7 +187,7 @@ Test plan
    * - Read errors with write permission
      - SLVERR on each beat of an LMUL 8 ``vle32.v`` that is the oldest uncommitted instruction behind a committed LMUL 8 ``vfredusum.vs``, whose charge of 70 keeps the load from committing while its EGs are written as the beats come, at 8 and 16 cycles of memory and from a base 4 bytes into a beat. Every case must take the precise load access fault, with nothing at or past ``vstart`` written, no syndrome and no interrupt (``top:lrev_wperm_err``). The same for a ``vle8.v v0`` whose fault lies inside an EG, with a masked store under ``v0`` after the trap (``top:lrev_v0_err``). A ``vle32ff.v`` with SLVERR on beats 0 to 15 behind that reduction or an LMUL 8 ``vdivu.vv`` must trap on beat 0 and otherwise commit with ``vl`` trimmed to the first element of the beat, which ``csrr vl`` and a younger ``vadd.vv`` show (``top:lrev_fof_err``). Two failing beats of one page-crossing load, the higher one returned first because memory serves the second burst ahead of the first, must fault at the lower one (``top:lrev_two_err``). Aborts 0 to 44 cycles after such a load (``top:lrev_wperm_abort``), and resets 1 to 7 cycles after a failing beat followed by loads and a store from the first cycle after reset (``top:lrev_reset_err``)
    * - Element-path look-ahead
-     - Two element-path loads in a row at a 20 or 40-cycle TLB, the older touching two pages and page-faulting on the second, the younger (strided or indexed) with a page per element, so that the younger is flushed with translations outstanding and the re-sent loads translate before those are answered; aborts 0 to 150 cycles into the same pair at a 120-cycle TLB; two strided stores whose older one faults during the younger's probe pass. At most four translations may be outstanding, and the results must equal the unbroken run (``top:lrev_xlat_flush``). A scalar store between two element-path loads to a byte that the younger one reads, drained 3, 15 or 40 cycles after it retires (``top:lrev_lookahead_order``). A read error on the younger load of such a pair whose older load page-faults, kept only for the flushed copy's reads, which must not fault the copy sent again (``top:lrev_lookahead_err``)
+     - Two element-path loads in a row at a 20 or 40-cycle TLB, the older touching two pages and page-faulting on the second, the younger (strided or indexed) with a page per element, so that the younger is flushed with translations outstanding and the re-sent loads translate before those are answered; aborts 0 to 150 cycles into the same pair at a 120-cycle TLB; two strided stores whose older one faults during the younger's probe pass. At most four translations may be outstanding, flushed ones included, and the results must equal the unbroken run. The TLB model answers every request outstanding when an exception response is first offered or ``abort_req_i`` has risen, and every request taken from then until the next issue, with a page that nothing maps and no fault, so a response taken for the wrong request sends an access there, which fails the test. Both kinds of flush must have had such responses to discard (``top:lrev_xlat_flush``). A scalar store between two element-path loads to a byte that the younger one reads, drained 3, 15 or 40 cycles after it retires (``top:lrev_lookahead_order``). A read error on the younger load of such a pair whose older load page-faults, kept only for the flushed copy's reads, which must not fault the copy sent again (``top:lrev_lookahead_err``)
    * - Cross-lane port under abort
      - Aborts 0 to 45 cycles after a committed LMUL 8 load and a ``vcompress.vm`` that reads it (charges 48 and 22 of 72) at SEW 8 and 32, with one-EG mask and slide instructions behind them, within 96 cycles and with resumed runs equal to the unbroken run (``top:lrev_compress_intr``). Aborts right behind a committed LMUL 8 ``vfredusum.vs`` at SEW 32 (charged 70), and one at SEW 64 with a one-EG ``vmand.mm`` or masked ``vmsbf.m`` that reads its result (72 together), within 96 cycles (``top:lrev_fred_budget``)
    * - Hangs
@@ -229,6 +229,50 @@ The cover points ``c_chained_read_lsu``, ``c_chained_read_mask`` and ``c_chained
 a read granted in the cycle the producer's write is announced. These tests place a consumer at the
 earliest cycle the specification allows, so they aim at those points, one test each, and
 ``make coverage`` sees all three hit.
+
+Chained reads from the write-through
+------------------------------------
+
+Every writer of whole EGs (ALU, multiplier, FMA, LSU loads, mask and permute results) serves a
+chained read from the register file's write-through, so a consumer reads an EG in the cycle its
+producer writes it, and the hop from the producer's write to the consumer's write of the
+dependent EG is the consumer's own read-to-write latency (the commit charges of the
+architecture: ALU 2, multiplier 4, FMA 6, mask and permute 4). The testbench sees no write port
+inside the unit, so these tests time each hop at the ports. Each case starts from a quiet unit
+with a load from a fixed 30-cycle memory, whose beats stream, and ends with a store, and the
+figure is the number of cycles from the load's last R handshake to the store's WLAST handshake.
+The load writes an EG three cycles after its beat's R handshake and the store sends a beat two
+cycles after it read the EG, so the limit is 5 plus the hops of the chain. A hop served through
+the bank arbiter instead costs one cycle more. Each chain with a producer under test also has a
+reference chain in the same test, the load followed by the same ``vadd.vv`` and store, and the
+producer may add at most its own hop to it, which takes the load's and the store's own cycles
+out of the comparison. The stored bytes and the registers are compared with the reference model
+after every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What is checked
+   * - ``top:rf_hop_lsu``
+     - ``vle8``, ``vle32`` and ``vle64`` at LMUL 1, 4 and 8 with ``vadd.vv`` or ``vadd.vx`` and a store of its result behind them, at most 7 cycles
+   * - ``top:rf_hop_fma``
+     - ``vfmul.vf``, ``vfmul.vv``, ``vfmacc.vv`` and ``vmul.vv`` between the load and the ``vadd.vv`` at LMUL 1 and 4, on small whole numbers so that the FP results are exact. The groups keep every write and bank read of the chain on its own bank. At most 13 cycles (11 for ``vmul.vv``), and at most 6 (4) added to the reference
+   * - ``top:rf_hop_mask``
+     - ``vmand.mm``, ``vmxor.mm`` and ``vmsbf.m`` on 256 and 512 bits of a ``vle8.v`` result, read by the ``vadd.vv`` as SEW 8 data. At most 11 cycles and 4 added to the reference
+   * - ``top:rf_hop_perm``
+     - ``vslidedown.vi``, ``vslidedown.vx``, ``vslide1down.vx``, ``vslide1up.vx`` and ``vslideup.vx`` by 0 on one EG at SEW 8 and 32. A slide publishes its destination when it finishes, so only a one-EG slide has its write chained at once. At most 11 cycles and 4 added to the reference
+   * - ``top:rf_ra1``
+     - Kernel A with eight sets of groups. In four of them the load's EG j + 4 and the product's EG j share a bank for every j, as in the plain kernel, in two EG j + 6, and in two the load's last EGs meet the product three or five EGs back, so that the load's last writes meet the multiplier's reserved writes whatever the hop. At most 12 cycles each
+   * - ``top:rf_ra2``
+     - A masked, mask-undisturbed ``vadd.vv v8`` or ``vmul.vv v8`` chained on one load, and a masked ``vle32.v v22`` (same banks as ``v8``) whose burst is moved from three cycles ahead to six behind, so that the two write one bank in one cycle in some rounds. ``v8`` and ``v22`` are read at once by chained stores and by masked ``vor.vv`` and ``vxor.vv``. Then the same with an unmasked ``vadd.vv v8`` cut by ``vl`` and a ``vle8.v v0`` cut by ``vl``, followed by a store of ``v0`` and by masked instructions that use both the new and the kept bits of ``v0``
+   * - ``top:rf_ra3``
+     - ``vfmacc.vv v20`` at LMUL 4 chained on one load, a masked ``vadd.vv v8`` chained on a second load that is moved from four cycles ahead to four behind, so that each EG of ``v20`` meets the ``vadd.vv`` write in turn, and then ``vle32.v v8`` or an unmasked ``vxor.vv v8``, which writes the same EG as soon as the ``vadd.vv`` announce allows. ``v8`` must end with the second writer's data, and a chained ``vadd.vv`` and a store read it
+
+``top:rf_ra2`` and ``top:rf_ra3`` move the memory bursts against each other because the ports do
+not show which cycle a bank write takes. They cover every phase of the meeting from the plan's
+timing, with room on both sides for a hop that differs by a cycle or two.
 
 Memory corner tests
 -------------------

@@ -12,12 +12,19 @@ class bv_tb_tlb;
   // responses held back until this cycle (long TLB misses)
   longint          hold_until;
   int              extra_delay;
+  // Responses owed to flushed instructions carry this page and no fault, so that one taken for
+  // the wrong request sends its access to a page that nothing maps
+  longint unsigned poison_ppn      = 64'hbad_c0de;
+  bit              poison_new;
+  int unsigned     poisoned_taken;
 
   typedef struct {
     longint unsigned vpn;
     bit              store;
     bit [1:0]        id;
     longint          due;
+    bit              poison;
+    bit              offered;
   } req_t;
 
   req_t               pending  [$];
@@ -38,13 +45,17 @@ class bv_tb_tlb;
 
   function void reset();
     pending.delete();
+    poison_new = 0;
     next_id  = 0;
     req_fire = 0;
     rsp_fire = 0;
   endfunction
 
   function void apply(longint cycle);
-    if (rsp_fire) void'(pending.pop_front());
+    if (rsp_fire) begin
+      req_t done = pending.pop_front();
+      if (done.poison) poisoned_taken++;
+    end
     if (req_fire) begin
       req_t r;
       requests++;
@@ -59,6 +70,8 @@ class bv_tb_tlb;
       r.vpn = req_q.vpn;
       r.store = req_q.store;
       r.id = req_q.id;
+      r.poison = poison_new;
+      r.offered = 0;
       r.due = cycle + lat_min + (lat_max > lat_min ? $urandom_range(lat_max - lat_min) : 0) +
           extra_delay;
       if (r.due < hold_until) r.due = hold_until;
@@ -84,14 +97,23 @@ class bv_tb_tlb;
     end
     if (pending.size() != 0) begin
       int kind = pages.fault(pending[0].vpn << 12, pending[0].store);
-      rsp.ppn          = 44'(pages.ppn(pending[0].vpn));
+      if (pending[0].poison) kind = 0;
+      rsp.ppn          = 44'(pending[0].poison ? poison_ppn : pages.ppn(pending[0].vpn));
       rsp.page_fault   = kind == 1;
       rsp.access_fault = kind == 2;
       rsp.id           = pending[0].id;
+      if (valid) pending[0].offered = 1;
     end
     vif.xlat_rsp_valid = valid && pending.size() != 0;
     vif.xlat_rsp       = rsp;
     vif.xlat_req_ready = $urandom_range(99) < req_ready_pct;
+  endfunction
+
+  // Every request not yet answered, and every one taken until poison_new is cleared, belongs to
+  // flushed instructions. A response already offered keeps its payload until it is taken.
+  function void poison_outstanding();
+    foreach (pending[i]) if (!pending[i].offered) pending[i].poison = 1;
+    poison_new = 1;
   endfunction
 
   function void sample ();

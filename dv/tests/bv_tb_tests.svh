@@ -1773,6 +1773,7 @@ endclass
 `include "bv_tb_tests_rderr.svh"
 `include "bv_tb_tests_lrev.svh"
 `include "bv_tb_tests_chain.svh"
+`include "bv_tb_tests_rf.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1813,6 +1814,7 @@ class bv_tb_tests;
     bv_test_rderr rderr;
     bv_test_lrev lrev;
     bv_test_chain chain;
+    bv_test_rf rf;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1960,6 +1962,10 @@ class bv_tb_tests;
       "chain_lsu", "chain_mask", "chain_perm": begin
         chain = new(name, tif, vlen, dbytes);
         t = chain;
+      end
+      "rf_hop_lsu", "rf_hop_fma", "rf_hop_mask", "rf_hop_perm", "rf_ra1", "rf_ra2", "rf_ra3": begin
+        rf = new(name, tif, vlen, dbytes);
+        t  = rf;
       end
       default: begin
         $display("unknown test %s", name);

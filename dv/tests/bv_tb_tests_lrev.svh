@@ -34,6 +34,17 @@ class bv_test_lrev extends bv_tb_test;
   int cur = -1;
   longint seen_mark = -1;
 
+  // Flushes seen by top:lrev_xlat_flush and the responses discarded after each kind
+  bit exc_offered;
+  bit abort_q;
+  bit flush_taken;
+  bit last_by_abort;
+  int unsigned poisoned_seen;
+  int exc_flushes;
+  int abort_flushes;
+  int exc_discards;
+  int abort_discards;
+
   // +CASE=<n> builds only case n of a test, to run one case alone
   int only_case = -1;
   int case_count = 0;
@@ -152,12 +163,57 @@ class bv_test_lrev extends bv_tb_test;
     end
   endtask
 
+  // Translation requests owed to flushed instructions. Every request outstanding when an
+  // exception response is first offered, or when abort_req_i has risen, and every request taken
+  // from then until the next instruction is issued, is answered with a page that nothing maps.
+  // A response taken for the wrong request therefore sends an access to that page.
+  function void watch_flush();
+    string where = cur >= 0 && cur < cases.size() ? cases[cur].label : "before the first case";
+    if (flush_taken && vif.issue_valid && vif.issue_ready) begin
+      env.tlb.poison_new = 0;
+      flush_taken = 0;
+    end
+    if (vif.commit_valid && vif.commit_rsp.status == RspException && !exc_offered) begin
+      env.tlb.poison_outstanding();
+      exc_offered = 1;
+      last_by_abort = 0;
+      exc_flushes++;
+    end
+    if (vif.commit_valid && vif.commit_ready) begin
+      if (exc_offered) flush_taken = 1;
+      exc_offered = 0;
+    end
+    if (vif.abort_req && !abort_q) begin
+      env.tlb.poison_outstanding();
+      last_by_abort = 1;
+      abort_flushes++;
+    end
+    if (!vif.abort_req && abort_q) flush_taken = 1;
+    abort_q = vif.abort_req;
+    if (env.tlb.poisoned_taken != poisoned_seen) begin
+      if (last_by_abort) abort_discards += int'(env.tlb.poisoned_taken - poisoned_seen);
+      else exc_discards += int'(env.tlb.poisoned_taken - poisoned_seen);
+      poisoned_seen = env.tlb.poisoned_taken;
+    end
+    if (vif.axi_req.ar_valid && vif.axi_rsp.ar_ready)
+      env.log.check(
+          vif.axi_req.ar.addr >> 12 != env.tlb.poison_ppn, $sformatf(
+          "%s: AR 0x%0h at cycle %0d uses a translation response owed to a flushed instruction",
+          where, vif.axi_req.ar.addr, env.cycle));
+    if (vif.axi_req.aw_valid && vif.axi_rsp.aw_ready)
+      env.log.check(
+          vif.axi_req.aw.addr >> 12 != env.tlb.poison_ppn, $sformatf(
+          "%s: AW 0x%0h at cycle %0d uses a translation response owed to a flushed instruction",
+          where, vif.axi_req.aw.addr, env.cycle));
+  endfunction
+
   // Sampled after the drive of the cycle, where the environment samples
   task watch();
     forever begin
       @(negedge vif.clk);
       #2;
       if (!vif.rst_n) continue;
+      if (name == "lrev_xlat_flush") watch_flush();
       if (env.mark_cycle != seen_mark && env.mark_cycle != 0) begin
         seen_mark = env.mark_cycle;
         cur++;
@@ -819,8 +875,23 @@ class bv_test_lrev extends bv_tb_test;
       "lrev_lookahead_err": check_lookahead_err();
       default: ;
     endcase
-    if (name == "lrev_xlat_flush")
+    if (name == "lrev_xlat_flush") begin
       measured.push_back($sformatf("translation requests outstanding at most %0d", env.tlb.max_seen
                          ));
+      measured.push_back($sformatf(
+                         "%0d exception responses with %0d translation responses discarded after them, %0d aborts with %0d",
+                         exc_flushes,
+                         exc_discards,
+                         abort_flushes,
+                         abort_discards
+                         ));
+      // the rule must have been exercised after both kinds of flush
+      env.log.check(exc_discards > 0, $sformatf(
+                    "xlat_flush: no translation response was owed to an instruction flushed by one of the %0d exceptions, so the rule went unchecked",
+                    exc_flushes));
+      env.log.check(abort_discards > 0, $sformatf(
+                    "xlat_flush: no translation response was owed across one of the %0d aborts, so the rule went unchecked",
+                    abort_flushes));
+    end
   endfunction
 endclass
