@@ -177,7 +177,7 @@ Test plan
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset. ``top:reset_first`` offers an instruction from the release of an idle reset, ``top:reset_mid_first`` from the release of a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` from the release of a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). Each must see the handshake on the third rising edge after ``rst_ni`` rises and the reset state in the CSRs. The two resets of the unit alone are asserted between clock edges, and every valid and ready output must be low before the next edge
    * - Performance
-     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, and the two interleaved, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, the two interleaved, and mask logic interleaved with ``vslideup.vx`` and ``vslidedown.vx``, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
      - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``). Two beats of one LMUL 8 ``vle32.v`` that crosses a page fail, one on each page, and the memory model holds the lower one (SLVERR) back by 24, 80 or 200 cycles, so it arrives after the higher one (DECERR). An LMUL 8 ``vdivu.vv`` of large quotients in front keeps the load uncommitted. The load must take exactly one load access fault, at the first element with a byte in the lower beat and with ``tval`` at that element's first byte in the beat, and raise no bus-error interrupt. The base is 32-byte aligned or 2 bytes past, so that an element can straddle the beats. A case fails unless the lower beat's error came after the higher one's and the divide committed more than four cycles after the higher one, because otherwise either answer is allowed (``top:dr73_rd_err_order``)
    * - Flush by age

@@ -46,7 +46,7 @@ class bv_tb_tlb;
   function void reset();
     pending.delete();
     poison_new = 0;
-    next_id  = 0;
+    next_id = 0;
     req_fire = 0;
     rsp_fire = 0;
   endfunction

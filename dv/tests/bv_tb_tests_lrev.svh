@@ -175,7 +175,7 @@ class bv_test_lrev extends bv_tb_test;
     end
     if (vif.commit_valid && vif.commit_rsp.status == RspException && !exc_offered) begin
       env.tlb.poison_outstanding();
-      exc_offered = 1;
+      exc_offered   = 1;
       last_by_abort = 0;
       exc_flushes++;
     end
@@ -196,15 +196,19 @@ class bv_test_lrev extends bv_tb_test;
       poisoned_seen = env.tlb.poisoned_taken;
     end
     if (vif.axi_req.ar_valid && vif.axi_rsp.ar_ready)
-      env.log.check(
-          vif.axi_req.ar.addr >> 12 != env.tlb.poison_ppn, $sformatf(
-          "%s: AR 0x%0h at cycle %0d uses a translation response owed to a flushed instruction",
-          where, vif.axi_req.ar.addr, env.cycle));
+      env.log.check(vif.axi_req.ar.addr >> 12 != env.tlb.poison_ppn, $sformatf(
+                    "%s: AR 0x%0h at cycle %0d uses a translation response owed to a flushed instruction",
+                    where,
+                    vif.axi_req.ar.addr,
+                    env.cycle
+                    ));
     if (vif.axi_req.aw_valid && vif.axi_rsp.aw_ready)
-      env.log.check(
-          vif.axi_req.aw.addr >> 12 != env.tlb.poison_ppn, $sformatf(
-          "%s: AW 0x%0h at cycle %0d uses a translation response owed to a flushed instruction",
-          where, vif.axi_req.aw.addr, env.cycle));
+      env.log.check(vif.axi_req.aw.addr >> 12 != env.tlb.poison_ppn, $sformatf(
+                    "%s: AW 0x%0h at cycle %0d uses a translation response owed to a flushed instruction",
+                    where,
+                    vif.axi_req.aw.addr,
+                    env.cycle
+                    ));
   endfunction
 
   // Sampled after the drive of the cycle, where the environment samples
@@ -888,10 +892,12 @@ class bv_test_lrev extends bv_tb_test;
       // the rule must have been exercised after both kinds of flush
       env.log.check(exc_discards > 0, $sformatf(
                     "xlat_flush: no translation response was owed to an instruction flushed by one of the %0d exceptions, so the rule went unchecked",
-                    exc_flushes));
+                    exc_flushes
+                    ));
       env.log.check(abort_discards > 0, $sformatf(
                     "xlat_flush: no translation response was owed across one of the %0d aborts, so the rule went unchecked",
-                    abort_flushes));
+                    abort_flushes
+                    ));
     end
   endfunction
 endclass

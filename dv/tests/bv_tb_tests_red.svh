@@ -300,8 +300,13 @@ endclass
 // Back-to-back one-EG mask and permute instructions on independent registers
 class bv_test_short_stream extends bv_tb_test;
   localparam int StreamLength = 32;
-  bv_item streams[3][$];
-  string titles[3] = '{"mask logic", "slides", "mask logic and slides interleaved"};
+  bv_item streams[4][$];
+  string titles[4] = '{
+      "mask logic",
+      "slides",
+      "mask logic and slides interleaved",
+      "mask logic and slides by a register offset interleaved"
+  };
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
@@ -322,6 +327,12 @@ class bv_test_short_stream extends bv_tb_test;
     streams[s].push_back(p.items[$]);
   endfunction
 
+  function void slide_x_op(int s, int i);
+    if (i % 4 == 1) p.vx(F6Slideup, 9 + i % 7, 24 + i % 8, 1 + i % 5);
+    else p.vx(F6Slidedown, 9 + i % 7, 24 + i % 8, 1 + i % 5);
+    streams[s].push_back(p.items[$]);
+  endfunction
+
   virtual function void build();
     env.add_reg_init(p);
     // 256 mask bits, then 8 elements of SEW 32: one EG either way
@@ -335,6 +346,12 @@ class bv_test_short_stream extends bv_tb_test;
     for (int i = 0; i < StreamLength; i++) begin
       if (i % 2 == 0) mask_op(2, i);
       else slide_op(2, i);
+    end
+    // mask logic at the slides' vtype: 8 elements of SEW 32 give 8 mask bits in one EG
+    p.mark(titles[3]);
+    for (int i = 0; i < StreamLength; i++) begin
+      if (i % 2 == 0) mask_op(3, i);
+      else slide_x_op(3, i);
     end
     env.add_final(p);
   endfunction

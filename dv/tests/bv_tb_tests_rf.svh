@@ -20,9 +20,9 @@ class bv_test_rf extends bv_tb_test;
 
   typedef struct {
     string  label;
-    int     bound;     // cycles from the last R handshake to the last WLAST, or -1
-    int     ref_case;  // the same chain without the producer under test, or -1
-    int     hop;       // the producer's own hop, which the chain adds to its reference
+    int     bound;            // cycles from the last R handshake to the last WLAST, or -1
+    int     ref_case;         // the same chain without the producer under test, or -1
+    int     hop;              // the producer's own hop, which the chain adds to its reference
     longint start;
     longint r_cycles[$];
     longint wlast_cycles[$];
@@ -81,14 +81,17 @@ class bv_test_rf extends bv_tb_test;
       longint unsigned va = data_at(cases.size());
       env.init_random(va, 1024);
       p.vset(vlmax(sew, l2), sew, l2);
-      void'(open_case($sformatf(
-                      "vle%0d.v v0 at e%0d m%0d, %s behind it, vse%0d.v v8",
-                      sew,
-                      sew,
-                      1 << l2,
-                      vx ? "vadd.vx v8,v0,a2" : "vadd.vv v8,v0,v16",
-                      sew
-                      ), LoadWrite + HopAlu + StoreTail));
+      void'(open_case(
+          $sformatf(
+              "vle%0d.v v0 at e%0d m%0d, %s behind it, vse%0d.v v8",
+              sew,
+              sew,
+              1 << l2,
+              vx ? "vadd.vx v8,v0,a2" : "vadd.vv v8,v0,v16",
+              sew
+          ),
+          LoadWrite + HopAlu + StoreTail
+      ));
       p.ld(sew, 0, va);
       if (vx) p.vx(F6Add, 8, 0, rand64());
       else p.vv(F6Add, 8, 0, 16);
@@ -116,23 +119,39 @@ class bv_test_rf extends bv_tb_test;
       p.ld(32, 4, RfFpData + 1024);
       p.vset(vl, 32, l2);
 
-      base = open_case($sformatf("vle32.v v0 at %s, vadd.vv v8,v0,v16 and vse32.v v8 behind it",
-                                 shape), LoadWrite + HopAlu + StoreTail);
+      base = open_case(
+          $sformatf(
+              "vle32.v v0 at %s, vadd.vv v8,v0,v16 and vse32.v v8 behind it", shape
+          ),
+          LoadWrite + HopAlu + StoreTail
+      );
       p.ld(32, 0, va);
       p.vv(F6Add, 8, 0, 16);
       p.st(32, 8, res_at());
       p.check(cases[$].label);
 
-      void'(open_case($sformatf("vle32.v v0 at %s, vfmul.vf v20,v0,2.0, %s", shape, tail),
-                      LoadWrite + HopFma + HopAlu + StoreTail, base, HopFma));
+      void'(open_case(
+          $sformatf(
+              "vle32.v v0 at %s, vfmul.vf v20,v0,2.0, %s", shape, tail
+          ),
+          LoadWrite + HopFma + HopAlu + StoreTail,
+          base,
+          HopFma
+      ));
       p.ld(32, 0, va);
       p.fvf(F6Fmul, 20, 0, two);
       p.vv(F6Add, 8, 20, 16);
       p.st(32, 8, res_at());
       p.check(cases[$].label);
 
-      void'(open_case($sformatf("vle32.v v0 at %s, vfmul.vv v20,v0,v4, %s", shape, tail),
-                      LoadWrite + HopFma + HopAlu + StoreTail, base, HopFma));
+      void'(open_case(
+          $sformatf(
+              "vle32.v v0 at %s, vfmul.vv v20,v0,v4, %s", shape, tail
+          ),
+          LoadWrite + HopFma + HopAlu + StoreTail,
+          base,
+          HopFma
+      ));
       p.ld(32, 0, va);
       p.fvv(F6Fmul, 20, 0, 4);
       p.vv(F6Add, 8, 20, 16);
@@ -143,16 +162,28 @@ class bv_test_rf extends bv_tb_test;
       p.vset(-1, 32, 2);
       p.ld(32, 20, RfFpData + 1536);
       p.vset(vl, 32, l2);
-      void'(open_case($sformatf("vle32.v v0 at %s, vfmacc.vv v20,v0,v4, %s", shape, tail),
-                      LoadWrite + HopFma + HopAlu + StoreTail, base, HopFma));
+      void'(open_case(
+          $sformatf(
+              "vle32.v v0 at %s, vfmacc.vv v20,v0,v4, %s", shape, tail
+          ),
+          LoadWrite + HopFma + HopAlu + StoreTail,
+          base,
+          HopFma
+      ));
       p.ld(32, 0, va);
       p.fvv(F6Fmacc, 20, 0, 4);
       p.vv(F6Add, 8, 20, 16);
       p.st(32, 8, res_at());
       p.check(cases[$].label);
 
-      void'(open_case($sformatf("vle32.v v0 at %s, vmul.vv v20,v0,v4, %s", shape, tail),
-                      LoadWrite + HopMul + HopAlu + StoreTail, base, HopMul));
+      void'(open_case(
+          $sformatf(
+              "vle32.v v0 at %s, vmul.vv v20,v0,v4, %s", shape, tail
+          ),
+          LoadWrite + HopMul + HopAlu + StoreTail,
+          base,
+          HopMul
+      ));
       p.ld(32, 0, va);
       p.mvv(F6Mul, 20, 0, 4);
       p.vv(F6Add, 8, 20, 16);
@@ -173,21 +204,29 @@ class bv_test_rf extends bv_tb_test;
       string ops[3] = '{"vmand.mm v8,v1,v2", "vmxor.mm v8,v1,v2", "vmsbf.m v8,v1"};
       env.init_random(va, 1024);
       p.vset(bytes, 8, 0);
-      base = open_case($sformatf(
-                       "vle8.v v1 of %0d bytes, vadd.vv v24,v1,v16 and vse8.v v24 behind it", bytes
-                       ), LoadWrite + HopAlu + StoreTail);
+      base = open_case(
+          $sformatf(
+              "vle8.v v1 of %0d bytes, vadd.vv v24,v1,v16 and vse8.v v24 behind it", bytes
+          ),
+          LoadWrite + HopAlu + StoreTail
+      );
       p.ld(8, 1, va);
       p.vv(F6Add, 24, 1, 16);
       p.st(8, 24, res_at());
       p.check(cases[$].label);
       foreach (ops[k]) begin
         p.vset(bytes, 8, 0);
-        void'(open_case($sformatf(
-                        "vle8.v v1 of %0d bytes, %s on %0d bits, vadd.vv v24,v8,v16 and vse8.v v24 behind it",
-                        bytes,
-                        ops[k],
-                        8 * bytes
-                        ), LoadWrite + HopXlane + HopAlu + StoreTail, base, HopXlane));
+        void'(open_case(
+            $sformatf(
+                "vle8.v v1 of %0d bytes, %s on %0d bits, vadd.vv v24,v8,v16 and vse8.v v24 behind it",
+                bytes,
+                ops[k],
+                8 * bytes
+            ),
+            LoadWrite + HopXlane + HopAlu + StoreTail,
+            base,
+            HopXlane
+        ));
         p.ld(8, 1, va);
         p.vset(8 * bytes, 8, egs + 1);
         case (k)
@@ -221,22 +260,28 @@ class bv_test_rf extends bv_tb_test;
       };
       env.init_random(va, 1024);
       p.vset(vl, sew, 0);
-      base = open_case($sformatf(
-                       "vle%0d.v v1 of one EG, vadd.vv v24,v1,v16 and vse%0d.v v24 behind it",
-                       sew,
-                       sew
-                       ), LoadWrite + HopAlu + StoreTail);
+      base = open_case(
+          $sformatf(
+              "vle%0d.v v1 of one EG, vadd.vv v24,v1,v16 and vse%0d.v v24 behind it", sew, sew
+          ),
+          LoadWrite + HopAlu + StoreTail
+      );
       p.ld(sew, 1, va);
       p.vv(F6Add, 24, 1, 16);
       p.st(sew, 24, res_at());
       p.check(cases[$].label);
       foreach (ops[k]) begin
-        void'(open_case($sformatf(
-                        "vle%0d.v v1 of one EG, %s, vadd.vv v24,v8,v16 and vse%0d.v v24 behind it",
-                        sew,
-                        ops[k],
-                        sew
-                        ), LoadWrite + HopXlane + HopAlu + StoreTail, base, HopXlane));
+        void'(open_case(
+            $sformatf(
+                "vle%0d.v v1 of one EG, %s, vadd.vv v24,v8,v16 and vse%0d.v v24 behind it",
+                sew,
+                ops[k],
+                sew
+            ),
+            LoadWrite + HopXlane + HopAlu + StoreTail,
+            base,
+            HopXlane
+        ));
         p.ld(sew, 1, va);
         case (k)
           0: p.vi(F6Slidedown, 8, 1, 3);
@@ -279,18 +324,21 @@ class bv_test_rf extends bv_tb_test;
       p.vset(64, 32, 2);
       p.ld(32, vsrc, va + 1024);
       p.ld(32, vacc, va + 1536);
-      void'(open_case($sformatf(
-                      "vle32.v v%0d; vmul.vv v%0d,v%0d,v%0d; vadd.vv v%0d,v%0d,v%0d; vse32.v v%0d at e32 m4 vl 64 (load EG j+%0d and product EG j in one bank)",
-                      vload,
-                      vmul,
-                      vload,
-                      vsrc,
-                      vacc,
-                      vacc,
-                      vmul,
-                      vacc,
-                      offset[s]
-                      ), KernelALimit));
+      void'(open_case(
+          $sformatf(
+              "vle32.v v%0d; vmul.vv v%0d,v%0d,v%0d; vadd.vv v%0d,v%0d,v%0d; vse32.v v%0d at e32 m4 vl 64 (load EG j+%0d and product EG j in one bank)",
+              vload,
+              vmul,
+              vload,
+              vsrc,
+              vacc,
+              vacc,
+              vmul,
+              vacc,
+              offset[s]
+          ),
+          KernelALimit
+      ));
       p.ld(32, vload, va);
       p.mvv(F6Mul, vmul, vload, vsrc);
       p.vv(F6Add, vacc, vacc, vmul);
@@ -378,11 +426,12 @@ class bv_test_rf extends bv_tb_test;
       init_fp(va_f, 64);
       delay_burst(va_f, offset < 0 ? -offset : 0);
       delay_burst(va_a, offset > 0 ? offset : 0);
-      void'(open_case($sformatf(
-                      "vfmacc.vv v20,v4,v28 at e32 m4 beside masked vadd.vv v8,v12,v16 and then %s, the vadd's load moved by %0d cycles",
-                      kind == 0 ? "vle32.v v8" : "vxor.vv v8,v12,v24",
-                      offset
-                      )));
+      void'(open_case(
+          $sformatf(
+              "vfmacc.vv v20,v4,v28 at e32 m4 beside masked vadd.vv v8,v12,v16 and then %s, the vadd's load moved by %0d cycles",
+              kind == 0 ? "vle32.v v8" : "vxor.vv v8,v12,v24",
+              offset)
+      ));
       p.vset(64, 32, 2);
       p.ld(32, 4, va_f);
       p.fvv(F6Fmacc, 20, 4, 28);
@@ -461,13 +510,18 @@ class bv_test_rf extends bv_tb_test;
       if (cases[i].bound < 0) continue;
       n = figure(i);
       if (n < 0) begin
-        env.log.error($sformatf("%s: no R handshake or store WLAST seen in the case", cases[i].label));
+        env.log.error($sformatf("%s: no R handshake or store WLAST seen in the case", cases[i].label
+                      ));
         continue;
       end
       if (n > worst) worst = n;
       if (n - cases[i].bound > worst_over) worst_over = n - cases[i].bound;
-      measured.push_back($sformatf("%s: %0d cycles from the last R handshake to WLAST (limit %0d)",
-                                   cases[i].label, n, cases[i].bound));
+      measured.push_back($sformatf(
+                         "%s: %0d cycles from the last R handshake to WLAST (limit %0d)",
+                         cases[i].label,
+                         n,
+                         cases[i].bound
+                         ));
       env.log.check(n <= cases[i].bound, $sformatf(
                     "%s: expected at most %0d cycles from the last R handshake to WLAST, seen %0d",
                     cases[i].label,
@@ -479,8 +533,12 @@ class bv_test_rf extends bv_tb_test;
       if (cases[i].ref_case >= 0) begin
         int r = figure(cases[i].ref_case);
         if (r < 0) continue;
-        measured.push_back($sformatf("%s: %0d cycles added to its reference chain (limit %0d)",
-                                     cases[i].label, n - r, cases[i].hop));
+        measured.push_back($sformatf(
+                           "%s: %0d cycles added to its reference chain (limit %0d)",
+                           cases[i].label,
+                           n - r,
+                           cases[i].hop
+                           ));
         env.log.check(n - r <= cases[i].hop, $sformatf(
                       "%s: expected the producer to add at most its hop of %0d cycles to the chain without it, seen %0d (%0d against %0d)",
                       cases[i].label,
@@ -492,7 +550,7 @@ class bv_test_rf extends bv_tb_test;
       end
     end
     if (worst >= 0)
-      measured.push_back($sformatf("%s: worst case %0d cycles, %0d against its limit", name, worst,
-                                   worst_over));
+      measured.push_back(
+          $sformatf("%s: worst case %0d cycles, %0d against its limit", name, worst, worst_over));
   endfunction
 endclass
