@@ -184,6 +184,8 @@ Test plan
      - A load that page-faults (on element 0 or 3, TLB answering in 1 to 12 cycles), an illegal instruction behind 0 to 5 others (with and without issue gaps) and an abort 0 to 19 cycles after the last issue over an uncommitted ``vdivu.vv``, each followed by seven in-place ALU, multiplier, mask and permute instructions and a store of their result, so that a younger instruction is dispatched in the cycle of the flush. A flushed instruction that wrote, answered or ran twice changes the registers, the stored bytes or the response order; the resumed run must equal the unbroken run (``top:dr18_flush``). An abort while every tag is committed, with a committed load at the head and 11 to 16 ``vsetvli`` behind it, so that the window is full in some rounds (``top:tmrev_full_abort``)
    * - Register-file banks
      - A load of ``v17`` landing at 24 to 39 cycles of memory latency into back-to-back multiplier writes of ``v5`` and ALU writes of ``v10``, in phase and one cycle apart, so that a load write, a reserved multiplier write and an ALU write meet on one bank in one cycle, with chained readers of ``v17`` in the ALU, the multiplier and a store (``top:tmrev_bank``)
+   * - Write-through hops
+     - A chained read behind every whole-EG writer (LSU load, FMA, multiplier, mask unit, one-EG slides) timed from the load's last R handshake to the store's WLAST, Kernel A with the load's last EGs meeting the multiplier's writes in one bank, masked writes of two units meeting in one bank with chained readers, and two writers of one EG behind a reserved write (``top:rf_hop_lsu``, ``top:rf_hop_fma``, ``top:rf_hop_mask``, ``top:rf_hop_perm``, ``top:rf_ra1``, ``top:rf_ra2``, ``top:rf_ra3``, Chained reads from the write-through, below)
    * - Read errors with write permission
      - SLVERR on each beat of an LMUL 8 ``vle32.v`` that is the oldest uncommitted instruction behind a committed LMUL 8 ``vfredusum.vs``, whose charge of 70 keeps the load from committing while its EGs are written as the beats come, at 8 and 16 cycles of memory and from a base 4 bytes into a beat. Every case must take the precise load access fault, with nothing at or past ``vstart`` written, no syndrome and no interrupt (``top:lrev_wperm_err``). The same for a ``vle8.v v0`` whose fault lies inside an EG, with a masked store under ``v0`` after the trap (``top:lrev_v0_err``). A ``vle32ff.v`` with SLVERR on beats 0 to 15 behind that reduction or an LMUL 8 ``vdivu.vv`` must trap on beat 0 and otherwise commit with ``vl`` trimmed to the first element of the beat, which ``csrr vl`` and a younger ``vadd.vv`` show (``top:lrev_fof_err``). Two failing beats of one page-crossing load, the higher one returned first because memory serves the second burst ahead of the first, must fault at the lower one (``top:lrev_two_err``). Aborts 0 to 44 cycles after such a load (``top:lrev_wperm_abort``), and resets 1 to 7 cycles after a failing beat followed by loads and a store from the first cycle after reset (``top:lrev_reset_err``)
    * - Element-path look-ahead
