@@ -248,8 +248,10 @@ cycles after it read the EG, so the limit is 5 plus the hops of the chain. A hop
 the bank arbiter instead costs one cycle more. Each chain with a producer under test also has a
 reference chain in the same test, the load followed by the same ``vadd.vv`` and store, and the
 producer may add at most its own hop to it, which takes the load's and the store's own cycles
-out of the comparison. The stored bytes and the registers are compared with the reference model
-after every case.
+out of the comparison. A store that follows a load in the LSU starts reading only when the load's
+write-back is over, which the specification does not bound, so these chains stay within two EGs,
+where the store keeps up, and Kernel A covers longer ones. The stored bytes and the registers are
+compared with the reference model after every case.
 
 .. list-table::
    :header-rows: 1
@@ -258,9 +260,9 @@ after every case.
    * - Test
      - What is checked
    * - ``top:rf_hop_lsu``
-     - ``vle8``, ``vle32`` and ``vle64`` at LMUL 1, 4 and 8 with ``vadd.vv`` or ``vadd.vx`` and a store of its result behind them, at most 7 cycles
+     - ``vle8`` to ``vle64`` of one and two EGs with ``vadd.vv`` or ``vadd.vx`` and a store of its result behind them, at most 7 cycles
    * - ``top:rf_hop_fma``
-     - ``vfmul.vf``, ``vfmul.vv``, ``vfmacc.vv`` and ``vmul.vv`` between the load and the ``vadd.vv`` at LMUL 1 and 4, on small whole numbers so that the FP results are exact. The groups keep every write and bank read of the chain on its own bank. At most 13 cycles (11 for ``vmul.vv``), and at most 6 (4) added to the reference
+     - ``vfmul.vf``, ``vfmul.vv``, ``vfmacc.vv`` and ``vmul.vv`` between the load and the ``vadd.vv`` on one and two EGs, on small whole numbers so that the FP results are exact. No two writes of a chain meet in a bank. ``vfmacc.vv`` also reads its accumulator from the bank that the load writes, which costs nothing only when its chained read takes the write-through. At most 13 cycles (11 for ``vmul.vv``), and at most 6 (4) added to the reference
    * - ``top:rf_hop_mask``
      - ``vmand.mm``, ``vmxor.mm`` and ``vmsbf.m`` on 256 and 512 bits of a ``vle8.v`` result, read by the ``vadd.vv`` as SEW 8 data. At most 11 cycles and 4 added to the reference
    * - ``top:rf_hop_perm``

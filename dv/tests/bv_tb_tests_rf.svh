@@ -48,6 +48,12 @@ class bv_test_rf extends bv_tb_test;
     return cases.size() - 1;
   endfunction
 
+  // Closes the last case, so the final register dump does not count in it
+  function void end_cases();
+    p.mark("end of the cases");
+    env.add_final(p);
+  endfunction
+
   function longint unsigned data_at(int slot);
     return RfData + 4096 * slot;
   endfunction
@@ -69,24 +75,25 @@ class bv_test_rf extends bv_tb_test;
     if (cycles > 0) env.axi.rd_delay[env.pages.pa(va)&~64'(env.dbytes-1)] = cycles;
   endfunction
 
-  // Hops behind an LSU load: vadd.vv or vadd.vx v8 reads the load's v0 and a store takes v8
-
+  // Hops behind an LSU load: vadd.vv or vadd.vx v8 reads the load's v0 and a store takes v8. A
+  // store that follows a load in the LSU may start reading only when the load's write-back is
+  // over, which the specification does not bound, so the chains here stay within two EGs, where
+  // the store keeps up. Kernel A covers the longer ones.
   function void hop_lsu();
-    int shapes[4][2] = '{'{32, 0}, '{32, 2}, '{8, 0}, '{64, 3}};
+    int shapes[6][2] = '{'{8, 1}, '{8, 2}, '{16, 2}, '{32, 1}, '{32, 2}, '{64, 2}};
     env.add_reg_init(p);
     foreach (shapes[s])
     for (int vx = 0; vx < 2; vx++) begin
       int sew = shapes[s][0];
-      int l2 = shapes[s][1];
+      int egs = shapes[s][1];
       longint unsigned va = data_at(cases.size());
       env.init_random(va, 1024);
-      p.vset(vlmax(sew, l2), sew, l2);
+      p.vset(egs * 256 / sew, sew, 0);
       void'(open_case(
           $sformatf(
-              "vle%0d.v v0 at e%0d m%0d, %s behind it, vse%0d.v v8",
+              "vle%0d.v v0 of %0d EGs, %s behind it, vse%0d.v v8",
               sew,
-              sew,
-              1 << l2,
+              egs,
               vx ? "vadd.vx v8,v0,a2" : "vadd.vv v8,v0,v16",
               sew
           ),
@@ -98,20 +105,22 @@ class bv_test_rf extends bv_tb_test;
       p.st(sew, 8, res_at());
       p.check(cases[$].label);
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   // Hops behind the FMA and the multiplier. The load writes v0, the producer v20 (its other
-  // source is v4), and vadd.vv v8,v20,v16 feeds the store. These groups keep every write and
-  // bank read of the chain on its own bank at LMUL 1 and 4, so only the hops add up.
+  // source is v4), and vadd.vv v8,v20,v16 feeds the store, and no two writes of a chain meet in a
+  // bank. vfmacc.vv also reads v20 EG k, from the bank that v0 EG k is written to, which costs
+  // nothing only when the chained read of v0 takes the write-through and no bank port.
   function void hop_fma();
     longint unsigned two = {32'hffff_ffff, bv_ref_model::real_bits32(2.0)};
     env.add_reg_init(p);
     init_fp(RfFpData, 512);
-    for (int l2 = 0; l2 <= 2; l2 += 2) begin
-      int vl = vlmax(32, l2);
+    for (int egs = 1; egs <= 2; egs++) begin
+      int vl = 8 * egs;
+      int l2 = 0;
       int base;
-      string shape = $sformatf("e32 m%0d", 1 << l2);
+      string shape = egs == 1 ? "e32, one EG" : "e32, two EGs";
       string tail = "vadd.vv v8,v20,v16 and vse32.v v8 behind it";
       longint unsigned va = data_at(cases.size());
       init_fp(va, 64);
@@ -121,7 +130,7 @@ class bv_test_rf extends bv_tb_test;
 
       base = open_case(
           $sformatf(
-              "vle32.v v0 at %s, vadd.vv v8,v0,v16 and vse32.v v8 behind it", shape
+              "vle32.v v0 (%s), vadd.vv v8,v0,v16 and vse32.v v8 behind it", shape
           ),
           LoadWrite + HopAlu + StoreTail
       );
@@ -132,7 +141,7 @@ class bv_test_rf extends bv_tb_test;
 
       void'(open_case(
           $sformatf(
-              "vle32.v v0 at %s, vfmul.vf v20,v0,2.0, %s", shape, tail
+              "vle32.v v0 (%s), vfmul.vf v20,v0,2.0, %s", shape, tail
           ),
           LoadWrite + HopFma + HopAlu + StoreTail,
           base,
@@ -146,7 +155,7 @@ class bv_test_rf extends bv_tb_test;
 
       void'(open_case(
           $sformatf(
-              "vle32.v v0 at %s, vfmul.vv v20,v0,v4, %s", shape, tail
+              "vle32.v v0 (%s), vfmul.vv v20,v0,v4, %s", shape, tail
           ),
           LoadWrite + HopFma + HopAlu + StoreTail,
           base,
@@ -164,7 +173,7 @@ class bv_test_rf extends bv_tb_test;
       p.vset(vl, 32, l2);
       void'(open_case(
           $sformatf(
-              "vle32.v v0 at %s, vfmacc.vv v20,v0,v4, %s", shape, tail
+              "vle32.v v0 (%s), vfmacc.vv v20,v0,v4, %s", shape, tail
           ),
           LoadWrite + HopFma + HopAlu + StoreTail,
           base,
@@ -178,7 +187,7 @@ class bv_test_rf extends bv_tb_test;
 
       void'(open_case(
           $sformatf(
-              "vle32.v v0 at %s, vmul.vv v20,v0,v4, %s", shape, tail
+              "vle32.v v0 (%s), vmul.vv v20,v0,v4, %s", shape, tail
           ),
           LoadWrite + HopMul + HopAlu + StoreTail,
           base,
@@ -190,7 +199,7 @@ class bv_test_rf extends bv_tb_test;
       p.st(32, 8, res_at());
       p.check(cases[$].label);
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   // Hops behind the mask unit: vle8.v v1, a mask instruction writes v8 from it, and vadd.vv
@@ -240,7 +249,7 @@ class bv_test_rf extends bv_tb_test;
         p.check(cases[$].label);
       end
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   // Hops behind one-EG slides. A slide publishes its destination when it finishes, so only a
@@ -295,7 +304,7 @@ class bv_test_rf extends bv_tb_test;
         p.check(cases[$].label);
       end
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   // Kernel A with groups whose EGs meet in one bank: the load's EG j + d and the multiplier's
@@ -345,7 +354,7 @@ class bv_test_rf extends bv_tb_test;
       p.st(32, vacc, res_at());
       p.check(cases[$].label);
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   // Masked (mask-undisturbed) writes of two units in one bank and one cycle, read at once by a
@@ -400,7 +409,7 @@ class bv_test_rf extends bv_tb_test;
       end
       p.check(cases[$].label);
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   // Two writers of one EG back to back behind a reserved write in its bank. vfmacc.vv v20
@@ -446,7 +455,7 @@ class bv_test_rf extends bv_tb_test;
       save(20, 4);
       p.check(cases[$].label);
     end
-    env.add_final(p);
+    end_cases();
   endfunction
 
   virtual function void build();
