@@ -541,6 +541,10 @@ AXI4 usage
      - 0 to 15 from a free pool, at most 16 reads outstanding; R beats of different IDs may interleave
    * - Write ID
      - Always 0, at most 8 writes outstanding, W beats in AW order, ``wlast`` on the last beat
+   * - ``rready``, ``bready``
+     - High in every cycle out of reset, so R and B are never stalled. A read is taken from the LSU only once its read ID and ``len`` + 1 slots of the load reorder buffer are free, so every R beat has its slot before the AR leaves, and a B response only moves the count of outstanding writes (and latches the syndrome on an error)
+   * - Read order
+     - ARs leave in the order of the unit's read requests, and an ID is used again only after the last beat of its burst has arrived. R beats are taken in any ID order, and each goes to its burst's next slot. The beats leave the reorder buffer in AR order, each once, and the beats of a killed load are dropped there
    * - ``cache``, ``prot``
      - ``4'b0011`` (normal, non-cacheable, bufferable), ``3'b000``
    * - OKAY, EXOKAY

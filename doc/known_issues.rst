@@ -21,7 +21,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 89b74ad, gave 97.6% of line points (1,904 of 1,950) and 99.3% of branch points (2,129 of 2,144) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 80 of the 82 cover properties hit. The two missed are listed under coverage shortfalls. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
+     - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 89b74ad, gave 97.6% of line points (1,904 of 1,950) and 99.3% of branch points (2,129 of 2,144) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 80 of the 82 cover properties hit. The two missed, ``c_axi_r_stall`` and ``c_axi_b_stall``, cannot be hit, because R and B are never stalled, and they have since left the test plan for the assertion ``a_r_b_ready`` of ``bv_mem_if`` (verification plan, Code coverage). ``make coverage`` has not been run since. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met, after the fifth attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -1,430.4 ps before placement at the slow corner (``bv_scoreboard``), with ``bv_lsu`` at -705.0 ps, ``bv_mask`` at -471.5 ps, ``bv_perm`` at -416.3 ps, ``bv_fpu``, ``bv_mdu`` and ``bv_alu`` at -380 to -392 ps and ``bv_vrf`` at -376.7 ps, while ``bv_issue`` (+680.3 ps), ``bv_commit`` (+301.7 ps), ``bv_mem_if`` (+72.7 ps) and the lanes (+271.1 ps, banks included) meet. The release before had -1,778.4 ps, with commit's abort tag at the start of the chain. The LSU's read requests now come from its registers and the scoreboard answer only (design review DR-80), and the chain starts at the ALU sequencer's registered write reservation, which the scoreboard counts in its announce cycle. It runs through the scoreboard's answer, the LSU's read request and the register file's read arbiter, and then, past the grant, into every unit's next scoreboard question and, through the register file's write grant (``wr_gnt_o``, which still carries the same-cycle path of an announce not requested a cycle ahead, although no writer sends one), into the scoreboard's write pointers. The next step is to form the questions from the registered grant and the write grant from the request of the cycle before only. In ``bv_perm`` the gather (-307.6 ps, -192.2 ps before) and reduction (-143.3 ps) datapaths and the cross-lane port miss on paths from the port's registered step record. The gather path got longer with the held compress mask of design review DR-85, which adds a 256-bit select in front of it. The ALU stage piece has +271.1 ps with ``vnclip.wv`` at SEW 32 in its one stage, against the +250 ps asked of it (design review DR-56). No unit that misses has +250 ps. Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_scoreboard`` missed by 104.6 ps from ``fix_ann_i`` to ``ok_o`` and ``bv_mask`` by 194.6 ps from ``v0_i`` on the RTL of the release before, and ``bv_perm`` did not finish synthesis whole in 33 minutes. ``bv_lsu`` alone misses by 25.3 ps from ``sb_ok_i`` to its write request ``vrf_wr_req_o`` on the RTL of DR-80, every register endpoint meets (+76.1 ps), and OpenSTA on that netlist gives its read request +645.8 ps from ``sb_ok_i`` and no path from commit's abort tag, abort or kill.
 
@@ -31,16 +31,8 @@ Coverage shortfalls
 ``make coverage`` reads the names in this table. A figure under its target, or a cover point
 never hit, fails the target unless it is named here.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Name
-     - What is missing and why
-   * - ``cover:c_axi_r_stall``
-     - ``bv_mem_if`` holds ``r_ready`` high out of reset, so R is never stalled and the property cannot be hit. The plan row asks for all five channels stalled.
-   * - ``cover:c_axi_b_stall``
-     - ``bv_mem_if`` holds ``b_ready`` high out of reset, so B is never stalled and the property cannot be hit.
+No shortfall is named at present. A row would give the name (``cover:`` and the property, or
+``coverage:`` and the figure) and what is missing and why.
 
 Features not built
 ------------------

@@ -391,7 +391,7 @@ of a generate loop into one count.
      - ``abort_req_i`` rising with no instruction unanswered, the interrupted instruction in each of the six units, ``abort_req_i`` rising with a translation request outstanding
      - ``c_abort_*``
    * - AXI
-     - read beats out of ID order, each of the five channels stalled, SLVERR, DECERR, 8 writes outstanding, 16 reads outstanding
+     - read beats out of ID order, AW, W and AR stalled, SLVERR, DECERR, 8 writes outstanding, 16 reads outstanding
      - ``c_axi_*``
    * - ``vxrm``
      - each mode with and without saturation, at the completion report of a fixed-point instruction
@@ -462,10 +462,16 @@ functions ``round_up`` of the FP units and the operand and latency selects of ``
 ``bv_perm_gather``, ``bv_perm_fred`` and ``bv_vrf`` give 42 such line points. The tests reach
 them, but they are not excluded, because they are reachable code.
 
-``c_axi_r_stall`` and ``c_axi_b_stall`` cannot be hit, because ``bv_mem_if`` holds ``r_ready``
-and ``b_ready`` high out of reset. The chained reads of the three variable-latency writers were
-not hit by any test, and whether the scoreboard lets a read through in the cycle that one of
-those writes is granted has not been worked out. All five are listed in ``known_issues.rst``.
+R and B have no cover point for a stall, because they are never stalled. A read is accepted
+only with its read ID and LROB slots free, and a B response only moves a count, so ``bv_mem_if``
+holds ``r_ready`` and ``b_ready`` high out of reset (interface specification, AXI4 usage). The
+assertion ``a_r_b_ready`` at the end of ``bv_mem_if`` checks this in every cycle out of reset,
+in every test that builds the memory interface, and the formal harness of the memory interface
+checks it too. The former cover points ``c_axi_r_stall`` and ``c_axi_b_stall`` were never hit
+for that reason and were removed. The memory models still stall AR, AW and W
+(``c_axi_ar_stall``, ``c_axi_aw_stall``, ``c_axi_w_stall``). The chained reads of the three
+variable-latency writers, missed in the run above, are hit since by the tests that aim at them
+(Chained reads of variable-latency writers, above).
 
 ``unit:lsu`` used to fail ``a_out_stable`` of ``bv_lrob`` at 525 ns when it was built with
 ``--coverage-line``. The cause was a race in the testbench, not in the LROB. The testbench's

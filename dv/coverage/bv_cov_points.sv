@@ -434,12 +434,8 @@ module bv_cov_points
   cover property (tif.axi_req.aw_valid && !tif.axi_rsp.aw_ready);
   c_axi_w_stall :
   cover property (tif.axi_req.w_valid && !tif.axi_rsp.w_ready);
-  c_axi_b_stall :
-  cover property (tif.axi_rsp.b_valid && !tif.axi_req.b_ready);
   c_axi_ar_stall :
   cover property (tif.axi_req.ar_valid && !tif.axi_rsp.ar_ready);
-  c_axi_r_stall :
-  cover property (tif.axi_rsp.r_valid && !tif.axi_req.r_ready);
   c_axi_slverr :
   cover property ((r_fire && tif.axi_rsp.r.resp == 2'b10) ||
                   (b_fire && tif.axi_rsp.b.resp == 2'b10));

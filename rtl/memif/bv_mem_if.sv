@@ -315,6 +315,12 @@ module bv_mem_if #(
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> wr_open != '0);
 
+  // R and B are never stalled. Every read holds its LROB slots from the LSU's request on, and a
+  // B response only moves the write count.
+  a_r_b_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.r_ready && axi_req_o.b_ready);
+
   // Stores leave in program order: one ID, and the table retires in order
   a_aw_one_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
