@@ -14,5 +14,7 @@ rtl/commit/bv_commit_csr.sv
 rtl/commit/bv_commit_ld_err.sv
 formal/bv_fv_sb.sv
 formal/bv_fv_commit.sv
-formal/bv_fv_memif.sv
+formal/bv_fv_memif_write.sv
+formal/bv_fv_memif_read.sv
+formal/bv_fv_memif_read_bound.sv
 formal/bv_fv_tb.sv

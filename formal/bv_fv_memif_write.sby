@@ -1,4 +1,4 @@
-# W and AW order, W and AW progress, R and B taken and B passed on once (bv_mem_if), unbounded
+# W and AW order, W and AW progress, and B taken and passed on once (bv_mem_if), unbounded
 [options]
 mode prove
 depth 2
@@ -8,8 +8,8 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D FV_MEMIF_WRITE bv_pkg.sv bv_mem_pkg.sv bv_fifo.sv bv_ram_1rw.sv bv_wbuf.sv bv_lrob.sv bv_mem_if.sv bv_fv_memif.sv --top bv_fv_memif
-prep -top bv_fv_memif
+read_slang -D SYNTHESIS -D FORMAL bv_pkg.sv bv_mem_pkg.sv bv_fifo.sv bv_ram_1rw.sv bv_wbuf.sv bv_lrob.sv bv_mem_if.sv bv_fv_memif_write.sv --top bv_fv_memif_write
+prep -top bv_fv_memif_write
 
 [files]
 bv_axi_typedef.svh ../rtl/pkg/bv_axi_typedef.svh
@@ -20,4 +20,4 @@ bv_ram_1rw.sv ../rtl/common/bv_ram_1rw.sv
 bv_wbuf.sv ../rtl/memif/bv_wbuf.sv
 bv_lrob.sv ../rtl/memif/bv_lrob.sv
 bv_mem_if.sv ../rtl/memif/bv_mem_if.sv
-bv_fv_memif.sv
+bv_fv_memif_write.sv

@@ -118,21 +118,86 @@ module bv_fv_tb
       .elem_wr_idx_i   (cm_elem_wr_idx)
   );
 
-  bv_fv_memif #(
+  bv_fv_memif_write #(
       .Cfg(Cfg)
   ) u_memif (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .watch_pick_i(mi_pick),
-      .lsu2mem_i   (mi_lsu2mem),
-      .ar_ready_i  (mi_ar_ready),
-      .aw_ready_i  (mi_aw_ready),
-      .w_ready_i   (mi_w_ready),
-      .r_valid_i   (mi_r_valid),
-      .r_id_i      (mi_r_id),
-      .r_resp_i    (mi_r_resp),
-      .b_valid_i   (mi_b_valid),
-      .b_resp_i    (mi_b_resp)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lsu2mem_i (mi_lsu2mem),
+      .aw_ready_i(mi_aw_ready),
+      .w_ready_i (mi_w_ready),
+      .b_valid_i (mi_b_valid),
+      .b_resp_i  (mi_b_resp)
+  );
+
+  // Read path harnesses, each at the proof size and at the reduced configuration with 16-beat
+  // bursts: the watched beat of the unbounded job and the numbered beats of the bounded one
+  logic [1:0] rd_small_id;
+  logic [3:0] rd_offset;
+  logic [3:0] rd_small_offset;
+  logic       rd_pick;
+  bv_lsu2mem_t rd_small_lsu2mem;
+
+  assign rd_small_id = 2'(mi_r_id);
+  assign rd_offset = 4'(mi_lsu2mem.ar_beat);
+  assign rd_small_offset = {2'b00, rd_offset[1:0]};
+
+  always_comb begin
+    rd_small_lsu2mem = mi_lsu2mem;
+    rd_small_lsu2mem.ar_len[3:2] = 2'b00;
+  end
+
+  bv_fv_memif_read #(
+      .LrobDepth(8),
+      .MaxReads (4),
+      .MaxLen   (3),
+      .Window   (4)
+  ) u_read_small (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .watch_pick_i  (rd_pick),
+      .watch_offset_i(rd_small_offset),
+      .lsu2mem_i     (rd_small_lsu2mem),
+      .ar_ready_i    (mi_ar_ready),
+      .r_valid_i     (mi_r_valid),
+      .r_id_i        (rd_small_id),
+      .r_resp_i      (mi_r_resp)
+  );
+
+  bv_fv_memif_read u_read_full (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .watch_pick_i  (rd_pick),
+      .watch_offset_i(rd_offset),
+      .lsu2mem_i     (mi_lsu2mem),
+      .ar_ready_i    (mi_ar_ready),
+      .r_valid_i     (mi_r_valid),
+      .r_id_i        (mi_r_id),
+      .r_resp_i      (mi_r_resp)
+  );
+
+  bv_fv_memif_read_bound #(
+      .LrobDepth(8),
+      .MaxReads (4),
+      .MaxLen   (3)
+  ) u_bound_small (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lsu2mem_i (rd_small_lsu2mem),
+      .ar_ready_i(mi_ar_ready),
+      .r_valid_i (mi_r_valid),
+      .r_id_i    (rd_small_id),
+      .r_resp_i  (mi_r_resp)
+  );
+
+  bv_fv_memif_read_bound u_bound_full (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lsu2mem_i (mi_lsu2mem),
+      .ar_ready_i(mi_ar_ready),
+      .r_valid_i (mi_r_valid),
+      .r_id_i    (mi_r_id),
+      .r_resp_i  (mi_r_resp)
   );
 
   // Scoreboard stimulus: dispatches and queries near the watched pair, sparse kills and fins
@@ -200,6 +265,7 @@ module bv_fv_tb
   // Memory interface stimulus: LSU requests and AXI answers with random stalls
   task automatic drive_memif();
     mi_pick = chance(8);
+    rd_pick = chance(2);
     mi_lsu2mem = bv_lsu2mem_t'(random_bits());
     mi_lsu2mem.ar_valid = chance(2);
     mi_lsu2mem.aw_valid = chance(4);
@@ -220,19 +286,39 @@ module bv_fv_tb
   // How often each property was reached
   int unsigned sb_reads;
   int unsigned cm_stops;
-  int unsigned mi_beats;
   int unsigned cm_killed_writes;
-  int unsigned mi_due_beats;
   int unsigned mi_due_writes;
+  int unsigned rd_beats[2];
+  int unsigned rd_skips[2];
+  int unsigned rd_wraps[2];
+  int unsigned rd_waits[2];
+  int unsigned rd_watched[2];
+  int unsigned rd_watch_due[2];
 
   always @(posedge clk) begin
     if (rst_n) begin
       sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
       cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
-      mi_beats <= mi_beats + 32'(u_memif.out_fire && u_memif.out_mark.watched);
       cm_killed_writes <= cm_killed_writes + 32'(u_commit.fault_killed_q && cm_elem_wr_valid);
-      mi_due_beats <= mi_due_beats + 32'(u_memif.r_due && mi_lsu2mem.r_ready);
       mi_due_writes <= mi_due_writes + 32'(u_memif.w_due && mi_w_ready);
+      rd_beats[0] <= rd_beats[0] + 32'(u_bound_small.out_fire);
+      rd_beats[1] <= rd_beats[1] + 32'(u_bound_full.out_fire);
+      rd_skips[0] <= rd_skips[0] + 32'(u_bound_small.out_fire &&
+                                      (u_bound_small.out_number != u_bound_small.due_q));
+      rd_skips[1] <= rd_skips[1] + 32'(u_bound_full.out_fire &&
+                                      (u_bound_full.out_number != u_bound_full.due_q));
+      rd_wraps[0] <= rd_wraps[0] + 32'(u_bound_small.rd_acc && (u_bound_small.acc_q[2:0] > 3'(
+          u_bound_small.acc_q[2:0] + 3'(u_bound_small.lsu2mem.ar_len) + 1'b1)));
+      rd_wraps[1] <= rd_wraps[1] + 32'(u_bound_full.rd_acc && (u_bound_full.acc_q[5:0] > 6'(
+          u_bound_full.acc_q[5:0] + 6'(u_bound_full.lsu2mem.ar_len) + 1'b1)));
+      rd_watched[0] <= rd_watched[0] + 32'(u_read_small.out_fire && u_read_small.watch_pending &&
+                                          (u_read_small.out_number == u_read_small.watch_number_q));
+      rd_watched[1] <= rd_watched[1] + 32'(u_read_full.out_fire && u_read_full.watch_pending &&
+                                          (u_read_full.out_number == u_read_full.watch_number_q));
+      rd_watch_due[0] <= rd_watch_due[0] + 32'(u_read_small.watch_due);
+      rd_watch_due[1] <= rd_watch_due[1] + 32'(u_read_full.watch_due);
+      rd_waits[0] <= rd_waits[0] + 32'(u_bound_small.r_wait_q != '0);
+      rd_waits[1] <= rd_waits[1] + 32'(u_bound_full.r_wait_q != '0);
     end
   end
 
@@ -248,10 +334,14 @@ module bv_fv_tb
     sb_head_tag = '0;
     sb_reads = 0;
     cm_stops = 0;
-    mi_beats = 0;
     cm_killed_writes = 0;
-    mi_due_beats = 0;
     mi_due_writes = 0;
+    rd_beats = '{0, 0};
+    rd_skips = '{0, 0};
+    rd_wraps = '{0, 0};
+    rd_waits = '{0, 0};
+    rd_watched = '{0, 0};
+    rd_watch_due = '{0, 0};
     mi_kills = 1'b1;
     cm_abort_req = 1'b0;
     rst_n = 1'b0;
@@ -269,13 +359,21 @@ module bv_fv_tb
       drive_memif();
     end
     $display(
-        "bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag, %0d beats of watched bursts",
-        Cycles, sb_reads, cm_stops, mi_beats);
+        "bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag",
+        Cycles, sb_reads, cm_stops);
     $display(
-        "bv_fv_tb: %0d element writes tried by a killed stopped tag, %0d cycles with the oldest R beat due, %0d with a W beat due",
-        cm_killed_writes, mi_due_beats, mi_due_writes);
-    if ((sb_reads == 0) || (cm_stops == 0) || (mi_beats == 0) || (cm_killed_writes == 0) ||
-        (mi_due_beats == 0) || (mi_due_writes == 0)) begin
+        "bv_fv_tb: %0d element writes tried by a killed stopped tag, %0d cycles with a W beat due",
+        cm_killed_writes, mi_due_writes);
+    for (int h = 0; h < 2; h++) begin
+      $display(
+          "bv_fv_tb: read path at %s: %0d beats delivered, %0d past killed beats, %0d LROB wraps, %0d cycles with the oldest live beat waiting, %0d watched beats delivered, %0d cycles with one due",
+          (h == 0) ? "the proof size" : "the reduced size", rd_beats[h], rd_skips[h], rd_wraps[h],
+          rd_waits[h], rd_watched[h], rd_watch_due[h]);
+    end
+    if ((sb_reads == 0) || (cm_stops == 0) || (cm_killed_writes == 0) || (mi_due_writes == 0) ||
+        (rd_beats[0] == 0) || (rd_beats[1] == 0) || (rd_skips[0] == 0) || (rd_wraps[0] == 0) ||
+        (rd_wraps[1] == 0) || (rd_waits[0] == 0) || (rd_waits[1] == 0) || (rd_watched[0] == 0) ||
+        (rd_watched[1] == 0) || (rd_watch_due[0] == 0) || (rd_watch_due[1] == 0)) begin
       $fatal(1, "bv_fv_tb: the stimulus did not reach every property");
     end
     $finish;
