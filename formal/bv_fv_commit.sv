@@ -19,6 +19,7 @@ module bv_fv_commit
     input logic       [tag_w(Cfg)-1:0] lsu_land_tag_i,
     input logic       [  NumUnits-1:0] unit_idle_i,
     input bv_buserr_t                  buserr_i,
+    input bv_ld_err_t                  ld_err_i,
     input logic                        commit_ready_i,
     input logic                        abort_req_i,
     input logic                        elem_wr_valid_i,
@@ -37,6 +38,7 @@ module bv_fv_commit
   bv_commit_rsp_t              commit_rsp;
   logic                        abort;
   tag_t                        abort_tag;
+  bv_ld_err_ans_t              ld_err_ans;
 
   // Per-tag view of the units: owner, flags from decode, and what was reported
   logic           [Window-1:0] live_q;
@@ -82,6 +84,25 @@ module bv_fv_commit
   logic                    lsu_safe_valid;
   logic                    lsu_land_valid;
 
+  // Load errors: the LSU reports an R error on a load it has not reported done, or on a tag
+  // already killed, and never reports the load done in the cycle of the report. Once the watched
+  // tag has reported an error, a further report on it names a lower element only.
+  bv_ld_err_t              ld_err;
+  tag_t                    err_tag;
+  logic                    watch_err_seen_q;
+  logic [             9:0] watch_err_floor_q;
+
+  always_comb begin
+    err_tag = tag_t'(ld_err_i.tag);
+    ld_err = ld_err_i;
+    ld_err.tag = UopTagW'(err_tag);
+    ld_err.valid = ld_err_i.valid &&
+        (!live_q[err_tag] || ((unit_q[err_tag] == UnitLsu) && !reported_q[err_tag]));
+    if ((err_tag == watch_tag_i) && watch_err_seen_q && !(ld_err_i.elem < watch_err_floor_q)) begin
+      ld_err.valid = 1'b0;
+    end
+  end
+
   always_comb begin
     lsu_safe_valid = lsu_safe_valid_i && live_q[lsu_safe_tag_i] &&
         (unit_q[lsu_safe_tag_i] == UnitLsu) && !reported_q[lsu_safe_tag_i];
@@ -90,7 +111,8 @@ module bv_fv_commit
       tag_t tag;
       tag = tag_t'(done_i[u].tag);
       done[u].tag = UopTagW'(tag);
-      if (!live_q[tag] || reported_q[tag] || (unit_q[tag] != bv_unit_e'(u))) begin
+      if (!live_q[tag] || reported_q[tag] || (unit_q[tag] != bv_unit_e'(u)) ||
+          (ld_err.valid && (err_tag == tag))) begin
         done[u].valid = 1'b0;
       end
       if ((u != int'(UnitLsu)) || safe_q[tag] || (lsu_safe_valid && (lsu_safe_tag_i == tag))) begin
@@ -153,8 +175,8 @@ module bv_fv_commit
       .lsu_land_tag_i  (lsu_land_tag_i),
       .unit_idle_i     (unit_idle_i),
       .buserr_i        (buserr_i),
-      .ld_err_i        ('0),
-      .ld_err_ans_o    (),
+      .ld_err_i        (ld_err),
+      .ld_err_ans_o    (ld_err_ans),
       .kill_o          (kill),
       .wr_perm_o       (wr_perm),
       .head_tag_o      (),
@@ -171,47 +193,86 @@ module bv_fv_commit
       .bus_err_irq_o   ()
   );
 
-  // Watched tag: the stop it reported and the tags dispatched after it
+  // Watched tag: the stop it reported and the tags dispatched after it. A precise answer to a
+  // load error report on it stops it at the reported element with a load access fault, unless
+  // its done report then trims vl (fault-only-first) or stops it on its own.
   logic              watch_live_q;
   logic              watch_stop_q;
   logic              watch_exc_q;
+  logic              watch_err_q;
   logic [       9:0] watch_vstart_q;
   logic [       5:0] watch_cause_q;
   logic [Window-1:0] after_q;
   logic              rsp_held_q;
+  logic              report_any_q;
+  tag_t              report_tag_q;
+  logic              report_watch_q;
+  logic [       9:0] report_elem_q;
+  logic              watch_err_now;
+
+  assign watch_err_now = report_watch_q && ld_err_ans.valid && ld_err_ans.precise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watch_live_q   <= 1'b0;
-      watch_stop_q   <= 1'b0;
-      watch_exc_q    <= 1'b0;
-      watch_vstart_q <= '0;
-      watch_cause_q  <= '0;
-      after_q        <= '0;
-      rsp_held_q     <= 1'b0;
+      watch_live_q      <= 1'b0;
+      watch_stop_q      <= 1'b0;
+      watch_exc_q       <= 1'b0;
+      watch_err_q       <= 1'b0;
+      watch_vstart_q    <= '0;
+      watch_cause_q     <= '0;
+      after_q           <= '0;
+      rsp_held_q        <= 1'b0;
+      report_any_q      <= 1'b0;
+      report_tag_q      <= '0;
+      report_watch_q    <= 1'b0;
+      report_elem_q     <= '0;
+      watch_err_seen_q  <= 1'b0;
+      watch_err_floor_q <= '0;
     end else begin
       rsp_held_q <= commit_valid && !commit_ready_i;
+      report_any_q <= ld_err.valid;
+      report_tag_q <= err_tag;
+      report_watch_q <= ld_err.valid && (err_tag == watch_tag_i) && watch_live_q &&
+          !kill[watch_tag_i];
+      report_elem_q <= ld_err.elem;
+      if (ld_err.valid && (err_tag == watch_tag_i)) begin
+        watch_err_seen_q  <= 1'b1;
+        watch_err_floor_q <= ld_err.elem;
+      end
       if (disp_valid && (disp_tag == watch_tag_i)) begin
-        watch_live_q   <= 1'b1;
-        watch_stop_q   <= iss2cm.dec_done.exc;
-        watch_exc_q    <= iss2cm.dec_done.exc;
-        watch_vstart_q <= iss2cm.dec_done.vstart;
-        watch_cause_q  <= iss2cm.dec_done.cause;
-        after_q        <= '0;
+        watch_live_q      <= 1'b1;
+        watch_stop_q      <= iss2cm.dec_done.exc;
+        watch_exc_q       <= iss2cm.dec_done.exc;
+        watch_err_q       <= 1'b0;
+        watch_vstart_q    <= iss2cm.dec_done.vstart;
+        watch_cause_q     <= iss2cm.dec_done.cause;
+        after_q           <= '0;
+        watch_err_seen_q  <= 1'b0;
       end else if (kill[watch_tag_i]) begin
         watch_live_q <= 1'b0;
         watch_stop_q <= 1'b0;
+        watch_err_q  <= 1'b0;
       end else begin
         if (disp_valid && watch_live_q) begin
           after_q[disp_tag] <= 1'b1;
         end
+        if (watch_err_now) begin
+          watch_stop_q   <= 1'b1;
+          watch_exc_q    <= 1'b1;
+          watch_err_q    <= 1'b1;
+          watch_vstart_q <= report_elem_q;
+          watch_cause_q  <= CauseLoadAccess;
+        end
         for (int u = 0; u < NumUnits; u++) begin
-          if (done[u].valid && (tag_t'(done[u].tag) == watch_tag_i) &&
-              (done[u].exc || done[u].intr)) begin
-            watch_stop_q   <= 1'b1;
-            watch_exc_q    <= done[u].exc;
-            watch_vstart_q <= done[u].vstart;
-            watch_cause_q  <= done[u].cause;
+          if (done[u].valid && (tag_t'(done[u].tag) == watch_tag_i)) begin
+            if (done[u].exc || done[u].intr) begin
+              watch_stop_q   <= 1'b1;
+              watch_exc_q    <= done[u].exc;
+              watch_vstart_q <= done[u].vstart;
+              watch_cause_q  <= done[u].cause;
+            end else if (done[u].vl_trim) begin
+              watch_stop_q <= 1'b0;
+            end
           end
         end
       end
@@ -250,6 +311,7 @@ module bv_fv_commit
   logic          stop_ok;
   logic          rsp_ok;
   logic          regs_ok;
+  logic          err_ok;
 
   always_comb begin
     used = u_commit.tail_q - u_commit.head_q;
@@ -324,12 +386,10 @@ module bv_fv_commit
       end
     end
 
-    // The registered abort and write permission match the window they were formed from, an
-    // abort is in its waiting state, and the load error path, whose report is tied off, holds
-    // nothing
-    regs_ok = (u_commit.abort_tag_q == tag_t'(u_commit.cm_q)) && !u_commit.u_ld_err.record_q &&
-        !u_commit.u_ld_err.report_q.valid && !u_commit.u_ld_err.ans_q.valid &&
-        (u_commit.err_q == '0) && (3'(u_commit.u_abort.state_q) <= 3'd4) &&
+    // The registered abort and write permission match the window they were formed from, and an
+    // abort is in its waiting state
+    regs_ok = (u_commit.abort_tag_q == tag_t'(u_commit.cm_q)) &&
+        (3'(u_commit.u_abort.state_q) <= 3'd4) &&
         (!abort || (3'(u_commit.u_abort.state_q) == 3'd1)) &&
         (!abort || ((u_commit.cm_q != u_commit.tail_q) && !u_commit.done_q[abort_tag]));
     for (int t = 0; t < Window; t++) begin
@@ -339,19 +399,62 @@ module bv_fv_commit
       end
     end
 
+    // Load errors. The answer and the record follow the report of the cycle before, and a
+    // record is of a valid load that is not done and not committed. Among valid entries an error
+    // flag sits only on a load of the LSU that has not committed, unless its done report trimmed
+    // vl, and on the watched tag only once its error was recorded or while the record is on its
+    // way. Dispatch clears the flag, so a retired entry may keep it.
+    err_ok = 1'b1;
+    if ((u_commit.u_ld_err.ans_q.valid != report_any_q) ||
+        (u_commit.u_ld_err.report_q.valid != report_any_q) ||
+        (report_any_q && ((tag_t'(u_commit.u_ld_err.ans_q.tag) != report_tag_q) ||
+                          (tag_t'(u_commit.u_ld_err.report_q.tag) != report_tag_q))) ||
+        (report_watch_q && ((report_tag_q != watch_tag_i) ||
+                            (u_commit.u_ld_err.report_q.elem != report_elem_q))) ||
+        (u_commit.u_ld_err.record_q &&
+         !(u_commit.u_ld_err.ans_q.valid && u_commit.u_ld_err.ans_q.precise))) begin
+      err_ok = 1'b0;
+    end
+    if (u_commit.u_ld_err.record_q && u_commit.valid_q[report_tag_q] &&
+        (!u_commit.err_q[report_tag_q] || u_commit.committed_q[report_tag_q] ||
+         u_commit.done_q[report_tag_q])) begin
+      err_ok = 1'b0;
+    end
+    for (int t = 0; t < Window; t++) begin
+      if (u_commit.err_q[t] && u_commit.valid_q[t] && ((unit_q[t] != UnitLsu) ||
+          (u_commit.committed_q[t] && !(u_commit.done_q[t] && u_commit.status_q[t].trim)))) begin
+        err_ok = 1'b0;
+      end
+    end
+    if (watch_live_q && u_commit.valid_q[watch_tag_i] &&
+        (u_commit.err_q[watch_tag_i] != (watch_err_q || (u_commit.u_ld_err.record_q &&
+                                                           (report_tag_q == watch_tag_i))))) begin
+      err_ok = 1'b0;
+    end
+    if (report_watch_q && !(watch_err_seen_q && (watch_err_floor_q == report_elem_q))) begin
+      err_ok = 1'b0;
+    end
+    if (watch_err_q && !(watch_err_seen_q && (watch_err_floor_q <= watch_vstart_q))) begin
+      err_ok = 1'b0;
+    end
+
     // Stopped watched tag
     if ((watch_stop_q || live_q[watch_tag_i]) && !watch_live_q) begin
       stop_ok = 1'b0;
     end
     if (watch_live_q && watch_stop_q) begin
       if (u_commit.valid_q[watch_tag_i]) begin
-        if (u_commit.committed_q[watch_tag_i] || !u_commit.done_q[watch_tag_i] ||
-            !(u_commit.status_q[watch_tag_i].exc || u_commit.status_q[watch_tag_i].intr)) begin
+        logic exc_now;
+        exc_now = u_commit.status_q[watch_tag_i].exc || (u_commit.err_q[watch_tag_i] &&
+            !u_commit.status_q[watch_tag_i].intr && !u_commit.status_q[watch_tag_i].trim);
+        if (u_commit.committed_q[watch_tag_i] ||
+            (!u_commit.done_q[watch_tag_i] && !(watch_err_q && u_commit.err_q[watch_tag_i])) ||
+            (u_commit.done_q[watch_tag_i] && !(exc_now || u_commit.status_q[watch_tag_i].intr)))
+        begin
           stop_ok = 1'b0;
         end
         if (!older_stopped && ((u_commit.stop_q[watch_tag_i] != watch_vstart_q) ||
-            (u_commit.status_q[watch_tag_i].exc != watch_exc_q) ||
-            !(watch_exc_q || u_commit.status_q[watch_tag_i].intr) ||
+            (exc_now != watch_exc_q) ||
             (watch_exc_q && (u_commit.cause_q[watch_tag_i] != watch_cause_q)))) begin
           stop_ok = 1'b0;
         end
@@ -392,6 +495,8 @@ module bv_fv_commit
   assert property (@(posedge clk_i) !rst_ni || rsp_ok);
   a_regs :
   assert property (@(posedge clk_i) !rst_ni || regs_ok);
+  a_ld_err :
+  assert property (@(posedge clk_i) !rst_ni || err_ok);
 `else
   a_no_write_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !younger_write);
@@ -409,12 +514,14 @@ module bv_fv_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_ok);
   a_regs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) regs_ok);
+  a_ld_err :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_ok);
 `endif
 
   // Element writes of the stopped tag itself. An abstract writer stands for the watched tag's
   // unit and may write any element while the tag has write permission and is not being killed.
-  // After its stop at vstart v the unit only finishes elements below v until the kill, which is
-  // the LSU's own rule and an assumption here. From the kill on, until the tag is dispatched
+  // After its stop at vstart v, or a precise answer to a load error at element v, the unit only
+  // finishes elements below v until the kill, which is the LSU's own rule and an assumption here. From the kill on, until the tag is dispatched
   // again, commit must give it no permission, so no element at or past v is ever written.
   logic       fault_q;
   logic       fault_killed_q;
@@ -434,6 +541,10 @@ module bv_fv_commit
     end else if (disp_valid && (disp_tag == watch_tag_i)) begin
       fault_q        <= 1'b0;
       fault_killed_q <= 1'b0;
+    end else if (watch_err_now && !fault_killed_q) begin
+      fault_q        <= 1'b1;
+      fault_killed_q <= kill[watch_tag_i];
+      fault_vstart_q <= report_elem_q;
     end else if (fault_q) begin
       if (kill[watch_tag_i]) begin
         fault_killed_q <= 1'b1;

@@ -278,7 +278,8 @@ module bv_fv_memif_read_bound
   // LSU within the bound
   logic read_progress;
 
-  assign read_progress = (r_wait_q <= 6'(ReadBound) + 6'(oldest_live - due_q));
+  assign read_progress = ((SeqW + 1)'(r_wait_q) <=
+                          (SeqW + 1)'(ReadBound) + (SeqW + 1)'(oldest_live - due_q));
 
   // State check. The AR queue holds the requests taken and not sent, the runs of the
   // LROB follow the requests back to back from the launch point to the newest request, sent runs

@@ -56,6 +56,7 @@ module bv_fv_tb
   logic           [          tag_w(Cfg)-1:0] cm_land_tag;
   logic           [            NumUnits-1:0] cm_unit_idle;
   bv_buserr_t                                cm_buserr;
+  bv_ld_err_t                                cm_ld_err;
   logic                                      cm_commit_ready;
   logic                                      cm_abort_req;
   logic                                      cm_elem_wr_valid;
@@ -112,6 +113,7 @@ module bv_fv_tb
       .lsu_land_tag_i  (cm_land_tag),
       .unit_idle_i     (cm_unit_idle),
       .buserr_i        (cm_buserr),
+      .ld_err_i        (cm_ld_err),
       .commit_ready_i  (cm_commit_ready),
       .abort_req_i     (cm_abort_req),
       .elem_wr_valid_i (cm_elem_wr_valid),
@@ -254,6 +256,12 @@ module bv_fv_tb
     cm_land_tag = 4'($urandom);
     cm_unit_idle = chance(2) ? '1 : 6'($urandom);
     cm_buserr = '0;
+    cm_ld_err = bv_ld_err_t'(random_bits());
+    cm_ld_err.valid = chance(4);
+    cm_ld_err.elem = 10'($urandom % 64);
+    if (chance(2)) begin
+      cm_ld_err.tag = 4'(cm_watch_tag);
+    end
     cm_commit_ready = !chance(3);
     cm_elem_wr_valid = chance(2);
     cm_elem_wr_idx = 10'($urandom);
@@ -287,6 +295,7 @@ module bv_fv_tb
   int unsigned sb_reads;
   int unsigned cm_stops;
   int unsigned cm_killed_writes;
+  int unsigned cm_err_stops;
   int unsigned mi_due_writes;
   int unsigned rd_beats[2];
   int unsigned rd_skips[2];
@@ -299,6 +308,7 @@ module bv_fv_tb
     if (rst_n) begin
       sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
       cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
+      cm_err_stops <= cm_err_stops + 32'(u_commit.watch_err_now);
       cm_killed_writes <= cm_killed_writes + 32'(u_commit.fault_killed_q && cm_elem_wr_valid);
       mi_due_writes <= mi_due_writes + 32'(u_memif.w_due && mi_w_ready);
       rd_beats[0] <= rd_beats[0] + 32'(u_bound_small.out_fire);
@@ -335,6 +345,7 @@ module bv_fv_tb
     sb_reads = 0;
     cm_stops = 0;
     cm_killed_writes = 0;
+    cm_err_stops = 0;
     mi_due_writes = 0;
     rd_beats = '{0, 0};
     rd_skips = '{0, 0};
@@ -362,15 +373,16 @@ module bv_fv_tb
         "bv_fv_tb: %0d cycles, %0d reads of a pending watched EG, %0d stop responses of the watched tag",
         Cycles, sb_reads, cm_stops);
     $display(
-        "bv_fv_tb: %0d element writes tried by a killed stopped tag, %0d cycles with a W beat due",
-        cm_killed_writes, mi_due_writes);
+        "bv_fv_tb: %0d precise load errors of the watched tag, %0d element writes tried by a killed stopped tag, %0d cycles with a W beat due",
+        cm_err_stops, cm_killed_writes, mi_due_writes);
     for (int h = 0; h < 2; h++) begin
       $display(
           "bv_fv_tb: read path at %s: %0d beats delivered, %0d past killed beats, %0d LROB wraps, %0d cycles with the oldest live beat waiting, %0d watched beats delivered, %0d cycles with one due",
           (h == 0) ? "the proof size" : "the reduced size", rd_beats[h], rd_skips[h], rd_wraps[h],
           rd_waits[h], rd_watched[h], rd_watch_due[h]);
     end
-    if ((sb_reads == 0) || (cm_stops == 0) || (cm_killed_writes == 0) || (mi_due_writes == 0) ||
+    if ((sb_reads == 0) || (cm_stops == 0) || (cm_err_stops == 0) || (cm_killed_writes == 0) ||
+        (mi_due_writes == 0) ||
         (rd_beats[0] == 0) || (rd_beats[1] == 0) || (rd_skips[0] == 0) || (rd_wraps[0] == 0) ||
         (rd_wraps[1] == 0) || (rd_waits[0] == 0) || (rd_waits[1] == 0) || (rd_watched[0] == 0) ||
         (rd_watched[1] == 0) || (rd_watch_due[0] == 0) || (rd_watch_due[1] == 0)) begin
