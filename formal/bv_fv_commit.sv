@@ -309,9 +309,11 @@ module bv_fv_commit
   logic          entry_ok;
   logic          order_ok;
   logic          stop_ok;
+  logic [3:0]    stop_bad;
   logic          rsp_ok;
   logic          regs_ok;
   logic          err_ok;
+  logic [5:0]    err_bad;
 
   always_comb begin
     used = u_commit.tail_q - u_commit.head_q;
@@ -320,7 +322,7 @@ module bv_fv_commit
     window_ok = (used <= (TagW + 1)'(Window)) && (committed <= used);
     entry_ok = 1'b1;
     order_ok = 1'b1;
-    stop_ok = 1'b1;
+    stop_bad = '0;
     older_stopped = 1'b0;
     for (int t = 0; t < Window; t++) begin
       tag_t pos;
@@ -349,6 +351,10 @@ module bv_fv_commit
         end
         if ((unit_q[t] == UnitLsu) && !(u_commit.info_q[t].mem_safe ||
                                         u_commit.info_q[t].long_op || u_commit.info_q[t].fof)) begin
+          entry_ok = 1'b0;
+        end
+        if (!u_commit.done_q[t] && (u_commit.status_q[t].exc || u_commit.status_q[t].intr ||
+                                    u_commit.status_q[t].trim)) begin
           entry_ok = 1'b0;
         end
         if (u_commit.committed_q[t] && u_commit.done_q[t] &&
@@ -404,7 +410,7 @@ module bv_fv_commit
     // flag sits only on a load of the LSU that has not committed, unless its done report trimmed
     // vl, and on the watched tag only once its error was recorded or while the record is on its
     // way. Dispatch clears the flag, so a retired entry may keep it.
-    err_ok = 1'b1;
+    err_bad = '0;
     if ((u_commit.u_ld_err.ans_q.valid != report_any_q) ||
         (u_commit.u_ld_err.report_q.valid != report_any_q) ||
         (report_any_q && ((tag_t'(u_commit.u_ld_err.ans_q.tag) != report_tag_q) ||
@@ -413,34 +419,38 @@ module bv_fv_commit
                             (u_commit.u_ld_err.report_q.elem != report_elem_q))) ||
         (u_commit.u_ld_err.record_q &&
          !(u_commit.u_ld_err.ans_q.valid && u_commit.u_ld_err.ans_q.precise))) begin
-      err_ok = 1'b0;
+      err_bad[0] = 1'b1;
+    end
+    if (u_commit.u_ld_err.record_q && (report_tag_q == watch_tag_i) && !report_watch_q) begin
+      err_bad[5] = 1'b1;
     end
     if (u_commit.u_ld_err.record_q && u_commit.valid_q[report_tag_q] &&
         (!u_commit.err_q[report_tag_q] || u_commit.committed_q[report_tag_q] ||
          u_commit.done_q[report_tag_q])) begin
-      err_ok = 1'b0;
+      err_bad[1] = 1'b1;
     end
     for (int t = 0; t < Window; t++) begin
       if (u_commit.err_q[t] && u_commit.valid_q[t] && ((unit_q[t] != UnitLsu) ||
           (u_commit.committed_q[t] && !(u_commit.done_q[t] && u_commit.status_q[t].trim)))) begin
-        err_ok = 1'b0;
+        err_bad[2] = 1'b1;
       end
     end
     if (watch_live_q && u_commit.valid_q[watch_tag_i] &&
         (u_commit.err_q[watch_tag_i] != (watch_err_q || (u_commit.u_ld_err.record_q &&
                                                            (report_tag_q == watch_tag_i))))) begin
-      err_ok = 1'b0;
+      err_bad[3] = 1'b1;
     end
-    if (report_watch_q && !(watch_err_seen_q && (watch_err_floor_q == report_elem_q))) begin
-      err_ok = 1'b0;
-    end
-    if (watch_err_q && !(watch_err_seen_q && (watch_err_floor_q <= watch_vstart_q))) begin
-      err_ok = 1'b0;
+    if (report_watch_q && (!watch_live_q ||
+                           (!kill[watch_tag_i] && (!u_commit.valid_q[watch_tag_i] ||
+                                                   u_commit.done_q[watch_tag_i])) ||
+                           !(watch_err_seen_q && (watch_err_floor_q == report_elem_q)) ||
+                           (u_commit.u_ld_err.ans_q.precise && !u_commit.u_ld_err.record_q))) begin
+      err_bad[4] = 1'b1;
     end
 
     // Stopped watched tag
-    if ((watch_stop_q || live_q[watch_tag_i]) && !watch_live_q) begin
-      stop_ok = 1'b0;
+    if ((live_q[watch_tag_i] != watch_live_q) || (watch_stop_q && !watch_live_q)) begin
+      stop_bad[0] = 1'b1;
     end
     if (watch_live_q && watch_stop_q) begin
       if (u_commit.valid_q[watch_tag_i]) begin
@@ -451,18 +461,21 @@ module bv_fv_commit
             (!u_commit.done_q[watch_tag_i] && !(watch_err_q && u_commit.err_q[watch_tag_i])) ||
             (u_commit.done_q[watch_tag_i] && !(exc_now || u_commit.status_q[watch_tag_i].intr)))
         begin
-          stop_ok = 1'b0;
+          stop_bad[1] = 1'b1;
         end
         if (!older_stopped && ((u_commit.stop_q[watch_tag_i] != watch_vstart_q) ||
             (exc_now != watch_exc_q) ||
             (watch_exc_q && (u_commit.cause_q[watch_tag_i] != watch_cause_q)))) begin
-          stop_ok = 1'b0;
+          stop_bad[2] = 1'b1;
         end
       end else if (!kill[watch_tag_i] || ((after_q & u_commit.valid_q) != '0)) begin
-        stop_ok = 1'b0;
+        stop_bad[3] = 1'b1;
       end
     end
   end
+
+  assign stop_ok = (stop_bad == '0);
+  assign err_ok  = (err_bad == '0);
 
 `ifdef FORMAL
   // Reset in the first cycle, and one arbitrary watched tag for the whole trace
