@@ -550,7 +550,11 @@ Formal proofs
 
 ``make formal`` checks the three invariants of the requirements with SymbiYosys, each on the
 unit that owns it, at the reduced configuration (``BvReducedCfg``: VLEN 128, two lanes, a
-128-bit AXI port, 16 tags). A harness in ``formal/`` instantiates the unit, drives every input
+128-bit AXI port, 16 tags). The read path of the memory interface is proved at a smaller setting
+of the same configuration fields, where requests collide within a few cycles: 8 LROB slots
+(``LrobDepth``), 4 read IDs (``MaxReads``) and 4 tags (``Window``), with the LSU asking for
+bursts of 1 to 4 beats. The RTL is the same, and only the parameters change. A harness in
+``formal/`` instantiates the unit, drives every input
 freely, and masks the inputs with the protocol of the neighbouring units as the interface
 specification and the architecture document give it, so the same harness also runs under random
 stimulus. Yosys reads
@@ -559,8 +563,9 @@ expression under ``FORMAL`` and a concurrent assertion otherwise, and the unit's
 are compiled out of the proofs.
 
 The harnesses watch one arbitrary object rather than all of them. The watched tag and EG are
-inputs that the prover may choose but must hold for the whole trace, and the watched read burst
-is picked by a free input at any accepted request, so a proof holds for every one.
+inputs that the prover may choose but must hold for the whole trace, and the watched read beat
+is picked by free inputs (a pick and an offset into the burst) at any accepted request while no
+other is pending, so a proof holds for every one.
 
 .. list-table::
    :header-rows: 1
@@ -584,10 +589,11 @@ is picked by a free input at any accepted request, so a proof holds for every on
        are free.
    * - ``commit``
      - ``bv_commit``
-     - Once the watched tag has reported an exception or an interrupt stop, no tag dispatched
+     - Once the watched tag has reported an exception or an interrupt stop, or has got a
+       precise answer to a load error report, no tag dispatched
        after it has write permission until it is killed. The exception or interrupted response
-       of the watched tag carries the ``vstart`` it reported, the status that matches, and for
-       an exception its cause. An abstract writer of the watched tag's own elements may write
+       of the watched tag carries the ``vstart`` it reported, or the element of its load error,
+       the status that matches, and for an exception its cause (5 for the load error). An abstract writer of the watched tag's own elements may write
        any element while the tag has permission and is not being killed, and after the stop at
        ``vstart`` v it writes only elements below v until the kill. No element at or past v is
        written after the stop, which holds only if the tag gets no permission from its kill
@@ -596,27 +602,34 @@ is picked by a free input at any accepted request, so a proof holds for every on
        go to no unit, and a memory instruction is safe-gated, long or fault-only-first. One done
        per live tag from its own unit. Only the LSU raises an exception (before it names the
        tag safe) or trims ``vl`` (fault-only-first only), an interrupt stop names the tag being
-       aborted, and only the mask and permute units return scalars. The writer's restraint
-       between its stop and the kill is the LSU's own rule and is assumed here.
+       aborted, and only the mask and permute units return scalars. A load error is reported
+       only on a load of the LSU that has not reported done, or on a killed tag, never in the
+       cycle of that load's done report, and a further report on the watched tag names a lower
+       element. The writer's restraint between its stop and the kill is the LSU's own rule and
+       is assumed here.
    * - ``memif_write``
      - ``bv_mem_if``
      - W beats and AW bursts leave in the order they were pushed, and a beat never leads its AW.
-       R and B are always taken and every B is passed on once. Progress: a pushed W beat whose
+       B is always taken and every B is passed on once. Progress: a pushed W beat whose
        AW has gone leaves in the first cycle W is ready, and a pushed AW leaves in the first
        cycle AW is ready while fewer than 8 writes are outstanding.
-     - B only for a burst whose AW and last W have gone. W beats pushed only with ``w_ready``.
-       Every W beat and AW carries its sequence number.
+     - No reads. B only for a burst whose AW and last W have gone. W beats pushed only with
+       ``w_ready``. Every W beat and AW carries its sequence number.
    * - ``memif_read``
-     - ``bv_mem_if``
-     - The watched read request leaves on AR with its length and address, in request order. An
-       ID is never reused while its burst is open. The watched burst reaches the LSU beat by
-       beat in order, once, with its tag, and no beat of a later burst overtakes it. Progress: on
-       a trace without kills, beats reach the LSU in allocation order, and the oldest
-       undelivered beat, once it has arrived, waits at most 2 of the cycles in which the LSU
-       takes beats and no R beat arrives.
-     - R beats only for open bursts, with ``last`` on the last beat, in any ID order. The
-       watched burst's tag is not killed while it is pending. Every R beat carries its index and
-       marks in its low data bits (with its number in allocation order).
+     - ``bv_mem_if`` (8 LROB slots, 4 read IDs, 4 tags)
+     - Every read request leaves on AR in request order with its address and length, on an ID
+       whose burst is not open. ``r_ready`` and ``b_ready`` are high. Every beat delivered to
+       the LSU was requested and comes after the last one delivered, so no beat is delivered
+       twice or out of order. The watched beat is delivered only after it has arrived and while
+       its tag is not killed, with its tag and its R response, and no later beat is delivered
+       before it unless it was killed. Progress: the watched beat, once it has arrived, is live
+       and every beat before it has been delivered, reaches the LSU within 2 of the cycles in
+       which the LSU takes beats and no R beat arrives. Kills of any tag may come at any cycle.
+     - Bursts of 1 to 4 beats, R beats only for open bursts, with ``last`` on the last beat, in
+       any ID order, with any response. Beats are numbered in request order (modulo 16), each
+       request carries its first beat's number and its length in its address, and every R beat
+       its number in its low data bits. Requests wait while 12 or more beats are requested and
+       not delivered, which only kills can reach (below).
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -640,10 +653,16 @@ is picked by a free input at any accepted request, so a proof holds for every on
        registered outputs to the window they were formed from: the abort names the tag at the
        commit pointer, is raised only in the abort unit's waiting state and only while that tag
        is valid and not done, and the write permission is exactly the valid committed tags and
-       the oldest uncommitted one. The load error path holds nothing, because the harness ties
-       its report off. Without those three, the induction step failed at depth 2 on states
-       where a registered abort named a committed tag or a recorded load error overwrote the
-       watched tag's ``vstart``. Depth 1 does not decide it.
+       the oldest uncommitted one. Without those three, the induction step failed at depth 2
+       on states where a registered abort named a committed tag. Depth 1 does not decide it.
+       The LSU's load error report is driven freely (``a_ld_err``): a report names a load of the
+       LSU that has not reported done, or a tag already killed, the load is not reported done
+       in the cycle of its report, and a further report on the watched tag names a lower
+       element. A precise answer to a report on the watched tag stops it at the reported
+       element with a load access fault, unless its done report then stops it on its own or
+       trims ``vl``, and the abstract writer keeps below that element from then on. The
+       harness ties the answer and the record to the report of the cycle before, and the
+       window's error flags to the loads that reported and to the watched tag's recorded error.
    * - ``memif_write``
      - ``smtbmc bitwuzla``, k-induction, depth 2
      - Proved, unbounded. The harness ties the write buffer and the AW queue to its counters:
@@ -653,35 +672,38 @@ is picked by a free input at any accepted request, so a proof holds for every on
        AW, WLAST and B counts are the low bits of the harness counts, with at most 8 writes
        outstanding.
    * - ``memif_read``
-     - ``smtbmc bitwuzla``, depth 10
-     - Bounded: no failure in the first 10 cycles after reset. The job ran to depth 12 until the
-       LROB gained the bypass and read-error state of the LSU's early error report. With it,
-       under a load near 12, depth 10 took under 2 minutes and step 11 alone did not finish in
-       10, so the depth was lowered to keep ``make formal`` within CI. At depth 12 the bound was
-       enough for two bursts to be requested and answered out of order and for a stored beat of
-       the later one to be held past the progress bound. That has not been worked out again for
-       10 cycles. A 16-beat burst needs 16 R beats, so no burst of the largest length
-       completes, and the 64 slots of the LROB never turn over inside the bound.
-       The harness also asserts the invariants that tie the AR queue and the LROB's run table
-       to its counters (``a_read_state``): the queue holds the accepted and unsent requests with
-       the watched one at its place, the oldest live runs are on AXI and the youngest wait in
-       the queue, a burst is open exactly while its run has beats to come, runs lie back to
-       back from the launch pointer, and a slot is marked present only while its beat has
-       arrived and is not launched. They hold in the Verilator run and in the base case of an
-       induction of depth 2, but k-induction on the AR properties with them did not decide the
-       induction step in 15 minutes (see the known issues). They are left out of the bounded
-       run, which they slowed by a factor of ten. The contents of the LROB banks, the staging
-       registers and the output queue are not tied to the beat marks, so ``a_read_exact`` and
-       ``a_read_progress`` have no induction invariant.
+     - ``smtbmc bitwuzla``, k-induction, depth 2
+     - Proved, unbounded, at 8 LROB slots, 4 read IDs and 4 tags, so every wrap of the LROB,
+       of the read IDs and of the beat numbers is covered. The harness ties the LROB to its beat
+       numbers (``a_read_state``): the AR queue holds the requests taken and not sent, with the
+       IDs and lengths of their runs, and the runs follow the requests back to back from the
+       launch point to the newest request, each run's base, length, tag and kill matching its
+       request and a sent run's beat count matching its open burst. Every slot between the launch
+       point and the newest request is present exactly when its beat has arrived, and then its
+       bank word, or the staging register that holds the slot, carries the slot's number unless
+       the run was killed. Free slots are empty. The launch stage holds the beat launched last,
+       with its number in the bank's read register or the bypass register, and the output queue
+       holds beats between the oldest undelivered one and the launch point, in order. The
+       watched beat is where its number says, with its tag, kill, arrival and response, and a
+       launched watched beat that is not held was killed. Once it is due and waits at the
+       launch point, a counted cycle leaves no staging register on its bank. The proof covers
+       no burst longer than 4 beats, so the 16-beat bursts and the 64-slot LROB of the reduced
+       configuration are covered only by the Verilator run below and by the unit and top-level
+       tests.
 
-The jobs run side by side, one solver each. On the shared machine under a load near 20 to 25,
-``commit`` took 18 min of wall time (330 s of CPU time), ``memif_write`` 103 s (35 s of CPU
-time) and ``memif_read`` 567 s (444 s of CPU time), each run alone with ``sby`` and not yet
-together in one ``make formal``. ``sb`` is unchanged and was not run again. The earlier
-bounded ``commit`` job took 25 s and the earlier ``memif`` job 334 s under a load near 6, with
-the write path in it. The progress bound of the read job is the smallest that
-holds: a bound of 0 fails at step 6, and a bound of 1 holds to depth 10 but fails in a
-400,000-cycle Verilator run of the harness. The bound of 2 held in that run. The element-write
+The jobs run side by side, one solver each. One ``make formal`` on the shared machine, under
+a load near 15, took 5 min 4 s of wall time with the Verilator build and run included, and
+passed every job: ``sb`` 37 s, ``commit`` 223 s, ``memif_write`` 26 s and ``memif_read`` 65 s
+(each job's wall time as ``sby`` gives it). Run alone under a load near 18, ``memif_read``
+took 138 s and ``commit`` 195 s. The read job maps the LROB banks to flops and splits off the
+data bits that no property reads before the proof (``memory_map``, ``splitcells``). An
+earlier version of this harness with beat numbers modulo 32 and 16 tags did not finish its
+induction step in 5 minutes, and neither did a form that kept the tag, kill and arrival of
+every beat number, which as a bounded run took over 11 minutes to reach step 9 under a load
+near 20. That form became the Verilator checker described below. The
+progress bound of 2 was found on the earlier bounded harness, where a bound of 0 failed at
+step 6 and a bound of 1 failed in a 400,000-cycle Verilator run. It was not tried lower on the
+current harness. The element-write
 property of ``commit`` covers what commit controls, which is the permission of the stopped tag
 from its kill on. That the LSU writes no element at or past the fault before the kill is assumed
 here and checked at the top level by ``top:mem_probe``.
@@ -693,11 +715,12 @@ Each job was also run once by hand on a copy of its unit with one of the deliber
 below, to show that the properties depend on the logic they guard, and the rows for the progress
 and element-write properties also with the Verilator harness built on that copy. These runs are
 not part of ``make formal``. The steps given are those of the earlier bounded ``commit`` and
-``memif`` jobs, whose properties ``memif_write`` and ``memif_read`` now share between them. Of the
-proof jobs, ``memif_write`` with the write pointer bug and ``commit`` with permission for every
-valid tag were run again: neither passes, because the induction step fails (on
-``a_write_exact`` and on ``a_regs``), while their base case of depth 2 is too short for a trace
-from reset.
+``memif`` jobs, except for ``memif_read``, whose three rows were run on the current harness as a
+bounded run to depth 12 with ``a_read_state`` left out, so that the failure shows on the
+property itself. Of the proof jobs, ``memif_write`` with the write pointer bug and ``commit``
+with permission for every valid tag were run again: neither passes, because the induction step
+fails (on ``a_write_exact`` and on ``a_regs``), while their base case of depth 2 is too short for
+a trace from reset.
 
 .. list-table:: Deliberate test bugs, each in a copy of the unit
    :header-rows: 1
@@ -716,8 +739,8 @@ from reset.
      - The stop response takes the dispatched ``vstart`` instead of the reported one
      - Fails ``a_stop_vstart`` and the strengthening assertion on fresh stop responses
    * - ``memif_read``
-     - The LROB treats every beat as the last of its burst
-     - Fails ``a_read_exact``
+     - The LROB ends a run after every beat it launches (``launch_last`` held high)
+     - Fails ``a_read_exact`` at step 6
    * - ``memif_write``
      - The write buffer presents the entry at its write pointer
      - Fails ``a_write_exact``
@@ -726,21 +749,32 @@ from reset.
      - Fails ``a_write_progress`` at step 4, and in the Verilator run
    * - ``memif_read``
      - The LROB never reads a stored beat from its banks (``launch_ram`` held low)
-     - Fails ``a_read_progress`` at step 11, and in the Verilator run
+     - Fails ``a_read_progress`` at step 11, and ``a_read_progress`` of the numbered-beat
+       checker in the Verilator run
    * - ``memif_read``
      - The LROB forgets a beat it stores (``slot_vld_q`` not set)
-     - Fails ``a_read_progress`` in the Verilator run
+     - Fails ``a_read_progress`` at step 11, and ``a_read_state`` of the numbered-beat checker
+       in the Verilator run
    * - ``commit``
      - Write permission for the oldest uncommitted slot whether or not it holds a live tag
      - Fails ``a_no_elem_write_past_stop`` at step 4, and in the Verilator run
 
-``formal/bv_fv_tb.sv`` runs all three harnesses for 20,000 cycles under Verilator with random
+``formal/bv_fv_tb.sv`` runs the harnesses for 20,000 cycles under Verilator with random
 stimulus and a two-cycle reset every 2,500 cycles, with the same properties as concurrent
-assertions. It prints how often each property was reached (reads of a pending watched EG, stop
-responses of the watched tag, delivered beats of watched bursts, element writes tried by a killed
-stopped tag, cycles with the oldest R beat or a W beat due) and fails if one of them was never
-reached. Kills of the memory interface are left out of every other reset period, so that the
-read progress bound is checked there. The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
+assertions. The read harness runs twice, at the proof size and at the reduced configuration
+with 16-beat bursts and 64 LROB slots. Beside it, ``formal/bv_fv_memif_read_bound.sv`` checks
+every beat rather than a watched one, at both sizes, and is not a proof job. It keeps the tag,
+kill, arrival and response of every requested beat, checks that each delivered beat is the
+oldest live one with its tag and response, and bounds the wait of the oldest live beat, once it
+and every beat before it have arrived, by 2 counted cycles plus one per killed beat before it. A
+killed beat is dropped at launch at one per cycle. The run prints how often each property was
+reached (reads of a pending watched EG, stop responses of the watched tag, precise load errors
+of the watched tag, element writes tried by a killed stopped tag, cycles with a W beat due, and
+for each read size the beats delivered, those delivered past killed beats, LROB wraps, cycles
+with the oldest live beat waiting, watched beats delivered and cycles with one due) and fails if
+one of them was never reached, except beats past killed beats at the reduced size, where 16-beat
+runs make them rare. Kills of the memory interface are left out of every other reset period.
+The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
 stimulus is wider than what the neighbouring units send (for example announces of tags that are
 not live). The chaining invariant also runs in every top-level test as ``a_no_early_read`` of
 ``bv_sb_check``.
