@@ -91,6 +91,10 @@ rtl/vrf/bv_seq.sv
 rtl/vrf/bv_seq_back.sv
 rtl/vrf/bv_seq_front.sv
 rtl/vrf/bv_uop_queue.sv
+rtl/vrf/bv_vrf_rdq.sv
+rtl/vrf/bv_vrf_rdarb.sv
+rtl/vrf/bv_vrf_rdxbar.sv
+rtl/vrf/bv_vrf_wslot.sv
 rtl/vrf/bv_vrf.sv
 rtl/vrf/bv_wr_full.sv
 rtl/bv_vpu.sv

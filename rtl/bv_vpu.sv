@@ -117,6 +117,13 @@ module bv_vpu
   bv_vrf_rd_req_t [NumUnits-1:0][NumOperands-1:0]           vrf_rd_req;
   logic           [NumUnits-1:0][NumOperands-1:0]           vrf_rd_gnt;
   logic           [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] vrf_rd_data;
+  // Registered read protocol, taken by no unit yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [NumUnits-1:0][NumOperands-1:0]           vrf_rd_room;
+  logic           [NumUnits-1:0][NumOperands-1:0]           vrf_rd_gnt_q;
+  logic           [NumUnits-1:0][NumOperands-1:0]           vrf_rd_wt_vld;
+  logic           [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] vrf_rd_wt_data;
+  // verilator lint_on UNUSEDSIGNAL
   bv_vrf_wr_ann_t [NumUnits-1:0]                            vrf_wr_req;
   // Only the units that request their write slots ahead read these grants
   // verilator lint_off UNUSEDSIGNAL
@@ -263,14 +270,20 @@ module bv_vpu
 
   // Register file, lanes and the pipelined units are wired in bv_vrf and the unit tops below
   bv_vrf #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .RegRead('0)
   ) u_vrf (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .head_tag_i    (head_tag),
+      .kill_i        (kill),
       .rd_req_i      (vrf_rd_req),
       .rd_gnt_o      (vrf_rd_gnt),
+      .rd_room_o     (vrf_rd_room),
+      .rd_gnt_q_o    (vrf_rd_gnt_q),
       .rd_data_o     (vrf_rd_data),
+      .rd_wt_vld_o   (vrf_rd_wt_vld),
+      .rd_wt_data_o  (vrf_rd_wt_data),
       .wr_req_i      (vrf_wr_req),
       .wr_req_gnt_o  (vrf_wr_req_gnt),
       .wr_ann_i      (vrf_wr_ann),
