@@ -443,22 +443,31 @@ module bv_vrf
   end
 
   // The writes of one bank word land in tag order. We keep the tag of the last write that landed
-  // in each word and forget it once the head passes that tag or the tag is killed.
+  // in each word and forget it once the head passes that tag or the tag is killed. A write lands
+  // at most two cycles after its announce, while its tag was live, and the head may pass the tag
+  // meanwhile, so a write whose tag the head passed since then is neither checked nor kept.
   logic [NumBanks-1:0][Words-1:0]           land_valid_q;
   logic [NumBanks-1:0][Words-1:0][TagW-1:0] land_tag_q;
   logic [    TagW-1:0]                      head_q;
+  logic [    TagW-1:0]                      head_q2;
   logic [NumBanks-1:0]                      land;
+  logic [NumBanks-1:0]                      land_live;
   logic [NumBanks-1:0][ TagW-1:0]           land_tag;
+  logic [NumBanks-1:0]                      land_prior;
+  logic [NumBanks-1:0][ TagW-1:0]           prior_tag;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_land
     assign land[b] = bank_wr_en_o[b] && (port_be[b] != '0);
     assign land_tag[b] = buf_valid[b] ? buf_tag[b] : first_tag[b];
+    assign land_live[b] = (TagW'(land_tag[b] - head_tag_i) <= TagW'(land_tag[b] - head_q2));
+    assign prior_tag[b] = land_tag_q[b][bank_wr_addr_o[b]];
+    assign land_prior[b] = land_valid_q[b][bank_wr_addr_o[b]] && !kill_i[prior_tag[b]] &&
+        (TagW'(prior_tag[b] - head_tag_i) <= TagW'(prior_tag[b] - head_q));
 
     a_land_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land[b] && land_valid_q[b][bank_wr_addr_o[b]] && !kill_i[land_tag_q[b][bank_wr_addr_o[b]]] &&
-        ((land_tag_q[b][bank_wr_addr_o[b]] - head_tag_i) <= (land_tag_q[b][bank_wr_addr_o[b]] - head_q))
-        |-> ((land_tag[b] - head_tag_i) >= (land_tag_q[b][bank_wr_addr_o[b]] - head_tag_i)));
+      land[b] && land_live[b] && land_prior[b] |->
+        (TagW'(land_tag[b] - head_tag_i) >= TagW'(prior_tag[b] - head_tag_i)));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -466,17 +475,19 @@ module bv_vrf
       land_valid_q <= '0;
       land_tag_q   <= '0;
       head_q       <= '0;
+      head_q2      <= '0;
     end else begin
-      head_q <= head_tag_i;
+      head_q  <= head_tag_i;
+      head_q2 <= head_q;
       for (int b = 0; b < NumBanks; b++) begin
         for (int w = 0; w < Words; w++) begin
           if (kill_i[land_tag_q[b][w]] ||
-              ((land_tag_q[b][w] - head_tag_i) > (land_tag_q[b][w] - head_q))) begin
+              (TagW'(land_tag_q[b][w] - head_tag_i) > TagW'(land_tag_q[b][w] - head_q))) begin
             land_valid_q[b][w] <= 1'b0;
           end
         end
         if (land[b]) begin
-          land_valid_q[b][bank_wr_addr_o[b]] <= 1'b1;
+          land_valid_q[b][bank_wr_addr_o[b]] <= land_live[b];
           land_tag_q[b][bank_wr_addr_o[b]]   <= land_tag[b];
         end
       end

@@ -9,6 +9,7 @@ module bv_vrf_rdq
     parameter  bv_cfg_t     Cfg      = BvDefaultCfg,
     parameter  type         rd_req_t = bv_vrf_rd_req_t,
     localparam int unsigned Window   = Cfg.Window,
+    localparam int unsigned TagW     = tag_w(Cfg),
     localparam int unsigned Depth    = 3,
     localparam int unsigned CntW     = $clog2(Depth + 1)
 ) (
@@ -32,13 +33,9 @@ module bv_vrf_rdq
   logic                pop;
   logic                push;
 
-  function automatic logic killed(rd_req_t req, logic [Window-1:0] kill);
-    return kill[req.tag[$clog2(Window)-1:0]];
-  endfunction
-
   // Candidate for the bank arbiter
-  assign head_live = (count_q != '0) && !killed(entry_q[0], kill_i);
-  assign req_live  = req_i.valid && !req_i.wt && !killed(req_i, kill_i);
+  assign head_live = (count_q != '0) && !kill_i[entry_q[0].tag[TagW-1:0]];
+  assign req_live  = req_i.valid && !req_i.wt && !kill_i[req_i.tag[TagW-1:0]];
 
   always_comb begin
     cand_o = req_i;
@@ -58,7 +55,7 @@ module bv_vrf_rdq
     entry_d = entry_q;
     count_d = '0;
     for (int i = 0; i < Depth; i++) begin
-      if ((CntW'(i) < count_q) && !((i == 0) && pop) && !killed(entry_q[i], kill_i)) begin
+      if ((CntW'(i) < count_q) && !((i == 0) && pop) && !kill_i[entry_q[i].tag[TagW-1:0]]) begin
         entry_d[count_d] = entry_q[i];
         count_d = count_d + 1'b1;
       end
