@@ -212,25 +212,88 @@ port each (``bv_ram_1r1w``). Physical EG ``p`` lives in word ``p >> 2`` of bank
 in different banks in most cases. For example ``v0``, ``v4``, ``v8`` and ``v16`` at LMUL 4 start in
 banks 0, 2, 1 and 3.
 
-A read request names a tag, a physical EG and an operand slot. The arbiter grants at most one
-request per bank per cycle, oldest tag first, and the data arrives in the next cycle. Requests
-for the EG that a bank is reading share that read. Operand queues of at least two EGs per operand
-let a sequencer read ahead around conflicts.
+Register-file control (``bv_vrf``) makes one decision per bank for all lanes. It is split into a
+read queue per requester, the bank arbiter, the read crossbar and one write-slot block per bank.
 
-Chained reads of ALU and multiplier results are forwarded. With every fixed-latency announce the
-ALU and the multiplier also say whether the write is full, which is the case when every element of
-the step is active and the step is not one half of a narrowing result. A read request for the
-announced EG in that cycle is granted without a bank port, and in the next cycle it gets the
-unit's write data, which is what the bank will hold. A partial write still needs the old
-bytes, so its readers go through the bank arbiter as before. FPU writes carry no such flag and
-are never forwarded. In Kernel A (below) the ALU's read of ``v8`` EG ``k`` no longer meets the
-multiplier's read of ``v0`` EG ``k + 4``, which sits in the same bank.
+.. list-table:: Parts of the register-file control
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bv_vrf_rdq``
+     - queue of up to three waiting read requests of one operand slot of one unit, its room flag
+   * - ``bv_vrf_rdarb``
+     - oldest-tag arbitration of each bank's read port, shared reads of the winning EG
+   * - ``bv_vrf_rdxbar``
+     - bank data with the parked and arriving writes merged over it, write-through and forward
+       selection for every requester
+   * - ``bv_vrf_wslot``
+     - write-slot reservations and requests of one bank, its two write slots of the cycle, its
+       one-entry write buffer and its write port
+   * - ``bv_vrf``
+     - the blocks above, write grants, the ``v0`` shadow and the assertions
+
+Reads
+~~~~~
+
+Each operand slot of each unit is one requester, so there are 18. A request names a tag, a
+physical EG and a write-through flag (``wt``). During the move to registered reads the register
+file serves two protocols, chosen per unit by the parameter ``RegRead`` (one bit per unit, indexed
+by ``bv_unit_e``). ``bv_vpu`` sets it to zero for now, so every unit still uses the old one.
+
+Under the registered protocol the request leaves the unit's registers and is served in one of two
+ways. A request with ``wt`` set is served from the whole write of its EG that goes into the bank in
+that same cycle, from the port write or from the write that parks in the buffer. Its data is on
+``rd_wt_data`` with ``rd_wt_vld`` in the request cycle, and it never reaches the arbiter. The
+scoreboard's registered answer tells the unit when it may set ``wt``, and the unit may set it only
+when nothing of this requester is still waiting. Every other request joins its requester's queue.
+The queue offers its oldest request to the arbiter, or the arriving request when nothing waits,
+so each requester is served in request order. The arbiter's grant comes back registered on
+``rd_gnt_q`` in the next cycle, with the bank data on ``rd_data`` in that same cycle.
+
+.. list-table:: Registered read, requester of unit ``u``, operand slot ``s``
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Register file
+   * - ``t``
+     - sees ``rd_room`` high
+     - room is a register, high when at most one request waited at the end of ``t - 1``
+   * - ``t + 1``
+     - sends ``rd_req`` from registers
+     - serves ``wt`` at once (``rd_wt_vld``, ``rd_wt_data``), or queues the request and offers
+       the queue's head to the arbiter
+   * - ``t + 2``
+     - takes ``rd_data`` when ``rd_gnt_q`` is high
+     - the bank reads the word the arbiter chose in ``t + 1``
+
+Room leaves space for the request that the unit sends in the cycle it sees room fall, so three
+entries are enough and the unit can send in every cycle. A request that loses its bank stays at
+the head and is offered again in the next cycle, while the next request waits behind it. A lost
+bank therefore costs the requester exactly one cycle. Bank data of a grant made in ``t`` and a
+write-through serve of a request sent in ``t + 1`` arrive in the same cycle. They belong to
+consecutive requests, bank data first, and the unit's operand queues take them in that order.
+
+A kill (``kill_i``) drops every queued request of the killed tags without data. A killed request
+that was granted in the cycle before still returns its data, and units ignore it. Stopped tags are
+served normally.
+
+The arbiter grants each bank's read port to the oldest requesting tag, counted from the window
+head, with ties to the lower requester index. Requests of both protocols compete there. Every
+other request for the EG that the bank reads shares the read.
+
+Under the old protocol a request is granted in its own cycle (``rd_gnt``) and its data follows in
+the next. A read of an EG whose full write a fixed-latency pipeline announces in that cycle is
+granted without a bank port and gets the unit's write data in the next cycle. The ALU and the
+multiplier say with each announce whether the write is full (``wr_fix_full``), and FPU writes are
+never forwarded. This path is removed once every unit has moved.
+
+Writes
+~~~~~~
 
 A bank takes at most two writes per cycle, one to its write port and one to a one-entry write
-buffer. The port drains the buffer first, so writes to one EG reach the bank in order, and a read
-sees the buffered data and both arriving writes, oldest first.
-
-The multiplier and the FMA reserve the write port of the destination bank at issue, for the
+buffer. The multiplier and the FMA reserve the write port of the destination bank at issue, for the
 cycle their result leaves the pipeline, and always get it. Every other write wins its slot one
 cycle before its announce, so the slot of cycle ``N + 1`` is settled in cycle ``N - 1``:
 
@@ -241,12 +304,12 @@ cycle before its announce, so the slot of cycle ``N + 1`` is settled in cycle ``
      - Writer
      - Register file
    * - ``N - 1``
-     - requests bank ``b`` of ``p`` (``wr_req``)
+     - requests bank ``b`` of ``p`` (``wr_req``), with ``full`` when every byte is written
      - grants the slot (``wr_req_gnt``)
    * - ``N``
      - announces ``p`` from a register (``wr_ann``)
-     - places the write on the port or in the buffer, and shows the granted request to the
-       scoreboard from a register (``wr_early``)
+     - places the write on the port or in the buffer, and shows the granted request, its
+       ``full`` flag included, to the scoreboard from a register (``wr_early``)
    * - ``N + 1``
      - presents data and byte enables
      - writes the port or the buffer
@@ -263,9 +326,25 @@ permute unit write this way too, and they can request in every cycle, so a strea
 writes moves one EG per cycle (see LSU register writes, under Memory, and Permutes and
 reductions).
 
-An announce that was not requested a cycle before is still granted in its own cycle from what is
-left of the slot. It may not take the buffer of ``N + 1`` in a cycle where the buffer of
-``N + 2`` is given away. No variable writer announces unrequested in this release.
+The write grant of a slot (``wr_gnt``) is formed only from the request granted in the cycle
+before. Every variable announce must have been requested a cycle ahead, and an assertion checks
+this. The slot keeps the writer's ``full`` flag (``wr_fix_full`` for fixed pipelines, the
+request's ``full`` for the others), so the write-through knows which writes of a cycle are whole.
+
+A write that parks keeps its byte enables. When the buffer holds a write, the port drains it
+ahead of any arriving write, and the arriving write parks in its place. A later write to a parked
+word therefore waits until the parked one has landed, and the writes of one word reach the bank
+in the order their slots were given. The scoreboard gives them in tag order, and the assertion
+``a_land_order`` checks the tags as the writes land. A bank read returns the stored word with the
+parked entry, then the first and then the second write of the cycle laid over it byte by byte.
+A read of an EG that is written partially in cycle ``W`` goes through the arbiter and reads the
+bank in ``W + 1``, so it sees every byte written up to ``W`` whether the write landed or parked.
+For example, if ``vadd.vv v8,v12,v16,v0.t`` parks ``v8`` EG ``y`` behind a masked load of ``v4``
+that holds the port, a chained store that reads ``v8`` EG ``y`` gets the undisturbed bytes from
+the bank and the new bytes of the add from the buffer.
+
+The ``v0`` shadow takes both writes of each bank in their write cycle, so a parked write of ``v0``
+is seen when it parks, and it shows them from the next cycle.
 
 Commit, traps and interrupts
 ----------------------------

@@ -8,56 +8,56 @@ module bv_vrf
   import bv_pkg::*;
   import bv_seq_pkg::*;
 #(
-    parameter  bv_cfg_t                 Cfg        = BvDefaultCfg,
-    parameter  type                     rd_req_t   = bv_vrf_rd_req_t,
-    parameter  type                     wr_ann_t   = bv_vrf_wr_ann_t,
+    parameter  bv_cfg_t                    Cfg        = BvDefaultCfg,
+    parameter  type                        rd_req_t   = bv_vrf_rd_req_t,
+    parameter  type                        wr_ann_t   = bv_vrf_wr_ann_t,
     // Units on the registered read protocol, one bit per bv_unit_e
-    parameter  logic     [NumUnits-1:0] RegRead    = '0,
+    parameter  logic        [NumUnits-1:0] RegRead    = '0,
     // Fixed pipeline latency of each unit, 0 for units without reservations
-    parameter  int unsigned             AluLatency = 1,
-    parameter  int unsigned             MduLatency = 3,
-    parameter  int unsigned             FpuLatency = 5,
-    localparam int unsigned             Dlen       = dlen(Cfg),
-    localparam int unsigned             Lanes      = Cfg.Lanes,
-    localparam int unsigned             Words      = num_egs(Cfg) / NumBanks,
-    localparam int unsigned             AddrW      = $clog2(Words),
-    localparam int unsigned             TagW       = tag_w(Cfg)
+    parameter  int unsigned                AluLatency = 1,
+    parameter  int unsigned                MduLatency = 3,
+    parameter  int unsigned                FpuLatency = 5,
+    localparam int unsigned                Dlen       = dlen(Cfg),
+    localparam int unsigned                Lanes      = Cfg.Lanes,
+    localparam int unsigned                Words      = num_egs(Cfg) / NumBanks,
+    localparam int unsigned                AddrW      = $clog2(Words),
+    localparam int unsigned                TagW       = tag_w(Cfg)
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic    [    TagW-1:0]                            head_tag_i,
-    input  logic    [Cfg.Window-1:0]                          kill_i,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic    [      TagW-1:0]                            head_tag_i,
+    input  logic    [Cfg.Window-1:0]                            kill_i,
     // Reads
-    input  rd_req_t [NumUnits-1:0][NumOperands-1:0]           rd_req_i,
-    output logic    [NumUnits-1:0][NumOperands-1:0]           rd_gnt_o,
-    output logic    [NumUnits-1:0][NumOperands-1:0]           rd_room_o,
-    output logic    [NumUnits-1:0][NumOperands-1:0]           rd_gnt_q_o,
-    output logic    [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] rd_data_o,
-    output logic    [NumUnits-1:0][NumOperands-1:0]           rd_wt_vld_o,
-    output logic    [NumUnits-1:0][NumOperands-1:0][Dlen-1:0] rd_wt_data_o,
+    input  rd_req_t [  NumUnits-1:0][NumOperands-1:0]           rd_req_i,
+    output logic    [  NumUnits-1:0][NumOperands-1:0]           rd_gnt_o,
+    output logic    [  NumUnits-1:0][NumOperands-1:0]           rd_room_o,
+    output logic    [  NumUnits-1:0][NumOperands-1:0]           rd_gnt_q_o,
+    output logic    [  NumUnits-1:0][NumOperands-1:0][Dlen-1:0] rd_data_o,
+    output logic    [  NumUnits-1:0][NumOperands-1:0]           rd_wt_vld_o,
+    output logic    [  NumUnits-1:0][NumOperands-1:0][Dlen-1:0] rd_wt_data_o,
     // Writes
-    input  wr_ann_t [NumUnits-1:0]                            wr_req_i,
-    output logic    [NumUnits-1:0]                            wr_req_gnt_o,
-    input  wr_ann_t [NumUnits-1:0]                            wr_ann_i,
-    output logic    [NumUnits-1:0]                            wr_gnt_o,
-    output wr_ann_t [NumUnits-1:0]                            wr_early_o,
-    input  wr_ann_t [NumUnits-1:0]                            wr_fix_i,
-    input  logic    [NumUnits-1:0]                            wr_fix_full_i,
-    input  logic    [NumUnits-1:0][       Dlen-1:0]           wr_data_i,
-    input  logic    [NumUnits-1:0][     Dlen/8-1:0]           wr_be_i,
+    input  wr_ann_t [  NumUnits-1:0]                            wr_req_i,
+    output logic    [  NumUnits-1:0]                            wr_req_gnt_o,
+    input  wr_ann_t [  NumUnits-1:0]                            wr_ann_i,
+    output logic    [  NumUnits-1:0]                            wr_gnt_o,
+    output wr_ann_t [  NumUnits-1:0]                            wr_early_o,
+    input  wr_ann_t [  NumUnits-1:0]                            wr_fix_i,
+    input  logic    [  NumUnits-1:0]                            wr_fix_full_i,
+    input  logic    [  NumUnits-1:0][       Dlen-1:0]           wr_data_i,
+    input  logic    [  NumUnits-1:0][     Dlen/8-1:0]           wr_be_i,
     // Write-slot reservation of the fixed-latency pipelines
-    input  logic    [NumUnits-1:0]                            resv_valid_i,
-    input  logic    [NumUnits-1:0][     SeqEgW-1:0]           resv_eg_i,
-    output logic    [NumUnits-1:0]                            resv_gnt_o,
-    output logic    [Cfg.Vlen-1:0]                            v0_o,
+    input  logic    [  NumUnits-1:0]                            resv_valid_i,
+    input  logic    [  NumUnits-1:0][     SeqEgW-1:0]           resv_eg_i,
+    output logic    [  NumUnits-1:0]                            resv_gnt_o,
+    output logic    [  Cfg.Vlen-1:0]                            v0_o,
     // Bank ports, address shared by all lanes
-    output logic    [NumBanks-1:0]                            bank_rd_en_o,
-    output logic    [NumBanks-1:0][      AddrW-1:0]           bank_rd_addr_o,
-    input  logic    [   Lanes-1:0][   NumBanks-1:0][    63:0] bank_rd_data_i,
-    output logic    [NumBanks-1:0]                            bank_wr_en_o,
-    output logic    [NumBanks-1:0][      AddrW-1:0]           bank_wr_addr_o,
-    output logic    [   Lanes-1:0][   NumBanks-1:0][     7:0] bank_wr_be_o,
-    output logic    [   Lanes-1:0][   NumBanks-1:0][    63:0] bank_wr_data_o
+    output logic    [  NumBanks-1:0]                            bank_rd_en_o,
+    output logic    [  NumBanks-1:0][      AddrW-1:0]           bank_rd_addr_o,
+    input  logic    [     Lanes-1:0][   NumBanks-1:0][    63:0] bank_rd_data_i,
+    output logic    [  NumBanks-1:0]                            bank_wr_en_o,
+    output logic    [  NumBanks-1:0][      AddrW-1:0]           bank_wr_addr_o,
+    output logic    [     Lanes-1:0][   NumBanks-1:0][     7:0] bank_wr_be_o,
+    output logic    [     Lanes-1:0][   NumBanks-1:0][    63:0] bank_wr_data_o
 );
 
   localparam int unsigned NumReq = NumUnits * NumOperands;
@@ -88,18 +88,18 @@ module bv_vrf
   endfunction
 
   // Requests, one per unit and operand slot
-  rd_req_t [NumReq-1:0]                 req_flat;
-  bank_t   [NumReq-1:0]                 req_bank;
-  rd_req_t [NumReq-1:0]                 cand;
-  bank_t   [NumReq-1:0]                 cand_bank;
-  logic    [NumReq-1:0]                 cand_gnt;
-  logic    [NumReq-1:0]                 sel_valid;
-  logic    [NumReq-1:0]                 room;
-  logic    [NumReq-1:0]                 gnt_q;
+  rd_req_t [NumReq-1:0]                req_flat;
+  bank_t   [NumReq-1:0]                req_bank;
+  rd_req_t [NumReq-1:0]                cand;
+  bank_t   [NumReq-1:0]                cand_bank;
+  logic    [NumReq-1:0]                cand_gnt;
+  logic    [NumReq-1:0]                sel_valid;
+  logic    [NumReq-1:0]                room;
+  logic    [NumReq-1:0]                gnt_q;
   // Checked by the assertions of registered requesters only
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [NumReq-1:0][QueueCntW-1:0] queue_count;
-  logic    [NumReq-1:0]                 wt_hit;
+  logic    [NumReq-1:0]                wt_hit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [NumReq-1:0][     Dlen-1:0] wt_data;
   logic    [NumReq-1:0][     Dlen-1:0] rd_data;
@@ -183,32 +183,32 @@ module bv_vrf
   );
 
   // Write slots and write buffers, one per bank
-  logic [NumBanks-1:0][NumUnits-1:0]              fix_hit;
-  logic [NumBanks-1:0][NumUnits-1:0]              req_hit;
-  logic [NumBanks-1:0][NumUnits-1:0]              resv_hit;
-  logic [NumBanks-1:0][NumUnits-1:0]              bank_resv_gnt;
-  logic [NumBanks-1:0]                            req_take;
-  logic [NumBanks-1:0][NumUnits-1:0]              req_win;
-  logic [NumBanks-1:0]                            pre_valid;
-  logic [NumBanks-1:0][NumUnits-1:0]              pre_unit;
-  logic [NumBanks-1:0]                            first_valid;
-  logic [NumBanks-1:0][  SeqEgW-1:0]              first_eg;
-  logic [NumBanks-1:0][    TagW-1:0]              first_tag;
-  logic [NumBanks-1:0]                            first_full;
-  logic [NumBanks-1:0][    Dlen-1:0]              first_data;
-  logic [NumBanks-1:0][  Dlen/8-1:0]              first_be;
-  logic [NumBanks-1:0]                            second_valid;
-  logic [NumBanks-1:0][  SeqEgW-1:0]              second_eg;
-  logic [NumBanks-1:0]                            second_full;
-  logic [NumBanks-1:0][    Dlen-1:0]              second_data;
-  logic [NumBanks-1:0][  Dlen/8-1:0]              second_be;
-  logic [NumBanks-1:0]                            buf_valid;
-  logic [NumBanks-1:0][  SeqEgW-1:0]              buf_eg;
-  logic [NumBanks-1:0][    TagW-1:0]              buf_tag;
-  logic [NumBanks-1:0][    Dlen-1:0]              buf_data;
-  logic [NumBanks-1:0][  Dlen/8-1:0]              buf_be;
-  logic [NumBanks-1:0][    Dlen-1:0]              port_data;
-  logic [NumBanks-1:0][  Dlen/8-1:0]              port_be;
+  logic [NumBanks-1:0][NumUnits-1:0] fix_hit;
+  logic [NumBanks-1:0][NumUnits-1:0] req_hit;
+  logic [NumBanks-1:0][NumUnits-1:0] resv_hit;
+  logic [NumBanks-1:0][NumUnits-1:0] bank_resv_gnt;
+  logic [NumBanks-1:0]               req_take;
+  logic [NumBanks-1:0][NumUnits-1:0] req_win;
+  logic [NumBanks-1:0]               pre_valid;
+  logic [NumBanks-1:0][NumUnits-1:0] pre_unit;
+  logic [NumBanks-1:0]               first_valid;
+  logic [NumBanks-1:0][  SeqEgW-1:0] first_eg;
+  logic [NumBanks-1:0][    TagW-1:0] first_tag;
+  logic [NumBanks-1:0]               first_full;
+  logic [NumBanks-1:0][    Dlen-1:0] first_data;
+  logic [NumBanks-1:0][  Dlen/8-1:0] first_be;
+  logic [NumBanks-1:0]               second_valid;
+  logic [NumBanks-1:0][  SeqEgW-1:0] second_eg;
+  logic [NumBanks-1:0]               second_full;
+  logic [NumBanks-1:0][    Dlen-1:0] second_data;
+  logic [NumBanks-1:0][  Dlen/8-1:0] second_be;
+  logic [NumBanks-1:0]               buf_valid;
+  logic [NumBanks-1:0][  SeqEgW-1:0] buf_eg;
+  logic [NumBanks-1:0][    TagW-1:0] buf_tag;
+  logic [NumBanks-1:0][    Dlen-1:0] buf_data;
+  logic [NumBanks-1:0][  Dlen/8-1:0] buf_be;
+  logic [NumBanks-1:0][    Dlen-1:0] port_data;
+  logic [NumBanks-1:0][  Dlen/8-1:0] port_be;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_wr_bank
     for (genvar u = 0; u < NumUnits; u++) begin : g_hit
@@ -410,14 +410,19 @@ module bv_vrf
     a_req_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(wr_req_i[u].valid));
     a_ann_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(wr_ann_i[u].valid) && !$isunknown(wr_fix_i[u].valid));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        wr_ann_i[u].valid
+    ) && !$isunknown(
+        wr_fix_i[u].valid
+    ));
   end
 
   for (genvar r = 0; r < NumReq; r++) begin : g_sva_req
     a_eg_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_flat[r].valid |-> 32'(req_flat[r].eg) < num_egs(Cfg));
+      req_flat[r].valid |-> 32'(req_flat[r].eg) < num_egs(
+        Cfg
+    ));
     if (RegRead[r/NumOperands]) begin : g_reg
       // A write-through request meets a whole write of its EG in its bank
       a_wt_whole :
@@ -433,12 +438,15 @@ module bv_vrf
         req_flat[r].valid && req_flat[r].wt |-> !cand_gnt[r]);
     end else begin : g_old
       a_no_wt :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) req_flat[r].valid |-> !req_flat[r].wt);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_flat[r].valid |-> !req_flat[r].wt);
       // A forwarded read gets a write of every byte of its EG
       a_fwd_full :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        $past(req_flat[r].valid && fwd_hit[r]) |->
-        (wr_be_i[$past(fwd_unit[r])] == '1));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+          req_flat[r].valid && fwd_hit[r]
+      ) |-> (wr_be_i[$past(
+          fwd_unit[r]
+      )] == '1));
     end
   end
 

@@ -13,14 +13,14 @@ module bv_vrf_rdq
     localparam int unsigned Depth    = 3,
     localparam int unsigned CntW     = $clog2(Depth + 1)
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic   [Window-1:0] kill_i,
-    input  rd_req_t             req_i,
-    output rd_req_t             cand_o,
-    input  logic                gnt_i,
-    output logic                room_o,
-    output logic   [  CntW-1:0] count_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic    [Window-1:0] kill_i,
+    input  rd_req_t              req_i,
+    output rd_req_t              cand_o,
+    input  logic                 gnt_i,
+    output logic                 room_o,
+    output logic    [  CntW-1:0] count_o
 );
 
   rd_req_t [Depth-1:0] entry_q;
@@ -92,8 +92,9 @@ module bv_vrf_rdq
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= (CntW + 1)'(Depth));
   // A request arrives only after room was shown
   a_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_i.valid && !req_i.wt |-> $past(room_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid && !req_i.wt |-> $past(
+      room_q
+  ));
   // A write-through request has nothing of its slot waiting ahead of it
   a_wt_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,46 +17,46 @@ module bv_vrf_rdxbar
     localparam int unsigned UnitW    = $clog2(NumUnits),
     localparam int unsigned EgW      = SeqEgW
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Bank reads
-    input  logic    [NumBanks-1:0]                    bank_rd_en_i,
-    input  logic    [NumBanks-1:0][   AddrW-1:0]      bank_rd_addr_i,
+    input  logic    [NumBanks-1:0]                     bank_rd_en_i,
+    input  logic    [NumBanks-1:0][   AddrW-1:0]       bank_rd_addr_i,
     input  logic    [   Lanes-1:0][NumBanks-1:0][63:0] bank_rd_data_i,
     // Writes of this cycle and the parked entry of each bank
-    input  logic    [NumBanks-1:0]                    first_valid_i,
-    input  logic    [NumBanks-1:0][     EgW-1:0]      first_eg_i,
-    input  logic    [NumBanks-1:0]                    first_full_i,
-    input  logic    [NumBanks-1:0][    Dlen-1:0]      first_data_i,
-    input  logic    [NumBanks-1:0][  Dlen/8-1:0]      first_be_i,
-    input  logic    [NumBanks-1:0]                    second_valid_i,
-    input  logic    [NumBanks-1:0][     EgW-1:0]      second_eg_i,
-    input  logic    [NumBanks-1:0]                    second_full_i,
-    input  logic    [NumBanks-1:0][    Dlen-1:0]      second_data_i,
-    input  logic    [NumBanks-1:0][  Dlen/8-1:0]      second_be_i,
-    input  logic    [NumBanks-1:0]                    buf_valid_i,
-    input  logic    [NumBanks-1:0][     EgW-1:0]      buf_eg_i,
-    input  logic    [NumBanks-1:0][    Dlen-1:0]      buf_data_i,
-    input  logic    [NumBanks-1:0][  Dlen/8-1:0]      buf_be_i,
+    input  logic    [NumBanks-1:0]                     first_valid_i,
+    input  logic    [NumBanks-1:0][     EgW-1:0]       first_eg_i,
+    input  logic    [NumBanks-1:0]                     first_full_i,
+    input  logic    [NumBanks-1:0][    Dlen-1:0]       first_data_i,
+    input  logic    [NumBanks-1:0][  Dlen/8-1:0]       first_be_i,
+    input  logic    [NumBanks-1:0]                     second_valid_i,
+    input  logic    [NumBanks-1:0][     EgW-1:0]       second_eg_i,
+    input  logic    [NumBanks-1:0]                     second_full_i,
+    input  logic    [NumBanks-1:0][    Dlen-1:0]       second_data_i,
+    input  logic    [NumBanks-1:0][  Dlen/8-1:0]       second_be_i,
+    input  logic    [NumBanks-1:0]                     buf_valid_i,
+    input  logic    [NumBanks-1:0][     EgW-1:0]       buf_eg_i,
+    input  logic    [NumBanks-1:0][    Dlen-1:0]       buf_data_i,
+    input  logic    [NumBanks-1:0][  Dlen/8-1:0]       buf_be_i,
     // Reads leaving for a bank or a forward in this cycle, one per requester
-    input  logic    [  NumReq-1:0]                    sel_valid_i,
-    input  logic    [  NumReq-1:0][         1:0]      sel_bank_i,
-    input  logic    [  NumReq-1:0]                    fwd_i,
-    input  logic    [  NumReq-1:0][   UnitW-1:0]      fwd_unit_i,
-    input  logic    [NumUnits-1:0][    Dlen-1:0]      wr_data_i,
+    input  logic    [  NumReq-1:0]                     sel_valid_i,
+    input  logic    [  NumReq-1:0][         1:0]       sel_bank_i,
+    input  logic    [  NumReq-1:0]                     fwd_i,
+    input  logic    [  NumReq-1:0][   UnitW-1:0]       fwd_unit_i,
+    input  logic    [NumUnits-1:0][    Dlen-1:0]       wr_data_i,
     // Write-through requests of this cycle
-    input  rd_req_t [  NumReq-1:0]                    wt_req_i,
-    input  logic    [  NumReq-1:0][         1:0]      wt_bank_i,
-    output logic    [  NumReq-1:0]                    wt_hit_o,
-    output logic    [  NumReq-1:0][    Dlen-1:0]      wt_data_o,
-    output logic    [  NumReq-1:0][    Dlen-1:0]      rd_data_o
+    input  rd_req_t [  NumReq-1:0]                     wt_req_i,
+    input  logic    [  NumReq-1:0][         1:0]       wt_bank_i,
+    output logic    [  NumReq-1:0]                     wt_hit_o,
+    output logic    [  NumReq-1:0][    Dlen-1:0]       wt_data_o,
+    output logic    [  NumReq-1:0][    Dlen-1:0]       rd_data_o
 );
 
-  logic [NumBanks-1:0][ AddrW-1:0] rd_word_q;
-  logic [NumBanks-1:0][  Dlen-1:0] bank_data;
-  logic [  NumReq-1:0][       1:0] rd_bank_q;
-  logic [  NumReq-1:0]             fwd_q;
-  logic [  NumReq-1:0][ UnitW-1:0] fwd_unit_q;
+  logic [NumBanks-1:0][AddrW-1:0] rd_word_q;
+  logic [NumBanks-1:0][ Dlen-1:0] bank_data;
+  logic [  NumReq-1:0][      1:0] rd_bank_q;
+  logic [  NumReq-1:0]            fwd_q;
+  logic [  NumReq-1:0][UnitW-1:0] fwd_unit_q;
 
   // Stored word, then the parked entry, then the first and second write of this cycle. The bank
   // forwards only its port write, so the others must be laid over here.

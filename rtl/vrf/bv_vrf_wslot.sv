@@ -19,49 +19,49 @@ module bv_vrf_wslot
     localparam int unsigned TagW       = tag_w(Cfg),
     localparam int unsigned EgW        = SeqEgW
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic    [    TagW-1:0]               head_tag_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic    [    TagW-1:0]             head_tag_i,
     // Fixed announces of this bank, with their full flags
-    input  wr_ann_t [NumUnits-1:0]               fix_i,
-    input  logic    [NumUnits-1:0]               fix_hit_i,
-    input  logic    [NumUnits-1:0]               fix_full_i,
+    input  wr_ann_t [NumUnits-1:0]             fix_i,
+    input  logic    [NumUnits-1:0]             fix_hit_i,
+    input  logic    [NumUnits-1:0]             fix_full_i,
     // Slot requests of this bank, and every unit's announce
-    input  wr_ann_t [NumUnits-1:0]               req_i,
-    input  logic    [NumUnits-1:0]               req_hit_i,
-    input  wr_ann_t [NumUnits-1:0]               ann_i,
-    output logic                                 req_take_o,
-    output logic    [NumUnits-1:0]               req_win_o,
-    output logic                                 pre_valid_o,
-    output logic    [NumUnits-1:0]               pre_unit_o,
+    input  wr_ann_t [NumUnits-1:0]             req_i,
+    input  logic    [NumUnits-1:0]             req_hit_i,
+    input  wr_ann_t [NumUnits-1:0]             ann_i,
+    output logic                               req_take_o,
+    output logic    [NumUnits-1:0]             req_win_o,
+    output logic                               pre_valid_o,
+    output logic    [NumUnits-1:0]             pre_unit_o,
     // Reservations of this bank
-    input  logic    [NumUnits-1:0]               resv_hit_i,
-    output logic    [NumUnits-1:0]               resv_gnt_o,
+    input  logic    [NumUnits-1:0]             resv_hit_i,
+    output logic    [NumUnits-1:0]             resv_gnt_o,
     // Data and byte enables of every unit, in the write cycle
-    input  logic    [NumUnits-1:0][    Dlen-1:0] wr_data_i,
-    input  logic    [NumUnits-1:0][  Dlen/8-1:0] wr_be_i,
+    input  logic    [NumUnits-1:0][  Dlen-1:0] wr_data_i,
+    input  logic    [NumUnits-1:0][Dlen/8-1:0] wr_be_i,
     // Writes of this cycle (first and second) and the parked entry
-    output logic                                 first_valid_o,
-    output logic    [     EgW-1:0]               first_eg_o,
-    output logic    [    TagW-1:0]               first_tag_o,
-    output logic                                 first_full_o,
-    output logic    [    Dlen-1:0]               first_data_o,
-    output logic    [  Dlen/8-1:0]               first_be_o,
-    output logic                                 second_valid_o,
-    output logic    [     EgW-1:0]               second_eg_o,
-    output logic                                 second_full_o,
-    output logic    [    Dlen-1:0]               second_data_o,
-    output logic    [  Dlen/8-1:0]               second_be_o,
-    output logic                                 buf_valid_o,
-    output logic    [     EgW-1:0]               buf_eg_o,
-    output logic    [    TagW-1:0]               buf_tag_o,
-    output logic    [    Dlen-1:0]               buf_data_o,
-    output logic    [  Dlen/8-1:0]               buf_be_o,
+    output logic                               first_valid_o,
+    output logic    [     EgW-1:0]             first_eg_o,
+    output logic    [    TagW-1:0]             first_tag_o,
+    output logic                               first_full_o,
+    output logic    [    Dlen-1:0]             first_data_o,
+    output logic    [  Dlen/8-1:0]             first_be_o,
+    output logic                               second_valid_o,
+    output logic    [     EgW-1:0]             second_eg_o,
+    output logic                               second_full_o,
+    output logic    [    Dlen-1:0]             second_data_o,
+    output logic    [  Dlen/8-1:0]             second_be_o,
+    output logic                               buf_valid_o,
+    output logic    [     EgW-1:0]             buf_eg_o,
+    output logic    [    TagW-1:0]             buf_tag_o,
+    output logic    [    Dlen-1:0]             buf_data_o,
+    output logic    [  Dlen/8-1:0]             buf_be_o,
     // Bank write port
-    output logic                                 bank_wr_en_o,
-    output logic    [   AddrW-1:0]               bank_wr_addr_o,
-    output logic    [    Dlen-1:0]               bank_wr_data_o,
-    output logic    [  Dlen/8-1:0]               bank_wr_be_o
+    output logic                               bank_wr_en_o,
+    output logic    [   AddrW-1:0]             bank_wr_addr_o,
+    output logic    [    Dlen-1:0]             bank_wr_data_o,
+    output logic    [  Dlen/8-1:0]             bank_wr_be_o
 );
 
   localparam int unsigned MaxLatency = 8;
@@ -84,40 +84,40 @@ module bv_vrf_wslot
     logic             full;
   } slot_t;
 
-  logic [NumUnits-1:0]           fix_long;
-  logic [NumUnits-1:0]           fix_short;
-  logic [NumUnits-1:0][TagW-1:0] req_tag;
-  logic [   UnitW-1:0]           req_unit;
-  logic                          alu_hit;
-  logic                          long_hit;
-  logic                          buf_next;
-  logic                          buf_sure;
-  logic                          alu_take;
-  logic                          req_port_ok;
-  logic                          req_buf_ok;
-  logic                          req_take;
-  logic                          bclaim_d;
-  logic                          bclaim_q;
-  logic                          pre_valid_q;
-  logic                          pre_buf_q;
-  logic                          pre_full_q;
-  logic [   UnitW-1:0]           pre_unit_q;
-  logic                          pre_hit;
-  slot_t                         take;
-  slot_t                         take2;
-  slot_t                         first_q;
-  slot_t                         second_q;
+  logic  [  NumUnits-1:0]           fix_long;
+  logic  [  NumUnits-1:0]           fix_short;
+  logic  [  NumUnits-1:0][TagW-1:0] req_tag;
+  logic  [     UnitW-1:0]           req_unit;
+  logic                             alu_hit;
+  logic                             long_hit;
+  logic                             buf_next;
+  logic                             buf_sure;
+  logic                             alu_take;
+  logic                             req_port_ok;
+  logic                             req_buf_ok;
+  logic                             req_take;
+  logic                             bclaim_d;
+  logic                             bclaim_q;
+  logic                             pre_valid_q;
+  logic                             pre_buf_q;
+  logic                             pre_full_q;
+  logic  [     UnitW-1:0]           pre_unit_q;
+  logic                             pre_hit;
+  slot_t                            take;
+  slot_t                            take2;
+  slot_t                            first_q;
+  slot_t                            second_q;
   // The buffer keeps no full flag, because a parked write is never served by write-through
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                         buf_in;
+  slot_t                            buf_in;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          buf_valid_q;
-  logic [     EgW-1:0]           buf_eg_q;
-  logic [    TagW-1:0]           buf_tag_q;
-  logic [    Dlen-1:0]           buf_data_q;
-  logic [  Dlen/8-1:0]           buf_be_q;
-  logic [MaxLatency-1:0]         resv_q;
-  logic [MaxLatency-1:0]         resv_d;
+  logic                             buf_valid_q;
+  logic  [       EgW-1:0]           buf_eg_q;
+  logic  [      TagW-1:0]           buf_tag_q;
+  logic  [      Dlen-1:0]           buf_data_q;
+  logic  [    Dlen/8-1:0]           buf_be_q;
+  logic  [MaxLatency-1:0]           resv_q;
+  logic  [MaxLatency-1:0]           resv_d;
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_unit
     assign fix_long[u]  = fix_hit_i[u] && (latency_of(u) >= 2);
@@ -216,27 +216,52 @@ module bv_vrf_wslot
     take2 = '0;
     for (int u = 0; u < NumUnits; u++) begin
       if (fix_long[u]) begin
-        take = '{valid: 1'b1, unit: UnitW'(u), eg: fix_i[u].eg, tag: fix_i[u].tag[TagW-1:0],
-                 full: fix_full_i[u]};
+        take = '{
+            valid: 1'b1,
+            unit: UnitW'(u),
+            eg: fix_i[u].eg,
+            tag: fix_i[u].tag[TagW-1:0],
+            full: fix_full_i[u]
+        };
       end
     end
     if (pre_hit) begin
       if (take.valid) begin
-        take2 = '{valid: 1'b1, unit: pre_unit_q, eg: ann_i[pre_unit_q].eg,
-                  tag: ann_i[pre_unit_q].tag[TagW-1:0], full: pre_full_q};
+        take2 = '{
+            valid: 1'b1,
+            unit: pre_unit_q,
+            eg: ann_i[pre_unit_q].eg,
+            tag: ann_i[pre_unit_q].tag[TagW-1:0],
+            full: pre_full_q
+        };
       end else begin
-        take = '{valid: 1'b1, unit: pre_unit_q, eg: ann_i[pre_unit_q].eg,
-                 tag: ann_i[pre_unit_q].tag[TagW-1:0], full: pre_full_q};
+        take = '{
+            valid: 1'b1,
+            unit: pre_unit_q,
+            eg: ann_i[pre_unit_q].eg,
+            tag: ann_i[pre_unit_q].tag[TagW-1:0],
+            full: pre_full_q
+        };
       end
     end
     for (int u = 0; u < NumUnits; u++) begin
       if (fix_short[u]) begin
         if (take.valid) begin
-          take2 = '{valid: 1'b1, unit: UnitW'(u), eg: fix_i[u].eg, tag: fix_i[u].tag[TagW-1:0],
-                    full: fix_full_i[u]};
+          take2 = '{
+              valid: 1'b1,
+              unit: UnitW'(u),
+              eg: fix_i[u].eg,
+              tag: fix_i[u].tag[TagW-1:0],
+              full: fix_full_i[u]
+          };
         end else begin
-          take = '{valid: 1'b1, unit: UnitW'(u), eg: fix_i[u].eg, tag: fix_i[u].tag[TagW-1:0],
-                   full: fix_full_i[u]};
+          take = '{
+              valid: 1'b1,
+              unit: UnitW'(u),
+              eg: fix_i[u].eg,
+              tag: fix_i[u].tag[TagW-1:0],
+              full: fix_full_i[u]
+          };
         end
       end
     end
@@ -308,8 +333,11 @@ module bv_vrf_wslot
   assign second_free = !(first_q.valid && (second_q.valid || buf_valid_q));
 
   a_one_fix :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(fix_long) && $onehot0(fix_short));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      fix_long
+  ) && $onehot0(
+      fix_short
+  ));
   a_second_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take2.valid |-> second_free);
   // A request granted the port never meets a longer pipeline there
@@ -317,8 +345,9 @@ module bv_vrf_wslot
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pre_hit && !pre_buf_q |-> (fix_long == '0));
   a_two_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $countones({(fix_long != '0), pre_hit, (fix_short != '0)}) <= 2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      {(fix_long != '0), pre_hit, (fix_short != '0)}
+  ) <= 2);
   // A longer pipeline's announce follows its granted reservation
   a_fix_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fix_long != '0) |-> resv_q[0]);
