@@ -87,9 +87,16 @@ module bv_vrf
     endcase
   endfunction
 
+  function automatic logic [NumUnits-1:0] fix_units();
+    for (int u = 0; u < NumUnits; u++) begin
+      fix_units[u] = (latency_of(u) != 0);
+    end
+  endfunction
+
+  localparam logic [NumUnits-1:0] FixUnits = fix_units();
+
   // Requests, one per unit and operand slot
   rd_req_t [NumReq-1:0]                req_flat;
-  bank_t   [NumReq-1:0]                req_bank;
   rd_req_t [NumReq-1:0]                cand;
   bank_t   [NumReq-1:0]                cand_bank;
   logic    [NumReq-1:0]                cand_gnt;
@@ -106,12 +113,12 @@ module bv_vrf
 
   for (genvar r = 0; r < NumReq; r++) begin : g_req
     assign req_flat[r] = rd_req_i[r/NumOperands][r%NumOperands];
-    assign req_bank[r] = bank_of(req_flat[r].eg);
   end
 
   // Old protocol: a read of an EG whose full write a fixed pipeline announces in this cycle takes
   // that unit's write data in the next cycle and leaves the bank port to other reads. A partial
-  // write still needs the old bytes, so its readers go through the bank.
+  // write still needs the old bytes, so its readers go through the bank. Only the units with a
+  // latency announce fixed writes, so only they are compared.
   logic [NumReq-1:0]            fwd_hit;
   logic [NumReq-1:0][UnitW-1:0] fwd_unit;
 
@@ -120,7 +127,7 @@ module bv_vrf
       fwd_hit[r]  = 1'b0;
       fwd_unit[r] = '0;
       for (int u = 0; u < NumUnits; u++) begin
-        if (!RegRead[r/NumOperands] && wr_fix_i[u].valid && wr_fix_full_i[u] &&
+        if (!RegRead[r/NumOperands] && FixUnits[u] && wr_fix_i[u].valid && wr_fix_full_i[u] &&
             (wr_fix_i[u].eg == req_flat[r].eg)) begin
           fwd_hit[r]  = 1'b1;
           fwd_unit[r] = UnitW'(u);
@@ -161,7 +168,7 @@ module bv_vrf
         cand[r] = req_flat[r];
         cand[r].valid = req_flat[r].valid && !fwd_hit[r];
       end
-      assign cand_bank[r]   = req_bank[r];
+      assign cand_bank[r]   = bank_of(req_flat[r].eg);
       assign sel_valid[r]   = req_flat[r].valid;
       assign room[r]        = 1'b0;
       assign queue_count[r] = '0;
@@ -300,7 +307,6 @@ module bv_vrf
       .fwd_unit_i    (fwd_unit),
       .wr_data_i     (wr_data_i),
       .wt_req_i      (req_flat),
-      .wt_bank_i     (req_bank),
       .wt_hit_o      (wt_hit),
       .wt_data_o     (wt_data),
       .rd_data_o     (rd_data)

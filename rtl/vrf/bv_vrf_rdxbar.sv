@@ -46,7 +46,6 @@ module bv_vrf_rdxbar
     input  logic    [NumUnits-1:0][    Dlen-1:0]       wr_data_i,
     // Write-through requests of this cycle
     input  rd_req_t [  NumReq-1:0]                     wt_req_i,
-    input  logic    [  NumReq-1:0][         1:0]       wt_bank_i,
     output logic    [  NumReq-1:0]                     wt_hit_o,
     output logic    [  NumReq-1:0][    Dlen-1:0]       wt_data_o,
     output logic    [  NumReq-1:0][    Dlen-1:0]       rd_data_o
@@ -114,17 +113,28 @@ module bv_vrf_rdxbar
     assign rd_data_o[r] = fwd_q[r] ? wr_data_i[fwd_unit_q[r]] : bank_data[rd_bank_q[r]];
   end
 
-  // Write-through: the whole write of the EG in its bank this cycle, the later of two if both hit
+  // Write-through: the whole write of the EG this cycle, the later of two if both hit. An EG sits
+  // in one bank only, so we compare it with every bank's writes and need not find its bank first.
   for (genvar r = 0; r < NumReq; r++) begin : g_wt
-    logic first_wt;
-    logic second_wt;
+    logic [NumBanks-1:0] first_wt;
+    logic [NumBanks-1:0] second_wt;
 
-    assign first_wt = first_valid_i[wt_bank_i[r]] && first_full_i[wt_bank_i[r]] &&
-        (first_eg_i[wt_bank_i[r]] == wt_req_i[r].eg);
-    assign second_wt = second_valid_i[wt_bank_i[r]] && second_full_i[wt_bank_i[r]] &&
-        (second_eg_i[wt_bank_i[r]] == wt_req_i[r].eg);
-    assign wt_hit_o[r] = first_wt || second_wt;
-    assign wt_data_o[r] = second_wt ? second_data_i[wt_bank_i[r]] : first_data_i[wt_bank_i[r]];
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      assign first_wt[b] = first_valid_i[b] && first_full_i[b] &&
+          (first_eg_i[b] == wt_req_i[r].eg) && !second_wt[b];
+      assign second_wt[b] = second_valid_i[b] && second_full_i[b] &&
+          (second_eg_i[b] == wt_req_i[r].eg);
+    end
+
+    assign wt_hit_o[r] = (first_wt != '0) || (second_wt != '0);
+
+    always_comb begin
+      wt_data_o[r] = '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        wt_data_o[r] = wt_data_o[r] | ({Dlen{first_wt[b]}} & first_data_i[b]) |
+            ({Dlen{second_wt[b]}} & second_data_i[b]);
+      end
+    end
   end
 
 `ifndef SYNTHESIS
