@@ -87,13 +87,8 @@ module bv_vrf
     endcase
   endfunction
 
-  function automatic logic [NumUnits-1:0] fix_units();
-    for (int u = 0; u < NumUnits; u++) begin
-      fix_units[u] = (latency_of(u) != 0);
-    end
-  endfunction
-
-  localparam logic [NumUnits-1:0] FixUnits = fix_units();
+  localparam logic [NumUnits-1:0] FixUnits = (NumUnits'(AluLatency != 0) << UnitAlu) |
+      (NumUnits'(MduLatency != 0) << UnitMdu) | (NumUnits'(FpuLatency != 0) << UnitFpu);
 
   // Requests, one per unit and operand slot
   rd_req_t [NumReq-1:0]                req_flat;
