@@ -269,7 +269,8 @@ so each requester is served in request order. The arbiter's grant comes back reg
      - the bank reads the word the arbiter chose in ``t + 1``
 
 Room leaves space for the request that the unit sends in the cycle it sees room fall, so three
-entries are enough and the unit can send in every cycle. A request that loses its bank stays at
+entries are enough and the unit can send in every cycle. Room is low in the first cycle after
+reset. A request that loses its bank stays at
 the head and is offered again in the next cycle, while the next request waits behind it. A lost
 bank therefore costs the requester exactly one cycle. Bank data of a grant made in ``t`` and a
 write-through serve of a request sent in ``t + 1`` arrive in the same cycle. They belong to
