@@ -69,13 +69,16 @@ module bv_vrf_rdarb
     end
   end
 
+  // A bank reads whenever it has a request, so its enable need not wait for the winner
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     always_comb begin
       bank_rd_en_o[b]   = 1'b0;
       bank_rd_addr_o[b] = '0;
       for (int i = 0; i < NumReq; i++) begin
+        if (req_i[i].valid && (bank_i[i] == 2'(b))) begin
+          bank_rd_en_o[b] = 1'b1;
+        end
         if (win[i] && (bank_i[i] == 2'(b))) begin
-          bank_rd_en_o[b]   = 1'b1;
           bank_rd_addr_o[b] = bank_rd_addr_o[b] | AddrW'(req_i[i].eg >> 2);
         end
       end
