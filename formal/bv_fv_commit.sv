@@ -353,8 +353,8 @@ module bv_fv_commit
                                         u_commit.info_q[t].long_op || u_commit.info_q[t].fof)) begin
           entry_ok = 1'b0;
         end
-        if (!u_commit.done_q[t] && (u_commit.status_q[t].exc || u_commit.status_q[t].intr ||
-                                    u_commit.status_q[t].trim)) begin
+        if (!u_commit.done_q[t] && (u_commit.u_entry.status_q[t].exc || u_commit.u_entry.status_q[t].intr ||
+                                    u_commit.u_entry.status_q[t].trim)) begin
           entry_ok = 1'b0;
         end
         if (u_commit.committed_q[t] && u_commit.done_q[t] &&
@@ -431,7 +431,7 @@ module bv_fv_commit
     end
     for (int t = 0; t < Window; t++) begin
       if (u_commit.err_q[t] && u_commit.valid_q[t] && ((unit_q[t] != UnitLsu) ||
-          (u_commit.committed_q[t] && !(u_commit.done_q[t] && u_commit.status_q[t].trim)))) begin
+          (u_commit.committed_q[t] && !(u_commit.done_q[t] && u_commit.u_entry.status_q[t].trim)))) begin
         err_bad[2] = 1'b1;
       end
     end
