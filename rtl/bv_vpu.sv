@@ -274,10 +274,13 @@ module bv_vpu
       .fin_i       (sb_fin)
   );
 
+  // Units whose reads follow the registered answer and the registered read grant
+  localparam logic [NumUnits-1:0] RegRead = '0;
+
   // Register file, lanes and the pipelined units are wired in bv_vrf and the unit tops below
   bv_vrf #(
       .Cfg    (Cfg),
-      .RegRead('0)
+      .RegRead(RegRead)
   ) u_vrf (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -614,7 +617,8 @@ module bv_vpu
 
   // Chaining invariant: no EG is read before its producer writes it
   bv_sb_check #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .RegRead(RegRead)
   ) u_sb_check (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -624,6 +628,7 @@ module bv_vpu
       .head_tag_i  (head_tag),
       .rd_req_i    (vrf_rd_req),
       .rd_gnt_i    (vrf_rd_gnt),
+      .rd_gnt_q_i  (vrf_rd_gnt_q),
       .wr_ann_i    (vrf_wr_ann),
       .wr_gnt_i    (vrf_wr_gnt),
       .wr_early_i  (vrf_wr_early),

@@ -4,16 +4,22 @@
 // A read granted in the cycle of a fixed-latency announce or of a write granted a cycle ahead
 // passes, because the bank forwards the write to it. Only these registered announces count, as
 // in the scoreboard, so every granted variable announce must have been granted a cycle ahead.
-// Producers dispatched with a nonzero vstart are left out, since they never write the EGs below
-// vstart. The module holds no logic for synthesis.
+// Units on the registered read protocol read later than they ask: a write-through serve takes
+// the write of its request cycle, and a bank read happens in the cycle after its grant, which we
+// see only as the registered grant. We keep each of their requesters' bank requests in order, as
+// the register file serves them, and check the head against the written EGs in the cycle its
+// registered grant arrives. Producers dispatched with a nonzero vstart are left out, since they
+// never write the EGs below vstart. The module holds no logic for synthesis.
 module bv_sb_check
   import bv_pkg::*;
 #(
-    parameter bv_cfg_t Cfg      = BvDefaultCfg,
-    parameter type     uop_t    = bv_uop_t,
-    parameter type     rd_req_t = bv_vrf_rd_req_t,
-    parameter type     wr_ann_t = bv_vrf_wr_ann_t,
-    parameter type     fin_t    = bv_sb_fin_t
+    parameter bv_cfg_t                Cfg      = BvDefaultCfg,
+    parameter type                    uop_t    = bv_uop_t,
+    parameter type                    rd_req_t = bv_vrf_rd_req_t,
+    parameter type                    wr_ann_t = bv_vrf_wr_ann_t,
+    parameter type                    fin_t    = bv_sb_fin_t,
+    // Units on the registered read protocol, bit index = unit
+    parameter logic    [NumUnits-1:0] RegRead  = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +31,9 @@ module bv_sb_check
     input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
     input rd_req_t [NumUnits-1:0][NumOperands-1:0] rd_req_i,
     input logic [NumUnits-1:0][NumOperands-1:0] rd_gnt_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NumUnits-1:0][NumOperands-1:0] rd_gnt_q_i,  // read only for RegRead units
+    /* verilator lint_on UNUSEDSIGNAL */
     input wr_ann_t [NumUnits-1:0] wr_ann_i,
     input logic [NumUnits-1:0] wr_gnt_i,
     input wr_ann_t [NumUnits-1:0] wr_early_i,
@@ -117,6 +126,77 @@ module bv_sb_check
       a_no_early_read :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           rd_req_i[u][s].valid && rd_gnt_i[u][s] |-> !early);
+
+      if (RegRead[u]) begin : g_reg_read
+        localparam int unsigned Depth = 4;
+
+        rd_req_t     [Depth-1:0] queue_q;
+        int unsigned             count_q;
+        rd_req_t                 served;
+        logic                    served_early;
+        logic                    wt_early;
+
+        // The bank request granted in the cycle before leaves first, then killed requests, and the
+        // new bank request joins at the tail
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            count_q <= 0;
+          end else begin
+            rd_req_t     [Depth-1:0] next;
+            int unsigned             count;
+            count = 0;
+            next  = '0;
+            for (int i = 0; i < Depth; i++) begin
+              if ((i < count_q) && !((i == 0) && rd_gnt_q_i[u][s]) &&
+                  !kill_i[queue_q[i].tag[TagW-1:0]]) begin
+                next[count] = queue_q[i];
+                count++;
+              end
+            end
+            if (rd_req_i[u][s].valid && !rd_req_i[u][s].wt &&
+                !kill_i[rd_req_i[u][s].tag[TagW-1:0]] && (count < Depth)) begin
+              next[count] = rd_req_i[u][s];
+              count++;
+            end
+            queue_q <= next;
+            count_q <= count;
+          end
+        end
+
+        assign served = queue_q[0];
+
+        // A read in this cycle must find every older producer's write of its EG done, or landing
+        // now (announced in the cycle before)
+        always_comb begin
+          served_early = 1'b0;
+          wt_early = 1'b0;
+          for (int t = 0; t < Window; t++) begin
+            if ((TagW'(t) != TagW'(served.tag)) &&
+                (TagW'(TagW'(t) - head_tag_i) < TagW'(TagW'(served.tag) - head_tag_i)) &&
+                pend_q[t][served.eg[$clog2(
+                    NumEgs
+                )-1:0]]) begin
+              served_early = 1'b1;
+            end
+            if ((TagW'(t) != TagW'(rd_req_i[u][s].tag)) &&
+                (TagW'(TagW'(t) - head_tag_i) < TagW'(TagW'(rd_req_i[u][s].tag) - head_tag_i)) &&
+                pend_q[t][rd_req_i[u][s].eg[$clog2(
+                    NumEgs
+                )-1:0]]) begin
+              wt_early = 1'b1;
+            end
+          end
+        end
+
+        a_grant_has_request :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) rd_gnt_q_i[u][s] |-> count_q != 0);
+        a_no_early_bank_read :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            rd_gnt_q_i[u][s] && !kill_i[served.tag[TagW-1:0]] |-> !served_early);
+        a_no_early_wt_read :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            rd_req_i[u][s].valid && rd_req_i[u][s].wt |-> !wt_early);
+      end
     end
   end
 `endif
