@@ -79,8 +79,8 @@ mutants: fpu-vectors fred-vectors
 
 # SymbiYosys jobs of the three invariants at the reduced size, after the same properties run as
 # concurrent assertions under Verilator. The jobs run side by side, one solver each. A job passes
-# only on PASS, and a job listed as formal:<job> in doc/known_issues.rst is reported as a known
-# failure.
+# only on PASS, and a job listed as formal:<job> in the failing-tests table of doc/known_issues.rst
+# is reported as a known failure.
 FORMAL_JOBS := sb commit memif_write memif_read
 FORMAL_OUT := $(BUILD)/formal
 
@@ -107,7 +107,8 @@ formal:
 	  echo "formal: $$job $${status:-ERROR} ($$mode, $$scope, $${time:-?} s)"; \
 	  if [ "$$status" != PASS ]; then \
 	    grep -E "failed assertion|summary" $(FORMAL_OUT)/$$job.log | tail -n 5; \
-	    if grep -q "formal:$$job\b" doc/known_issues.rst; then echo "formal: $$job is a known issue"; \
+	    if sed -n '/^Failing tests$$/,/^Targets not met$$/p' doc/known_issues.rst | grep -q "formal:$$job\b"; \
+	    then echo "formal: $$job is a known issue"; \
 	    else fail=1; fi; \
 	  fi; \
 	done; exit $$fail

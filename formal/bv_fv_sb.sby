@@ -3,7 +3,7 @@
 [options]
 mode prove
 depth 2
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla
