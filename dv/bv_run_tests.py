@@ -209,9 +209,13 @@ def main():
             if args.vtrace_dir:
                 # the folder name keeps CI and regression logs of one seed apart
                 folder = Path(args.vtrace_dir)
+                # register contents are undefined after reset, so every replay starts from
+                # random state, seeded by the trace's own seed
                 for trace in sorted(folder.glob("*.vtrace")):
+                    seed = re.sub(r"\D", "", trace.stem) or "1"
                     tests.append([f"vtrace_{folder.name}_{trace.stem}", "+TEST=vtrace",
-                                  "+VTRACE=" + str(trace.resolve())])
+                                  "+VTRACE=" + str(trace.resolve()), "+verilator+rand+reset+2",
+                                  f"+verilator+seed+{int(seed)}"])
             if rc != 0:
                 top_failed = [("top:" + t[0], False, log) for t in tests]
             else:

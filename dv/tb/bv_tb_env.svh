@@ -103,6 +103,7 @@ class bv_tb_env;
   int unsigned aborts;
   int unsigned interrupted;
   int unsigned exceptions;
+  int unsigned trace_undefined;  // trace register bytes not taken because undefined
   int max_quiesce;
   int quiesce_lat[$];
 
@@ -673,10 +674,12 @@ class bv_tb_env;
                   "%s: scalar result expected %s, seen %s", where, hx(x.res), hx(rsp_q.res)));
       else log.skipped++;
     end
-    if (it.has_res)
+    // a result read from undefined register bytes has no expected value
+    if (it.has_res && x.res_known)
       log.check(rsp_q.res == it.res, $sformatf(
                 "%s: scalar result expected %s (trace), seen %s", where, hx(it.res), hx(rsp_q.res)
                 ));
+    else if (it.has_res) log.skipped++;
   endfunction
 
   // A value from an independent implementation against the model's own, where it has one
@@ -919,7 +922,20 @@ class bv_tb_env;
                 it.insn,
                 bad
                 ));
-      ref_model.set_reg(it.vrecs[r].vreg, it.vrecs[r].bytes);
+
+      // The trace fills only the bytes the model could not compute. An undefined byte keeps
+      // no value, because Spike's zero for it need not be the unit's.
+      for (int b = 0; b < vlen / 8; b++) begin
+        int bi = it.vrecs[r].vreg * int'(vlen / 8) + b;
+        if (ref_model.vk[bi]) continue;
+        if (!ref_model.vfill[bi]) begin
+          trace_undefined++;
+          continue;
+        end
+        ref_model.vr[bi] = it.vrecs[r].bytes[b];
+        ref_model.vk[bi] = 1;
+        ref_model.vfill[bi] = 0;
+      end
     end
     foreach (it.crecs[c]) begin
       longint unsigned mine;
@@ -971,6 +987,7 @@ class bv_tb_env;
   function void final_compare(string label);
     int bad = 0;
     int skipped = 0;
+    int nonzero = 0;
     int groups = 0;
     longint unsigned addrs[longint unsigned];
     int gcount[int];
@@ -988,6 +1005,7 @@ class bv_tb_env;
       string what;
       if (!vmem.known(a)) begin
         skipped++;
+        if (got != 0) nonzero++;
         continue;
       end
       if (want == got) continue;
@@ -1009,9 +1027,10 @@ class bv_tb_env;
     log.skipped += skipped;
     if (skipped != 0)
       log.note($sformatf(
-               "%s: %0d bytes not compared (reference value unknown: FP without a trace value or a register never written)",
+               "%s: %0d bytes not compared (reference value unknown: FP without a trace value or a register never written), %0d of them not zero in the unit's memory",
                label,
-               skipped
+               skipped,
+               nonzero
                ));
     if (ref_model.fflags_known)
       log.check(core_fflags == ref_model.fflags, $sformatf(

@@ -30,6 +30,10 @@ class bv_ref_model;
   int unsigned        vlenb;
   byte unsigned       vr            [];
   bit                 vk            [];
+  // unknown bytes that a trace may fill: FP results the model does not compute from known
+  // operands. Every other unknown byte is undefined (never written since reset, or made from
+  // such bytes), and a trace value for it is only the trace's own choice.
+  bit                 vfill         [];
   bit                 vill;
   bit           [2:0] vsew;
   bit           [2:0] vlmul;
@@ -60,6 +64,7 @@ class bv_ref_model;
     dlen_bits = vlen / 2;
     vr    = new[32 * vlenb];
     vk    = new[32 * vlenb];
+    vfill = new[32 * vlenb];
     mem   = memory;
     pages = page_table;
     reset();
@@ -68,6 +73,7 @@ class bv_ref_model;
   // State after a unit reset: register contents undefined
   function void reset();
     foreach (vk[i]) vk[i] = 0;
+    foreach (vfill[i]) vfill[i] = 0;
     vill = 1;
     vsew = 0;
     vlmul = 0;
@@ -84,6 +90,7 @@ class bv_ref_model;
   function void copy_from(bv_ref_model other);
     vr = other.vr;
     vk = other.vk;
+    vfill = other.vfill;
     vill = other.vill;
     vsew = other.vsew;
     vlmul = other.vlmul;
@@ -113,13 +120,27 @@ class bv_ref_model;
     end
   endfunction
 
-  function void wr_elem(int vreg, int idx, int eb, logic [63:0] v, bit k);
+  function void wr_elem(int vreg, int idx, int eb, logic [63:0] v, bit k, bit fill = 0);
     int base = vreg * vlenb + idx * eb;
     for (int b = 0; b < eb; b++) begin
       if (base + b >= 32 * vlenb) continue;
       vr[base+b] = v[8*b+:8];
       vk[base+b] = k;
+      vfill[base+b] = !k && fill;
     end
+  endfunction
+
+  function bit byte_known(int vreg, int idx, int eb, int b);
+    int byte_index = vreg * vlenb + idx * eb + b;
+    return byte_index < 32 * vlenb && vk[byte_index];
+  endfunction
+
+  // One byte of an element written unknown, for loads and moves that track bytes alone
+  function void forget_byte(int vreg, int idx, int eb, int b);
+    int byte_index = vreg * vlenb + idx * eb + b;
+    if (byte_index >= 32 * vlenb) return;
+    vk[byte_index] = 0;
+    vfill[byte_index] = 0;
   endfunction
 
   function bit rd_mbit(int vreg, int i, output bit k);
@@ -128,16 +149,21 @@ class bv_ref_model;
     return vr[byte_index][i%8];
   endfunction
 
-  function void wr_mbit(int vreg, int i, bit v, bit k);
+  // A byte of mask bits is filled from a trace only if every unknown bit in it may be
+  function void wr_mbit(int vreg, int i, bit v, bit k, bit fill = 0);
     int byte_index = vreg * vlenb + i / 8;
     vr[byte_index][i%8] = v;
-    if (!k) vk[byte_index] = 0;
+    if (!k) begin
+      vfill[byte_index] = vk[byte_index] ? fill : vfill[byte_index] && fill;
+      vk[byte_index] = 0;
+    end
   endfunction
 
   function void set_reg(int vreg, byte unsigned bytes[], bit k = 1);
     for (int b = 0; b < vlenb; b++) begin
       vr[vreg*vlenb+b] = bytes[b];
       vk[vreg*vlenb+b] = k;
+      vfill[vreg*vlenb+b] = 0;
     end
   endfunction
 
@@ -487,6 +513,7 @@ class bv_ref_model;
     bv_exp_t e;
     byte unsigned save_vr[];
     bit save_vk[];
+    bit save_vfill[];
     bit save_vill, save_vta, save_vma, save_vxsat;
     bit [2:0] save_vsew, save_vlmul;
     int unsigned save_vl, save_vstart;
@@ -500,6 +527,7 @@ class bv_ref_model;
     if (dry) begin
       save_vr = vr;
       save_vk = vk;
+      save_vfill = vfill;
       save_vill = vill;
       save_vta = vta;
       save_vma = vma;
@@ -526,6 +554,7 @@ class bv_ref_model;
     if (dry) begin
       vr = save_vr;
       vk = save_vk;
+      vfill = save_vfill;
       vill = save_vill;
       vta = save_vta;
       vma = save_vma;
@@ -1071,9 +1100,12 @@ class bv_ref_model;
     for (int i = int'(vstart); i < evl; i++) begin
       logic [63:0] v;
       bit k;
+      bit known[8];
       if (stop >= 0 && i >= stop) break;
       rd_elem(vs2, i, eb, v, k);
-      wr_elem(vd, i, eb, v, k);
+      for (int b = 0; b < eb; b++) known[b] = byte_known(vs2, i, eb, b);
+      wr_elem(vd, i, eb, v, 1);
+      for (int b = 0; b < eb; b++) if (!known[b]) forget_byte(vd, i, eb, b);
     end
     finish_elems(int'(vstart), evl, stop, -1, e);
   endfunction
@@ -1346,9 +1378,20 @@ class bv_ref_model;
       if (act == 0) continue;
       if (mask_dst || wide || f6 inside {6'o22, 6'o23, 6'o40, 6'o41}) begin
         // conversions, compares, divides and widening forms are checked only from traces
+        bit operands_known = act > 0;
+        rd_elem(vs2, i, narrow || f6 inside {6'o64, 6'o66} ? 2 * eb : eb, a, ka);
+        operands_known &= ka;
+        if (!use_scalar && !(f6 inside {6'o22, 6'o23})) begin
+          rd_elem(vs1, i, eb, b, kb);
+          operands_known &= kb;
+        end
+        if (f6 >= 6'o74) begin
+          rd_elem(vd, i, 2 * eb, d, kd);
+          operands_known &= kd;
+        end
         e.fflags_known = 0;
-        if (mask_dst) wr_mbit(vd, i, 0, 0);
-        else wr_elem(vd, i, wide ? 2 * eb : eb, 0, 0);
+        if (mask_dst) wr_mbit(vd, i, 0, 0, operands_known);
+        else wr_elem(vd, i, wide ? 2 * eb : eb, 0, 0, operands_known);
         elem_unknown = 1;
         continue;
       end
@@ -1372,7 +1415,7 @@ class bv_ref_model;
         e.fflags_known = 0;
         elem_unknown   = 1;
       end
-      wr_elem(vd, i, eb, r, ok & ka & kb & kd & (act > 0));
+      wr_elem(vd, i, eb, r, ok & ka & kb & kd & (act > 0), ka & kb & kd & (act > 0));
     end
     finish_elems(int'(vstart), hi, stop, -1, e);
   endfunction
@@ -1558,16 +1601,13 @@ class bv_ref_model;
         bit k;
         if (store) begin
           rd_elem(fr, i, deb, v, k);
-          if (act < 0) k = 0;
-          for (int b = 0; b < deb; b++) mem_wr(addr + b, v[8*b+:8], k);
+          for (int b = 0; b < deb; b++)
+          mem_wr(addr + b, v[8*b+:8], act > 0 && byte_known(fr, i, deb, b));
         end else begin
           v = 0;
-          k = act > 0;
-          for (int b = 0; b < deb; b++) begin
-            v[8*b+:8] = mem.rd(addr + b);
-            k &= mem.known(addr + b);
-          end
-          wr_elem(fr, i, deb, v, k);
+          for (int b = 0; b < deb; b++) v[8*b+:8] = mem.rd(addr + b);
+          wr_elem(fr, i, deb, v, act > 0);
+          for (int b = 0; b < deb; b++) if (!mem.known(addr + b)) forget_byte(fr, i, deb, b);
         end
       end
     end

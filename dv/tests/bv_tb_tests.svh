@@ -1758,6 +1758,8 @@ class bv_test_vtrace extends bv_tb_test;
   virtual task body();
     if ($test$plusargs("MODEL_ONLY")) model_replay();
     else super.body();
+    measured.push_back($sformatf("trace register bytes kept unknown because undefined: %0d",
+                                 env.trace_undefined));
   endtask
 
   virtual function void check_end();
