@@ -78,8 +78,9 @@ from.
 The core model replays a file as its issue stream, and the checks fall in three places.
 
 * The reference model executes every instruction and is compared with every vector register,
-  ``vl``, ``vtype``, ``vstart``, ``vxrm`` and ``vxsat`` write in the file. It then takes the
-  file's register values, so an FP result that the model does not compute is known from there on.
+  ``vl``, ``vtype``, ``vstart``, ``vxrm`` and ``vxsat`` write in the file. Where the model does
+  not compute an FP result from known operands, it takes the file's bytes for it, so that result
+  is known from there on.
 * Every scalar result in the file (``vsetvl``, ``vmv.x.s``, ``vcpop``, ``vfirst``, ``vfmv.f.s``
   and CSR reads) is compared with the unit's commit response. The ``fflags`` writes in the file
   are accrued values, so the core's accrued ``fflags`` is compared with each of them as the
@@ -87,6 +88,24 @@ The core model replays a file as its issue stream, and the checks fall in three 
 * The unit's registers and memory are compared with the model at the end, and the values stored
   at every address are checked in program order, which covers the results that later blocks
   overwrite.
+
+Register contents are undefined after reset (interface specification, Reset), but Spike starts
+with a cleared register file, so the file holds zeros for the bytes that no instruction wrote.
+Compiled code does move such bytes. In seed 1136 a ``vle64.v`` with ``vl`` 1 writes one element
+of the group ``v8`` to ``v15``, and the compiler spills the whole group with ``vs8r.v`` and loads
+it back with ``vl8re64.v``. The model therefore keeps an undefined byte unknown and never takes
+the file's value for it. A store of unknown bytes makes those memory bytes unknown, and a load of
+them makes the register bytes unknown again. Loads, stores and whole-register moves follow each
+byte on its own, and any other result computed from an unknown byte is unknown. Every comparison
+skips the unknown bytes and checks every known one, and a scalar result in the file that the
+model reads from unknown bytes is not compared. Each replay prints how many register bytes of
+the file it kept unknown for this reason (``measured:`` line), and the final memory comparison
+prints how many of the bytes it skipped are not zero in the unit's memory.
+
+Every replay starts from random state. ``dv/bv_run_tests.py`` runs each trace with
+``+verilator+rand+reset+2`` and the trace's seed as ``+verilator+seed``, which fills the storage
+that reset does not clear, the register file included, with random values. The testbench does
+not write the register file.
 
 CI replays the 34 seeds of ``dv/tests/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
 permute and unit-stride classes, and three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
