@@ -107,9 +107,10 @@ Every replay starts from random state. ``dv/bv_run_tests.py`` runs each trace wi
 that reset does not clear, the register file included, with random values. The testbench does
 not write the register file.
 
-CI replays the 34 seeds of ``dv/tests/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
-permute and unit-stride classes, and three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
-``imem``, ``seg`` and ``fred`` alone. Building their traces from scratch takes about 70 s with
+CI replays the 35 seeds of ``dv/tests/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
+permute and unit-stride classes, three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
+``imem``, ``seg`` and ``fred`` alone, and seed 1136 over all 15 classes, whose program spills the
+registers that no instruction wrote. Building their traces from scratch takes about 70 s with
 2 jobs on a loaded machine, and a replay takes about 1.5 s. ``make regress`` runs the 2,000 seeds of ``dv/tests/cases/spike_seeds_regress.txt`` over all
 15 classes and reports the match rate against the 99% target, with one line per failing seed that
 gives the instruction and the first mismatch with its expected and seen values. A trace records a

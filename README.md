@@ -77,7 +77,7 @@ to `build/syn`. `make pnr` lays out the design piece by piece with the stock Ope
 checks the netlists (see the layout section below), with reports in `build/pnr`.
 
 Tools: Verilator 5.052, ccache, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Verible, Python 3, and for `make synth` and `make pnr` OpenROAD-flow-scripts with its ASAP7 platform (`FLOW_HOME`) and Icarus Verilog. The Spike flow uses
-the Debian packages `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf` and the PyPI
+the Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `device-tree-compiler` (Spike runs `dtc`) and the PyPI
 packages `spike` and `softfloatpy`.
 
 ## Features
@@ -134,7 +134,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 1.00, 1.00 and 1.00 at the top level (16 stores each); 1.00, 1.00 and 1.00 in the LSU testbench (48 stores each, B after 2 cycles) | `top:store_rate`, `unit:lsu_stream` |
 | Idle AR cycles between two element-path loads, and idle AW cycles between two element-path stores (strided, indexed, segment) | at most 2 | loads 1, 1 and 1 at 8-cycle memory (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); stores 2, 2 and 2 at 8 and at 30-cycle memory (11, 14 and 11 before the stores overlapped) | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
-| Spike replays, CI subset (34 seeds, every class) | all match | 34 of 34 | `make test` |
+| Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000), on the RTL of this release (testbench binary built from commit d7b4f06). The 2,000 traces were built in 16 min 15 s on 2 jobs, and replayed in 8 min 34 s on 2 jobs with that binary (`dv/bv_run_tests.py --top-binary`), beside `.ci/run` and a seed sweep | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` (sb 35 s, commit 153 s, memif_write 25 s, memif_read 20 s, side by side inside `.ci/run`) |
 | Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 19 min 46 s whole, in a fresh clone with an empty HOME on commit 89b74ad, installs included, beside the end of a `make synth`, the trace build and replay of `make regress` and a seed sweep | `.ci/run`, `doc/verification.rst` |
