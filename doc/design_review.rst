@@ -17,7 +17,8 @@ the LSU's requested writes, the slow chains behind ``viota`` and ``vcompress``, 
 between element-path stores, the timing fault of the LSU's read requests with the faults found
 while fixing it, and the cases of the store charge in the commit budget follow. The review of
 the LSU's requested writes and early read-error reports, the element path's look-ahead generator
-and the cross-lane port of the mask and permute units closes the document. Test names are those
+and the cross-lane port of the mask and permute units follows, and the review of the registered
+scoreboard answer, which the second miss of the whole-design timing led to, closes the document. Test names are those
 of ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -827,3 +828,51 @@ not that a given path inside the LSU or the port was taken. Figures are from the
      - requirement at risk (96-cycle bound); contradiction in the specification
      - The first point is fixed. The chaining section and the text under the chained hop table now say that the LSU, mask and permute writes are requested a cycle ahead and count as written in their announce cycle, and ``top:chain_lsu``, ``top:chain_mask`` and ``top:chain_perm`` take their bound from that hop (an ALU consumer writes two cycles after its producer, plus two cycles for the reports, so 4 cycles instead of 5). They pass with worst figures of 2, 3 and 3 cycles. The second point is not fixed (see the known issues). The FP reduction charges must follow their measured drain (the two figures fit about 4 cycles per add and fold level, not 3), or the port must feed the adder faster. No abort passed 96 cycles: 34 aborts over the reductions gave 7 interrupted responses and a worst of 94 cycles, and 32 aborts over the ``vcompress.vm`` chain gave 4 interrupted responses and a worst of 70, with every resumed run equal to the unbroken run.
      - ``top:lrev_fred_budget``; ``top:lrev_compress_intr``
+
+Review of the registered scoreboard answer
+------------------------------------------
+
+The second whole-design timing run still missed by 1.4 ns, because the scoreboard's answer and
+the bank read arbiter sat in one cycle. The rule at the unit boundaries therefore became the plain
+one: every signal between control units leaves a register, the scoreboard's answer included, and
+a chained read of a whole EG is served from the write-through without a bank port. One reviewer
+with only the requirements and the changed plan worked it through. The claim that a go answer
+never turns back to wait held for kills, stops, tag reuse, ``vstart`` restart, SEW changes, WAR and
+WAW. The scoreboard and the register-file side of the change are in this release, and the units
+still read on the combinational answer and grant (known issues, Registered read protocol not used
+by the units), so the rows below say which part each fix has reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RA-1
+     - Kernel A. If the LSU's load slot request must first leave an LSU register after realignment, the load writes 4 cycles after the last R handshake instead of 2, and since ``v0`` EG ``j + 4`` and ``v8`` EG ``j`` share a bank, WLAST lands 13 cycles after the last R handshake.
+     - target missed
+     - The memory interface registers, at the R handshake, which head slot and EG the beat fills, and the LSU's slot request leaves that register in the next cycle, so a load writes 3 cycles after its last beat. A load write that meets the multiplier's reserved write parks in the bank's write buffer, and the multiplier's read of it is to come from the buffer through the write-through, which needs the units on the registered protocol. Until then ``top:kernel_a`` takes 10 cycles (9 before the slot request moved), and the register set ``v4``, ``v12``, ``v20``, ``v28`` of ``top:rf_ra1`` takes 13.
+     - ``top:kernel_a``; ``top:rf_ra1`` (fails, known issues)
+   * - RA-2
+     - ``vadd.vv v8,v12,v16,v0.t`` and a masked ``vle32.v v4`` (mask undisturbed) both hold bank ``b`` for cycle ``W`` and the ``vadd`` parks. A chained ``vse32.v v8`` holding go reads in ``W + 1`` and finds only the new bytes in the buffer and only the old ones in the bank, so memory gets wrong data. A parked ``v0`` write leaves the ``v0`` shadow stale the same way.
+     - data corruption
+     - A parked entry keeps its byte enables, and a read of its EG, a read of the registered protocol a cycle later included, gets the stored word with the parked entry, then the cycle's first write and then its second laid over it. The ``v0`` shadow takes both writes of a bank in their write cycle, the one that parks included.
+     - ``top:rf_ra2`` (masked writes of two units in one bank and one cycle, read at once by a chained store and by a masked instruction, and a ``v0`` write cut by ``vl`` against a load of ``v0``); ``unit:vrf`` (1,501 reads merged over a parked entry, against a model of the banks)
+   * - RA-3
+     - The ``vadd`` of RA-2 parks ``v8`` EG ``y``. A younger ``vle32.v v8`` with go on WAW (the ``vadd``'s announce counts as written) wins the bank for ``W + 2``, and the parked entry drains in ``W + 3`` over it, so ``v8`` ends stale.
+     - data corruption
+     - The buffer drains into the port ahead of any arriving write, which parks in its place, so a later write to a parked word waits behind it and the writes of one word land in program order. ``a_land_order`` in ``bv_vrf`` checks that every bank word's writes land in tag order.
+     - ``top:rf_ra3`` (a ``vfmacc.vv`` reserves the port, a masked ``vadd.vv`` parks, and a ``vle32.v`` or ``vxor.vv`` writes the same EG next); ``unit:vrf``; ``a_land_order`` in every top-level test
+   * - RA-4
+     - A unit asking one step ahead loses the bank for EG ``k`` in cycle ``t``, has already sent ``k + 1`` for ``t + 1``, and either gets ``k + 1`` ahead of ``k`` in its operand queue or loses two cycles. A bank read made in ``t`` and a write-through serve made in ``t + 1`` land in the same cycle.
+     - data corruption or rate loss
+     - The register file keeps up to three refused requests per operand slot and offers only the oldest to the bank arbiter, so each slot is served in request order. Its room signal is registered and leaves space for the requests a unit sends before it sees room fall, so one lost bank costs a stream exactly one cycle. A write-through serve needs an empty queue, and bank data and write-through data that land in one cycle belong to consecutive requests, bank data first. The operand queues that take them in that order come with the units' move to the protocol.
+     - ``unit:vrf`` (random bank conflicts, write-through serves and kills with five units on the protocol and one on the combinational grant: per-requester order and data against a model of the banks, and every stream of ``n`` requests served in ``n`` cycles plus one per lost grant, over 382,259 lost grants and 32,466 write-through serves); ``a_gnt_head``, ``a_wt_empty``, ``a_room`` and ``a_no_overflow`` in ``bv_vrf``
+   * - RA-5
+     - A stream of one-EG ``vrgather.vv`` runs at one EG per four cycles, because a gather commits only when complete and the next one may write only as the oldest uncommitted tag, which now takes registered hops. The plan claimed one EG per cycle for mask and permute streams.
+     - plan claim wrong
+     - The stream target covers mask logic instructions and slides, which commit at dispatch. Gathers keep their commit rule for the interrupt bound and have no rate target.
+     - ``top:short_stream`` (1.000 EG per cycle for mask logic, slides, both interleaved, and mask logic with slides by a register offset)

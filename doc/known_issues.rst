@@ -9,7 +9,18 @@ failing CI.
 Failing tests
 -------------
 
-No test is listed here, because every test of ``dv/tests/ci.list`` and every unit testbench passes.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top:rf_hop_fma``
+     - A chained read of an FMA result goes through the bank arbiter, because every unit still reads on the combinational answer and grant, and there the register file forwards only the announced whole writes of the ALU and the multiplier (see Registered read protocol not used by the units, below). ``vle32.v v0`` of two EGs, ``vfmacc.vv v20,v0,v4``, ``vadd.vv v8,v20,v16`` and ``vse32.v v8`` take 14 cycles from the last R handshake to WLAST against 13, so the FMA adds 8 cycles against its hop of 6.
+   * - ``top:rf_hop_perm``
+     - A one-EG slide's consumer waits longer than the hop of 4 cycles that the test takes from the permute charge. ``vslidedown`` by 3 or 5 adds 10 cycles and ``vslide1down.vx`` adds 7 to the chain ``vle8.v``, slide, ``vadd.vv``, ``vse8.v`` (16 and 13 cycles against 11). Slides publish their destination when they finish (architecture, Chaining and the scoreboard), and on the combinational answer permute results are never served from the write-through, which accounts for part of it. The rest has not been traced.
+   * - ``top:rf_ra1``
+     - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
 
 Targets not met
 ---------------
@@ -23,7 +34,7 @@ Targets not met
    * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
      - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 89b74ad, gave 97.6% of line points (1,904 of 1,950) and 99.3% of branch points (2,129 of 2,144) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 80 of the 82 cover properties hit. The two missed, ``c_axi_r_stall`` and ``c_axi_b_stall``, cannot be hit, because R and B are never stalled, and they have since left the test plan for the assertion ``a_r_b_ready`` of ``bv_mem_if`` (verification plan, Code coverage). ``make coverage`` has not been run since. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met, after the fifth attempt at the clock. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -1,430.4 ps before placement at the slow corner (``bv_scoreboard``), with ``bv_lsu`` at -705.0 ps, ``bv_mask`` at -471.5 ps, ``bv_perm`` at -416.3 ps, ``bv_fpu``, ``bv_mdu`` and ``bv_alu`` at -380 to -392 ps and ``bv_vrf`` at -376.7 ps, while ``bv_issue`` (+680.3 ps), ``bv_commit`` (+301.7 ps), ``bv_mem_if`` (+72.7 ps) and the lanes (+271.1 ps, banks included) meet. The release before had -1,778.4 ps, with commit's abort tag at the start of the chain. The LSU's read requests now come from its registers and the scoreboard answer only (design review DR-80), and the chain starts at the ALU sequencer's registered write reservation, which the scoreboard counts in its announce cycle. It runs through the scoreboard's answer, the LSU's read request and the register file's read arbiter, and then, past the grant, into every unit's next scoreboard question and, through the register file's write grant (``wr_gnt_o``, which still carries the same-cycle path of an announce not requested a cycle ahead, although no writer sends one), into the scoreboard's write pointers. The next step is to form the questions from the registered grant and the write grant from the request of the cycle before only. In ``bv_perm`` the gather (-307.6 ps, -192.2 ps before) and reduction (-143.3 ps) datapaths and the cross-lane port miss on paths from the port's registered step record. The gather path got longer with the held compress mask of design review DR-85, which adds a 256-bit select in front of it. The ALU stage piece has +271.1 ps with ``vnclip.wv`` at SEW 32 in its one stage, against the +250 ps asked of it (design review DR-56). No unit that misses has +250 ps. Alone, with 750 ps on every port (``make synth SYN_TOP=<unit>``), ``bv_scoreboard`` missed by 104.6 ps from ``fix_ann_i`` to ``ok_o`` and ``bv_mask`` by 194.6 ps from ``v0_i`` on the RTL of the release before, and ``bv_perm`` did not finish synthesis whole in 33 minutes. ``bv_lsu`` alone misses by 25.3 ps from ``sb_ok_i`` to its write request ``vrf_wr_req_o`` on the RTL of DR-80, every register endpoint meets (+76.1 ps), and OpenSTA on that netlist gives its read request +645.8 ps from ``sb_ok_i`` and no path from commit's abort tag, abort or kill.
+     - Not met. The best whole-design figure is still the one of the release before (README, Timing at 400 MHz), because ``make synth`` was not run on this release: worst slack -1,430.4 ps before placement at the slow corner (``bv_scoreboard``), with ``bv_lsu`` at -705.0 ps, ``bv_mask`` at -471.5 ps, ``bv_perm`` at -416.3 ps, ``bv_fpu``, ``bv_mdu`` and ``bv_alu`` at -380 to -392 ps and ``bv_vrf`` at -376.7 ps. The worst paths run from a registered announce through the scoreboard's answer, a unit's read request and the bank read arbiter into the unit's next question and, through the write grant, into the scoreboard's write pointers. This release builds the cure in the scoreboard and the register file, the registered answer and the registered read grant with write-through serves, and moves the write pointers onto registered announces only, but no unit reads on it yet, so the combinational path remains (see Registered read protocol not used by the units). Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``, this release's RTL): ``bv_scoreboard`` +532.0 ps on every register endpoint (``ans_o`` included) and -171.9 ps on the combinational ``ok_o`` kept for the units; ``bv_vrf`` +196.8 ps (``rd_req_i`` through the arbiter to ``rd_gnt_o`` and ``bank_rd_addr_o``), +926.0 ps on its registers; ``bv_perm`` as pieces, gather +803.7 ps, reduction +495.6 ps, cross-lane port +441.0 ps, FP reduction +355.6 ps, with -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``, -4.5 and +26.9 ps in two other runs of the same RTL); ``bv_mask`` +50.7 ps (the port's step record into the ``vcpop``/``vfirst`` result), its path from ``v0_i`` now into a register (+1,729.6 ps). The gather and reduction datapaths of ``bv_perm`` and the mask datapath's ``v0`` input now pass through pipeline registers inside their units, which was the fix the plan asks for.
 
 Coverage shortfalls
 -------------------
@@ -44,7 +55,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so two runs were made, and six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on the RTL of commit ef1a6f5, and the lane's divider, bank, ALU stage and FP divide on this release's RTL. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. The store charge of the commit budget changed ``bv_decode`` and ``bv_commit`` after their layout, and they were not laid out again. The first run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the second was stopped in the synthesis of ``bv_issue``. The report check and the bench of both were run on their pieces with the target's commands afterwards. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro.
+     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so two runs were made, and six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on the RTL of commit ef1a6f5, and the lane's divider, bank, ALU stage and FP divide on this release's RTL. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. The store charge of the commit budget changed ``bv_decode`` and ``bv_commit`` after their layout, and they were not laid out again. The first run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the second was stopped in the synthesis of ``bv_issue``. The report check and the bench of both were run on their pieces with the target's commands afterwards. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 
@@ -100,7 +111,7 @@ Weaknesses found by reasoning
    * - Unused read grants of the LSU
      - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. No test measures what this costs the other units.
    * - Scoreboard answer against a 1,000 ps budget
-     - ``make synth SYN_TOP=bv_scoreboard`` gives +692.3 ps on the scoreboard's own registers, but -104.6 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). In the design the answer sits at the start of the one path between units that stays inside a cycle. A version that compares the question's EGs with this cycle's announces directly, instead of waiting for the moved write pointer, gave +25.9 ps and passed ``unit:sb``, but its ``formal:sb`` induction did not finish in the job's 300 s where the current scoreboard is proved in 92 s, so it was not kept.
+     - The scoreboard's registered answer (``ans_o``, ``wr_ans_o``) meets with +532.0 ps alone, but the combinational ``ok_o`` and ``wr_ok_o`` that every unit still uses miss by 171.9 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). They leave the scoreboard when the last unit reads on the registered answer.
    * - Streams of three or more element-path stores
      - Two element-path stores in a row meet the bound of two idle AW cycles, because the younger one probes and walks during the older one's probe and access passes (``top:mem_elem_gap``). With two address generators, the probe pass of a third store can start only when the second takes the store path, and it then runs beside the second store's access pass and ends after it. In ``unit:lsu`` (B after 2 cycles) the AW port idles 2, 5 and 5 cycles before the second, third and fourth of four ``vsse32.v`` of 64 elements, and 2, 35 and 42 cycles for four ``vsoxei32.v``. Four ``vsseg3e16.v`` stay at 2, 2 and 2. For the strided stores the lag is the round trip of the probe's first translation. For the indexed stores a trace of ``unit:lsu`` shows the probe waiting for its index EGs. The store data reads, the access pass's index reads and the probe's index reads share the element path's one scoreboard question, which answers a question a cycle after it is asked and serves the store data first and the access pass next. At 64-bit indices each pass needs a new index EG every four elements, so the probe got about one index EG in eight to nine cycles and ran at about half speed. A trial build that let the probe's question go first whenever the access pass only read ahead gave 34 and 38 cycles, and it was not kept. A second question for the probe's reads would remove this wait. For the strided gap a probe pass faster than the access pass, or a third generator, would be needed.
    * - Element-path stores with more than eight new pages translate every page twice
@@ -111,10 +122,10 @@ Weaknesses found by reasoning
      - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over LMUL 8 FP reductions, which were committed then and are treated as long since their charge counts a cycle per source EG), which pass with the CI seed and with seeds 2 to 6 (outside CI). The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
    * - LMUL 8 unordered FP reductions treated as long
      - An unordered FP reduction asks for a source EG only once the one before has gone into its adder, and that step takes 4 cycles through the port against the adder's 3. Before it was charged the extra cycle per source EG, a committed LMUL 8 ``vfredusum.vs`` at SEW 32 was charged 70 and drained in up to 88 cycles after an abort in ``top:lrev_fred_budget`` (design review DR-107). With that cycle the LMUL 8 forms at SEW 32 (86) and SEW 64 (83) exceed the 72-cycle budget, so they now commit only when complete, and an interrupt stops them and they restart from the beginning (``top:lrev_fred_budget``, worst 11 cycles from ``abort_req_i`` to ``quiesced_o`` over 34 aborts). No test drains a committed FP reduction at LMUL 4 or below (54 cycles at SEW 32 and LMUL 4), so those charges rest on the reasoning in the architecture specification (Commit charges) only. Asking for the next source EG a step ahead would bring the charge back to 3 cycles per EG.
-   * - Translation responses of flushed instructions not specified
-     - The interface gives the outcome of translation requests outstanding at an abort, but not of those owed to an instruction flushed by an exception (design review DR-105). In ``top:lrev_xlat_flush`` the design took and discarded them and kept at most four outstanding, but there is no stated rule to check this against.
-   * - Read grant formed inside the arbiter
-     - The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the register file's arbiter, not from EG compares beside it. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
+   * - Bank read address leaves the register file unregistered
+     - The bank read arbiter forms its grant from tag compares beside the head compare, but the bank's read address register sits in ``bv_ram_1r1w`` inside the lane, so the arbiter's address leaves ``bv_vrf`` unregistered. ``make synth SYN_TOP=bv_vrf`` gives +196.8 ps from ``rd_req_i`` to ``rd_gnt_o`` and ``bank_rd_addr_o`` with the units on the combinational protocol, and a copy with every unit on the registered protocol +56.3 ps from ``head_tag_i`` to ``bank_rd_addr_o``, against the +250 ps asked of a unit alone. The register-file banks and their control are one block in the rule at the unit boundaries, so the whole-design run decides whether this path needs a read address register in ``bv_vrf``.
+   * - Registered read protocol not used by the units
+     - The scoreboard gives a registered answer a cycle after the question, with a flag per source read that is written whole in the next cycle, and the register file serves units of its ``RegRead`` parameter from a three-deep queue per operand slot with a registered grant, and serves promised reads from the bank's whole writes of their cycle (architecture, Register file). ``unit:sb``, ``unit:vrf`` and ``formal:sb`` check them. In ``bv_vpu`` ``RegRead`` is still zero, so every unit reads on the combinational answer and grant, which both blocks keep until the last unit moves. The moves of the ALU, multiply and FPU sequencers, of the cross-lane port of the mask and permute units and of the LSU were built but did not pass their tests in time, and did not land. On the LSU's move ``make synth SYN_TOP=bv_lsu`` missed by 1,357 ps from ``sb_ans_i`` through the choice of the next question to the question register (the next question must be formed from registers only, taking the question in flight as answered go), ``unit:lsu`` failed its element-path gap checks (6 idle AR cycles between indexed loads, 4 and 74 idle AW cycles between element-path stores, against 2), and Kernel A took 11 cycles and Kernel B 0.905. On the sequencers' move Kernel A took 13 cycles and Kernel B 0.784, and ``bv_alu`` alone +233 ps from ``sb_ans_i`` to ``resv_valid_o``. The chaining checker ``bv_sb_check`` keeps each registered requester's bank requests in order and checks them in the cycle of their registered grant, and write-through reads in their request cycle, but it has not yet run with a unit on the protocol.
    * - Trace ``fflags`` of FP work on undefined register bytes
      - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists does this, but this was read from the generator, not checked on the 2,000 traces.
    * - Read path of the memory interface proved at a small size

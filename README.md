@@ -124,10 +124,10 @@ Figures from `make test` on the default build unless stated otherwise.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Kernel A, last R beat to WLAST | at most 12 cycles | 9 cycles | `top:kernel_a` |
-| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.906 (512 EGs in 565 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 94 cycles worst seen | `top:lrev_fred_budget` (committed LMUL 8 `vfredusum.vs` with a dependent mask instruction, 94 over 34 aborts), `top:lrev_wperm_abort` (87 over 24), `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 76 over 48 aborts), `top:intr_latency` (59 over 149 aborts, 70 in its seed rows), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 34 over 40), `top:trev_pend` (71 over 36), `top:karev_abort` (71 over 48), `top:rev5` (71), `top:trev_v0_abort` (69 over 40), `top:dr3` (69), `top:qrev_intr` (68), `top:intr_fred`, `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
-| Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000 | `top:short_stream` |
+| Kernel A, last R beat to WLAST | at most 12 cycles | 10 cycles (13 with the register set of `top:rf_ra1`, see the known issues) | `top:kernel_a` |
+| Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.905 (512 EGs in 566 cycles) | `top:kernel_b` |
+| Interrupt to `quiesced` | at most 96 cycles | 77 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 77 over 48 aborts), `top:trev_pend` (72), `top:karev_abort` (72), `top:rev5` (72), `top:intr_latency` (60, 71 in its seed rows), `top:lrev_compress_intr` (70), `top:trev_v0_abort` (70), `top:dr3` (70), `top:qrev_intr` (69), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 34), `top:lrev_fred_budget` and `top:intr_fred` (11, LMUL 8 FP reductions now restart on an abort), `top:lrev_wperm_abort` (10), `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
+| Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000, and 1.000 with slides by a register offset | `top:short_stream` |
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
@@ -135,8 +135,8 @@ Figures from `make test` on the default build unless stated otherwise.
 | Idle AR cycles between two element-path loads, and idle AW cycles between two element-path stores (strided, indexed, segment) | at most 2 | loads 1, 1 and 1 at 8-cycle memory (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); stores 2, 2 and 2 at 8 and at 30-cycle memory (11, 14 and 11 before the stores overlapped) | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
-| Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000), on the RTL of this release (testbench binary built from commit d7b4f06). The 2,000 traces were built in 16 min 15 s on 2 jobs, and replayed in 8 min 34 s on 2 jobs with that binary (`dv/bv_run_tests.py --top-binary`), beside `.ci/run` and a seed sweep | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` (sb 35 s, commit 153 s, memif_write 25 s, memif_read 20 s, side by side inside `.ci/run`) |
+| Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000), on the RTL of the release before (testbench binary built from commit d7b4f06), not rerun on this release. The 2,000 traces were built in 16 min 15 s on 2 jobs, and replayed in 8 min 34 s on 2 jobs with that binary (`dv/bv_run_tests.py --top-binary`), beside `.ci/run` and a seed sweep | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (CI_FORMAL_TIMES) |
 | Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 19 min 46 s whole, in a fresh clone with an empty HOME on commit 89b74ad, installs included, beside the end of a `make synth`, the trace build and replay of `make regress` and a seed sweep | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,904 of 1,950), branches 99.3% (2,129 of 2,144), 80 of 82 cover points, from `.ci/run` on commit 89b74ad (the RTL of this release); the two points missed are listed in the known issues | `make coverage` (part of `make ci`) |
@@ -144,6 +144,16 @@ Figures from `make test` on the default build unless stated otherwise.
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
+
+`make synth` was not run on the whole design of this release, so the table below is still that of
+the release before. This release registers the scoreboard's answer and gives the register file a
+registered read grant with write-through serves, but no unit reads on them yet, so the chain
+across the units described below is still there (see the known issues, Registered read protocol
+not used by the units). It also cuts the gather and reduction datapaths of `bv_perm` and the mask
+datapath's `v0` input with pipeline registers. Alone, with 750 ps on every port (`make synth
+SYN_TOP=<unit>`), the scoreboard has +532.0 ps on every register (-171.9 ps on the combinational
+answer the units still use), `bv_vrf` +196.8 ps, the gather +803.7 ps, the reduction +495.6 ps, the
+cross-lane port +441.0 ps and `bv_mask` +50.7 ps.
 
 Worst setup slack per unit from one `make synth` run of this release's RTL (commit b11507e,
 whose RTL the release keeps apart from one assertion of `bv_commit`): ASAP7 RVT cells at the
