@@ -3,8 +3,13 @@ Verification plan
 
 The unit is checked at two levels. A class-based SystemVerilog testbench drives the top level
 under Verilator and compares every result with one transaction-level reference model. Unit
-testbenches exist only for the hardest blocks: the scoreboard, the multiplier and divider, the
-FMA and FP divider, the memory interface, and the issue and commit pair. Expected values come
+testbenches exist only for the hardest blocks: the scoreboard, the register file's control, the
+multiplier and divider, the FMA and FP divider, the memory interface, and the issue and commit
+pair. The register file's testbench (``unit:vrf``) runs random reads of five units on the
+registered read protocol and one on the combinational grant against a model of the banks, with
+bank conflicts, write-through serves, parked writes and kills. It checks every read's data and
+the ``v0`` shadow, per-bank arbitration, per-slot order, room, and that a stream of ``n``
+requests is served in ``n`` cycles plus one per lost grant. Expected values come
 from a model written from this specification or from an independent implementation, never from
 the design. Assertions are on in every run, and every testbench has a cycle watchdog.
 
