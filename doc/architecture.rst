@@ -237,7 +237,7 @@ Register file
 Each lane has four banks of 16 words by 64 bits with byte enables, one read port and one write
 port each (``bv_ram_1r1w``). Physical EG ``p`` lives in word ``p >> 2`` of bank
 ``p[1:0] ^ p[3:2] ^ p[5:4]`` in every lane. The XOR fold puts the same EG of two register groups
-in different banks in most cases. For example ``v0``, ``v4``, ``v8`` and ``v16`` at LMUL 4 start in
+in different banks in most cases. For example ``v0``, ``v4``, ``v8`` and ``v12`` at LMUL 4 start in
 banks 0, 2, 1 and 3.
 
 Register-file control (``bv_vrf``) makes one decision per bank for all lanes. It is split into a

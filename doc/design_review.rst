@@ -816,7 +816,7 @@ not that a given path inside the LSU or the port was taken. Figures are from the
    * - DR-105
      - Two strided loads in a row, or a strided and an indexed one, at a 20 or 40-cycle TLB. The older one touches two pages and page-faults on the second at element 2 or 6, while the look-ahead generator has sent translations for the younger one (a page per element). The exception flushes the younger load with those requests outstanding, and the core sends both loads again at once, so the re-sent older load asks for its page before the flushed requests are answered. Then the same pair with aborts 0 to 150 cycles after the issue at a 120-cycle TLB, so that the older load's own requests or the look-ahead's are outstanding at ``quiesced_o`` and answered after the re-send, and two strided stores whose older one faults while the younger one runs its probe pass. A response paired with the wrong request would access the wrong page, and a unit that forgot the flushed requests would have more than four outstanding. The interface gives the outcome for requests outstanding at an abort (Requests that meet at abort), but not for those of an instruction flushed by an exception. Whether their responses are taken and discarded, and whether they count toward the four outstanding, is not stated.
      - data corruption; gap in the specification
-     - None needed in the design. 8 exceptions, 10 aborts (10 interrupted responses, ``quiesced_o`` within 21 cycles) and 2 store faults kept at most 4 translations outstanding, and all results equal the unbroken run. The interface should state that responses owed to flushed instructions are taken, discarded and counted toward the four outstanding, for an exception as for an abort.
+     - None needed in the design. 8 exceptions, 10 aborts (10 interrupted responses, ``quiesced_o`` within 21 cycles) and 2 store faults kept at most 4 translations outstanding, and all results equal the unbroken run. The interface now states that responses owed to an instruction flushed by an exception are taken, discarded in order and counted toward the four outstanding, as for an abort (Instruction flow at the ports), and ``top:lrev_xlat_flush`` checks that rule: the TLB model answers every such request with a page that nothing maps, and any access to that page fails the test. No fault was planted to show that check firing.
      - ``top:lrev_xlat_flush``
    * - DR-106
      - Two cases of the load waiting in the look-ahead generator. A scalar store between two element-path loads writes a word that the younger load reads at element 0 or 7 (strided and indexed), and drains 3, 15 or 40 cycles after it retires, which the core allows only once the older load is done, so the younger load, already walked and translated, must wait for its ``st_cnt``. And the older of two such loads page-faults at element 2, 6 or 10 while the younger one has reads outstanding, one of which returns SLVERR before or after the flush. The core repairs that beat for the copy it sends again, so only the flushed copy's read fails, and it must neither fault the re-sent load nor raise ``bus_err_irq_o``.

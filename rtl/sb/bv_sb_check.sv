@@ -132,7 +132,9 @@ module bv_sb_check
 
         rd_req_t     [Depth-1:0] queue_q;
         int unsigned             count_q;
-        rd_req_t                 served;
+        /* verilator lint_off UNUSEDSIGNAL */
+        rd_req_t                 served;  // tag and EG only
+        /* verilator lint_on UNUSEDSIGNAL */
         logic                    served_early;
         logic                    wt_early;
 
