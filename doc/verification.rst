@@ -107,6 +107,14 @@ Every replay starts from random state. ``dv/bv_run_tests.py`` runs each trace wi
 that reset does not clear, the register file included, with random values. The testbench does
 not write the register file.
 
+Seed 1136 was run with the testbench binary of this reference and with one built from the
+testbench before it, on the same RTL, in a copy that was not kept. From random state the old
+reference reported 11 mismatches, in the final images of ``v0``, ``v1`` and ``v18`` to ``v24`` and
+in two pages of ``dst``, each expecting Spike's zeros where the unit held its reset values. From
+zeroed state it matched. The new reference matches from random state. It skipped 2,561 bytes of
+unknown value in the final memory image, and all 2,561 were not zero in the unit's memory, so
+the register file did hold random values.
+
 CI replays the 35 seeds of ``dv/tests/cases/spike_seeds_ci.txt``: ten that mix the integer, mask,
 permute and unit-stride classes, three each of ``div``, ``fp``, ``ff``, ``csr``, ``smem``,
 ``imem``, ``seg`` and ``fred`` alone, and seed 1136 over all 15 classes, whose program spills the
@@ -133,6 +141,16 @@ built all 2,000 traces again with 2 jobs in 16 min 15 s, at low priority beside 
 the second step replayed them on 2 jobs in 8 min 34 s, with a testbench binary of this release's
 RTL (built for the top-level tests of commit d7b4f06) given by ``--top-binary`` so that no second
 top-level build was needed. All 2,000 match (100.00%).
+
+For the reference that keeps undefined bytes unknown, the 2,000 traces were built again
+with 2 jobs in 31 min (1,863 s, beside other top-level builds) and replayed from random state on 3 jobs
+in 5 min 32 s with the testbench binary of commit eb9bb7e, on the RTL of commit c4e5af5: all 2,000 match
+(100.00%). In 1,993 of them the final memory comparison skipped bytes of unknown value, 1,882,069
+in all, and 1,873,372 of those were not zero in the unit's memory. The same traces from the same
+random state on the binary of the old reference (the uncommitted copy above) matched in 33 seeds
+only. In 1,947 of the 1,967 failures the first mismatch was a register of the final image
+holding the unit's reset value where the trace had Spike's zero, and in the other 20 it was a
+``vmv.x.s`` or ``vfmv.f.s`` result read from such a register.
 
 The store-order check compares, per address, the distinct values the unit wrote with the ones
 the model wrote in program order. When one of the model's writes has an unknown value, the unit's

@@ -135,7 +135,7 @@ Figures from `make test` on the default build unless stated otherwise.
 | Idle AR cycles between two element-path loads, and idle AW cycles between two element-path stores (strided, indexed, segment) | at most 2 | loads 1, 1 and 1 at 8-cycle memory (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); stores 2, 2 and 2 at 8 and at 30-cycle memory (11, 14 and 11 before the stores overlapped) | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
-| Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000), on the RTL of this release (testbench binary built from commit d7b4f06). The 2,000 traces were built in 16 min 15 s on 2 jobs, and replayed in 8 min 34 s on 2 jobs with that binary (`dv/bv_run_tests.py --top-binary`), beside `.ci/run` and a seed sweep | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
+| Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000) from random register contents, on the RTL of commit c4e5af5 (testbench binary built from commit eb9bb7e). The 2,000 traces were built in 31 min on 2 jobs beside other top-level builds, and replayed in 5 min 32 s on 3 jobs with that binary (`dv/bv_run_tests.py --top-binary`) | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2); no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2); stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound: holds to depth 10 on the memory interface (12 before the LROB held the early read-error state), where no 16-beat burst completes and the LROB does not turn over (see known issues) | `make formal` (sb 35 s, commit 153 s, memif_write 25 s, memif_read 20 s, side by side inside `.ci/run`) |
 | Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 19 min 46 s whole, in a fresh clone with an empty HOME on commit 89b74ad, installs included, beside the end of a `make synth`, the trace build and replay of `make regress` and a seed sweep | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
