@@ -142,13 +142,13 @@ the second step replayed them on 2 jobs in 8 min 34 s, with a testbench binary o
 RTL (built for the top-level tests of commit d7b4f06) given by ``--top-binary`` so that no second
 top-level build was needed. All 2,000 match (100.00%).
 
-For the reference that keeps undefined bytes unknown, the 2,000 traces were built again
-with 2 jobs in 31 min (1,863 s, beside other top-level builds) and replayed from random state on 3 jobs
-in 5 min 32 s with the testbench binary of commit eb9bb7e, on the RTL of commit c4e5af5: all 2,000 match
-(100.00%). In 1,993 of them the final memory comparison skipped bytes of unknown value, 1,882,069
-in all, and 1,873,372 of those were not zero in the unit's memory. The same traces from the same
-random state on the binary of the old reference (the uncommitted copy above) matched in 33 seeds
-only. In 1,947 of the 1,967 failures the first mismatch was a register of the final image
+For the reference that keeps undefined bytes unknown, the 2,000 traces were built again with 2
+jobs in 31 min (1,863 s, beside other top-level builds) and replayed from random state on 3 jobs
+in 5 min 32 s with the testbench binary of commit eb9bb7e, on the RTL of commit c4e5af5: all 2,000
+match (100.00%). In 1,993 of them the final memory comparison skipped bytes of unknown value,
+1,882,069 in all, and 1,873,372 of those were not zero in the unit's memory. The same traces from
+the same random state on the binary of the old reference (the uncommitted copy above) matched in
+33 seeds only. In 1,947 of the 1,967 failures the first mismatch was a register of the final image
 holding the unit's reset value where the trace had Spike's zero, and in the other 20 it was a
 ``vmv.x.s`` or ``vfmv.f.s`` result read from such a register.
 
