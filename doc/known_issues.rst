@@ -124,7 +124,7 @@ Weaknesses found by reasoning
    * - Read grant formed inside the arbiter
      - The sequencer fronts ask from a register, but the read grant is still formed from the full request compare inside the register file's arbiter, not from EG compares beside it. Alone, ``make synth SYN_TOP=bv_scoreboard`` meets 2,500 ps register to register with 692 ps to spare and misses by 105 ps from ``fix_ann_i`` to ``ok_o`` with 750 ps on each port, and ``make synth SYN_TOP=bv_vrf`` meets with 779 ps to spare into its registers (the write request to its grant register included) and misses by 118 ps from ``head_tag_i`` to ``rd_gnt_o``.
    * - Trace ``fflags`` of FP work on undefined register bytes
-     - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists does this, but this was read from the generator, not checked on the 2,000 traces.
+     - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists should do this. That was read from the generator's source, not checked per trace. The 2,000 traces all match from random state, which shows only that no such flag differed in them.
    * - Bounded proof of the memory interface's read path
      - ``make formal`` proves the chaining invariant on the scoreboard, the commit invariant and the write path of the memory interface for every trace (k-induction), but the read path (``memif_read``) holds only to depth 10, lowered from 12 because step 11 did not finish in 10 minutes once the LROB held the state of the early read-error report. In 10 cycles no 16-beat burst completes and the 64-slot LROB never turns over. The AR queue and the LROB's run table are tied to the harness counters (``a_read_state``), but k-induction on the AR order and ID properties with them did not decide the induction step, and the contents of the LROB banks, staging registers and output queue are not tied to the beat marks, which ``a_read_exact`` and ``a_read_progress`` would need. The read progress bound is checked only on traces without kills. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job ties the load error report off, so a precise load error and its answer are not in the proof.
    * - Aliased virtual pages
