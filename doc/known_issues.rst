@@ -127,7 +127,7 @@ Weaknesses found by reasoning
    * - Registered read protocol not used by the units
      - The scoreboard gives a registered answer a cycle after the question, with a flag per source read that is written whole in the next cycle, and the register file serves units of its ``RegRead`` parameter from a three-deep queue per operand slot with a registered grant, and serves promised reads from the bank's whole writes of their cycle (architecture, Register file). ``unit:sb``, ``unit:vrf`` and ``formal:sb`` check them. In ``bv_vpu`` ``RegRead`` is still zero, so every unit reads on the combinational answer and grant, which both blocks keep until the last unit moves. The moves of the ALU, multiply and FPU sequencers, of the cross-lane port of the mask and permute units and of the LSU were built but did not pass their tests in time, and did not land. On the LSU's move ``make synth SYN_TOP=bv_lsu`` missed by 1,357 ps from ``sb_ans_i`` through the choice of the next question to the question register (the next question must be formed from registers only, taking the question in flight as answered go), ``unit:lsu`` failed its element-path gap checks (6 idle AR cycles between indexed loads, 4 and 74 idle AW cycles between element-path stores, against 2), and Kernel A took 11 cycles and Kernel B 0.905. On the sequencers' move Kernel A took 13 cycles and Kernel B 0.784, and ``bv_alu`` alone +233 ps from ``sb_ans_i`` to ``resv_valid_o``. The chaining checker ``bv_sb_check`` keeps each registered requester's bank requests in order and checks them in the cycle of their registered grant, and write-through reads in their request cycle, but it has not yet run with a unit on the protocol.
    * - Trace ``fflags`` of FP work on undefined register bytes
-     - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists does this, but this was read from the generator, not checked on the 2,000 traces.
+     - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists should do this. That was read from the generator's source, not checked per trace. The 2,000 traces all match from random state, which shows only that no such flag differed in them.
    * - Read path of the memory interface proved at a small size
      - ``memif_read`` proves the read path for every trace (k-induction), but at 8 LROB slots, 4 read IDs, 4 tags and bursts of at most 4 beats (verification plan, Formal proofs). The 64 slots and 16-beat bursts of the reduced configuration are checked by the Verilator run of the same harness and by ``unit:memif``, not by a proof. The proved progress bound covers a beat once every beat before it has been delivered. The bound for a beat behind killed beats (2 counted cycles plus one per killed beat) is checked only in the Verilator run. The harness holds back requests while 12 or more beats are requested and not delivered, which only kills can reach. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job also assumes the LSU's side of the load error report: no done report in the cycle of the report, and a further report on a load naming a lower element.
    * - Aliased virtual pages
