@@ -125,7 +125,7 @@ Weaknesses found by reasoning
    * - Bank read address leaves the register file unregistered
      - The bank read arbiter forms its grant from tag compares beside the head compare, but the bank's read address register sits in ``bv_ram_1r1w`` inside the lane, so the arbiter's address leaves ``bv_vrf`` unregistered. ``make synth SYN_TOP=bv_vrf`` gives +196.8 ps from ``rd_req_i`` to ``rd_gnt_o`` and ``bank_rd_addr_o`` with the units on the combinational protocol, and a copy with every unit on the registered protocol +56.3 ps from ``head_tag_i`` to ``bank_rd_addr_o``, against the +250 ps asked of a unit alone. The register-file banks and their control are one block in the rule at the unit boundaries, so the whole-design run decides whether this path needs a read address register in ``bv_vrf``.
    * - Registered read protocol not used by the units
-     - The scoreboard gives a registered answer a cycle after the question, with a flag per source read that is written whole in the next cycle, and the register file serves units of its ``RegRead`` parameter from a three-deep queue per operand slot with a registered grant, and serves promised reads from the bank's whole writes of their cycle (architecture, Register file). ``unit:sb``, ``unit:vrf`` and ``formal:sb`` check them. In ``bv_vpu`` ``RegRead`` is still zero, so every unit reads on the combinational answer and grant, which both blocks keep until the last unit moves. The moves of the ALU, multiply and FPU sequencers, of the cross-lane port of the mask and permute units and of the LSU were built on this protocol but did not pass every test, and did not land. On the sequencers' move the three units alone met with +395.5, +346.9 and +258.2 ps, but Kernel A took 13 cycles, Kernel B 0.887 and ``top:chain_perm`` failed. After a step answered wait gets its go, the question already in flight is that step again, so every later EG of a streaming producer is asked a cycle after its announce and misses the write-through, and a chained step's other operand goes to the arbiter in its request cycle and arrives a cycle after the write-through one. Reading the operands that wait on no producer a step ahead of the chained one would remove both. On the LSU's move ``make synth SYN_TOP=bv_lsu`` missed by 1,357 ps from ``sb_ans_i`` through the choice of the next question to the question register (the next question must be formed from registers only, taking the question in flight as answered go), and ``unit:lsu`` failed its element-path gap checks (6 idle AR cycles between indexed loads, 4 and 74 idle AW cycles between element-path stores, against 2). The chaining checker ``bv_sb_check`` keeps each registered requester's bank requests in order and checks them in the cycle of their registered grant, and write-through reads in their request cycle.
+     - The scoreboard gives a registered answer a cycle after the question, with a flag per source read that is written whole in the next cycle, and the register file serves units of its ``RegRead`` parameter from a three-deep queue per operand slot with a registered grant, and serves promised reads from the bank's whole writes of their cycle (architecture, Register file). ``unit:sb``, ``unit:vrf`` and ``formal:sb`` check them. In ``bv_vpu`` ``RegRead`` is still zero, so every unit reads on the combinational answer and grant, which both blocks keep until the last unit moves. The moves of the ALU, multiply and FPU sequencers, of the cross-lane port of the mask and permute units and of the LSU were built on this protocol but did not pass every test, and did not land. On the sequencers' move the three units alone met with +395.5, +346.9 and +258.2 ps, but Kernel A took 13 cycles, Kernel B 0.887 and ``top:chain_perm`` failed. After a step answered wait gets its go, the question already in flight is that step again, so every later EG of a streaming producer is asked a cycle after its announce and misses the write-through, and a chained step's other operand goes to the arbiter in its request cycle and arrives a cycle after the write-through one. Reading the operands that wait on no producer a step ahead of the chained one would remove both. On the mask and permute units' move the whole top-level list passed except the three tests listed above and ``top:rf_hop_mask``, where a two-EG ``vmand.mm`` or ``vmxor.mm`` added 5 cycles against its hop of 4, because the port asks its later EGs too late for the write-through, which also puts their drain a cycle above the mask and permute charge. A one-line fault drawn in the new port (``busy_o`` of a late step cleared) survived ``unit:mask``, and alone ``bv_mask`` had +244.4 ps and both units +37.1 and +97.3 ps from ``kill_i`` to ``done_o``. On the LSU's move ``make synth SYN_TOP=bv_lsu`` missed by 1,357 ps from ``sb_ans_i`` through the choice of the next question to the question register (the next question must be formed from registers only, taking the question in flight as answered go), and ``unit:lsu`` failed its element-path gap checks (6 idle AR cycles between indexed loads, 4 and 74 idle AW cycles between element-path stores, against 2). The chaining checker ``bv_sb_check`` keeps each registered requester's bank requests in order and checks them in the cycle of their registered grant, and write-through reads in their request cycle.
    * - Trace ``fflags`` of FP work on undefined register bytes
      - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists should do this. That was read from the generator's source, not checked per trace. The 2,000 traces all match from random state, which shows only that no such flag differed in them.
    * - Read path of the memory interface proved at a small size
