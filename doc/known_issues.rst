@@ -31,8 +31,6 @@ Targets not met
 
    * - Target
      - Best figure and reason
-   * - 90% of RTL lines and branches, every cover point hit (``make coverage``)
-     - Lines and branches met, cover points not. ``make coverage``, run inside ``.ci/run`` on commit 89b74ad, gave 97.6% of line points (1,904 of 1,950) and 99.3% of branch points (2,129 of 2,144) in ``rtl/``, with 253 points excluded by the 7 rules of ``dv/coverage/bv_cov_exclusions.tsv``, and 80 of the 82 cover properties hit. The two missed, ``c_axi_r_stall`` and ``c_axi_b_stall``, cannot be hit, because R and B are never stalled, and they have since left the test plan for the assertion ``a_r_b_ready`` of ``bv_mem_if`` (verification plan, Code coverage). ``make coverage`` has not been run since. ``make coverage`` is part of ``make ci``, where the tests run only on the instrumented builds.
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met. The best whole-design figure is still the one of the release before (README, Timing at 400 MHz), because ``make synth`` was not run on this release: worst slack -1,430.4 ps before placement at the slow corner (``bv_scoreboard``), with ``bv_lsu`` at -705.0 ps, ``bv_mask`` at -471.5 ps, ``bv_perm`` at -416.3 ps, ``bv_fpu``, ``bv_mdu`` and ``bv_alu`` at -380 to -392 ps and ``bv_vrf`` at -376.7 ps. The worst paths run from a registered announce through the scoreboard's answer, a unit's read request and the bank read arbiter into the unit's next question and, through the write grant, into the scoreboard's write pointers. This release builds the cure in the scoreboard and the register file, the registered answer and the registered read grant with write-through serves, and moves the write pointers onto registered announces only, but no unit reads on it yet, so the combinational path remains (see Registered read protocol not used by the units). Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``, this release's RTL): ``bv_scoreboard`` +532.0 ps on every register endpoint (``ans_o`` included) and -171.9 ps on the combinational ``ok_o`` kept for the units; ``bv_vrf`` +196.8 ps (``rd_req_i`` through the arbiter to ``rd_gnt_o`` and ``bank_rd_addr_o``), +926.0 ps on its registers; ``bv_perm`` as pieces, gather +803.7 ps, reduction +495.6 ps, cross-lane port +441.0 ps, FP reduction +355.6 ps, with -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``, -4.5 and +26.9 ps in two other runs of the same RTL); ``bv_mask`` +50.7 ps (the port's step record into the ``vcpop``/``vfirst`` result), its path from ``v0_i`` now into a register (+1,729.6 ps). The gather and reduction datapaths of ``bv_perm`` and the mask datapath's ``v0`` input now pass through pipeline registers inside their units, which was the fix the plan asks for.
 

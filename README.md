@@ -136,10 +136,10 @@ Figures from `make test` on the default build unless stated otherwise.
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000) from random register contents, on the RTL of the release before (commit c4e5af5, testbench binary built from commit eb9bb7e), not rerun on this release's RTL. The 2,000 traces were built in 31 min on 2 jobs beside other top-level builds, and replayed in 5 min 32 s on 3 jobs with that binary (`dv/bv_run_tests.py --top-binary`) | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (CI_FORMAL_TIMES) |
-| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 19 min 46 s whole, in a fresh clone with an empty HOME on commit 89b74ad, installs included, beside the end of a `make synth`, the trace build and replay of `make regress` and a seed sweep | `.ci/run`, `doc/verification.rst` |
-| One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held | `make mutants` |
-| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.6% (1,904 of 1,950), branches 99.3% (2,129 of 2,144), 80 of 82 cover points, from `.ci/run` on commit 89b74ad (the RTL of this release); the two points missed are listed in the known issues | `make coverage` (part of `make ci`) |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (sb 145 s, commit 256 s, memif_write 45 s, memif_read 120 s, side by side inside `.ci/run`) |
+| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 22 min 40 s whole, in a fresh clone with an empty HOME on commit 092f05a (the RTL and tests of this release), installs included, beside a top-level build and run of the whole test list | `.ci/run`, `doc/verification.rst` |
+| One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in that `.ci/run` | `make mutants` |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,934 of 1,986), branches 99.4% (2,164 of 2,176), 80 of 80 cover points, from that `.ci/run` | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
