@@ -32,7 +32,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. The best whole-design figure is still the one of the release before (README, Timing at 400 MHz), because ``make synth`` was not run on this release: worst slack -1,430.4 ps before placement at the slow corner (``bv_scoreboard``), with ``bv_lsu`` at -705.0 ps, ``bv_mask`` at -471.5 ps, ``bv_perm`` at -416.3 ps, ``bv_fpu``, ``bv_mdu`` and ``bv_alu`` at -380 to -392 ps and ``bv_vrf`` at -376.7 ps. The worst paths run from a registered announce through the scoreboard's answer, a unit's read request and the bank read arbiter into the unit's next question and, through the write grant, into the scoreboard's write pointers. This release builds the cure in the scoreboard and the register file, the registered answer and the registered read grant with write-through serves, and moves the write pointers onto registered announces only, but no unit reads on it yet, so the combinational path remains (see Registered read protocol not used by the units). Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``, this release's RTL): ``bv_scoreboard`` +532.0 ps on every register endpoint (``ans_o`` included) and -171.9 ps on the combinational ``ok_o`` kept for the units; ``bv_vrf`` +196.8 ps (``rd_req_i`` through the arbiter to ``rd_gnt_o`` and ``bank_rd_addr_o``), +926.0 ps on its registers; ``bv_perm`` as pieces, gather +803.7 ps, reduction +495.6 ps, cross-lane port +441.0 ps, FP reduction +355.6 ps, with -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``, -4.5 and +26.9 ps in two other runs of the same RTL); ``bv_mask`` +50.7 ps (the port's step record into the ``vcpop``/``vfirst`` result), its path from ``v0_i`` now into a register (+1,729.6 ps). The gather and reduction datapaths of ``bv_perm`` and the mask datapath's ``v0`` input now pass through pipeline registers inside their units, which was the fix the plan asks for.
+     - Not met. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -887.5 ps before placement at the slow corner (``bv_lsu``), then ``bv_fpu`` -130.2 ps, ``bv_mask`` -128.4 ps, ``bv_alu`` -86.2 ps and ``bv_perm`` -80.3 ps, while ``bv_scoreboard`` (+311.1 ps), ``bv_vrf`` (+243.6 ps), ``bv_mdu`` (+40.9 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. The release before had -1,430.4 ps (``bv_scoreboard``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains. The LSU's worst path is new: commit's abort tag through the LSU, the memory interface and back into the LSU's pre-translation queue, on the load write request that now leaves the memory interface's registers a cycle after the R handshake. This is the first attempt at the clock under the plan's registered rule. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
 
 Coverage shortfalls
 -------------------

@@ -940,7 +940,7 @@ test`` keeps its own builds. The runner's list of passes, failures and known fai
 first, then the coverage figures and the cover points. A test that fails fails the command after
 the figures, and so does a shortfall that ``known_issues.rst`` does not name. The mutants follow
 alone, because their builds beside those of the tests would pass the 23 GB of the build machine.
-The whole ``.ci/run`` took 22 min 40 s in a fresh clone with an empty HOME on commit 092f05a,
+The whole ``.ci/run`` took 15 min 42 s in a fresh clone with an empty HOME on commit c45a021,
 installs included, beside other jobs (README, Measured results). The longest single
 step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
 it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches

@@ -136,68 +136,57 @@ Figures from `make test` on the default build unless stated otherwise.
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000) from random register contents, on the RTL of the release before (commit c4e5af5, testbench binary built from commit eb9bb7e), not rerun on this release's RTL. The 2,000 traces were built in 31 min on 2 jobs beside other top-level builds, and replayed in 5 min 32 s on 3 jobs with that binary (`dv/bv_run_tests.py --top-binary`) | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (sb 145 s, commit 256 s, memif_write 45 s, memif_read 120 s, side by side inside `.ci/run`) |
-| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 22 min 40 s whole, in a fresh clone with an empty HOME on commit 092f05a (the RTL and tests of this release), installs included, beside a top-level build and run of the whole test list | `.ci/run`, `doc/verification.rst` |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (sb 59 s, commit 128 s, memif_write 15 s, memif_read 50 s, side by side inside `.ci/run`) |
+| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 15 min 42 s whole, in a fresh clone with an empty HOME on commit c45a021 (the RTL and tests of this release), installs included, beside the start of a `make synth` (an earlier run of the same RTL beside a top-level build and test run took 22 min 40 s) | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in that `.ci/run` | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,934 of 1,986), branches 99.4% (2,164 of 2,176), 80 of 80 cover points, from that `.ci/run` | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -1,430.4 ps (`bv_scoreboard`) before placement, and -705.0 ps or better in every other unit, was -1,778.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -887.5 ps (`bv_lsu`) before placement, and -130.2 ps or better in every other unit, was -1,430.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
-`make synth` was not run on the whole design of this release, so the table below is still that of
-the release before. This release registers the scoreboard's answer and gives the register file a
-registered read grant with write-through serves, but no unit reads on them yet, so the chain
-across the units described below is still there (see the known issues, Registered read protocol
-not used by the units). It also cuts the gather and reduction datapaths of `bv_perm` and the mask
-datapath's `v0` input with pipeline registers. Alone, with 750 ps on every port (`make synth
-SYN_TOP=<unit>`), the scoreboard has +532.0 ps on every register (-171.9 ps on the combinational
-answer the units still use), `bv_vrf` +196.8 ps, the gather +803.7 ps, the reduction +495.6 ps, the
-cross-lane port +441.0 ps and `bv_mask` +50.7 ps.
+Worst setup slack per unit from one `make synth` run of this release's RTL (commit c45a021): ASAP7
+RVT cells at the slow corner against the 2,500 ps clock, before placement, data pins only (the
+reset and clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The
+netlists of all units are linked, so a path is charged to the unit of its endpoint wherever it
+starts. The run took 11 min 25 s on 3 jobs, beside the mutants of a `.ci/run`. `bv_perm` and the
+lane are synthesized as pieces (`SYN_SPLIT`). The earlier column is the release before (commit
+b11507e), from a run of the same flow.
 
-Worst setup slack per unit from one `make synth` run of this release's RTL (commit b11507e,
-whose RTL the release keeps apart from one assertion of `bv_commit`): ASAP7 RVT cells at the
-slow corner against the 2,500 ps clock, before placement, data pins only (the reset and clock
-nets are unbuffered until layout). Ports carry 750 ps of external delay. The netlists of all
-units are linked, so a path is charged to the unit of its endpoint wherever it starts. The run
-took 19 minutes on 3 jobs beside top-level test runs. `bv_perm` and the lane are synthesized as
-pieces (`SYN_SPLIT`). The earlier column is the release before (bde3549), from a run of the
-same flow.
-
-| Unit | Earlier (bde3549) | Endpoints | Failing | Worst slack |
+| Unit | Earlier (b11507e) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +760.7 ps | 1,881 | 0 | +680.3 ps |
-| `bv_commit` | +342.9 ps | 3,181 | 0 | +301.7 ps |
-| `bv_mem_if` | +102.9 ps | 8,212 | 0 | +72.7 ps |
-| lane (each of 4) | -880.4 ps | 8,970 | 0 | +271.1 ps |
-| `bv_vrf` | -839.4 ps | 2,000 | 96 | -376.7 ps |
-| `bv_alu` | -1,500.4 ps | 4,536 | 857 | -379.7 ps |
-| `bv_mdu` | -1,497.1 ps | 5,892 | 857 | -384.6 ps |
-| `bv_fpu` | -1,645.0 ps | 7,432 | 865 | -391.8 ps |
-| `bv_perm` | -1,373.9 ps | 9,654 | 2,156 | -416.3 ps |
-| `bv_mask` | -1,479.5 ps | 4,412 | 279 | -471.5 ps |
-| `bv_lsu` | -1,778.4 ps | 22,353 | 6,158 | -705.0 ps |
-| `bv_scoreboard` | -1,331.7 ps | 960 | 112 | -1,430.4 ps |
-| output ports | +412.4 ps | 726 | 0 | +417.5 ps |
+| `bv_issue` | +680.3 ps | 1,881 | 0 | +634.6 ps |
+| `bv_commit` | +301.7 ps | 3,181 | 0 | +294.7 ps |
+| `bv_scoreboard` | -1,430.4 ps | 990 | 0 | +311.1 ps |
+| `bv_vrf` | -376.7 ps | 2,000 | 0 | +243.6 ps |
+| lane (each of 4) | +271.1 ps | 8,970 | 0 | +268.0 ps |
+| `bv_mem_if` | +72.7 ps | 8,212 | 0 | +121.4 ps |
+| `bv_mdu` | -384.6 ps | 5,892 | 0 | +40.9 ps |
+| `bv_perm` | -416.3 ps | 10,269 | 12 | -80.3 ps |
+| `bv_alu` | -379.7 ps | 4,536 | 5 | -86.2 ps |
+| `bv_mask` | -471.5 ps | 4,924 | 20 | -128.4 ps |
+| `bv_fpu` | -391.8 ps | 7,431 | 5 | -130.2 ps |
+| `bv_lsu` | -705.0 ps | 22,356 | 6,127 | -887.5 ps |
+| output ports | +417.5 ps | 726 | 0 | +419.6 ps |
 
-The lane pieces alone: divider +722.2 ps, FMA +521.9 ps, FP divide +473.3 ps, multiplier +349.3
-ps, banks +306.1 to +314.6 ps and ALU stage +271.1 to +290.6 ps, so the lane meets. In
-`bv_perm` the FP reduction meets (+312.0 ps), and the gather (-307.6 ps) and reduction (-143.3
-ps) datapaths miss on paths from the cross-lane port's registered step record, as the port
-itself does (-416.3 ps into its write queue through the gather). With the LSU's read requests
-formed from its registers and the scoreboard answer only (design review DR-80), commit's abort
-tag no longer starts the chain across units. The worst path of the register file, the ALU, the
-multiply and divide unit, the FPU, the mask unit and the LSU now starts at the ALU sequencer's
-registered write reservation, which the scoreboard counts in its announce cycle, and runs
-through the scoreboard's answer, the LSU's read request and the register file's read arbiter
-into the unit's next scoreboard question (73 cells into the LSU's). The scoreboard's own worst
-path is the same chain ending in its write pointers, which count an announced write in the cycle
-the register file grants it (`wr_gnt_o` of `bv_vrf`), and that grant still carries the same-cycle
-path of an announce that was not requested a cycle ahead, although no writer sends one in this
-release. The rule at the unit boundaries lets the chain end in a grant register, so the units'
-next questions must be formed from the registered grant, and the write grant from the request
-of the cycle before only, to cut it. The figures include the buffer chains that ABC builds on high-fanout nets, which the
-layout flow removes before it buffers the placed design.
+The lane pieces alone: divider +658.4 ps, FMA +587.5 ps, banks +488.1 to +528.3 ps, FP divide
++423.5 ps, multiplier +368.7 ps and ALU stage +268.0 ps, so the lane meets. In `bv_perm` the
+gather (+857.2 ps), the integer reduction (+623.7 ps) and the FP reduction (+274.4 ps) meet now
+that the gather and reduction datapaths have a pipeline register behind the port's step record,
+and only the cross-lane port misses (-80.3 ps into its write-queue count).
+
+The scoreboard's answer is registered in this release and its write pointers move on registered
+announces only, so the scoreboard meets. The units still read on its combinational answer, which
+the scoreboard keeps until they move onto the registered read protocol (see the known issues,
+Registered read protocol not used by the units). So the chain across the units remains, now
+ending in the units instead of the scoreboard: from the ALU's registered announce or commit's
+abort tag through the scoreboard's answer, the LSU's read request and the register file's read
+arbiter into the next question of the ALU, the FPU and the mask and permute ports (-86.2 to
+-130.2 ps). The LSU's worst path is new. It runs from commit's abort tag through the LSU, the
+memory interface and back into the LSU's pre-translation queue (68 cells), on the load write
+request that now leaves the memory interface's registers a cycle after the R handshake. The
+figures include the buffer chains that ABC builds on high-fanout nets (about 1,000 ps on the
+abort tag in that path), which the layout flow removes before it buffers the placed design.
 
 ### Layout piece by piece
 
