@@ -241,8 +241,7 @@ Commit response
 ``vs_dirty`` is 1 for every vector instruction and ``vsetvl`` that commits, for a CSR
 instruction that writes, for an exception response that moved ``vstart`` and for every
 interrupted response. It is 0 for illegal instructions and CSR reads. A committed response
-carries ``vstart`` 0, except for a CSR instruction that leaves ``vstart`` as it was. Writes of
-``vstart`` keep its low 9 bits in the default build.
+carries ``vstart`` 0, except for a CSR instruction, which carries ``vstart`` as it leaves it.
 
 Completion report
 ~~~~~~~~~~~~~~~~~
@@ -387,7 +386,11 @@ lets its in-flight element groups write, and responds with status interrupted an
 to its first unwritten element. An instruction that has not issued an element group when the
 abort reaches it stops before its first one and reports its own ``vstart``. The vstart-zero instructions (reductions, ``vcompress``,
 ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop``, ``vfirst``) report ``vstart`` 0 and
-restart from the beginning. Every younger instruction is flushed. Committed instructions drain.
+restart from the beginning. Those other than reductions may have written part of their result,
+which the restart writes again. Every younger instruction is flushed. Committed instructions
+drain. An instruction that restarts from its beginning (the vstart-zero instructions, and a
+strided or indexed store interrupted in its probe pass) completes only if the core lets it run to
+its end between two interrupts.
 
 ``quiesced_o`` rises when no committed instruction can still write architectural state, the
 translation requests are accounted for and every response owed has been sent. It rises within
@@ -395,6 +398,8 @@ translation requests are accounted for and every response owed has been sent. It
 cycles after its WLAST, AW and W never stalled), for any mix of instructions in flight. Outstanding translation requests are not waited for. B responses of committed stores and
 R data of flushed loads may still be outstanding when ``quiesced_o`` rises, because they change
 no architectural state. While both levels are high nothing is accepted and nothing is sent.
+A translation request or AR that is being offered when ``quiesced_o`` rises stays offered until
+it is taken, and its response is discarded.
 When the core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit
 accepts instructions again.
 
@@ -585,7 +590,7 @@ CSR instructions on the registers below arrive through the issue port. The regis
    * - 0x008
      - ``vstart``
      - read-write
-     - Element index at which the next vector instruction starts (10 bits)
+     - Element index at which the next vector instruction starts. Writes keep the low 9 bits (default build) or 7 bits (reduced build)
    * - 0x009
      - ``vxsat``
      - read-write
@@ -649,6 +654,8 @@ A reset drops every instruction and every outstanding translation and AXI transa
 in mid-traffic must therefore include the TLB and the AXI subordinate, or the interconnect port
 that holds the unit's transactions. Resetting the unit alone, while the core, TLB and memory keep
 running, is defined only when ``quiesced_o`` is high or the unit has received no instruction since
-its last reset, and no AXI or translation transaction is outstanding. After such a reset the unit
-holds ``vl`` 0, ``vtype`` with ``vill`` set, ``vstart`` 0, ``vxrm`` 0 and ``vxsat`` 0, and the
-register file contents are undefined.
+its last reset, and no AXI or translation transaction is outstanding or being offered. After
+such a reset the unit holds ``vl`` 0, ``vtype`` with ``vill`` set, ``vstart`` 0, ``vxrm`` 0 and
+``vxsat`` 0, and the register file contents are undefined. ``vld_done_cnt_o`` and
+``vst_done_cnt_o`` restart at 0, so a core that resets the unit alone clears its sent counts of
+vector loads and stores with it.

@@ -88,8 +88,7 @@ Built and tested at the top level:
   `vsetvl` family, vector CSRs and the custom bus-error syndrome CSR `vbuserr` (0x5C0).
 - 16-tag commit window with in-order commit responses and completion reports, precise
   exceptions, flush with restore of the committed `vtype`, `vl`, `vxrm` and `vstart`, and
-  interrupt abort with `quiesced` (worst case seen in the tests: 94 cycles against the 96 limit,
-  behind committed FP reductions).
+  interrupt abort with `quiesced`.
   Abort, kill, write permission and head tag leave registers of commit, and the kill is the
   decode by age of the oldest killed tag, so a micro-op dispatched in the cycle of a fault is
   killed too.
