@@ -97,6 +97,8 @@ extension, the tail and mask policies, ``vl``, ``vstart``, the register numbers,
 operand, ``frm``, ``vxrm``, the store count for memory ordering, and the physical EG range of every
 register operand. Decode computes the ranges once so the scoreboard and the sequencers never
 need LMUL arithmetic.
+At SEW 32 decode also replaces an FP scalar that is not NaN-boxed with the canonical NaN, so the
+FPU and the permute unit take the low 32 bits of the micro-op's scalar as they are.
 
 Decode is split by instruction class. ``bv_decode_opv`` holds the OP-V table, ``bv_decode_mem``
 gives a memory instruction its access shape, register groups, ``vl`` and legality, and

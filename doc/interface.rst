@@ -179,7 +179,7 @@ Issue request
      - Instruction bits: OP-V, LOAD-FP/STORE-FP with a vector width, or a SYSTEM CSR instruction on a vector CSR
    * - ``rs1``
      - 64
-     - ``x[rs1]``, or ``f[rs1]`` for ``.vf`` forms and ``vfmv.s.f`` (binary32 values NaN-boxed), or the CSR write operand
+     - ``x[rs1]``, or ``f[rs1]`` as the core holds it for ``.vf`` forms and ``vfmv.s.f``, or the CSR write operand
    * - ``rs2``
      - 64
      - ``x[rs2]`` (stride, or AVL source of ``vsetvl``)

@@ -22,7 +22,6 @@ module bv_fdiv_lane #(
   import bv_pkg::*;
 
   localparam int unsigned LaneW = bv_pkg::dlen(Cfg) / Cfg.Lanes;
-  localparam logic [31:0] CanonNanSingle = 32'h7fc0_0000;
 
   typedef enum logic [1:0] {
     LaneIdle,
@@ -44,7 +43,6 @@ module bv_fdiv_lane #(
   logic        sew64;
   logic        is_sqrt;
   logic        reverse;
-  logic [31:0] scalar_single;
   logic [63:0] vs1_word;
   logic [63:0] dividend;
   logic [63:0] divisor;
@@ -53,9 +51,8 @@ module bv_fdiv_lane #(
   assign sew64 = (ctl_i.sew == 2'd3);
   assign is_sqrt = (ctl_i.op.fpu == FpuSqrt);
   assign reverse = (ctl_i.op.fpu == FpuRdiv);
-  assign scalar_single = (ctl_i.scalar[63:32] == '1) ? ctl_i.scalar[31:0] : CanonNanSingle;
   assign vs1_word = !ctl_i.use_scalar ? opnd_i.vs1 :
-                    (sew64 ? ctl_i.scalar : {scalar_single, scalar_single});
+                    (sew64 ? ctl_i.scalar : {2{ctl_i.scalar[31:0]}});
   assign dividend = reverse ? vs1_word : opnd_i.vs2;
   assign divisor = reverse ? opnd_i.vs2 : vs1_word;
 

@@ -22,7 +22,6 @@ module bv_fma_lane #(
   localparam int unsigned CvtLatency = 3;
   localparam logic [63:0] OneDouble = 64'h3ff0_0000_0000_0000;
   localparam logic [31:0] OneSingle = 32'h3f80_0000;
-  localparam logic [31:0] CanonNanSingle = 32'h7fc0_0000;
   localparam logic [2:0] RmRtz = 3'd1;
 
   typedef enum logic [1:0] {
@@ -127,13 +126,11 @@ module bv_fma_lane #(
     endcase
   end
 
-  // Scalar operand; a binary32 scalar that is not NaN-boxed reads as the canonical NaN
-  logic [31:0] scalar_single;
+  // Scalar operand, NaN-boxed by decode
   logic [63:0] vs1_word;
 
-  assign scalar_single = (ctl_i.scalar[63:32] == '1) ? ctl_i.scalar[31:0] : CanonNanSingle;
   assign vs1_word = !ctl_i.use_scalar ? opnd_i.vs1 :
-                    (sew64 ? ctl_i.scalar : {scalar_single, scalar_single});
+                    (sew64 ? ctl_i.scalar : {2{ctl_i.scalar[31:0]}});
 
   // ---------------------------------------------------------------------------
   // Multiply-add cores

@@ -354,6 +354,15 @@ module bv_decode
   assign needs_older_o = is_csr && csr_waits;
   assign fof_o = is_load && mem_fof && !illegal;
 
+  // FP scalar. A binary32 scalar that is not NaN-boxed becomes the canonical NaN here, once for
+  // every unit, so the units read the low 32 bits as they are.
+  localparam logic [63:0] CanonNanBoxed = 64'hffff_ffff_7fc0_0000;
+
+  logic [63:0] fp_scalar;
+
+  assign fp_scalar = ((vtype_i.vsew[1:0] == 2'd2) && (req_i.rs1[63:32] != '1)) ? CanonNanBoxed :
+      req_i.rs1;
+
   // Micro-op
   logic [ChargeW-1:0] charge;
   logic               long_op;
@@ -402,6 +411,7 @@ module bv_decode
       unique case (opv.scalar_src)
         ScSimm:  u.scalar = {{59{rs1_field[4]}}, rs1_field};
         ScUimm:  u.scalar = 64'(rs1_field);
+        ScF:     u.scalar = fp_scalar;
         default: u.scalar = req_i.rs1;
       endcase
       u.vstart_zero  = opv.vstart_zero;

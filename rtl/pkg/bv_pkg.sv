@@ -421,7 +421,7 @@ package bv_pkg;
   // Issue request: one vector or vector-CSR instruction with its scalar operands
   typedef struct packed {
     logic [31:0] insn;
-    logic [63:0] rs1;        // x[rs1], or f[rs1] NaN-boxed for .vf forms
+    logic [63:0] rs1;        // x[rs1], or f[rs1] for .vf forms
     logic [63:0] rs2;        // x[rs2]
     logic [2:0]  frm;
     logic [UopCntW-1:0] st_cnt;  // scalar stores older in program order, modulo 2^CntW

@@ -900,7 +900,7 @@ module bv_ctrl_env
           s = add_insn(
               random_opv(),
               {
-                $urandom, $urandom
+                ($urandom_range(0, 1) == 0) ? 32'hffff_ffff : 32'($urandom), $urandom
               },
               {
                 $urandom, $urandom
@@ -1056,7 +1056,7 @@ module bv_ctrl_env
     plan[s_a].safe_delay = 1;
     for (int k = 0; k < 15; k++) begin
       int s;
-      s = add_insn(enc_opv(6'o54, 1, 8, 10, 3'b101, 16), 64'h3f80_0000);
+      s = add_insn(enc_opv(6'o54, 1, 8, 10, 3'b101, 16), 64'hffff_ffff_3f80_0000);
       plan[s].hold = 1;
     end
     wait_cycles(150);

@@ -780,6 +780,9 @@ package bv_ctrl_ref_pkg;
         u.use_scalar = vx && !(p & PNr);
         if (f3 == 3'b011) begin
           u.scalar = (p & PUimm) ? 64'(vs1) : {{59{insn[19]}}, insn[19:15]};
+        end else if ((f3 == 3'b101) && (sew == 32) && (rs1[63:32] != 32'hffff_ffff)) begin
+          // Not NaN-boxed: the canonical NaN, boxed
+          u.scalar = 64'hffff_ffff_7fc0_0000;
         end else begin
           u.scalar = rs1;
         end

@@ -292,12 +292,12 @@ class Writer:
 
 
 def scalar_for(rng, sew, value):
-    """A .vf scalar; at SEW 32 it is usually NaN-boxed."""
+    """A .vf scalar as decode hands it on: at SEW 32 NaN-boxed, or the boxed canonical NaN."""
     if sew == 64:
         return value, value
     if rng.random() < 0.9:
         return (0xFFFFFFFF << 32) | value, value
-    return (rng.getrandbits(31) << 32) | value, F32.canon
+    return (0xFFFFFFFF << 32) | F32.canon, F32.canon
 
 
 def gen_single_width(rng, out, op, sew, count):
