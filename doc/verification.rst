@@ -202,7 +202,7 @@ Test plan
    * - Integer and fixed point
      - Every ALU and multiply operation at every SEW and LMUL, masked and unmasked; ``vsmul``, ``vssra``, ``vssrl`` and ``vnclip`` under all four ``vxrm`` modes with ``vxsat`` exact; divide by 9 through ``vmulh`` against integer division on random SEW 32 data
    * - Floating point
-     - Every FMA operation, compares, sign ops, classify, conversions, divide and square root in all five rounding modes with special values and exact flags (unit testbenches against softfloat)
+     - Every FMA operation, compares, sign ops, classify, conversions (int16 to and from binary32 at SEW 16 included), divide and square root in all five rounding modes with special values and exact flags (unit testbenches against softfloat)
    * - Mask and permute
      - Mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``, scalar moves, slides with ``vstart`` mid-register, whole-register moves
    * - FP reductions

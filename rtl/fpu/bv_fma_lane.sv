@@ -1,7 +1,9 @@
 // One lane of the FPU pipeline, five stages for every operation it accepts.
 // Multiply-add class operations run in one binary64 core (SEW 64 and the widening forms) or in
-// two binary32 cores (SEW 32). Conversions take three stages and the single-cycle operations
-// one, and both are padded so that every result leaves exactly five cycles after ctl_i.valid.
+// two binary32 cores (SEW 32). Conversions run in two three-stage converters, on one 64-bit
+// element or on two narrower ones (binary32, and the int16 of SEW 16), and the single-cycle
+// operations take one stage. Both are padded so that every result leaves exactly five cycles
+// after ctl_i.valid.
 module bv_fma_lane #(
     parameter bv_pkg::bv_cfg_t Cfg    = bv_pkg::BvDefaultCfg,
     parameter type             ctl_t  = bv_pkg::bv_lane_ctl_t,
@@ -41,6 +43,7 @@ module bv_fma_lane #(
     logic valid;
     src_e src;
     logic word;   // one 64-bit element rather than two binary32
+    logic half;   // two int16 results in the low 32 bits
   } stage_t;
 
   if (LaneW != 64) begin : g_lane_width_check
@@ -61,10 +64,13 @@ module bv_fma_lane #(
   logic       is_side;
   logic       word_elem;
   logic       sew64;
+  logic       sew16;
 
+  // Only the int16 conversions reach the lane at SEW 16, and they pair up like binary32
   assign op = ctl_i.op.fpu;
   assign sew64 = (ctl_i.sew == 2'd3);
-  assign word_elem = sew64 | ctl_i.dst_wide | ctl_i.vs2_wide;
+  assign sew16 = (ctl_i.sew == 2'd1);
+  assign word_elem = sew64 | ((ctl_i.dst_wide | ctl_i.vs2_wide) & ~sew16);
 
   always_comb begin
     is_fma = 1'b0;
@@ -339,6 +345,8 @@ module bv_fma_lane #(
   logic [ 2:0] cvt_rm;
   logic        cvt_src_wide;
   logic        cvt_dst_wide;
+  logic        cvt_src_half;
+  logic        cvt_dst_half;
   logic [ 1:0] cvt_load;
   logic [ 1:0] cvt_valid;
   logic [ 1:0] cvt_done;
@@ -377,10 +385,21 @@ module bv_fma_lane #(
     endcase
   end
 
-  assign cvt_src_wide = sew64 | ctl_i.vs2_wide;
-  assign cvt_dst_wide = sew64 | ctl_i.dst_wide;
+  // At SEW 16 the widening forms read int16 pairs from the low 32 bits
+  assign cvt_src_wide = sew64 | (ctl_i.vs2_wide & ~sew16);
+  assign cvt_dst_wide = sew64 | (ctl_i.dst_wide & ~sew16);
+  assign cvt_src_half = sew16 & ctl_i.dst_wide;
+  assign cvt_dst_half = sew16 & ctl_i.vs2_wide;
 
   for (genvar e = 0; e < 2; e++) begin : g_cvt
+    logic [63:0] cvt_src;
+
+    if (e == 0) begin : g_low
+      assign cvt_src = opnd_i.vs2;
+    end else begin : g_high
+      assign cvt_src = cvt_src_half ? {48'd0, opnd_i.vs2[31:16]} : {32'd0, opnd_i.vs2[63:32]};
+    end
+
     assign cvt_load[e]  = is_cvt & opnd_i.active[e] & ((e == 0) | ~word_elem);
     assign cvt_valid[e] = ctl_i.valid & is_cvt & opnd_i.active[e] & ((e == 0) | ~word_elem);
 
@@ -389,12 +408,14 @@ module bv_fma_lane #(
         .rst_ni      (rst_ni),
         .valid_i     (cvt_valid[e]),
         .load_i      (cvt_load[e]),
-        .src_i       ((e == 0) ? opnd_i.vs2 : {32'd0, opnd_i.vs2[63:32]}),
+        .src_i       (cvt_src),
         .src_float_i (cvt_src_float),
         .src_wide_i  ((e == 0) ? cvt_src_wide : 1'b0),
+        .src_half_i  (cvt_src_half),
         .src_signed_i(cvt_src_signed),
         .dst_float_i (cvt_dst_float),
         .dst_wide_i  ((e == 0) ? cvt_dst_wide : 1'b0),
+        .dst_half_i  (cvt_dst_half),
         .dst_signed_i(cvt_dst_signed),
         .rm_i        (cvt_rm),
         .round_odd_i (cvt_round_odd),
@@ -416,7 +437,8 @@ module bv_fma_lane #(
   assign stage_in = '{
           valid: ctl_i.valid,
           src: is_fma ? SrcFma : (is_cvt ? SrcCvt : SrcSide),
-          word: word_elem
+          word: word_elem,
+          half: cvt_dst_half
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,7 +464,13 @@ module bv_fma_lane #(
     for (int s = 1; s < Latency; s++) begin
       if (stage_q[s-1].valid) begin
         if ((s == CvtLatency) && (stage_q[s-1].src == SrcCvt)) begin
-          side_data_q[s]  <= stage_q[s-1].word ? cvt_res[0] : {cvt_res[1][31:0], cvt_res[0][31:0]};
+          if (stage_q[s-1].word) begin
+            side_data_q[s] <= cvt_res[0];
+          end else if (stage_q[s-1].half) begin
+            side_data_q[s] <= {32'd0, cvt_res[1][15:0], cvt_res[0][15:0]};
+          end else begin
+            side_data_q[s] <= {cvt_res[1][31:0], cvt_res[0][31:0]};
+          end
           side_mask_q[s]  <= '0;
           side_flags_q[s] <= cvt_flags[0] | cvt_flags[1];
         end else begin
@@ -458,7 +486,10 @@ module bv_fma_lane #(
   // Result
 
   stage_t out_stage;
+  logic   unused_out_half;  // the int16 packing is done where the converters leave
+
   assign out_stage = stage_q[Latency-1];
+  assign unused_out_half = out_stage.half;
 
   always_comb begin
     res_o = '0;
@@ -481,6 +512,10 @@ module bv_fma_lane #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_o.valid |-> $past(
       ctl_i.valid, Latency
   ));
+
+  // SEW 16 carries only the int16 conversions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctl_i.valid && sew16 |-> is_cvt && (ctl_i.dst_wide ^ ctl_i.vs2_wide));
 
   // Divide and square root belong to the iterative lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)

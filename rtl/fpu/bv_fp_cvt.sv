@@ -1,4 +1,4 @@
-// Conversion of one element between binary32, binary64 and 32- or 64-bit integers.
+// Conversion of one element between binary32, binary64 and 16-, 32- or 64-bit integers.
 // Stage 1 turns any source into a sign, an unbiased exponent and a significand with its
 // leading one at bit 63. Stage 2 shifts that into the destination position and collects the
 // guard and sticky bits, and stage 3 rounds, checks the range and raises the flags.
@@ -10,9 +10,11 @@ module bv_fp_cvt (
     input  logic [63:0] src_i,
     input  logic        src_float_i,   // 1: IEEE source, 0: integer source
     input  logic        src_wide_i,    // 1: 64-bit source, 0: 32-bit source in [31:0]
+    input  logic        src_half_i,    // 16-bit integer source in [15:0]
     input  logic        src_signed_i,  // integer source is signed
     input  logic        dst_float_i,
     input  logic        dst_wide_i,
+    input  logic        dst_half_i,    // 16-bit integer destination
     input  logic        dst_signed_i,  // integer destination is signed
     input  logic [ 2:0] rm_i,
     input  logic        round_odd_i,
@@ -36,6 +38,7 @@ module bv_fp_cvt (
   typedef struct packed {
     logic dst_float;
     logic dst_wide;
+    logic dst_half;
     logic dst_signed;
     logic [2:0] rm;
     logic round_odd;
@@ -78,7 +81,11 @@ module bv_fp_cvt (
       float_exp      = (float_exp_zero ? exp_t'(1) : exp_t'(src_i[62:52])) - exp_t'(1023);
       float_sig      = {~float_exp_zero, src_i[51:0], 11'd0};
     end else begin
-      int_value      = src_signed_i ? {{32{src_i[31]}}, src_i[31:0]} : {32'd0, src_i[31:0]};
+      if (src_half_i) begin
+        int_value = src_signed_i ? {{48{src_i[15]}}, src_i[15:0]} : {48'd0, src_i[15:0]};
+      end else begin
+        int_value = src_signed_i ? {{32{src_i[31]}}, src_i[31:0]} : {32'd0, src_i[31:0]};
+      end
       float_sign     = src_i[31];
       man_field      = {src_i[22:0], 29'd0};
       float_exp_zero = (src_i[30:23] == '0);
@@ -137,6 +144,7 @@ module bv_fp_cvt (
       s1_cfg_q <= '{
           dst_float: dst_float_i,
           dst_wide: dst_wide_i,
+          dst_half: dst_half_i,
           dst_signed: dst_signed_i,
           rm: round_odd_i ? RmRtz : rm_i,
           round_odd: round_odd_i
@@ -406,6 +414,11 @@ module bv_fp_cvt (
                        (int_rounded[63] && (!s2_sign_q || (int_rounded[62:0] != '0)));
         int_max = 64'h7fff_ffff_ffff_ffff;
         int_min = 64'h8000_0000_0000_0000;
+      end else if (s2_cfg_q.dst_half) begin
+        int_overflow = s2_too_big_q || (int_rounded[64:16] != '0) ||
+                       (int_rounded[15] && (!s2_sign_q || (int_rounded[14:0] != '0)));
+        int_max = 64'h0000_0000_0000_7fff;
+        int_min = 64'h0000_0000_0000_8000;
       end else begin
         int_overflow = s2_too_big_q || (int_rounded[64:32] != '0) ||
                        (int_rounded[31] && (!s2_sign_q || (int_rounded[30:0] != '0)));
@@ -416,6 +429,10 @@ module bv_fp_cvt (
       if (s2_cfg_q.dst_wide) begin
         int_overflow = s2_too_big_q || int_rounded[64] || (s2_sign_q && (int_rounded != '0));
         int_max = 64'hffff_ffff_ffff_ffff;
+      end else if (s2_cfg_q.dst_half) begin
+        int_overflow = s2_too_big_q || (int_rounded[64:16] != '0) ||
+                       (s2_sign_q && (int_rounded != '0));
+        int_max = 64'h0000_0000_0000_ffff;
       end else begin
         int_overflow = s2_too_big_q || (int_rounded[64:32] != '0) ||
                        (s2_sign_q && (int_rounded != '0));
@@ -442,7 +459,13 @@ module bv_fp_cvt (
       int_res      = s2_sign_q ? int_min : int_max;
       int_flags[4] = 1'b1;
     end else begin
-      int_res      = s2_cfg_q.dst_wide ? int_signed_res : {32'd0, int_signed_res[31:0]};
+      if (s2_cfg_q.dst_wide) begin
+        int_res = int_signed_res;
+      end else if (s2_cfg_q.dst_half) begin
+        int_res = {48'd0, int_signed_res[15:0]};
+      end else begin
+        int_res = {32'd0, int_signed_res[31:0]};
+      end
       int_flags[0] = inexact;
     end
   end
@@ -473,6 +496,10 @@ module bv_fp_cvt (
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> load_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && src_half_i |-> !src_float_i && !src_wide_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && dst_half_i |-> !dst_float_i && !dst_wide_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##3 valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o |-> (fflags_o == '0));

@@ -954,6 +954,33 @@ module bv_ctrl_env
     end
     drain();
 
+    // FP at SEW 8 and 16: without Zvfh only the int16 and binary32 conversions exist
+    foreach (defs[i]) begin
+      if ((defs[i].props & (PFp | PFpWide | PFpHalf)) != 0) begin
+        for (int sew_log = 3; sew_log <= 4; sew_log++) begin
+          logic [31:0] insn;
+          state_t probe;
+          expect_t e;
+          bit legal;
+          insn = (defs[i].match & defs[i].mask) | ({6'd0, 1'b1, 5'd16, 5'd24, 3'd0, 5'd8, 7'd0} &
+                                                     ~defs[i].mask);
+          probe = st;
+          probe.vill = 0;
+          probe.vsew = 3'(sew_log - 3);
+          probe.vlmul = 3'b000;
+          probe.vstart = 0;
+          e = decode(insn, probe, 3'd0);
+          legal = (sew_log == 4) && ((defs[i].props & PFpHalf) != 0);
+          check(e.illegal == !legal, $sformatf(
+                "%s at SEW %0d is %s", defs[i].name, 8 << (sew_log - 3), legal ? "legal" : "illegal"
+                ));
+          void'(add_insn(enc_vsetvli(1, 2, vtypei(sew_log, 3'b000)), 3));
+          void'(add_insn(insn, 64'h5, 64'h7, 3'd0));
+        end
+      end
+    end
+    drain();
+
     // DR-1: a fault behind younger vsetvli and vxrm writes restores the committed state
     void'(add_insn(enc_vsetvli(1, 2, vtypei(5, 3'b010)), 64));
     void'(add_insn(enc_csr(12'h00a, 3'b101, 1, 0)));

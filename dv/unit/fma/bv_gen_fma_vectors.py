@@ -257,6 +257,68 @@ def cvt_model(op, src_w, dst_w, value, rm):
     return dst.bits(res), flags
 
 
+def cvt16_model(op, value, rm):
+    """int16 to binary32, or binary32 to int16 with the RISC-V saturation rule."""
+    if op in ("CvtFXu", "CvtFX"):
+        # Every int16 is exact in binary32, so the 32-bit integer conversion gives the result
+        signed = op == "CvtFX"
+        ival = value - (1 << 16) if signed and value >> 15 else value
+        name, cls = FLOAT_FNS[(32, 32, signed)]
+        sf.set_rounding_mode(RM[rm])
+        res, flags = run(getattr(sf, name), cls.from_int(ival))
+        return F32.bits(res), flags
+    signed = op in ("CvtXF", "CvtRtzXF")
+    mode = RM[1] if "Rtz" in op else RM[rm]
+    res, flags = run(getattr(sf, INT_FNS[(32, 32, signed)]), F32.obj(value), mode, True)
+    ival = int(res.to_int())
+    if signed and ival >= 1 << 31:
+        ival -= 1 << 32
+    # Out of the int16 range: NV alone, and the bound on the side of the value (NaN counts as
+    # positive), as for the 32-bit conversions
+    low, high = (-(1 << 15), (1 << 15) - 1) if signed else (0, (1 << 16) - 1)
+    if ival > high:
+        return high & 0xFFFF, 16
+    if ival < low:
+        return low & 0xFFFF, 16
+    return ival & 0xFFFF, flags
+
+
+CVT16_EDGES = [0x477FFF80, 0x477FFF00, 0x477FFF7F, 0x47000000, 0x46FFFE00, 0x46FFFF00,
+               0x46FFFE01, 0xC7000000, 0xC7000080, 0xC7000100, 0xC7000001, 0x437F8000,
+               0xBF000000, 0xBF400000, 0xBE800000, 0x3F000000, 0x3FC00000]
+
+
+def gen_cvt16(rng, out, op, count):
+    """SEW 16: two int16 to binary32 conversions, or two binary32 to int16, per lane word."""
+    widen_op = op in ("CvtFXu", "CvtFX")
+    for _ in range(count):
+        rm = rng.randrange(5)
+        active = rng.getrandbits(2) if rng.random() < 0.3 else 3
+        values = []
+        for _ in range(2):
+            if widen_op:
+                values.append(random_int(rng, 16))
+            elif rng.random() < 0.15:
+                values.append(rng.choice(CVT16_EDGES) ^ (rng.getrandbits(1) << 31))
+            else:
+                values.append(cvt_source(rng, op, 32, 16, rm))
+        if widen_op:
+            vs2 = values[0] | (values[1] << 16) | (rng.getrandbits(32) << 32)
+        else:
+            vs2 = values[0] | (values[1] << 32)
+        data = care = flags = 0
+        for e in range(2):
+            res, eflags = cvt16_model(op, values[e], rm)
+            if (active >> e) & 1:
+                shift = 32 * e if widen_op else 16 * e
+                width = 32 if widen_op else 16
+                data |= res << shift
+                care |= ((1 << width) - 1) << shift
+                flags |= eflags
+        out.add(op, 1, int(widen_op), int(not widen_op), 0, rm, 0, rng.getrandbits(64), vs2,
+                rng.getrandbits(64), active, 0, data, care, 0, 0, flags)
+
+
 def random_int(rng, width):
     choice = rng.random()
     if choice < 0.2:
@@ -441,6 +503,8 @@ def main():
             gen_single_width(rng, out, op, sew, args.count // 2)
     for op in CVT_OPS:
         gen_cvt(rng, out, op, args.count)
+    for op in ("CvtXuF", "CvtXF", "CvtRtzXuF", "CvtRtzXF", "CvtFXu", "CvtFX"):
+        gen_cvt16(rng, out, op, args.count)
     rng.shuffle(out.lines)
     path = Path(args.out)
     path.parent.mkdir(parents=True, exist_ok=True)
