@@ -900,7 +900,7 @@ module bv_ctrl_env
           s = add_insn(
               random_opv(),
               {
-                $urandom, $urandom
+                ($urandom_range(0, 1) == 0) ? 32'hffff_ffff : 32'($urandom), $urandom
               },
               {
                 $urandom, $urandom
@@ -951,6 +951,33 @@ module bv_ctrl_env
         end
       end
       check(found, $sformatf("legal form of %s", defs[i].name));
+    end
+    drain();
+
+    // FP at SEW 8 and 16: without Zvfh only the int16 and binary32 conversions exist
+    foreach (defs[i]) begin
+      if ((defs[i].props & (PFp | PFpWide | PFpHalf)) != 0) begin
+        for (int sew_log = 3; sew_log <= 4; sew_log++) begin
+          logic [31:0] insn;
+          state_t probe;
+          expect_t e;
+          bit legal;
+          insn = (defs[i].match & defs[i].mask) | ({6'd0, 1'b1, 5'd16, 5'd24, 3'd0, 5'd8, 7'd0} &
+                                                     ~defs[i].mask);
+          probe = st;
+          probe.vill = 0;
+          probe.vsew = 3'(sew_log - 3);
+          probe.vlmul = 3'b000;
+          probe.vstart = 0;
+          e = decode(insn, probe, 3'd0);
+          legal = (sew_log == 4) && ((defs[i].props & PFpHalf) != 0);
+          check(e.illegal == !legal, $sformatf(
+                "%s at SEW %0d is %s", defs[i].name, 8 << (sew_log - 3), legal ? "legal" : "illegal"
+                ));
+          void'(add_insn(enc_vsetvli(1, 2, vtypei(sew_log, 3'b000)), 3));
+          void'(add_insn(insn, 64'h5, 64'h7, 3'd0));
+        end
+      end
     end
     drain();
 
@@ -1056,7 +1083,7 @@ module bv_ctrl_env
     plan[s_a].safe_delay = 1;
     for (int k = 0; k < 15; k++) begin
       int s;
-      s = add_insn(enc_opv(6'o54, 1, 8, 10, 3'b101, 16), 64'h3f80_0000);
+      s = add_insn(enc_opv(6'o54, 1, 8, 10, 3'b101, 16), 64'hffff_ffff_3f80_0000);
       plan[s].hold = 1;
     end
     wait_cycles(150);
