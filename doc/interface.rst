@@ -392,11 +392,12 @@ restart from the beginning. Every younger instruction is flushed. Committed inst
 ``quiesced_o`` rises when no committed instruction can still write architectural state, the
 translation requests are accounted for and every response owed has been sent. It rises within
 96 cycles of ``abort_req_i`` with a 30-cycle memory latency (R data 30 cycles after its AR, B 30
-cycles after its WLAST, AW and W never stalled), for any mix of instructions in flight. Outstanding translation requests are not waited for. B responses of committed stores and
-R data of flushed loads may still be outstanding when ``quiesced_o`` rises, because they change
-no architectural state. While both levels are high nothing is accepted and nothing is sent.
-When the core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit
-accepts instructions again.
+cycles after its WLAST, AW and W never stalled), for any mix of instructions in flight.
+Outstanding translation requests are not waited for. Every AW and W beat of a committed store has
+left when ``quiesced_o`` rises, but its B responses and the R data of flushed loads may still be
+outstanding, because they change no architectural state. While both levels are high nothing is
+accepted and nothing is sent. When the core drops ``abort_req_i``, ``quiesced_o`` falls in the
+next cycle and the unit accepts instructions again.
 
 .. list-table:: Requests that meet at abort
    :header-rows: 1

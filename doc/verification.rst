@@ -708,7 +708,9 @@ the burst) at any accepted request while no other is pending, so a proof holds f
      - W beats and AW bursts leave in the order they were pushed, and a beat never leads its AW.
        B is always taken and every B is passed on once. Progress: a pushed W beat whose
        AW has gone leaves in the first cycle W is ready, and a pushed AW leaves in the first
-       cycle AW is ready while fewer than 8 writes are outstanding.
+       cycle AW is ready while fewer than 8 writes are outstanding. The write side reports
+       itself empty (``w_idle``) exactly when every pushed beat and AW has left and every AW
+       sent has had its WLAST, and then it sends nothing.
      - No reads. B only for a burst whose AW and last W have gone. W beats pushed only with
        ``w_ready``. Every W beat and AW carries its sequence number.
    * - ``memif_read``
@@ -872,9 +874,10 @@ and every beat before it have arrived, by 2 counted cycles plus one per killed b
 killed beat is dropped at launch at one per cycle. The run prints how often each property was
 reached (reads of a pending watched EG, registered go answers to reads of the watched EG and
 answers with write-through sources, stop responses of the watched tag, precise load errors
-of the watched tag, element writes tried by a killed stopped tag, cycles with a W beat due, and
-for each read size the beats delivered, those delivered past killed beats, LROB wraps, cycles
-with the oldest live beat waiting, watched beats delivered and cycles with one due) and fails if
+of the watched tag, element writes tried by a killed stopped tag, cycles with a W beat due, AWs
+and beats handed to an empty write side, and for each read size the beats delivered, those
+delivered past killed beats, LROB wraps, cycles with the oldest live beat waiting, watched beats
+delivered and cycles with one due) and fails if
 one of them was never reached, except beats past killed beats at the reduced size, where 16-beat
 runs make them rare. Kills of the memory interface are left out of every other reset period.
 The units' own assertions are compiled out there (``SYNTHESIS``), because the harness

@@ -1,4 +1,4 @@
-# W and AW order, W and AW progress, and B taken and passed on once (bv_mem_if), unbounded
+# W and AW order, W and AW progress, B taken and passed on once, and the empty flag (bv_mem_if), unbounded
 [options]
 mode prove
 depth 2

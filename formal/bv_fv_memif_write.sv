@@ -1,5 +1,6 @@
 // Proof harness of the memory interface's write path: stores leave in program order, every B is
-// passed on once, and W and AW leave as soon as they are due
+// passed on once, W and AW leave as soon as they are due, and the write side reports itself
+// empty exactly when it holds nothing
 module bv_fv_memif_write
   import bv_pkg::*;
   import bv_mem_pkg::*;
@@ -134,6 +135,15 @@ module bv_fv_memif_write
 
   assign write_progress = (!w_due || !w_ready_i || w_fire) && (!aw_due || !aw_ready_i || aw_fire);
 
+  // The write side reports empty exactly when every pushed beat and AW has left and every AW
+  // sent has had its WLAST, and then it sends nothing
+  logic idle_exact;
+
+  assign idle_exact = (mem2lsu.w_idle ==
+                       ((w_push_q == w_sent_q) && (aw_push_q == aw_sent_q) &&
+                        (w_last_q == aw_sent_q))) &&
+      (!mem2lsu.w_idle || (!axi_req.aw_valid && !axi_req.w_valid));
+
   // Induction strengthening of the write path. The buffer holds exactly the beats pushed and not
   // sent, in push order, the AW queue holds the bursts pushed and not sent, and the burst table
   // counts the AWs, last beats and responses that left or arrived.
@@ -189,6 +199,8 @@ module bv_fv_memif_write
   assert property (@(posedge clk_i) !rst_ni || write_progress);
   a_write_state :
   assert property (@(posedge clk_i) !rst_ni || write_state_ok);
+  a_idle_exact :
+  assert property (@(posedge clk_i) !rst_ni || idle_exact);
 `else
   a_b_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_once);
@@ -198,6 +210,8 @@ module bv_fv_memif_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_progress);
   a_write_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_state_ok);
+  a_idle_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_exact);
 `endif
 
 endmodule

@@ -305,6 +305,7 @@ module bv_fv_tb
   int unsigned cm_killed_writes;
   int unsigned cm_err_stops;
   int unsigned mi_due_writes;
+  int unsigned mi_idle_handover;
   int unsigned rd_beats[2];
   int unsigned rd_skips[2];
   int unsigned rd_wraps[2];
@@ -321,6 +322,10 @@ module bv_fv_tb
       cm_err_stops <= cm_err_stops + 32'(u_commit.watch_err_now);
       cm_killed_writes <= cm_killed_writes + 32'(u_commit.fault_killed_q && cm_elem_wr_valid);
       mi_due_writes <= mi_due_writes + 32'(u_memif.w_due && mi_w_ready);
+      mi_idle_handover <= mi_idle_handover + 32'(u_memif.mem2lsu.w_idle &&
+                                                 ((u_memif.lsu2mem.aw_valid &&
+                                                   u_memif.mem2lsu.aw_ready) ||
+                                                  u_memif.lsu2mem.w_valid));
       rd_beats[0] <= rd_beats[0] + 32'(u_bound_small.out_fire);
       rd_beats[1] <= rd_beats[1] + 32'(u_bound_full.out_fire);
       rd_skips[0] <= rd_skips[0] + 32'(u_bound_small.out_fire &&
@@ -360,6 +365,7 @@ module bv_fv_tb
     cm_killed_writes = 0;
     cm_err_stops = 0;
     mi_due_writes = 0;
+    mi_idle_handover = 0;
     rd_beats = '{0, 0};
     rd_skips = '{0, 0};
     rd_wraps = '{0, 0};
@@ -390,6 +396,7 @@ module bv_fv_tb
         cm_err_stops, cm_killed_writes, mi_due_writes);
     $display("bv_fv_tb: %0d go answers to reads of the watched EG, %0d with write-through sources",
              sb_go_older, sb_wt);
+    $display("bv_fv_tb: %0d AWs or W beats handed to an empty write side", mi_idle_handover);
     for (int h = 0; h < 2; h++) begin
       $display(
           "bv_fv_tb: read path at %s: %0d beats delivered, %0d past killed beats, %0d LROB wraps, %0d cycles with the oldest live beat waiting, %0d watched beats delivered, %0d cycles with one due",
@@ -398,6 +405,7 @@ module bv_fv_tb
     end
     if ((sb_reads == 0) || (sb_go_older == 0) || (sb_wt == 0) || (cm_stops == 0) ||
         (cm_err_stops == 0) || (cm_killed_writes == 0) || (mi_due_writes == 0) ||
+        (mi_idle_handover == 0) ||
         (rd_beats[0] == 0) || (rd_beats[1] == 0) || (rd_skips[0] == 0) || (rd_wraps[0] == 0) ||
         (rd_wraps[1] == 0) || (rd_waits[0] == 0) || (rd_waits[1] == 0) || (rd_watched[0] == 0) ||
         (rd_watched[1] == 0) || (rd_watch_due[0] == 0) || (rd_watch_due[1] == 0)) begin

@@ -671,6 +671,11 @@ module bv_vpu
       axi_rsp_i.b
   ));
 
+  // Nothing is sent on AW or W while abort_req_i and quiesced_o are high
+  a_quiet_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    quiesced_o |-> !axi_req_o.aw_valid && !axi_req_o.w_valid);
+
   // No valid or ready output while the unit is in reset. The check starts at the second edge in
   // reset, because a reset low from time zero reaches the flops at the first edge.
   a_quiet_in_reset :

@@ -348,8 +348,9 @@ module bv_lsu #(
       .idle_o             (ptq_idle)
   );
 
-  // A store that reported its end may still send its last pieces
-  assign idle_o = ptq_idle && !el_drain;
+  // A store that reported its end may still send its last pieces, and the memory interface may
+  // still hold AWs and W beats handed to it
+  assign idle_o = ptq_idle && !el_drain && mem2lsu_i.w_idle;
 
   // Translation and the read bursts of unit-stride loads
   bv_lsu_access #(
@@ -722,6 +723,12 @@ module bv_lsu #(
     el_w_valid && !el_drain |-> wr_perm_i[el_tag]);
   a_uop_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitLsu);
+
+  // Nothing is handed to the memory interface while idle, so its write side, which sees a
+  // handover a cycle later, never looks empty with a beat or AW on the way in
+  a_idle_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !lsu2mem_o.aw_valid && !lsu2mem_o.w_valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -228,6 +228,10 @@ module bv_mem_if #(
 
   assign mem2lsu_o.b_done = b_fire;
 
+  // Write side empty, from registers only. A beat or AW handed over in this cycle shows here in
+  // the next, and the LSU does not report itself idle in the cycle it hands one over.
+  assign mem2lsu_o.w_idle = !awq_pop_valid && !wbuf_valid && (wt_aw_q == wt_w_q);
+
   // AXI manager outputs
   always_comb begin
     axi_req_o          = '0;
@@ -317,6 +321,14 @@ module bv_mem_if #(
     axi_req_o.w_valid |-> axi_req_o.w.last == (w_beat_q == wt_len_q[wt_w_q[WrPtrW-1:0]]));
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> wr_open != '0);
+
+  // An empty write side sends nothing and stays empty until the LSU hands it a beat or an AW
+  a_w_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem2lsu_o.w_idle |-> !axi_req_o.aw_valid && !axi_req_o.w_valid);
+  a_w_idle_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem2lsu_o.w_idle && !lsu2mem_i.aw_valid && !lsu2mem_i.w_valid |=> mem2lsu_o.w_idle);
 
   // R and B are never stalled. Every read holds its LROB slots from the LSU's request on, and a
   // B response only moves the write count.

@@ -134,6 +134,9 @@ module tb_memif;
   longint unsigned       sub_b_at           [ $];  // B due times, in order
   longint unsigned       sub_b_addr         [ $];
   int                    sub_w_beat;
+  int                    w_held;  // beats pushed and not yet sent on W
+  int unsigned           w_idle_cycles;
+  int unsigned           w_idle_traffic;  // cycles the write side held something
   int                    sub_wr_outstanding;
   int                    max_wr_outstanding;
   int                    b_expected;
@@ -203,6 +206,7 @@ module tb_memif;
       sub_rd_outstanding = 0;
       sub_wr_outstanding = 0;
       sub_w_beat         = 0;
+      w_held             = 0;
       w_cur_active       = 1'b1;
       b_expected         = 0;
       b_seen             = 0;
@@ -248,6 +252,18 @@ module tb_memif;
     exp_err_write = 1'b0;
     exp_err_addr = 0;
     exp_err_resp = 2'b00;
+
+    // The write side is empty exactly when no AW or beat it was given is still held and every
+    // AW sent has had its WLAST, counted from the handshakes of the cycles before
+    begin
+      bit exp_idle;
+      exp_idle = (wr_sent_q.size() == 0) && (w_held == 0) && (sub_aw.size() == 0);
+      check(mem2lsu.w_idle == exp_idle, $sformatf(
+            "w_idle %0d, expected %0d (%0d AWs and %0d beats held, %0d bursts without WLAST)",
+            mem2lsu.w_idle, exp_idle, wr_sent_q.size(), w_held, sub_aw.size()));
+      if (exp_idle) w_idle_cycles++;
+      else w_idle_traffic++;
+    end
 
     // Kills apply to every burst of the tag accepted up to this cycle
     if (lsu2mem.ar_valid && mem2lsu.ar_ready) begin
@@ -400,6 +416,7 @@ module tb_memif;
       check(sub_wr_outstanding <= int'(MaxWrites), "more than the write limit outstanding");
     end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
+      w_held--;
       check(sub_aw.size() > 0, "W before its AW");
       if (sub_aw.size() > 0) begin
         longint unsigned a;
@@ -475,6 +492,7 @@ module tb_memif;
     end
     if (lsu2mem.w_valid) begin
       longint unsigned a;
+      w_held++;
       a = w_cur.addr + 64'(w_cur_beat * BeatBytes);
       for (int i = 0; i < int'(BeatBytes); i++) begin
         if (lsu2mem.w_strb[i]) ref_mem[a+64'(i)] = lsu2mem.w_data[i*8+:8];
@@ -540,6 +558,8 @@ module tb_memif;
     rd_lat_span = 12;
     max_rd_outstanding = 0;
     max_wr_outstanding = 0;
+    w_idle_cycles = 0;
+    w_idle_traffic = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -619,6 +639,9 @@ module tb_memif;
     phase = PhaseDone;
     compare_memory();
     check(b_seen == b_expected, $sformatf("B responses %0d, expected %0d", b_seen, b_expected));
+    check(w_idle_cycles > 1000 && w_idle_traffic > 1000, $sformatf(
+          "w_idle compared over %0d empty and %0d busy cycles, expected over 1000 of each",
+          w_idle_cycles, w_idle_traffic));
     $display(
         "reads %0d, writes %0d, beats %0d, read errors %0d, write errors %0d, max reads %0d, max writes %0d",
         reads_sent, writes_sent, beats_delivered, rd_errors, wr_errors, max_rd_outstanding,
