@@ -495,11 +495,13 @@ boundary (an iterative unit drops its partial EG), lets its in-flight EGs write,
 as interrupted. Element-path memory instructions stop at their next element, because one EG can
 hold 32 single-beat accesses. The vstart-zero instructions restart from the beginning. Younger
 tags are flushed and committed tags drain. Translation requests are not waited for: the LSU counts
-the requests outstanding at the abort and discards that many responses as they arrive. Then
-``quiesced_o`` rises.
+the requests outstanding at the abort and discards that many responses as they arrive. A request
+still in the LSU's holding register is dropped if it is not yet offered to the TLB, and sent and
+later discarded if it is. Then ``quiesced_o`` rises.
 
 Commit raises ``quiesced_o`` once every unit reports itself idle. The LSU does so only when its
-queue is empty, no store drains and the memory interface's write side is empty. The memory interface forms that last flag (``w_idle``) from registers: its AW
+queue is empty, no store drains, no translation request is held and the memory interface's write
+side is empty. The memory interface forms that last flag (``w_idle``) from registers: its AW
 queue and write-data buffer are empty and every AW sent has had its WLAST. An AW or beat handed
 over in one cycle shows in those registers in the next, and the LSU is not idle in the cycle it
 hands one over (``a_idle_no_write`` in ``bv_lsu``), so the two never look empty together while a
@@ -528,8 +530,8 @@ and stores never wait for each other.
 Stores share the eight write slots in program order. A store is done once its last beat has a place
 in the write-data buffer, but the LSU is idle only once that beat has left on W, so it is enough
 to bound when the beats leave. The bound assumes the requirement's 30-cycle memory for writes too
-(B 30 cycles after WLAST, AW and W never stalled), so a slot is free again 31 cycles after the WLAST of
-its burst. Number the bursts of the committed stores 1, 2 and so on in program order. Burst ``j``
+(B 30 cycles after WLAST, AW and W never stalled), so a slot is free again 31 cycles after the
+WLAST of its burst. Number the bursts of the committed stores 1, 2 and so on in program order. Burst ``j``
 takes the slot that burst ``j - 8`` frees, and its AW leaves within 36 + 4j cycles of the abort plus
 the charges of the older work.
 

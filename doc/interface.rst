@@ -414,6 +414,8 @@ next cycle and the unit accepts instructions again.
      - No interrupted response is sent. Decode and the queue are flushed, committed work drains and ``quiesced_o`` rises.
    * - A translation response arrives after an abort
      - It is accepted and discarded. The unit counts the requests outstanding at the abort and discards exactly that many responses, which is exact because responses come in order. A response that arrives in the cycle ``abort_req_i`` rises is still used.
+   * - A translation request is waiting to be sent at an abort
+     - A request already offered on ``xlat_req_valid_o`` stays offered until the TLB takes it, and its response is discarded as well. ``quiesced_o`` waits for that handshake. A request not yet offered (because four are outstanding) is never sent. Requests of an instruction flushed by an exception are treated the same way.
    * - A unit-stride store is interrupted after the AW of a burst
      - The AW of a burst can leave before the burst's first beat is ready. The rest of the burst already announced on AW goes out with all strobes low, which is the whole burst when the abort comes before its first beat. ``vstart`` is the element holding the first byte not sent, so that element may be partly written and is written again on resume.
    * - A unit-stride load is interrupted

@@ -671,10 +671,12 @@ module bv_vpu
       axi_rsp_i.b
   ));
 
-  // Nothing is sent on AW or W while abort_req_i and quiesced_o are high
+  // Nothing is sent on AW, W or the translation port while abort_req_i and quiesced_o are high
   a_quiet_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     quiesced_o |-> !axi_req_o.aw_valid && !axi_req_o.w_valid);
+  a_quiet_no_xlat :
+  assert property (@(posedge clk_i) disable iff (!rst_n) quiesced_o |-> !xlat_req_valid_o);
 
   // No valid or ready output while the unit is in reset. The check starts at the second edge in
   // reset, because a reset low from time zero reaches the flops at the first edge.

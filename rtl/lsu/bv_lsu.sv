@@ -138,6 +138,7 @@ module bv_lsu #(
   logic           [                 PpnW-1:0] xrsp_ppn;
   logic                                       xrsp_pf;
   logic                                       xrsp_af;
+  logic                                       xlat_idle;
 
   // Read bursts
   logic                                       ar_valid;
@@ -349,8 +350,9 @@ module bv_lsu #(
   );
 
   // A store that reported its end may still send its last pieces, and the memory interface may
-  // still hold AWs and W beats handed to it
-  assign idle_o = ptq_idle && !el_drain && mem2lsu_i.w_idle;
+  // still hold AWs and W beats handed to it. An offered translation request must be taken
+  // first, as nothing may be sent once commit reports quiesced.
+  assign idle_o = ptq_idle && !el_drain && mem2lsu_i.w_idle && xlat_idle;
 
   // Translation and the read bursts of unit-stride loads
   bv_lsu_access #(
@@ -393,6 +395,7 @@ module bv_lsu #(
       .xrsp_access_fault_o(xrsp_af),
       .rewind_o           (rewind),
       .rewind_idx_o       (rewind_idx),
+      .xlat_idle_o        (xlat_idle),
       .xlat_req_valid_o   (xlat_req_valid_o),
       .xlat_req_ready_i   (xlat_req_ready_i),
       .xlat_req_o         (xlat_req_o),
@@ -729,6 +732,8 @@ module bv_lsu #(
   a_idle_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> !lsu2mem_o.aw_valid && !lsu2mem_o.w_valid);
+  a_idle_no_xlat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !xlat_req_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -48,6 +48,7 @@ module bv_lsu_access #(
     output logic                            xrsp_access_fault_o,
     output logic                            rewind_o,
     output logic [$clog2(Cfg.PtqDepth)-1:0] rewind_idx_o,
+    output logic                            xlat_idle_o,
 
     // Translation port
     output logic      xlat_req_valid_o,
@@ -226,7 +227,8 @@ module bv_lsu_access #(
       .rsp_page_fault_o  (xrsp_page_fault_o),
       .rsp_access_fault_o(xrsp_access_fault_o),
       .rewind_o          (rewind_o),
-      .rewind_idx_o      (rewind_idx_o)
+      .rewind_idx_o      (rewind_idx_o),
+      .idle_o            (xlat_idle_o)
   );
 
   // Load issue pointer. A load may pass older stores because the ready pointer has already

@@ -1,7 +1,8 @@
 // Translation port of the load-store unit. Requests leave from one holding register with at
 // most MaxXlate outstanding, each numbered by a 2-bit sequence, and responses come back in order.
 // An abort marks every request then outstanding as dead, and its response is dropped on
-// arrival, so the unit never waits for the TLB to quiesce.
+// arrival, so the unit never waits for the TLB to quiesce. A held request that an abort or a
+// kill of its tag finds not yet offered is dropped, and one already offered goes out dead.
 module bv_lsu_xlat #(
     parameter bv_pkg::bv_cfg_t Cfg        = bv_pkg::BvDefaultCfg,
     parameter type             xlat_req_t = bv_pkg::bv_xlat_req_t,
@@ -40,7 +41,10 @@ module bv_lsu_xlat #(
 
     // At the start of an abort: the oldest entry whose request is still unanswered
     output logic                            rewind_o,
-    output logic [$clog2(Cfg.PtqDepth)-1:0] rewind_idx_o
+    output logic [$clog2(Cfg.PtqDepth)-1:0] rewind_idx_o,
+
+    // No request held or offered
+    output logic idle_o
 );
 
   localparam int unsigned Depth = Cfg.MaxXlate;
@@ -70,19 +74,23 @@ module bv_lsu_xlat #(
   logic  [      1:0] seq_rsp_q;
   logic              abort_q;
 
+  logic              offer;
   logic              send;
   logic              rsp;
   logic              abort_start;
+  logic              hold_drop;
   logic              hold_load;
 
   // Flops hold in reset, so only the outputs need the reset term
-  assign send               = hold_vld_q && (pend_cnt_q != (PtrW + 1)'(Depth)) && xlat_req_ready_i;
+  assign offer              = hold_vld_q && (pend_cnt_q != (PtrW + 1)'(Depth));
+  assign send               = offer && xlat_req_ready_i;
   assign rsp                = xlat_rsp_valid_i;
   assign abort_start        = abort_i && !abort_q;
+  assign hold_drop          = hold_vld_q && !offer && (abort_start || kill_i[hold_q.tag]);
   assign hold_load          = req_valid_i && !abort_i && (!hold_vld_q || send);
   assign req_ready_o        = rst_ni && !abort_i && (!hold_vld_q || send);
 
-  assign xlat_req_valid_o   = hold_vld_q && (pend_cnt_q != (PtrW + 1)'(Depth));
+  assign xlat_req_valid_o   = offer;
   assign xlat_req_o         = '{vpn: hold_vpn_q, store: hold_store_q, id: seq_req_q};
   assign xlat_rsp_ready_o   = rst_ni;
 
@@ -96,6 +104,7 @@ module bv_lsu_xlat #(
   // Rewind to the oldest request without an answer
   assign rewind_o           = abort_start && ((pend_cnt_q != '0) || hold_vld_q);
   assign rewind_idx_o       = (pend_cnt_q != '0) ? pend_q[pend_rd_q].idx : hold_q.idx;
+  assign idle_o             = !hold_vld_q;
 
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,8 +140,11 @@ module bv_lsu_xlat #(
         seq_req_q              <= seq_req_q + 1'b1;
         hold_vld_q             <= 1'b0;
       end
+      if (hold_drop) begin
+        hold_vld_q <= 1'b0;
+      end
       if (hold_load) begin
-        hold_vld_q <= 1'b1;
+        hold_vld_q <= !kill_i[req_tag_i];
         hold_q <= '{idx: req_idx_i, page: req_page_i, tag: req_tag_i, dead: kill_i[req_tag_i]};
         hold_vpn_q <= req_vpn_i;
         hold_store_q <= req_store_i;
@@ -151,6 +163,20 @@ module bv_lsu_xlat #(
   end
 
 `ifndef SYNTHESIS
+  logic all_pend_dead;
+
+  // Every outstanding request is dead
+  always_comb begin
+    all_pend_dead = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      int age;
+      age = (i >= int'(pend_rd_q)) ? i - int'(pend_rd_q) : i + Depth - int'(pend_rd_q);
+      if ((age < int'(pend_cnt_q)) && !pend_q[i].dead) begin
+        all_pend_dead = 1'b0;
+      end
+    end
+  end
+
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_rsp_expected :
@@ -167,6 +193,22 @@ module bv_lsu_xlat #(
   ));
   a_no_request_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !hold_load);
+
+  // A held request not yet offered is dropped by an abort or a kill of its tag, and a request
+  // first offered is always live
+  a_drop_unoffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_vld_q && !offer && (abort_start || kill_i[hold_q.tag]) |=> !hold_vld_q);
+  a_offer_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer && !$past(
+      offer && !xlat_req_ready_i
+  ) |-> !hold_q.dead);
+
+  // During an abort every request outstanding or held is dead. A dropped request never took a
+  // sequence number, so exactly the dead requests that were sent have their responses discarded.
+  a_abort_all_dead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_q |-> (!hold_vld_q || hold_q.dead) && all_pend_dead);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
