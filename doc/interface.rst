@@ -395,13 +395,14 @@ its end between two interrupts.
 ``quiesced_o`` rises when no committed instruction can still write architectural state, the
 translation requests are accounted for and every response owed has been sent. It rises within
 96 cycles of ``abort_req_i`` with a 30-cycle memory latency (R data 30 cycles after its AR, B 30
-cycles after its WLAST, AW and W never stalled), for any mix of instructions in flight. Outstanding translation requests are not waited for. B responses of committed stores and
-R data of flushed loads may still be outstanding when ``quiesced_o`` rises, because they change
-no architectural state. While both levels are high nothing is accepted and nothing is sent.
-A translation request or AR that is being offered when ``quiesced_o`` rises stays offered until
-it is taken, and its response is discarded.
-When the core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit
-accepts instructions again.
+cycles after its WLAST, AW and W never stalled), for any mix of instructions in flight.
+Outstanding translation requests are not waited for. Every AW and W beat of a committed store has
+left when ``quiesced_o`` rises, but its B responses and the R data of flushed loads may still be
+outstanding, because they change no architectural state. While both levels are high nothing is
+accepted and nothing is sent. A translation request or AR that is being offered when
+``quiesced_o`` rises stays offered until it is taken, and its response is discarded. When the
+core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit accepts
+instructions again.
 
 .. list-table:: Requests that meet at abort
    :header-rows: 1
@@ -418,6 +419,8 @@ accepts instructions again.
      - No interrupted response is sent. Decode and the queue are flushed, committed work drains and ``quiesced_o`` rises.
    * - A translation response arrives after an abort
      - It is accepted and discarded. The unit counts the requests outstanding at the abort and discards exactly that many responses, which is exact because responses come in order. A response that arrives in the cycle ``abort_req_i`` rises is still used.
+   * - A translation request is waiting to be sent at an abort
+     - A request already offered on ``xlat_req_valid_o`` stays offered until the TLB takes it, and its response is discarded as well. ``quiesced_o`` waits for that handshake. A request not yet offered (because four are outstanding) is never sent. Requests of an instruction flushed by an exception are treated the same way.
    * - A unit-stride store is interrupted after the AW of a burst
      - The AW of a burst can leave before the burst's first beat is ready. The rest of the burst already announced on AW goes out with all strobes low, which is the whole burst when the abort comes before its first beat. ``vstart`` is the element holding the first byte not sent, so that element may be partly written and is written again on resume.
    * - A unit-stride load is interrupted
