@@ -187,19 +187,33 @@ still given for units that read under it.
 * Write permission: the tag is committed or is the oldest uncommitted tag.
 
 A tag never blocks itself, which makes the legal widening overlap work. A resumed instruction
-starts its pointers at the EG of ``vstart``. A writer marks its tail EGs written when it finishes.
-Segment loads and stores, whole-register moves, slides, gathers and reductions publish their
-destination only when they finish. Every other writer, ``vcompress``, ``vmv.s.x`` and ``vfmv.s.f``
-included, has each EG counted written at its announce. A masked tag keeps ``v0`` as a source until
-it has issued the last EG that uses those mask bits, so a younger writer of ``v0`` waits for it
-(WAR) and its own issue waits for older writers of ``v0`` (RAW).
+starts its pointers at the EG of ``vstart``. A writer marks its tail EGs written when it
+finishes. Segment loads, loads of two or more whole registers, whole-register moves, slides,
+gathers and reductions publish their destination only when they finish. Every other writer,
+``vcompress``, ``vmv.s.x`` and ``vfmv.s.f`` included, has each EG counted written at its
+announce. A masked tag keeps ``v0`` as a source until it has issued the last EG that uses those
+mask bits, so a younger writer of ``v0`` waits for it (WAR) and its own issue waits for older
+writers of ``v0`` (RAW).
+
+A store writes no register. Its entry holds the data group as the old ``vd`` source and has an
+empty destination, so no reader of the group waits for it (a younger store of the same register,
+or a masked instruction after a store of ``v0``), and only its read pointer keeps younger writers
+of the group waiting (WAR). The store sequencer and the element path read the data of a
+unit-stride, whole-register, strided or indexed store in increasing EG order and report each
+read, so a younger writer of an EG waits until the store has read that EG. A segment store reads
+its fields out of EG order and reports no read progress, so its read pointer stays at the first
+EG of the group until it finishes, and a younger writer of any EG of the group waits for that.
+For example, after ``vse32.v v8`` at LMUL 2 a ``vle32.v v8`` writes EG 0 of ``v8`` once the store
+has read it, while after ``vsseg2e32.v v8`` a ``vadd.vv v9`` waits until the segment store
+finishes.
 
 The ``v0`` check of a masked read looks at the registered write pointers only, so an announce of
 ``v0`` does not count as written until the cycle after it. A sequencer, the mask unit and the
 permute unit sample the shadow at least one cycle after their question, which is then the cycle
 after the write. The LSU samples ``v0`` in the cycle of its question (the page check of a masked
 unit-stride access), so for its questions the check is registered once more and go comes a
-cycle later still. For example, when the ALU announces the last EG of ``v0`` in cycle A, a masked
+cycle later still. In that registered check a tag dispatched in the cycle before counts as a
+writer of ``v0`` unless it is a store, because its pointers are not loaded yet. For example, when the ALU announces the last EG of ``v0`` in cycle A, a masked
 ``vadd`` gets go for its question of A + 1 and samples the mask in A + 2, and a masked ``vle32``
 gets go for its question of A + 2.
 

@@ -678,9 +678,16 @@ the burst) at any accepted request while no other is pending, so a proof holds f
        no RAW, WAR or WAW hazard against the watched entry's pointers of the cycle it arrives in,
        if that entry was older when the question was asked and has not been dispatched again,
        and a source it flags ``wt`` is read and was announced whole in the cycle before by an
-       older tag. The Verilator run checks every unit against every entry.
-     - Register ranges inside the file with at most 16 EGs. Only registered announces, of EGs
-       inside the file. Only the owning unit announces the watched tag, one announce per unit
+       older tag. The Verilator run checks every unit against every entry. A second shadow bit
+       tracks whether a watched store still has to read the watched EG of its data group. It is
+       set at dispatch for EGs of the group and cleared by read progress of the old ``vd``
+       operand past the EG, by fin and by kill. No question of a younger tag that writes the EG
+       (``ok_o``, ``wr_ok_o``) is answered ok while the bit is set, and none of the cycle before
+       gets a registered go. A question that only reads, and whose only older live entry is the
+       watched store, is answered ok and go, except in the store's dispatch cycle and the cycle
+       after it.
+     - Register ranges inside the file with at most 16 EGs, and a store's data group as its old
+       ``vd`` operand. Only registered announces, of EGs inside the file. Only the owning unit announces the watched tag, one announce per unit
        and cycle, and an ordered writer never announces past the watched EG while it is
        unwritten. Head tag, kills, fins, queries and write permission are free.
    * - ``commit``
@@ -736,11 +743,15 @@ the burst) at any accepted request while no other is pending, so a proof holds f
      - Result
    * - ``sb``
      - ``smtbmc bitwuzla``, k-induction, depth 2
-     - Proved, unbounded. The harness adds two strengthening assertions: the watched entry of
+     - Proved, unbounded. The harness adds four strengthening assertions: the watched entry of
        the scoreboard is valid and holds the watched EG at or past its write pointer while the
-       shadow bit is set, and the LSU's delayed ``v0`` flag of every entry covers the current
-       one. Without the second, the induction step failed at depth 2 on a state where only the
-       delayed flag was clear.
+       shadow bit is set, the LSU's delayed ``v0`` flag of every entry covers the current
+       one, a valid entry of a watched store has its write pointer at or past the end of its
+       empty destination and, from the second cycle after dispatch, no delayed ``v0`` flag, and
+       the watched store's entry holds the watched EG at or past its ``vd`` read pointer while
+       the store's shadow bit is set. Without the second, the induction step failed at depth 2
+       on a state where only the delayed flag was clear, and without the third it failed on a
+       state where the store's delayed flag was left from the tag dispatched before it.
    * - ``commit``
      - ``smtbmc bitwuzla``, k-induction, depth 2
      - Proved, unbounded, so every wrap of the 16-tag window is covered. The harness asserts
@@ -834,6 +845,10 @@ a trace from reset.
      - ``ans_o`` and ``wr_ans_o`` formed combinationally from the question of the same cycle
      - k-induction fails, a bounded run fails ``a_wt_written`` at step 3, and the Verilator run
        fails ``a_go_no_hazard``
+   * - ``sb``
+     - A store's data group entered as its destination, as for a writer
+     - A bounded run to depth 6 fails ``a_watch_store`` at step 3, and without that assertion
+       ``a_store_passes_reader`` at step 4
    * - ``commit``
      - Write permission for every valid tag
      - Fails ``a_no_write_after_stop``
@@ -871,7 +886,8 @@ oldest live one with its tag and response, and bounds the wait of the oldest liv
 and every beat before it have arrived, by 2 counted cycles plus one per killed beat before it. A
 killed beat is dropped at launch at one per cycle. The run prints how often each property was
 reached (reads of a pending watched EG, registered go answers to reads of the watched EG and
-answers with write-through sources, stop responses of the watched tag, precise load errors
+answers with write-through sources, reads whose only older entry is the watched store, writes
+asked of data the watched store has not read, stop responses of the watched tag, precise load errors
 of the watched tag, element writes tried by a killed stopped tag, cycles with a W beat due, and
 for each read size the beats delivered, those delivered past killed beats, LROB wraps, cycles
 with the oldest live beat waiting, watched beats delivered and cycles with one due) and fails if
@@ -880,7 +896,8 @@ runs make them rare. Kills of the memory interface are left out of every other r
 The units' own assertions are compiled out there (``SYNTHESIS``), because the harness
 stimulus is wider than what the neighbouring units send (for example announces of tags that are
 not live). The chaining invariant also runs in every top-level test as ``a_no_early_read`` of
-``bv_sb_check``.
+``bv_sb_check``. Beside it, ``a_no_store_data_overwrite`` checks that no store reads an EG of its
+data group after a younger tag has announced a write of that EG.
 
 Layout checks
 -------------

@@ -1,5 +1,6 @@
 // Proof harness of the chaining scoreboard: no element group is read before its producer writes
-// it, and a registered go answer meets no hazard in the cycle it is used
+// it, no store's data is written by a younger tag before the store has read it, a store holds no
+// reader back, and a registered go answer meets no hazard in the cycle it is used
 module bv_fv_sb
   import bv_pkg::*;
 #(
@@ -41,14 +42,17 @@ module bv_fv_sb
   logic     watch_ordered_q;
   bv_unit_e watch_unit_q;
 
-  // Legal dispatch: register ranges inside the file, as decode builds them
+  // Legal dispatch: register ranges inside the file, and a store's data group as its old vd
+  // operand, as decode builds them
   bv_uop_t  disp_uop;
   logic     disp_valid;
+  logic     disp_store;
 
   always_comb begin
     disp_uop = disp_uop_i;
     disp_uop.tag = UopTagW'(disp_uop_i.tag[TagW-1:0]);
-    disp_valid = disp_valid_i;
+    disp_store = (disp_uop_i.unit == UnitLsu) && disp_uop_i.mem.store;
+    disp_valid = disp_valid_i && (!disp_store || disp_uop_i.use_vd);
     for (int s = 0; s < 3; s++) begin
       bv_eg_range_t rng;
       case (s)
@@ -124,6 +128,7 @@ module bv_fv_sb
   end
 
   logic       [NumUnits-1:0] ok;
+  logic       [NumUnits-1:0] wr_ok;
   bv_sb_ans_t [NumUnits-1:0] ans;
   logic       [NumUnits-1:0] wr_ans;
 
@@ -141,7 +146,7 @@ module bv_fv_sb
       .ok_o        (ok),
       .ans_o       (ans),
       .wr_query_i  (wr_query),
-      .wr_ok_o     (),
+      .wr_ok_o     (wr_ok),
       .wr_ans_o    (wr_ans),
       .rd_prog_i   (rd_prog),
       .wr_early_i  (wr_early),
@@ -200,8 +205,8 @@ module bv_fv_sb
       watch_ordered_q <= 1'b0;
       watch_unit_q    <= UnitNone;
     end else if (disp_watch) begin
-      watch_pend_q <= (disp_uop.unit != UnitNone) && (WideW'(watch_eg_i) >= start_eg) &&
-          (WideW'(watch_eg_i) < end_eg);
+      watch_pend_q <= (disp_uop.unit != UnitNone) && !disp_store &&
+          (WideW'(watch_eg_i) >= start_eg) && (WideW'(watch_eg_i) < end_eg);
       watch_ordered_q <= disp_ordered;
       watch_unit_q <= disp_uop.unit;
     end else if (finished_now) begin
@@ -256,8 +261,65 @@ module bv_fv_sb
 
   assign early_answer = watched_ask_q & ans_go & {NumUnits{watch_pend_q && !disp_watch_q}};
 
+  // Watched store: whether it still has to read the watched EG of its data group. Read progress
+  // of the old vd operand says that every EG below next_eg has been read, so it clears the bit,
+  // as do fin and kill. Segment stores report no progress and keep the bit until fin.
+  logic watch_store_q;
+  logic watch_unread_q;
+  logic read_now;
+
+  always_comb begin
+    read_now = 1'b0;
+    for (int u = 0; u < NumUnits; u++) begin
+      if (rd_prog[u].valid && (tag_t'(rd_prog[u].tag) == watch_tag_i) &&
+          (rd_prog[u].opnd == OpndVd) && (rd_prog[u].next_eg > 7'(watch_eg_i))) begin
+        read_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_store_q  <= 1'b0;
+      watch_unread_q <= 1'b0;
+    end else if (disp_watch) begin
+      watch_store_q <= disp_store;
+      watch_unread_q <= disp_store && (WideW'(watch_eg_i) >= WideW'(disp_uop.rng_vd.lo)) &&
+          (WideW'(watch_eg_i) < end_eg);
+    end else if (finished_now || read_now) begin
+      watch_unread_q <= 1'b0;
+    end
+  end
+
+  // A write of the watched EG by a younger tag, asked in this cycle
+  logic [NumUnits-1:0] store_wr_ask;
+  logic [NumUnits-1:0] store_wr_only_ask;
+  logic [NumUnits-1:0] store_overwrite;
+
+  always_comb begin
+    for (int u = 0; u < NumUnits; u++) begin
+      store_wr_ask[u] = query[u].valid && query[u].wr_use &&
+          (query[u].eg_wr == 7'(watch_eg_i)) && (tag_t'(query[u].tag) != watch_tag_i) &&
+          (tag_t'(watch_tag_i - head_tag_i) < tag_t'(tag_t'(query[u].tag) - head_tag_i));
+      store_wr_only_ask[u] = wr_query[u].valid && wr_query[u].wr_use &&
+          (wr_query[u].eg_wr == 7'(watch_eg_i)) && (tag_t'(wr_query[u].tag) != watch_tag_i) &&
+          (tag_t'(watch_tag_i - head_tag_i) < tag_t'(tag_t'(wr_query[u].tag) - head_tag_i));
+      store_overwrite[u] = watch_unread_q && ((store_wr_ask[u] && ok[u]) ||
+          (store_wr_only_ask[u] && wr_ok[u]));
+    end
+  end
+
   // Scoreboard entry of the watched tag
   logic watch_entry_ok;
+  logic watch_store_ok;
+  logic watch_unread_ok;
+
+  assign watch_store_ok = !watch_store_q || !u_scoreboard.valid_q[watch_tag_i] ||
+      ((u_scoreboard.wr_ptr_q[watch_tag_i] >= u_scoreboard.dst_q[watch_tag_i].hi) &&
+       (disp_watch_q || !u_scoreboard.v0_wait_q[watch_tag_i]));
+  assign watch_unread_ok = u_scoreboard.valid_q[watch_tag_i] &&
+      (u_scoreboard.rd_ptr_q[watch_tag_i][OpndVd] <= (EgW + 1)'(watch_eg_i)) &&
+      ((EgW + 1)'(watch_eg_i) < u_scoreboard.src_q[watch_tag_i][OpndVd].hi);
 
   assign watch_entry_ok = u_scoreboard.valid_q[watch_tag_i] &&
       (u_scoreboard.ordered_q[watch_tag_i] == watch_ordered_q) &&
@@ -310,6 +372,50 @@ module bv_fv_sb
       wr_early_q <= wr_early;
     end
   end
+
+  // A question that only reads, whose only older live entry is the watched store. It must get
+  // ok, whatever it reads (v0 included), unless the store was dispatched in this cycle or the
+  // one before, when the entry may still show its former tag's v0 flag to the LSU.
+  logic [NumUnits-1:0] store_only_ask;
+  logic [NumUnits-1:0] store_held;
+
+  always_comb begin
+    for (int u = 0; u < NumUnits; u++) begin
+      logic others;
+      others = 1'b0;
+      for (int t = 0; t < Window; t++) begin
+        if ((tag_t'(t) != watch_tag_i) && older[u][t]) begin
+          others = 1'b1;
+        end
+      end
+      store_only_ask[u] = query[u].valid && !query[u].wr_use && older[u][watch_tag_i] &&
+          !others && watch_store_q && !disp_watch && !disp_watch_q;
+      store_held[u] = store_only_ask[u] && !ok[u];
+    end
+  end
+
+  // Registered answers to the write and read questions above, asked in the last cycle
+  logic [NumUnits-1:0] store_wr_ask_q;
+  logic [NumUnits-1:0] store_wr_only_ask_q;
+  logic [NumUnits-1:0] store_only_ask_q;
+  logic [NumUnits-1:0] store_early_answer;
+  logic [NumUnits-1:0] store_held_answer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_wr_ask_q      <= '0;
+      store_wr_only_ask_q <= '0;
+      store_only_ask_q    <= '0;
+    end else begin
+      store_wr_ask_q      <= store_wr_ask;
+      store_wr_only_ask_q <= store_wr_only_ask;
+      store_only_ask_q    <= store_only_ask;
+    end
+  end
+
+  assign store_early_answer = ((store_wr_ask_q & ans_go) | (store_wr_only_ask_q & wr_ans)) &
+      {NumUnits{watch_unread_q && !disp_watch_q}};
+  assign store_held_answer = store_only_ask_q & ~ans_go;
 
   // Hazards of a go answer against the pointers of the cycle it arrives in (RAW on the sources
   // and v0, WAR and WAW on the destination), for every older entry still live. Pointers only
@@ -436,11 +542,23 @@ module bv_fv_sb
   assert property (@(posedge clk_i) !rst_ni || !go_hazard);
   a_wt_written :
   assert property (@(posedge clk_i) !rst_ni || !wt_bad);
+  a_no_store_overwrite :
+  assert property (@(posedge clk_i) !rst_ni || (store_overwrite == '0));
+  a_no_store_early_answer :
+  assert property (@(posedge clk_i) !rst_ni || (store_early_answer == '0));
+  a_store_passes_reader :
+  assert property (@(posedge clk_i) !rst_ni || ((store_held | store_held_answer) == '0));
 
   // Induction strengthening: the watched entry holds the EG as unwritten while the shadow does,
-  // and the LSU's delayed v0 flag covers the current one
+  // a watched store's entry has no destination left and no delayed v0 flag, the watched store's
+  // entry holds the EG as unread while the shadow does, and the LSU's delayed v0 flag covers the
+  // current one
   a_watch_live :
   assert property (@(posedge clk_i) !rst_ni || !watch_pend_q || watch_entry_ok);
+  a_watch_store :
+  assert property (@(posedge clk_i) !rst_ni || watch_store_ok);
+  a_watch_unread :
+  assert property (@(posedge clk_i) !rst_ni || !watch_unread_q || watch_unread_ok);
   a_v0_wait_held :
   assert property (@(posedge clk_i) !rst_ni ||
       ((u_scoreboard.v0_wait & ~u_scoreboard.v0_wait_q) == '0));
@@ -453,8 +571,18 @@ module bv_fv_sb
   assert property (@(posedge clk_i) disable iff (!rst_ni) !go_hazard);
   a_wt_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wt_bad);
+  a_no_store_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_overwrite == '0);
+  a_no_store_early_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_early_answer == '0);
+  a_store_passes_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (store_held | store_held_answer) == '0);
   a_watch_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_pend_q |-> watch_entry_ok);
+  a_watch_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_store_ok);
+  a_watch_unread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_unread_q |-> watch_unread_ok);
   a_v0_wait_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_scoreboard.v0_wait & ~u_scoreboard.v0_wait_q) == '0);

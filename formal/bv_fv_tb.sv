@@ -134,11 +134,11 @@ module bv_fv_tb
 
   // Read path harnesses, each at the proof size and at the reduced configuration with 16-beat
   // bursts: the watched beat of the unbounded job and the numbered beats of the bounded one
-  logic [1:0] rd_small_id;
-  logic [3:0] rd_offset;
-  logic [3:0] rd_small_offset;
-  logic       rd_pick;
-  bv_lsu2mem_t rd_small_lsu2mem;
+  logic        [1:0] rd_small_id;
+  logic        [3:0] rd_offset;
+  logic        [3:0] rd_small_offset;
+  logic              rd_pick;
+  bv_lsu2mem_t       rd_small_lsu2mem;
 
   assign rd_small_id = 2'(mi_r_id);
   assign rd_offset = 4'(mi_lsu2mem.ar_beat);
@@ -211,9 +211,14 @@ module bv_fv_tb
     sb_disp_uop.rng_vs1 = '0;
     sb_disp_uop.rng_vs2 = '0;
     sb_disp_uop.vstart = chance(4) ? 10'($urandom % 64) : '0;
+    if (chance(4)) begin
+      sb_disp_uop.unit = UnitLsu;
+      sb_disp_uop.mem.store = 1'b1;
+      sb_disp_uop.use_vd = 1'b1;
+    end
     sb_kill = chance(16) ? 16'($urandom) : '0;
     sb_wr_perm = 16'($urandom);
-    sb_head_tag = chance(8) ? 4'($urandom) : sb_head_tag;
+    sb_head_tag = chance(8) ? (chance(2) ? sb_watch_tag : 4'($urandom)) : sb_head_tag;
     sb_query = (NumUnits * $bits(bv_sb_query_t))'(random_bits());
     sb_wr_query = '0;
     sb_rd_prog = '0;
@@ -229,6 +234,22 @@ module bv_fv_tb
       sb_fix_ann[u].eg = 7'($urandom % 32);
       sb_fin[u].valid = chance(16);
       sb_fin[u].tag = 4'($urandom);
+      sb_query[u].eg_wr = chance(2) ? 7'(sb_watch_eg) : 7'($urandom % 32);
+      if (chance(4)) begin
+        sb_query[u].tag = sb_watch_tag + 4'(1 + $urandom % 2);
+      end
+      sb_rd_prog[u].valid = chance(4);
+      sb_rd_prog[u].tag = chance(2) ? sb_watch_tag : 4'($urandom);
+      sb_rd_prog[u].opnd = 2'($urandom);
+      sb_rd_prog[u].next_eg = chance(2) ? 7'(sb_watch_eg + 5'($urandom % 2)) : 7'($urandom % 33);
+      sb_rd_prog[u].release_v0 = chance(4);
+    end
+    // Write-only questions of the mask and permute units
+    for (int u = int'(UnitMask); u <= int'(UnitPerm); u++) begin
+      sb_wr_query[u].valid = chance(2);
+      sb_wr_query[u].tag = chance(2) ? sb_watch_tag + 4'(1 + $urandom % 2) : 4'($urandom);
+      sb_wr_query[u].wr_use = 1'b1;
+      sb_wr_query[u].eg_wr = chance(2) ? 7'(sb_watch_eg) : 7'($urandom % 32);
     end
     // Sources that an announce of this cycle writes, for the write-through flags
     for (int u = 0; u < NumUnits; u++) begin
@@ -268,9 +289,9 @@ module bv_fv_tb
     if (chance(2)) begin
       cm_ld_err.tag = 4'(cm_watch_tag);
     end
-    cm_commit_ready = !chance(3);
+    cm_commit_ready  = !chance(3);
     cm_elem_wr_valid = chance(2);
-    cm_elem_wr_idx = 10'($urandom);
+    cm_elem_wr_idx   = 10'($urandom);
     if (chance(cm_abort_req ? 20 : 60)) begin
       cm_abort_req = !cm_abort_req;
     end
@@ -301,6 +322,8 @@ module bv_fv_tb
   int unsigned sb_reads;
   int unsigned sb_go_older;
   int unsigned sb_wt;
+  int unsigned sb_store_reads;
+  int unsigned sb_store_writes;
   int unsigned cm_stops;
   int unsigned cm_killed_writes;
   int unsigned cm_err_stops;
@@ -317,6 +340,9 @@ module bv_fv_tb
       sb_reads <= sb_reads + 32'(u_sb.watched_read != '0);
       sb_go_older <= sb_go_older + 32'((u_sb.ans_go & u_sb.watched_ask_q) != '0);
       sb_wt <= sb_wt + 32'((u_sb.ans & {NumUnits{4'b0111}}) != '0);
+      sb_store_reads <= sb_store_reads + 32'(u_sb.store_only_ask != '0);
+      sb_store_writes <= sb_store_writes + 32'(u_sb.watch_unread_q &&
+                                               ((u_sb.store_wr_ask | u_sb.store_wr_only_ask) != '0));
       cm_stops <= cm_stops + 32'(u_commit.watch_rsp);
       cm_err_stops <= cm_err_stops + 32'(u_commit.watch_err_now);
       cm_killed_writes <= cm_killed_writes + 32'(u_commit.fault_killed_q && cm_elem_wr_valid);
@@ -356,6 +382,8 @@ module bv_fv_tb
     sb_reads = 0;
     sb_go_older = 0;
     sb_wt = 0;
+    sb_store_reads = 0;
+    sb_store_writes = 0;
     cm_stops = 0;
     cm_killed_writes = 0;
     cm_err_stops = 0;
@@ -390,13 +418,17 @@ module bv_fv_tb
         cm_err_stops, cm_killed_writes, mi_due_writes);
     $display("bv_fv_tb: %0d go answers to reads of the watched EG, %0d with write-through sources",
              sb_go_older, sb_wt);
+    $display(
+        "bv_fv_tb: %0d reads behind the watched store alone, %0d writes of its unread data asked",
+        sb_store_reads, sb_store_writes);
     for (int h = 0; h < 2; h++) begin
       $display(
           "bv_fv_tb: read path at %s: %0d beats delivered, %0d past killed beats, %0d LROB wraps, %0d cycles with the oldest live beat waiting, %0d watched beats delivered, %0d cycles with one due",
           (h == 0) ? "the proof size" : "the reduced size", rd_beats[h], rd_skips[h], rd_wraps[h],
           rd_waits[h], rd_watched[h], rd_watch_due[h]);
     end
-    if ((sb_reads == 0) || (sb_go_older == 0) || (sb_wt == 0) || (cm_stops == 0) ||
+    if ((sb_reads == 0) || (sb_go_older == 0) || (sb_wt == 0) || (sb_store_reads == 0) ||
+        (sb_store_writes == 0) || (cm_stops == 0) ||
         (cm_err_stops == 0) || (cm_killed_writes == 0) || (mi_due_writes == 0) ||
         (rd_beats[0] == 0) || (rd_beats[1] == 0) || (rd_skips[0] == 0) || (rd_wraps[0] == 0) ||
         (rd_wraps[1] == 0) || (rd_waits[0] == 0) || (rd_waits[1] == 0) || (rd_watched[0] == 0) ||

@@ -9,7 +9,9 @@
 // see only as the registered grant. We keep each of their requesters' bank requests in order, as
 // the register file serves them, and check the head against the written EGs in the cycle its
 // registered grant arrives. Producers dispatched with a nonzero vstart are left out, since they
-// never write the EGs below vstart. The module holds no logic for synthesis.
+// never write the EGs below vstart. Stores write no register, so they are no producers here,
+// and we check instead that no store reads data that a younger tag has written. The module holds
+// no logic for synthesis.
 module bv_sb_check
   import bv_pkg::*;
 #(
@@ -25,7 +27,7 @@ module bv_sb_check
     input logic rst_ni,
     input logic disp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input uop_t disp_uop_i,  // tag, unit, op, vstart and destination range only
+    input uop_t disp_uop_i,  // tag, unit, op, memory fields, vstart and vd range only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.Window-1:0] kill_i,
     input logic [bv_pkg::tag_w(Cfg)-1:0] head_tag_i,
@@ -87,7 +89,8 @@ module bv_sb_check
         ordered_q[disp_uop_i.tag] <= !((disp_uop_i.unit == UnitPerm) &&
             !(disp_uop_i.op.perm inside {PrmCompress, PrmMvSX, PrmFmvSF})) &&
             !((disp_uop_i.unit == UnitLsu) && (disp_uop_i.mem.nf != 3'd0));
-        if ((disp_uop_i.unit != UnitNone) && (disp_uop_i.vstart == '0)) begin
+        if ((disp_uop_i.unit != UnitNone) && (disp_uop_i.vstart == '0) &&
+            !((disp_uop_i.unit == UnitLsu) && disp_uop_i.mem.store)) begin
           for (int p = 0; p < NumEgs; p++) begin
             if ((p >= int'(disp_uop_i.rng_vd.lo)) &&
                 (p < int'(disp_uop_i.rng_vd.lo) + int'(disp_uop_i.rng_vd.cnt))) begin
@@ -98,6 +101,82 @@ module bv_sb_check
       end
     end
   end
+
+  // Store data. A store writes no register, but no younger tag may write an EG of its data group
+  // before the store has read it for the last time. For every live store we mark the EGs of its
+  // group that a younger tag has announced, and check every data read of the store against them.
+  // A write lands in the cycle after its announce, and a read counts in the cycle the bank reads.
+  localparam int unsigned EgIdxW = $clog2(NumEgs);
+  localparam int unsigned EgW = EgIdxW + 1;
+
+  typedef logic [EgW-1:0] eg_t;
+
+  logic    [Window-1:0]             st_live_q;
+  eg_t     [Window-1:0]             st_lo_q;
+  eg_t     [Window-1:0]             st_hi_q;
+  logic    [Window-1:0][NumEgs-1:0] st_over_q;
+  logic                             st_rd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rd_req_t                          st_rd;  // tag and EG only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (RegRead[UnitLsu]) begin : g_st_reg_read
+    assign st_rd_valid = (rd_req_i[UnitLsu][OpndVd].valid && rd_req_i[UnitLsu][OpndVd].wt) ||
+        (rd_gnt_q_i[UnitLsu][OpndVd] &&
+         !kill_i[g_read[UnitLsu].g_slot[OpndVd].g_reg_read.served.tag[TagW-1:0]]);
+    assign st_rd = rd_req_i[UnitLsu][OpndVd].wt ? rd_req_i[UnitLsu][OpndVd] :
+        g_read[UnitLsu].g_slot[OpndVd].g_reg_read.served;
+  end else begin : g_st_read
+    assign st_rd_valid = rd_req_i[UnitLsu][OpndVd].valid && rd_gnt_i[UnitLsu][OpndVd];
+    assign st_rd = rd_req_i[UnitLsu][OpndVd];
+  end
+
+  // An announce of a tag younger than live store t into its data group
+  function automatic logic st_hit(logic valid, logic [TagW-1:0] tag, eg_t eg, int unsigned t);
+    return valid && st_live_q[t] && (TagW'(t) != tag) &&
+        (TagW'(TagW'(t) - head_tag_i) < TagW'(tag - head_tag_i)) && (eg >= st_lo_q[t]) &&
+        (eg < st_hi_q[t]);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_live_q <= '0;
+      st_lo_q   <= '0;
+      st_hi_q   <= '0;
+      st_over_q <= '0;
+    end else begin
+      for (int t = 0; t < Window; t++) begin
+        for (int u = 0; u < NumUnits; u++) begin
+          if (st_hit(fix_ann_i[u].valid, TagW'(fix_ann_i[u].tag), eg_t'(fix_ann_i[u].eg), t)) begin
+            st_over_q[t][fix_ann_i[u].eg[EgIdxW-1:0]] <= 1'b1;
+          end
+          if (st_hit(
+                  wr_early_i[u].valid, TagW'(wr_early_i[u].tag), eg_t'(wr_early_i[u].eg), t
+              )) begin
+            st_over_q[t][wr_early_i[u].eg[EgIdxW-1:0]] <= 1'b1;
+          end
+        end
+      end
+      st_live_q <= st_live_q & ~kill_i;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (fin_i[u].valid) begin
+          st_live_q[fin_i[u].tag[TagW-1:0]] <= 1'b0;
+        end
+      end
+      if (disp_valid_i) begin
+        st_live_q[disp_uop_i.tag[TagW-1:0]] <= (disp_uop_i.unit == UnitLsu) && disp_uop_i.mem.store;
+        st_lo_q[disp_uop_i.tag[TagW-1:0]] <= eg_t'(disp_uop_i.rng_vd.lo);
+        st_hi_q[disp_uop_i.tag[TagW-1:0]] <= eg_t'(disp_uop_i.rng_vd.lo) +
+            eg_t'(disp_uop_i.rng_vd.cnt);
+        st_over_q[disp_uop_i.tag[TagW-1:0]] <= '0;
+      end
+    end
+  end
+
+  a_no_store_data_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_rd_valid && st_live_q[st_rd.tag[TagW-1:0]] |->
+        !st_over_q[st_rd.tag[TagW-1:0]][st_rd.eg[EgIdxW-1:0]]);
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_ann
     a_ann_registered :

@@ -102,6 +102,12 @@ module bv_scoreboard
     return ordered;
   endfunction
 
+  // A store reads its data group as the old vd operand and writes no register, so its entry
+  // gets an empty destination. Younger writers of the data group wait on its read pointer.
+  logic disp_writes;
+
+  assign disp_writes = !((disp_uop_i.unit == UnitLsu) && disp_uop_i.mem.store);
+
   // Entry update
   for (genvar t = 0; t < Window; t++) begin : g_entry
     range_t      [NumOperands-1:0] src_new;
@@ -122,7 +128,7 @@ module bv_scoreboard
       src_new[OpndVs1] = make_range(disp_uop_i.rng_vs1, disp_uop_i.use_vs1);
       src_new[OpndVs2] = make_range(disp_uop_i.rng_vs2, disp_uop_i.use_vs2);
       src_new[OpndVd] = make_range(disp_uop_i.rng_vd, disp_uop_i.use_vd);
-      dst_new = make_range(disp_uop_i.rng_vd, 1'b1);
+      dst_new = make_range(disp_uop_i.rng_vd, disp_writes);
       disp_hit = disp_valid_i && (32'(disp_uop_i.tag) == t);
     end
 
@@ -227,12 +233,13 @@ module bv_scoreboard
   for (genvar t = 0; t < Window; t++) begin : g_v0_wait
     assign v0_wait[t] = (wr_ptr_q[t] < dst_q[t].hi) && (wr_ptr_q[t] < ptr_t'(V0Egs));
 
-    // A newly dispatched tag counts as a writer of v0 until its pointers are loaded
+    // A newly dispatched tag other than a store counts as a writer of v0 until its pointers are
+    // loaded
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         v0_wait_q[t] <= 1'b0;
       end else begin
-        v0_wait_q[t] <= v0_wait[t] || disp_tag[t];
+        v0_wait_q[t] <= v0_wait[t] || (disp_tag[t] && disp_writes);
       end
     end
   end
@@ -421,11 +428,29 @@ module bv_scoreboard
       !(fix_ann_i[u].valid && wr_early_i[u].valid));
   end
 
-  // A dispatch never reuses a live, unfinished tag
+  // A dispatch never reuses a live tag that still writes or reads, a store included
+  logic [Window-1:0] entry_done;
+
+  for (genvar t = 0; t < Window; t++) begin : g_sva_done
+    always_comb begin
+      entry_done[t] = (wr_ptr_q[t] == dst_q[t].hi) && !v0_live_q[t];
+      for (int s = 0; s < NumOperands; s++) begin
+        if (rd_ptr_q[t][s] != src_q[t][s].hi) begin
+          entry_done[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Only the old vd operand keeps younger writers off a store's data group
+  a_store_reads_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    disp_valid_i && !disp_writes |-> disp_uop_i.use_vd);
+
   a_disp_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     disp_valid_i && (disp_uop_i.unit != UnitNone) |->
-      !valid_q[disp_uop_i.tag] || (wr_ptr_q[disp_uop_i.tag] == dst_q[disp_uop_i.tag].hi));
+      !valid_q[disp_uop_i.tag] || entry_done[disp_uop_i.tag]);
 
   // Each question of the last cycle with its older entries, and that cycle's registered
   // announces, to check the answers against the state in which they are used

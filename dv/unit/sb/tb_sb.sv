@@ -1,5 +1,5 @@
-// Scoreboard testbench: random producer and consumer streams against a per-EG bitmap model,
-// with the registered answer of each question checked in the cycle after it
+// Scoreboard testbench: directed store cases, then random producer and consumer streams against
+// a per-EG bitmap model, with the registered answer of each question checked in the cycle after it
 module tb_sb;
   import bv_pkg::*;
 
@@ -67,6 +67,7 @@ module tb_sb;
     int        wr_hi;
     bit        v0_live;
     bit        perm;
+    bit        store;
   } entry_t;
 
   entry_t model[16];
@@ -77,6 +78,23 @@ module tb_sb;
   int n_ok_true = 0;
   int n_wt = 0;
   int n_wr_go = 0;
+  int n_store_pass = 0;
+
+  // A read of an EG or of v0 that an older live store still has to read as data
+  function automatic bit reads_store_data(bv_sb_query_t q);
+    int egs[NumOperands];
+    egs[0] = q.eg_vs1;
+    egs[1] = q.eg_vs2;
+    egs[2] = q.eg_vd_rd;
+    for (int t = 0; t < 16; t++) begin
+      if (!model[t].live || !model[t].store || t == q.tag || age(t) >= age(q.tag)) continue;
+      for (int s = 0; s < NumOperands; s++) begin
+        if (q.rd_use[s] && model[t].rd_pend[OpndVd][egs[s]]) return 1'b1;
+      end
+      if (q.rd_use[3] && (model[t].rd_pend[OpndVd][V0Egs-1:0] != '0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic int age(int t);
     return (t - head + 16) % 16;
@@ -100,6 +118,11 @@ module tb_sb;
     r.lo  = 7'($urandom % (NumEgs - cnt + 1));
     r.cnt = 6'(cnt);
     return r;
+  endfunction
+
+  // A store reads its data group as the old vd operand and writes no register
+  function automatic bit is_store(bv_uop_t u);
+    return (u.unit == UnitLsu) && u.mem.store;
   endfunction
 
   task automatic model_dispatch(bv_uop_t u);
@@ -137,13 +160,14 @@ module tb_sb;
       end
     end
     e.wr_lo = u.rng_vd.lo;
-    e.wr_hi = int'(u.rng_vd.lo) + int'(u.rng_vd.cnt);
+    e.wr_hi = is_store(u) ? e.wr_lo : int'(u.rng_vd.lo) + int'(u.rng_vd.cnt);
     begin
       int st = known ? start_eg(e.wr_lo, e.wr_hi, u.vstart, eew[2]) : e.wr_lo;
       for (int p = st; p < e.wr_hi; p++) e.wr_pend[p] = 1'b1;
     end
     e.v0_live = u.use_v0;
     e.perm = 1'b0;
+    e.store = is_store(u);
     model[u.tag] = e;
   endtask
 
@@ -208,6 +232,7 @@ module tb_sb;
   endfunction
 
   int just_disp = -1;
+  bit just_disp_v0 = 0;
 
   function automatic int pick_tag(int u);
     int cand[$];
@@ -220,6 +245,311 @@ module tb_sb;
   endfunction
 
   bit [63:0] byp[16];
+
+  // Directed cases. Inputs are set after the falling edge, and each question's answer is checked
+  // in its own cycle (ok_o, wr_ok_o) and registered in the next (ans_o, wr_ans_o). Expected
+  // values follow from the hazard rules of the architecture document.
+  bit [NumUnits-1:0] dir_exp;
+  bit [NumUnits-1:0] dir_asked;
+  bit [NumUnits-1:0] dir_wr_exp;
+  bit [NumUnits-1:0] dir_wr_asked;
+  bit [NumUnits-1:0] dir_exp_q;
+  bit [NumUnits-1:0] dir_asked_q;
+  bit [NumUnits-1:0] dir_wr_exp_q;
+  bit [NumUnits-1:0] dir_wr_asked_q;
+  string dir_case;
+  int dir_cyc;
+  int n_dir = 0;
+
+  task automatic dir_idle();
+    disp_valid = 0;
+    disp_uop = '0;
+    kill = '0;
+    query = '0;
+    wr_query = '0;
+    rd_prog = '0;
+    wr_early = '0;
+    fix_ann = '0;
+    fix_full = '0;
+    fin = '0;
+    dir_exp = '0;
+    dir_asked = '0;
+    dir_wr_exp = '0;
+    dir_wr_asked = '0;
+  endtask
+
+  task automatic dir_fail(string what, int u, bit seen, bit exp);
+    n_fail++;
+    $display("%s cycle %0d unit %0d: %s %b, expected %b", dir_case, dir_cyc, u, what, seen, exp);
+  endtask
+
+  task automatic dir_next();
+    #1;
+    for (int u = 0; u < NumUnits; u++) begin
+      if (dir_asked[u]) begin
+        n_dir++;
+        if (ok[u] !== dir_exp[u]) dir_fail("ok", u, ok[u], dir_exp[u]);
+      end
+      if (dir_wr_asked[u]) begin
+        n_dir++;
+        if (wr_ok[u] !== dir_wr_exp[u]) dir_fail("wr_ok", u, wr_ok[u], dir_wr_exp[u]);
+      end
+    end
+    dir_exp_q = dir_exp;
+    dir_asked_q = dir_asked;
+    dir_wr_exp_q = dir_wr_exp;
+    dir_wr_asked_q = dir_wr_asked;
+    @(negedge clk);
+    for (int u = 0; u < NumUnits; u++) begin
+      if (dir_asked_q[u]) begin
+        n_dir++;
+        if (ans[u].go !== dir_exp_q[u]) dir_fail("registered go", u, ans[u].go, dir_exp_q[u]);
+      end
+      if (dir_wr_asked_q[u]) begin
+        n_dir++;
+        if (wr_ans[u] !== dir_wr_exp_q[u])
+          dir_fail("registered wr go", u, wr_ans[u], dir_wr_exp_q[u]);
+      end
+    end
+    dir_idle();
+    dir_cyc++;
+  endtask
+
+  task automatic dir_start(string name);
+    dir_idle();
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    head_tag = '0;
+    wr_perm = '1;
+    dir_case = name;
+    dir_cyc = 0;
+  endtask
+
+  function automatic bv_uop_t dir_uop(int tag, bv_unit_e unit, int vd_lo, int vd_cnt, bit masked);
+    bv_uop_t u = '0;
+    u.tag = 4'(tag);
+    u.unit = unit;
+    u.sew = 2'd2;
+    u.vm = !masked;
+    u.use_v0 = masked;
+    u.rng_vd.lo = 7'(vd_lo);
+    u.rng_vd.cnt = 6'(vd_cnt);
+    return u;
+  endfunction
+
+  function automatic bv_uop_t dir_store(int tag, int lo, int cnt, int nf, bit masked);
+    bv_uop_t u = dir_uop(tag, UnitLsu, lo, cnt, masked);
+    u.mem.store = 1'b1;
+    u.mem.nf = 3'(nf);
+    u.use_vd = 1'b1;
+    return u;
+  endfunction
+
+  function automatic bv_uop_t dir_alu(int tag, int vs2_lo, int vd_lo, int cnt, bit masked);
+    bv_uop_t u = dir_uop(tag, UnitAlu, vd_lo, cnt, masked);
+    u.use_vs2 = 1'b1;
+    u.rng_vs2.lo = 7'(vs2_lo);
+    u.rng_vs2.cnt = 6'(cnt);
+    return u;
+  endfunction
+
+  task automatic dir_disp(bv_uop_t u);
+    disp_valid = 1'b1;
+    disp_uop   = u;
+  endtask
+
+  // Question of unit u: read EG rd in operand slot s (none if s < 0), v0 if v0, write EG wr
+  // (none if wr < 0)
+  task automatic dir_ask(int u, int tag, int s, int rd, bit v0, int wr, bit exp);
+    bv_sb_query_t q = '0;
+    q.valid = 1'b1;
+    q.tag   = 4'(tag);
+    if (s >= 0) q.rd_use[s] = 1'b1;
+    q.rd_use[3] = v0;
+    q.eg_vs1 = 7'(rd);
+    q.eg_vs2 = 7'(rd);
+    q.eg_vd_rd = 7'(rd);
+    q.wr_use = (wr >= 0);
+    q.eg_wr = 7'((wr >= 0) ? wr : 0);
+    query[u] = q;
+    dir_exp[u] = exp;
+    dir_asked[u] = 1'b1;
+  endtask
+
+  task automatic dir_ask_wr(int u, int tag, int wr, bit exp);
+    wr_query[u].valid = 1'b1;
+    wr_query[u].tag = 4'(tag);
+    wr_query[u].wr_use = 1'b1;
+    wr_query[u].eg_wr = 7'(wr);
+    dir_wr_exp[u] = exp;
+    dir_wr_asked[u] = 1'b1;
+  endtask
+
+  task automatic dir_prog(int u, int tag, int s, int next_eg);
+    rd_prog[u].valid = 1'b1;
+    rd_prog[u].tag = 4'(tag);
+    rd_prog[u].opnd = 2'(s);
+    rd_prog[u].next_eg = 7'(next_eg);
+  endtask
+
+  task automatic dir_fin(int u, int tag);
+    fin[u].valid = 1'b1;
+    fin[u].tag   = 4'(tag);
+  endtask
+
+  // The register v8 is EGs 16 and 17, v9 18 and 19, v12 24 and 25
+  task automatic dir_cases();
+    // Stores of one register back to back: readers pass, a younger writer waits for every read
+    dir_start("stores of one register");
+    dir_disp(dir_store(0, 16, 2, 0, 0));
+    dir_next();
+    dir_disp(dir_store(1, 16, 2, 0, 0));
+    dir_ask(UnitLsu, 1, OpndVd, 16, 0, -1, 1);
+    dir_next();
+    dir_disp(dir_store(2, 16, 2, 0, 0));
+    dir_ask(UnitLsu, 1, OpndVd, 17, 0, -1, 1);
+    dir_ask(UnitMdu, 2, OpndVd, 16, 0, -1, 1);
+    dir_next();
+    dir_disp(dir_alu(3, 16, 8, 2, 0));
+    dir_ask(UnitLsu, 2, OpndVd, 17, 0, -1, 1);
+    dir_next();
+    dir_disp(dir_alu(4, 24, 16, 2, 0));
+    dir_ask(UnitAlu, 3, OpndVs2, 16, 0, 8, 1);
+    dir_ask(UnitFpu, 3, OpndVs2, 17, 0, 9, 1);
+    dir_next();
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 16, 0);
+    dir_next();
+    dir_prog(UnitLsu, 0, OpndVd, 17);
+    dir_prog(UnitAlu, 3, OpndVs2, 17);
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 16, 0);
+    dir_next();
+    dir_prog(UnitLsu, 1, OpndVd, 17);
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 16, 0);
+    dir_next();
+    dir_prog(UnitLsu, 2, OpndVd, 17);
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 16, 0);
+    dir_next();
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 16, 1);
+    dir_ask(UnitMdu, 4, OpndVs2, 25, 0, 17, 0);
+    dir_next();
+    dir_fin(UnitLsu, 0);
+    dir_prog(UnitAlu, 3, OpndVs2, 18);
+    dir_ask(UnitMdu, 4, OpndVs2, 25, 0, 17, 0);
+    dir_next();
+    dir_fin(UnitLsu, 1);
+    dir_ask(UnitMdu, 4, OpndVs2, 25, 0, 17, 0);
+    dir_next();
+    dir_fin(UnitLsu, 2);
+    dir_ask(UnitMdu, 4, OpndVs2, 25, 0, 17, 0);
+    dir_next();
+    dir_ask(UnitMdu, 4, OpndVs2, 25, 0, 17, 1);
+    dir_next();
+
+    // A store of v0 holds back no masked instruction, while a writer of v0 waits for its read
+    // and then holds back the masked instructions after it
+    dir_start("store of v0");
+    dir_disp(dir_store(0, 0, 2, 0, 0));
+    dir_next();
+    dir_disp(dir_alu(1, 16, 8, 2, 1));
+    dir_ask(UnitLsu, 1, -1, 0, 1, -1, 1);
+    dir_ask(UnitAlu, 1, OpndVs2, 16, 1, 8, 1);
+    dir_next();
+    dir_next();
+    dir_disp(dir_uop(2, UnitLsu, 32, 2, 1));
+    dir_ask(UnitLsu, 2, -1, 0, 1, -1, 1);
+    dir_ask(UnitMdu, 2, -1, 0, 1, 32, 1);
+    dir_next();
+    dir_next();
+    dir_disp(dir_store(3, 16, 2, 0, 1));
+    dir_ask(UnitLsu, 3, -1, 0, 1, -1, 1);
+    dir_next();
+    dir_disp(dir_alu(4, 24, 0, 2, 0));
+    dir_ask(UnitLsu, 3, OpndVd, 16, 1, -1, 1);
+    dir_next();
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 0, 0);
+    dir_next();
+    dir_prog(UnitLsu, 0, OpndVd, 2);
+    dir_fin(UnitAlu, 1);
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 0, 0);
+    dir_next();
+    dir_fin(UnitLsu, 2);
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 0, 0);
+    dir_next();
+    dir_fin(UnitLsu, 3);
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 0, 0);
+    dir_next();
+    dir_disp(dir_alu(5, 24, 8, 2, 1));
+    dir_ask(UnitAlu, 4, OpndVs2, 24, 0, 0, 1);
+    dir_next();
+    dir_ask(UnitMdu, 5, OpndVs2, 24, 1, 8, 0);
+    dir_ask(UnitLsu, 5, -1, 0, 1, -1, 0);
+    dir_next();
+
+    // A segment store reads its fields out of EG order and reports no read progress, so a
+    // younger writer of its data group waits until it finishes while readers pass
+    dir_start("segment store");
+    dir_disp(dir_store(0, 16, 4, 1, 0));
+    dir_next();
+    dir_disp(dir_alu(1, 24, 18, 2, 0));
+    dir_next();
+    dir_disp(dir_alu(2, 16, 8, 2, 0));
+    dir_ask(UnitAlu, 1, OpndVs2, 24, 0, 18, 0);
+    dir_next();
+    dir_disp(dir_uop(3, UnitLsu, 16, 2, 0));
+    dir_ask(UnitMdu, 2, OpndVs2, 16, 0, 8, 1);
+    dir_ask(UnitAlu, 1, OpndVs2, 24, 0, 18, 0);
+    dir_next();
+    for (int i = 0; i < 4; i++) begin
+      dir_ask(UnitAlu, 1, OpndVs2, 24, 0, 18, 0);
+      dir_ask(UnitFpu, 1, OpndVs2, 25, 0, 19, 0);
+      dir_ask(UnitLsu, 3, -1, 0, 0, 16, 0);
+      dir_ask_wr(UnitPerm, 3, 17, 0);
+      dir_next();
+    end
+    dir_fin(UnitLsu, 0);
+    dir_prog(UnitAlu, 2, OpndVs2, 18);
+    dir_ask(UnitAlu, 1, OpndVs2, 24, 0, 18, 0);
+    dir_ask(UnitLsu, 3, -1, 0, 0, 16, 0);
+    dir_next();
+    dir_ask(UnitAlu, 1, OpndVs2, 24, 0, 18, 1);
+    dir_ask(UnitFpu, 1, OpndVs2, 25, 0, 19, 1);
+    dir_ask(UnitLsu, 3, -1, 0, 0, 16, 1);
+    dir_ask_wr(UnitPerm, 3, 17, 1);
+    dir_next();
+
+    // A load of the group a store reads (LMUL 2) writes each EG once the store has read it
+    dir_start("store then load");
+    dir_disp(dir_store(0, 16, 4, 0, 0));
+    dir_next();
+    dir_disp(dir_uop(1, UnitLsu, 16, 4, 0));
+    dir_next();
+    dir_ask(UnitLsu, 1, -1, 0, 0, 16, 0);
+    dir_next();
+    dir_prog(UnitLsu, 0, OpndVd, 17);
+    dir_ask(UnitLsu, 1, -1, 0, 0, 16, 0);
+    dir_next();
+    dir_ask(UnitLsu, 1, -1, 0, 0, 16, 1);
+    dir_ask(UnitMask, 1, -1, 0, 0, 17, 0);
+    dir_next();
+    dir_prog(UnitLsu, 0, OpndVd, 19);
+    dir_ask(UnitLsu, 1, -1, 0, 0, 18, 0);
+    dir_next();
+    dir_ask(UnitLsu, 1, -1, 0, 0, 18, 1);
+    dir_ask(UnitMask, 1, -1, 0, 0, 19, 0);
+    dir_ask_wr(UnitPerm, 1, 19, 0);
+    dir_next();
+    dir_fin(UnitLsu, 0);
+    dir_ask(UnitMask, 1, -1, 0, 0, 19, 0);
+    dir_next();
+    dir_ask(UnitMask, 1, -1, 0, 0, 19, 1);
+    dir_ask_wr(UnitPerm, 1, 19, 1);
+    dir_next();
+
+    $display("directed store cases: %0d checks, %0d failed", n_dir, n_fail);
+    dir_start("random");
+    wr_perm = '0;
+  endtask
 
   // Expected registered answers, checked in the cycle after their question
   bit [NumUnits-1:0] exp_go_q;
@@ -264,6 +594,7 @@ module tb_sb;
     exp_wr_q = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
+    dir_cases();
 
     for (int cyc = 0; cyc < Cycles; cyc++) begin
       @(negedge clk);
@@ -282,6 +613,7 @@ module tb_sb;
         byp[t] = '0;
       end
       just_disp = -1;
+      just_disp_v0 = 0;
 
       // Retire finished tags at the head
       while (in_flight() > 0 && (model[head].finished || !model[head].live)) begin
@@ -310,6 +642,10 @@ module tb_sb;
         u.dst_wide = ($urandom % 6 == 0);
         u.dst_mask = !u.dst_wide && ($urandom % 6 == 0);
         u.mem.nf = (u.unit == UnitLsu && $urandom % 4 == 0) ? 3'd1 : 3'd0;
+        u.mem.store = (u.unit == UnitLsu) && ($urandom % 2 == 0);
+        if (u.mem.store) begin
+          u.use_vd = 1'b1;
+        end
         if (u.unit == UnitPerm) begin
           u.op.perm = perm_ops[$urandom%$size(perm_ops)];
         end
@@ -322,6 +658,7 @@ module tb_sb;
         model_dispatch(u);
         model[u.tag].perm = 0;
         just_disp = next_tag;
+        just_disp_v0 = !is_store(u);
         next_tag = (next_tag + 1) % 16;
       end
 
@@ -473,12 +810,13 @@ module tb_sb;
         end else if (query[u].valid) begin
           n_pass++;
           if (exp) n_ok_true++;
+          if (exp && reads_store_data(query[u])) n_store_pass++;
         end
       end
 
-      // A tag dispatched this cycle counts as owing v0 in the next one
+      // A tag dispatched this cycle, unless a store, counts as owing v0 in the next one
       for (int t = 0; t < 16; t++) begin
-        v0_prev[t] = (t == just_disp);
+        v0_prev[t] = (t == just_disp) && just_disp_v0;
         for (int p = 0; p < V0Egs; p++) if (model[t].wr_pend[p]) v0_prev[t] = 1'b1;
       end
 
@@ -512,8 +850,9 @@ module tb_sb;
 
     $display("queries answered ok: %0d of %0d, with write-through sources %0d, write-only go %0d",
              n_ok_true, n_pass + n_fail, n_wt, n_wr_go);
+    $display("ok answers to reads of data that an older store still reads: %0d", n_store_pass);
     if ((n_pass < Cycles) || (n_ok_true < (n_pass + n_fail) / 20) || (n_wt < 100) ||
-        (n_wr_go < 100)) begin
+        (n_wr_go < 100) || (n_store_pass < 100) || (n_dir < 100)) begin
       $display("too few granted queries to exercise the scoreboard");
       n_fail++;
     end
