@@ -187,10 +187,11 @@ still given for units that read under it.
 * Write permission: the tag is committed or is the oldest uncommitted tag.
 
 A tag never blocks itself, which makes the legal widening overlap work. A resumed instruction
-starts its pointers at the EG of ``vstart``. A writer marks its tail EGs written when it
-finishes. Segment loads, loads of two or more whole registers, whole-register moves, slides,
-gathers and reductions publish their destination only when they finish. Every other writer,
-``vcompress``, ``vmv.s.x`` and ``vfmv.s.f`` included, has each EG counted written at its
+starts its pointers at the EG of ``vstart``, clipped to the end of each range, so an instruction
+whose ``vstart`` lies past its register group owes no EG. A writer marks its tail EGs written
+when it finishes. Segment loads, loads of two or more whole registers, whole-register moves,
+slides, gathers and reductions publish their destination only when they finish. Every other
+writer, ``vcompress``, ``vmv.s.x`` and ``vfmv.s.f`` included, has each EG counted written at its
 announce. A masked tag keeps ``v0`` as a source until it has issued the last EG that uses those
 mask bits, so a younger writer of ``v0`` waits for it (WAR) and its own issue waits for older
 writers of ``v0`` (RAW).

@@ -402,6 +402,11 @@ that found it stays in CI.
      - requirement missed (at most two idle AR cycles between element-path loads)
      - A second address generator walks and translates the entry behind a load that sends its reads, or runs the probe pass of the entry behind a store that writes, when that is an element-path access of the same kind. The load takes over the load path in the cycle the older load's last piece has left, and the store starts its access pass when the store sequencer starts it. Translation requests carry the entry of their generator.
      - ``top:mem_elem_gap`` (on the fixed design 1 idle AR cycle between the loads at an 8-cycle memory, and 11, 14 and 11 idle AW cycles between the stores); ``unit:lsu`` (load and store streams, and accesses begun ahead in its random programs)
+   * - DR-108
+     - ``csrw vstart`` with 511, then at ``vsetvli e64, m1`` a ``vadd.vv v31, v12, v12``, whose ``vstart`` lies past ``vl``. The scoreboard started each pointer at the EG of ``vstart`` by adding 127 EGs to the start of the range on a 7-bit pointer, so the destination pointer of ``v31`` (EGs 62 and 63) wrapped to EG 61 and the source pointer of ``v12`` (EGs 24 and 25) to EG 23. Until the ``vadd`` finished, readers and writers of EG 61 and writers of EG 23 waited, and ``a_wr_ptr_range`` stopped the simulation. With ``v1`` as destination the pointer wraps to EG 1, and masked instructions wait as well.
+     - false hazards, simulation stop
+     - The offset of ``vstart`` is compared with the length of the range before the add, so a pointer starts at most at the end of its range.
+     - ``unit:sb`` (the case above with a reader of EG 61, a masked reader and writers of EGs 23 and 62 behind it, which fails on the former rule, and random ``vstart`` up to 511)
 
 Faults found on the registered unit boundaries
 ----------------------------------------------

@@ -72,15 +72,15 @@ module bv_scoreboard
     return r;
   endfunction
 
-  // EG of element vstart for an operand of 2^eew_log bits per element, clipped to the range
+  // EG of element vstart for an operand of 2^eew_log bits per element, clipped to the range. The
+  // offset is compared before the add, because a vstart past the group (up to 127 EGs at 64 bits)
+  // would wrap the pointer below the range.
   function automatic ptr_t start_ptr(range_t r, logic [VlW-1:0] vstart, int unsigned eew_log);
     logic [VlW+6:0] bit_pos;
-    ptr_t           offset;
-    ptr_t           p;
+    logic [VlW+6:0] offset;
     bit_pos = (VlW + 7)'(vstart) << eew_log;
-    offset  = ptr_t'(bit_pos >> DlenLog);
-    p       = r.lo + offset;
-    return (p > r.hi) ? r.hi : p;
+    offset  = bit_pos >> DlenLog;
+    return (offset > (VlW + 7)'(r.hi - r.lo)) ? r.hi : r.lo + ptr_t'(offset);
   endfunction
 
   // Units whose operand order we know start their pointers at the EG of vstart

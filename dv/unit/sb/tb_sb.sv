@@ -546,7 +546,25 @@ module tb_sb;
     dir_ask_wr(UnitPerm, 1, 19, 1);
     dir_next();
 
-    $display("directed store cases: %0d checks, %0d failed", n_dir, n_fail);
+    // A resumed instruction whose vstart lies past its register group owes no EG, and its
+    // pointers start at the end of each range (vstart 511 at SEW 64 is 127 EGs in)
+    dir_start("vstart past the group");
+    begin
+      bv_uop_t u = dir_alu(0, 24, 62, 2, 0);
+      u.sew = 2'd3;
+      u.vstart = 10'd511;
+      dir_disp(u);
+    end
+    dir_next();
+    dir_disp(dir_alu(1, 60, 8, 2, 1));
+    dir_ask(UnitAlu, 1, OpndVs2, 61, 1, 8, 1);
+    dir_ask(UnitMdu, 1, -1, 0, 0, 23, 1);
+    dir_next();
+    dir_ask(UnitLsu, 1, -1, 0, 1, 61, 1);
+    dir_ask(UnitFpu, 1, OpndVs2, 61, 0, 62, 1);
+    dir_next();
+
+    $display("directed cases: %0d checks, %0d failed", n_dir, n_fail);
     dir_start("random");
     wr_perm = '0;
   endtask
@@ -649,12 +667,12 @@ module tb_sb;
         if (u.unit == UnitPerm) begin
           u.op.perm = perm_ops[$urandom%$size(perm_ops)];
         end
-        u.rng_vs1  = rand_range(8);
-        u.rng_vs2  = rand_range(8);
-        u.rng_vd   = rand_range(8);
-        u.vstart   = ($urandom % 3 == 0) ? 10'($urandom % 128) : 10'd0;
+        u.rng_vs1 = rand_range(8);
+        u.rng_vs2 = rand_range(8);
+        u.rng_vd = rand_range(8);
+        u.vstart = ($urandom % 3 == 0) ? 10'($urandom % (($urandom % 4 == 0) ? 512 : 128)) : 10'd0;
         disp_valid = 1;
-        disp_uop   = u;
+        disp_uop = u;
         model_dispatch(u);
         model[u.tag].perm = 0;
         just_disp = next_tag;
