@@ -542,8 +542,8 @@ class bv_tb_env;
           ref_model.fflags |= it.fflags_exp;
           ref_model.fflags_known = flags_known;
         end
-        if (f.idx >= 0 && f.idx + 1 < prog.size() && prog[f.idx+1].kind == ItSetRef)
-          check_set_ref(prog[f.idx+1], 0);
+        for (int k = f.idx + 1; f.idx >= 0 && k < prog.size() && prog[k].kind == ItSetRef; k++)
+          check_set_ref(prog[k], 0);
         if (use_shadow && f.idx >= 0) void'(shadow.exec(it.insn, it.rs1, it.rs2, it.frm));
         check_result(where, it, x);
         // vector state certainly changed: a register element or vl/vtype was written

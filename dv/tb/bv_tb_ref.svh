@@ -506,6 +506,74 @@ class bv_ref_model;
     return 1;
   endfunction
 
+  // int16 and binary32 conversions of SEW 16. Widening is exact. Narrowing rounds with frm (RTZ
+  // for the rtz forms), and a NaN or a rounded value outside the integer range is clipped with NV
+  // alone, without NX.
+  static function logic [63:0] cvt16_elem(bit [4:0] sub, logic [63:0] a, bit [2:0] frm,
+                                          output bit [4:0] flags);
+    bit is_signed = sub[0];
+    bit sign = a[31];
+    bit [7:0] exp = a[30:23];
+    longint unsigned sig, mag, rem, half;
+    bit inexact, above, tie, inc;
+    int shift;
+    flags = 0;
+
+    // widening
+    if (!sub[4]) begin
+      bit [31:0] x;
+      longint value = is_signed ? longint'($signed(a[15:0])) : longint'(a[15:0]);
+      if (value == 0) return 0;
+      void'(real_f32(real'(value), x));
+      return {32'd0, x};
+    end
+
+    // NaN, infinities and magnitudes of 2^17 and above
+    if (exp == 8'hff && a[22:0] != 0) sign = 0;
+    if (exp >= 8'd144) begin
+      flags = 5'h10;
+      if (is_signed) return sign ? 64'h8000 : 64'h7fff;
+      return sign ? 64'h0 : 64'hffff;
+    end
+
+    // the value is sig / 2^shift
+    sig   = exp == 0 ? {41'd0, a[22:0]} : {40'd0, 1'b1, a[22:0]};
+    shift = exp == 0 ? 149 : 150 - int'(exp);
+    if (shift > 40) begin
+      mag = 0;
+      inexact = sig != 0;
+      above = 0;
+      tie = 0;
+    end else begin
+      mag = sig >> shift;
+      rem = sig & ((64'd1 << shift) - 1);
+      half = 64'd1 << (shift - 1);
+      inexact = rem != 0;
+      above = rem > half;
+      tie = rem == half;
+    end
+    case (sub[2] ? 3'd1 : frm)
+      3'd0: inc = above || tie && mag[0];
+      3'd1: inc = 0;
+      3'd2: inc = sign && inexact;
+      3'd3: inc = !sign && inexact;
+      default: inc = above || tie;
+    endcase
+    mag += 64'(inc);
+
+    // clipping
+    if (is_signed && mag > (sign ? 64'd32768 : 64'd32767)) begin
+      flags = 5'h10;
+      return sign ? 64'h8000 : 64'h7fff;
+    end
+    if (!is_signed && (sign && mag != 0 || mag > 64'd65535)) begin
+      flags = 5'h10;
+      return sign ? 64'h0 : 64'hffff;
+    end
+    flags = inexact ? 5'h01 : 5'h00;
+    return sign ? 64'(16'(-mag)) : mag;
+  endfunction
+
   // Top-level execution
 
   function bv_exp_t exec(bit [31:0] insn, longint unsigned rs1, longint unsigned rs2, bit [2:0] frm,
@@ -756,9 +824,9 @@ class bv_ref_model;
     end
     if (opf) begin
       e.fp = 1;
-      if (sew < 32 && !(sew == 16 && f6 == 6'o22 && insn[19:15] inside {5'b01010, 5'b01011,
-                                                                    5'b10000, 5'b10001,
-                                                                    5'b10110, 5'b10111})) begin
+      if (sew < 32 && !(sew == 16 && f3 == F3Fvv && f6 == 6'o22 &&
+                        insn[19:15] inside {5'b01010, 5'b01011, 5'b10000, 5'b10001, 5'b10110,
+                                            5'b10111})) begin
         illegal(insn, e);
         return;
       end
@@ -1330,13 +1398,14 @@ class bv_ref_model;
                               F6Fnmsac, F6Fmadd, F6Fnmadd, F6Fmsub, F6Fnmsub, F6Fsgnj, F6Fsgnjn,
                               F6Fsgnjx, F6Fmerge};
     bit red = f6 inside {F6Fredusum, F6Fredosum, 6'o05, 6'o07, 6'o61, 6'o63};
-    bit wide = f6 >= 6'o60 || f6 == 6'o22 && insn[18:15] inside {[4'b1000 : 4'b1100]} && !insn[19];
+    bit wide = f6 >= 6'o60 || f6 == 6'o22 && insn[19:18] == 2'b01;
     bit narrow = f6 == 6'o22 && insn[19];
     bit mask_dst = f6 inside {6'o30, 6'o31, 6'o33, 6'o34, 6'o35, 6'o37};
     bit uses_vd = f6 >= F6Fmadd && f6 <= F6Fnmsac;
     int d_l2 = wide ? l2 + 1 : l2;
     e.fp = 1;
-    if (frm > 4 || (wide && sew == 64)) begin
+    if (frm > 4 || (wide && sew == 64) ||
+        (!red && (narrow && sew == 64 || (wide || narrow) && l2 == 3))) begin
       illegal(insn, e);
       return;
     end
@@ -1376,6 +1445,18 @@ class bv_ref_model;
       if (stop >= 0 && i >= stop) break;
       act = f6 == F6Fmerge ? 1 : active(vm, i);
       if (act == 0) continue;
+      if (sew == 16) begin
+        // only the int16 and binary32 conversions reach here at SEW 16
+        bit [4:0] flags;
+        rd_elem(vs2, i, wide ? eb : 2 * eb, a, ka);
+        r = 0;
+        if (act > 0 && ka) begin
+          r = cvt16_elem(insn[19:15], a, frm, flags);
+          e.fflags |= flags;
+        end else e.fflags_known = 0;
+        wr_elem(vd, i, wide ? 2 * eb : eb, r, act > 0 && ka);
+        continue;
+      end
       if (mask_dst || wide || f6 inside {6'o22, 6'o23, 6'o40, 6'o41}) begin
         // conversions, compares, divides and widening forms are checked only from traces
         bit operands_known = act > 0;
