@@ -7,7 +7,7 @@ TOPS := bv_vpu bv_vpu_reduced
 PYTHON ?= python3
 VENV := $(BUILD)/venv
 
-.PHONY: all ci lint test coverage fpu-vectors fred-vectors spike-ci elab mutants formal model regress synth pnr clean
+.PHONY: all ci lint test coverage fpu-vectors fred-vectors fpconv-vectors spike-ci elab mutants formal model regress synth pnr clean
 
 all: ci
 
@@ -35,13 +35,13 @@ SPIKE_CI_CLASSES := alu,mul,div,fixp,mask,perm,red,mem,smem,imem,seg,ff,fp,fred,
 # Unit testbenches, top-level tests and the CI subset of Spike replays
 COV_OUT := $(BUILD)/coverage
 
-test: fpu-vectors fred-vectors spike-ci
+test: fpu-vectors fred-vectors fpconv-vectors spike-ci
 	$(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci
 
 # The same runs built with coverage, then line and branch coverage of rtl/ and the cover points
 # of the test plan; exclusions with their reasons in dv/coverage/bv_cov_exclusions.tsv
 # A failing test still fails the target, but the figures come first from the data that exists.
-coverage: fpu-vectors fred-vectors spike-ci
+coverage: fpu-vectors fred-vectors fpconv-vectors spike-ci
 	@tests=0; $(PYTHON) dv/bv_run_tests.py --vtrace-dir $(BUILD)/spike/ci \
 	  --coverage $(COV_OUT)/tests || tests=1; \
 	figures=0; $(PYTHON) dv/coverage/bv_coverage.py --data $(COV_OUT)/tests --out $(COV_OUT) \
@@ -62,6 +62,10 @@ fpu-vectors:
 # SoftFloat expected values of the top-level FP reduction tests, kept in dv/tests/cases
 fred-vectors:
 	$(PYTHON) dv/tests/bv_gen_fred_vectors.py
+
+# SoftFloat expected values of the top-level conversion and NaN-boxing tests, kept in dv/tests/cases
+fpconv-vectors:
+	$(PYTHON) dv/tests/bv_gen_fpconv_vectors.py
 
 # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 elab:

@@ -67,6 +67,58 @@ must be interrupted at least once. The resumed run must end equal to the unbroke
 With the FP reductions built, ``top:fred`` runs about 7,200 cycles, ``top:dr9`` about 2,000,
 ``top:intr_fred`` about 2,600 and ``top:short_stream`` 348, each in a few seconds.
 
+FP conversion and NaN-boxing vectors
+------------------------------------
+
+``make fpconv-vectors`` runs ``dv/tests/bv_gen_fpconv_vectors.py``, which writes
+``dv/tests/cases/bv_fpconv_vectors.txt`` from a fixed seed. Each case holds one instruction word
+with its ``rs1``, ``vtype``, ``vl``, ``vstart`` and ``frm``, whether it must take an
+illegal-instruction exception, the expected ``fflags``, the image of every register it reads or
+writes before it runs, and the image of its destination group after it. The results and flags
+come from SoftFloat. A binary32 value is converted to int16 by rounding it to a 32-bit integer
+and clipping that to 16 bits, and a clipped value or a NaN raises NV alone, as in Spike.
+Masked-off, tail and prestart elements keep their old values, since the unit leaves agnostic
+elements undisturbed.
+
+Each test loads the registers with whole-register loads, runs the instruction and stores the
+destination group. The response status, every element of the stored group and the completion
+report's ``fflags`` are compared with the case, and a differing element is printed with its
+source element. The reference model computes the SEW 16 conversions and the scalar moves and
+slides itself, and ``top:fpconv_model`` runs every case through the model alone. Where the model
+knows a result in the top-level tests, it is compared with the case as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What is checked
+   * - ``top:fpconv16``
+     - ``vfwcvt.f.x.v`` and ``vfwcvt.f.xu.v`` (int16 to binary32) and ``vfncvt.x.f.w``,
+       ``vfncvt.xu.f.w``, ``vfncvt.rtz.x.f.w`` and ``vfncvt.rtz.xu.f.w`` (binary32 to int16) at
+       SEW 16 and LMUL 1/4 to 4, masked and unmasked, with ``vl`` of whole and partial EGs, a
+       nonzero ``vstart``, ``vstart`` at ``vl``, ``vl`` 0, and a destination that overlaps its
+       source where RVV 1.0 allows it. Ties, quarters, range ends, NaNs, infinities and
+       subnormals are converted under all five rounding modes. The first cases are int16 0, 1, 2,
+       3 and -1 at ``vl`` 16 (0x00000000, 0x3F800000, 0x40000000, 0x40400000, 0xBF800000), and
+       255.5 to 256 with NX under RNE
+   * - ``top:fpconv32``
+     - The same six instructions at SEW 32 (int32 and binary64)
+   * - ``top:fpconv16_trap``
+     - The forms that need Zvfh at SEW 16 (the other eight ``vfwcvt`` and ``vfncvt`` forms and
+       the six ``vfcvt`` forms, ``vfadd.vv``, ``vfwadd.vv``, ``vfmv.s.f``), the eight conversions
+       with an integer side at SEW 8 together with ``vfwcvt.f.f.v``, ``vfncvt.f.f.w`` and
+       ``vfcvt.f.x.v``, the six SEW 16 conversions with ``frm`` 5 to 7, and widening and
+       narrowing at LMUL 8. Each must take an illegal-instruction exception and leave its
+       destination as it was
+   * - ``top:nanbox``
+     - ``vfmv.s.f``, ``vfslide1up.vf``, ``vfslide1down.vf``, ``vfmv.v.f``, ``vfmerge.vfm``,
+       ``vfadd.vf`` and ``vfwadd.vf`` at SEW 32 with ``rs1`` 0x00000000_40000000,
+       0xFFFFFFFE_40000000 and 0xFFFFFFFF_40000000, and masked slides and ``vfadd.vf`` at LMUL 2
+       with 0x7FFFFFFF_40000000. A scalar whose upper 32 bits are not all ones must read as the
+       canonical NaN 0x7FC00000. At SEW 64 ``vfmv.s.f``, ``vfslide1down.vf`` and ``vfmv.v.f``
+       take 0x00000000_40000000 as it is
+
 Spike replay
 ------------
 
@@ -76,9 +128,10 @@ converted into a replay file that holds the initial memory, every vector instruc
 scalar operands, the scalar stores between them and the expected results. Each program has 16
 blocks, and each block draws one operation from a class: ``alu``, ``mul``, ``div``, ``fixp``,
 ``mask``, ``perm``, ``red``, ``mem`` (unit-stride), ``smem`` (strided), ``imem`` (indexed),
-``seg``, ``ff`` (fault-only-first), ``fp``, ``fred`` (FP reductions) and ``csr``. A seed list
-holds a seed or a range per line, optionally followed by the classes that line's programs draw
-from.
+``seg``, ``ff`` (fault-only-first), ``fp``, ``fred`` (FP reductions) and ``csr``. The ``fp``
+class runs at SEW 32 and 64, except for the six conversions between int16 and binary32, which
+run at SEW 16. A seed list holds a seed or a range per line, optionally followed by the classes
+that line's programs draw from.
 
 The core model replays a file as its issue stream, and the checks fall in three places.
 
@@ -205,6 +258,8 @@ Test plan
      - Every FMA operation, compares, sign ops, classify, conversions, divide and square root in all five rounding modes with special values and exact flags (unit testbenches against softfloat)
    * - Mask and permute
      - Mask logic, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid``, scalar moves, slides with ``vstart`` mid-register, whole-register moves
+   * - FP conversions and NaN-boxing
+     - The six conversions between int16 and binary32 at SEW 16 and the same six at SEW 32, in all five rounding modes with ties, range ends and special values, exact ``fflags``, masks, tails, ``vstart`` and LMUL 1/4 to 4; the forms that need Zvfh at SEW 16 and 8 trap; ``.vf`` scalars and ``vfmv.s.f`` at SEW 32 that are not NaN-boxed read as the canonical NaN (``top:fpconv16``, ``top:fpconv32``, ``top:fpconv16_trap``, ``top:nanbox``, FP conversion and NaN-boxing vectors, above)
    * - FP reductions
      - All six FP reductions at binary32 and binary64 (``vfwredusum`` and ``vfwredosum`` from binary32), masked and unmasked, every LMUL, all five rounding modes, with NaNs, infinities, signed zeros, subnormals, overflow and cancellation, against SoftFloat in the tree order or element order with exact ``fflags``; ``vl`` 0 writes nothing and a nonzero ``vstart`` raises cause 2 (``top:fred``); the DR-9 case and the random ``vfredusum`` and ``vfwredusum`` vectors (``top:dr9``)
    * - Memory

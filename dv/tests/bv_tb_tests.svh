@@ -1776,6 +1776,7 @@ endclass
 `include "bv_tb_tests_lrev.svh"
 `include "bv_tb_tests_chain.svh"
 `include "bv_tb_tests_rf.svh"
+`include "bv_tb_tests_fpconv.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1817,6 +1818,7 @@ class bv_tb_tests;
     bv_test_lrev lrev;
     bv_test_chain chain;
     bv_test_rf rf;
+    bv_test_fpconv fpconv;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1968,6 +1970,10 @@ class bv_tb_tests;
       "rf_hop_lsu", "rf_hop_fma", "rf_hop_mask", "rf_hop_perm", "rf_ra1", "rf_ra2", "rf_ra3": begin
         rf = new(name, tif, vlen, dbytes);
         t  = rf;
+      end
+      "fpconv16", "fpconv32", "fpconv16_trap", "nanbox", "fpconv_model": begin
+        fpconv = new(name, tif, vlen, dbytes);
+        t = fpconv;
       end
       default: begin
         $display("unknown test %s", name);
