@@ -61,7 +61,10 @@ OPS = {
            ("vfnmsub", "fter", "f", "f"), ("vfsqrt", "fun", "f", ""), ("vfrec7", "fun", "f", ""),
            ("vfrsqrt7", "fun0", "f", ""), ("vmflt", "fcmp", "f", "f"), ("vmfeq", "fcmp", "f", "f"),
            ("vmfle", "fcmp", "f", "f"), ("vfclass", "fclass", "f", ""), ("vfcvt_x_f", "fcvt", "f", ""),
-           ("vfmv_f_s", "fmvfs", "f", "")],
+           ("vfmv_f_s", "fmvfs", "f", ""), ("vfwcvt_f_x", "fwcvt16", "i", ""),
+           ("vfwcvt_f_xu", "fwcvt16", "u", ""), ("vfncvt_x_f", "fncvt16", "i", ""),
+           ("vfncvt_xu_f", "fncvt16", "u", ""), ("vfncvt_rtz_x_f", "fncvt16", "i", ""),
+           ("vfncvt_rtz_xu_f", "fncvt16", "u", "")],
     "csr": [("vstart", "vstart", "", ""), ("forms", "forms", "", ""), ("vsetvl", "vsetvl", "", "")],
     "fred": [("vfredusum", "fred", "f", ""), ("vfredosum", "fred", "f", ""), ("vfredmax", "fred0", "f", ""),
              ("vfwredusum", "fwred", "f", "")],
@@ -386,6 +389,8 @@ def gen_mem(b, op, tmpl, ka, kb):
 
 
 def gen_fp(b, op, tmpl, ka, kb):
+    if tmpl in ("fwcvt16", "fncvt16"):
+        return gen_cvt16(b, op, tmpl, ka)
     if b.sew < 32:
         return False
     T = sfx("f", b.sew, b.lmul)
@@ -435,6 +440,21 @@ def gen_fp(b, op, tmpl, ka, kb):
                    f' "vmv.s.x %0, zero\\n\\tvsetvl zero, t1, t2" : "+vr"({name}) :: "t1", "t2");')
     else:
         return False
+    return True
+
+
+def gen_cvt16(b, op, tmpl, ka):
+    """int16 to binary32 and back, the FP instructions of SEW 16 without Zvfh."""
+    wide = step(b.lmul, 1)
+    if b.sew != 16 or not legal(32, wide):
+        return False
+    if tmpl == "fwcvt16":
+        b.store(b.op("f", f"__riscv_{op}_v_{sfx('f', 32, wide)}", b.load(ka), 32, wide), "f", 32, wide)
+        return True
+    rm = "rtz" not in op and b.rng.random() < 0.5
+    extra = f", {b.rng.choice(FRM)}" if rm else ""
+    call = f"__riscv_{op}_w_{sfx(ka, 16, b.lmul)}{'_rm' if rm else ''}"
+    b.store(b.op(ka, call, f"{b.load('f', 32, wide)}{extra}", masked=not rm), ka)
     return True
 
 
@@ -507,7 +527,10 @@ def generate(seed, classes, blocks=16):
     while len(body) < blocks:
         cls = rng.choice(classes)
         op, tmpl, ka, kb = rng.choice(OPS[cls])
-        sew = rng.choice((32, 64) if cls in ("fp", "fred") else (8, 16, 32, 64))
+        if tmpl in ("fwcvt16", "fncvt16"):
+            sew = 16
+        else:
+            sew = rng.choice((32, 64) if cls in ("fp", "fred") else (8, 16, 32, 64))
         lmul = rng.choice([m for m in LMULS if legal(sew, m)])
         b = Block(rng, sew, lmul)
         vlmax = int(512 * LMUL_VAL[lmul] / sew)
