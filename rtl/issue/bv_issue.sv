@@ -41,8 +41,19 @@ module bv_issue
   // before it takes that response is either answered or flushed
   assign hold = abort_i || cm2iss_i.busy || cm2iss_i.trap_pending;
 
-  // The port refuses transfers while reset is asserted, so reset gates ready directly
-  assign issue_ready_o = rst_ni && iq_push_ready && !hold && !cm2iss_i.flush;
+  // Ready waits for a register set on the first edge after reset, not for the reset itself,
+  // so the reset net reaches only asynchronous clear pins and never a timed data path
+  logic reset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign issue_ready_o = reset_done_q && iq_push_ready && !hold && !cm2iss_i.flush;
   assign iq_push = issue_valid_i && issue_ready_o;
 
   bv_fifo #(
@@ -185,7 +196,7 @@ module bv_issue
 
 `ifndef SYNTHESIS
   a_no_accept_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !issue_ready_o);
+  assert property (@(posedge clk_i) !rst_ni || !reset_done_q |-> !issue_ready_o);
   a_disp_has_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> cm2iss_i.tag_free);
   a_disp_unit_ready :

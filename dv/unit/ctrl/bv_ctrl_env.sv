@@ -738,7 +738,9 @@ module bv_ctrl_env
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    check(issue_valid && issue_ready, "issue accepted in the first cycle after reset");
+    check(issue_valid && !issue_ready, "issue refused in the first cycle after reset");
+    @(posedge clk);
+    check(issue_valid && issue_ready, "issue accepted in the second cycle after reset");
   endtask
 
   // Random instruction from the table with random fields
@@ -853,7 +855,7 @@ module bv_ctrl_env
     commit_ready = 1'b1;
     st = '{vill: 1, default: 0};
 
-    // An instruction waits on the port through reset and is taken in the first cycle
+    // An instruction waits on the port through reset and is taken in the second cycle
     reset_dut(enc_vsetvli(1, 2, vtypei(5, 3'b000)), 7);
     drain();
 
