@@ -1339,10 +1339,18 @@ There is one clock and one reset. The reset is asserted asynchronously and relea
 initial value.
 
 The output of ``bv_rst_sync`` is the AND of its second stage and ``rst_ni``. In silicon the
-stages clear on the reset level, so the gate changes nothing. In simulation a reset that is
-already low at time zero has no falling edge, and without the gate the stages would keep random
-initial values up to the first clock edge. The units would then run one edge unreset, and their
-assertions would see that edge as a normal cycle.
+stages clear on the reset level, so the gate changes nothing, and no rise of ``rst_ni`` passes it
+because the second stage is still low then. In simulation a reset that is already low at time
+zero has no falling edge, and without the gate the stages would keep random initial values up to
+the first clock edge. The units would then run one edge unreset, and their assertions would see
+that edge as a normal cycle.
+
+The synchronized reset reaches only asynchronous clear and set pins, which ``make elab`` checks
+on the flattened design. A unit whose handshake must stay closed in reset gates it on a register
+instead (``reset_done_q``), which the reset clears and the first clock edge after it sets. There
+is one such register in ``bv_issue``, ``bv_lsu`` (for its queue's intake and the translation
+port), ``bv_mem_if``, the intake of ``bv_mask`` and of ``bv_perm``, and the FP divider of each
+lane. The ports therefore open one cycle after the unit leaves reset.
 
 Synthesis and timing
 --------------------

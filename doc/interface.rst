@@ -642,8 +642,10 @@ Reset
 
 The unit has one clock and one reset. While ``rst_ni`` is low every valid and ready output is low
 and no transfer is accepted. ``rst_ni`` is released through a two-stage synchronizer, so the unit
-leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. ``issue_ready_o`` is
-high in that first cycle, and an instruction presented then is accepted.
+leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. Its valid and ready
+outputs rise no earlier than the cycle after that, because each unit gates its handshakes on a
+register that is set on its first clock edge out of reset. ``issue_ready_o`` is therefore first
+high after the third rising edge, and an instruction presented then is accepted.
 
 A reset drops every instruction and every outstanding translation and AXI transaction. A reset
 in mid-traffic must therefore include the TLB and the AXI subordinate, or the interconnect port

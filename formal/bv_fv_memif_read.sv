@@ -241,10 +241,19 @@ module bv_fv_memif_read
                                  (axi_req.ar.len[7:LenW] == '0) &&
                                  (axi_req.ar.addr == req_addr(ar_q, axi_req.ar.len[LenW-1:0])));
 
-  // R and B are never stalled
+  // R and B are never stalled after the first cycle out of reset
+  logic started_q;
   logic ready_high;
 
-  assign ready_high = axi_req.r_ready && axi_req.b_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign ready_high = !started_q || (axi_req.r_ready && axi_req.b_ready);
 
   // Every beat delivered was requested and comes after the last one delivered, so none is
   // delivered twice or out of order. The watched beat, once it has arrived, is delivered live

@@ -249,10 +249,19 @@ module bv_fv_memif_read_bound
                                  (axi_req.ar.addr == (64'(ar_q) << PageBits)) &&
                                  (axi_req.ar.len == 8'(req_len_q[ar_q])) && !open_q[ar_id]);
 
-  // R and B are never stalled
+  // R and B are never stalled after the first cycle out of reset
+  logic started_q;
   logic ready_high;
 
-  assign ready_high = axi_req.r_ready && axi_req.b_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign ready_high = !started_q || (axi_req.r_ready && axi_req.b_ready);
 
   // Every beat delivered is the oldest live one, has arrived, and carries its tag and response.
   // The beats it passes were killed.

@@ -116,10 +116,19 @@ module bv_fv_memif_write
     end
   end
 
-  // B is always taken and every B is passed on once
+  // B is taken in every cycle after the first out of reset, and every B is passed on once
+  logic started_q;
   logic b_once;
 
-  assign b_once = axi_req.b_ready && (mem2lsu.b_done == b_valid);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign b_once = (axi_req.b_ready || !started_q) && (mem2lsu.b_done == b_valid);
 
   // W beats and AW bursts leave in the order they were pushed, and a beat never leads its AW
   logic write_exact;

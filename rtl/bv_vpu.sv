@@ -671,13 +671,19 @@ module bv_vpu
       axi_rsp_i.b
   ));
 
-  // No valid or ready output while the unit is in reset. The check starts at the second edge in
-  // reset, because a reset low from time zero reaches the flops at the first edge.
+  // No valid or ready output while the unit is in reset, nor in its first cycle out of reset,
+  // because the units gate their ports on a register set at the end of reset. The check in reset
+  // starts at the second edge, because a reset low from time zero reaches the flops at the first.
+  logic port_active;
+
+  assign port_active = issue_ready_o || commit_valid_o || compl_valid_o || xlat_req_valid_o ||
+      xlat_rsp_ready_o || axi_req_o.ar_valid || axi_req_o.aw_valid || axi_req_o.w_valid ||
+      axi_req_o.r_ready || axi_req_o.b_ready;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk_i)
-    !rst_n ##1 !rst_n |-> !(issue_ready_o || commit_valid_o || compl_valid_o || xlat_req_valid_o ||
-                 xlat_rsp_ready_o || axi_req_o.ar_valid || axi_req_o.aw_valid ||
-                 axi_req_o.w_valid || axi_req_o.r_ready || axi_req_o.b_ready));
+  assert property (@(posedge clk_i) !rst_n ##1 !rst_n |-> !port_active);
+  a_quiet_after_reset :
+  assert property (@(posedge clk_i) !$past(rst_n) && rst_n |-> !port_active);
 `endif
 
 endmodule

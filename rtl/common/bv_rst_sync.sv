@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assertion, deassertion after two clock edges
 module bv_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] sync_q;
@@ -15,9 +15,9 @@ module bv_rst_sync (
     end
   end
 
-  // The output follows the reset level as well as the stages. A reset that is already low at
-  // time zero has no falling edge, so in simulation the stages would keep their initial values
-  // until the first clock edge, and logic behind them would run unreset at that edge.
+  // rst_ni gates the output too, because a reset already low at time zero has no falling edge,
+  // and in simulation the stages would keep their initial values until the first clock edge. In
+  // silicon the gate adds no timed path, since sync_q[1] is still low whenever rst_ni rises.
   assign rst_no = sync_q[1] && rst_ni;
 
 `ifndef SYNTHESIS

@@ -169,8 +169,19 @@ module bv_fdiv_lane #(
     end
   end
 
-  // Not ready while in reset, so no operation is taken then
-  assign ready_o = (state_q == LaneIdle) && rst_ni;
+  // Ready waits for a register set on the first edge after reset, not for the reset itself, so
+  // the reset net reaches only asynchronous clear pins
+  logic reset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign ready_o = (state_q == LaneIdle) && reset_done_q;
 
   always_comb begin
     res_o        = '0;

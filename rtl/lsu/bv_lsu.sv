@@ -258,6 +258,18 @@ module bv_lsu #(
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The intake and the translation port wait for a register set on the first edge after reset,
+  // not for the reset itself, so the reset net reaches only asynchronous clear pins
+  logic                                       reset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   // Queue and its pointers
   bv_lsu_ptq #(
       .Cfg   (Cfg),
@@ -266,6 +278,7 @@ module bv_lsu #(
   ) u_ptq (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .reset_done_i       (reset_done_q),
       .uop_valid_i        (uop_valid_i),
       .uop_ready_o        (uop_ready_o),
       .uop_i              (uop_i),
@@ -359,6 +372,7 @@ module bv_lsu #(
   ) u_access (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .reset_done_i       (reset_done_q),
       .entries_i          (entries),
       .kill_i             (kill_i),
       .abort_i            (abort_i),

@@ -8,6 +8,7 @@ module bv_lsu_access #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic reset_done_i,
 
     input bv_lsu_pkg::bv_lsu_entry_t [Cfg.PtqDepth-1:0] entries_i,
 
@@ -204,6 +205,7 @@ module bv_lsu_access #(
   ) u_xlat (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .reset_done_i      (reset_done_i),
       .req_valid_i       (xreq_valid || el_xreq_valid_i),
       .req_ready_o       (xreq_ready),
       .req_idx_i         (el_xreq_valid_i ? el_xreq_idx_i : xl_idx_i),

@@ -11,6 +11,7 @@ module bv_lsu_ptq #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic reset_done_i,
 
     // Intake
     input  logic uop_valid_i,
@@ -321,8 +322,8 @@ module bv_lsu_ptq #(
   end
 
   // Intake
-  assign uop_ready_o = rst_ni && (count != ptr_t'(Depth));
-  assign intake = uop_valid_i && (count != ptr_t'(Depth));
+  assign uop_ready_o = reset_done_i && (count != ptr_t'(Depth));
+  assign intake = uop_valid_i && uop_ready_o;
   assign in_entry = make_entry(uop_i);
 
   // Pointer views

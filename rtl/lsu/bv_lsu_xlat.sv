@@ -9,6 +9,7 @@ module bv_lsu_xlat #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic reset_done_i,
 
     // Request from the queue
     input  logic                            req_valid_i,
@@ -75,16 +76,16 @@ module bv_lsu_xlat #(
   logic              abort_start;
   logic              hold_load;
 
-  // Flops hold in reset, so only the outputs need the reset term
+  // Both readies stay low until the first edge after reset
   assign send               = hold_vld_q && (pend_cnt_q != (PtrW + 1)'(Depth)) && xlat_req_ready_i;
   assign rsp                = xlat_rsp_valid_i;
   assign abort_start        = abort_i && !abort_q;
-  assign hold_load          = req_valid_i && !abort_i && (!hold_vld_q || send);
-  assign req_ready_o        = rst_ni && !abort_i && (!hold_vld_q || send);
+  assign hold_load          = req_valid_i && req_ready_o;
+  assign req_ready_o        = reset_done_i && !abort_i && (!hold_vld_q || send);
 
   assign xlat_req_valid_o   = hold_vld_q && (pend_cnt_q != (PtrW + 1)'(Depth));
   assign xlat_req_o         = '{vpn: hold_vpn_q, store: hold_store_q, id: seq_req_q};
-  assign xlat_rsp_ready_o   = rst_ni;
+  assign xlat_rsp_ready_o   = reset_done_i;
 
   assign rsp_valid_o        = rsp && !pend_q[pend_rd_q].dead && !kill_i[pend_q[pend_rd_q].tag];
   assign rsp_idx_o          = pend_q[pend_rd_q].idx;

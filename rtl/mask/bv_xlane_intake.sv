@@ -40,9 +40,19 @@ module bv_xlane_intake
   logic head_stays;
   logic next_live;
   logic next_abort;
+  logic reset_done_q;
 
-  // Nothing is accepted while the unit is in reset
-  assign uop_ready_o  = rst_ni && !next_valid_q;
+  // Ready waits for a register set on the first edge after reset, not for the reset itself, so
+  // the reset net reaches only asynchronous clear pins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign uop_ready_o  = reset_done_q && !next_valid_q;
 
   assign kill_pend    = pend_valid_q && kill_i[pend_uop_q.tag];
   assign accept       = uop_valid_i && uop_ready_o && !kill_i[uop_i.tag];

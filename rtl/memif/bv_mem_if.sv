@@ -82,8 +82,20 @@ module bv_mem_if #(
   logic      [   WrPtrW:0]           wr_open;
   logic      [   LenW-1:0]           w_beat_q;
 
+  // Every valid and ready waits for a register set on the first edge after reset, not for the
+  // reset itself, so the reset net reaches only asynchronous clear pins
+  logic                              reset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   // Reads: ID and slots are taken when the LSU request is accepted
-  assign ar_accept   = rst_ni && lsu2mem_i.ar_valid && lrob_alloc_ready && arq_push_ready;
+  assign ar_accept   = reset_done_q && lsu2mem_i.ar_valid && lrob_alloc_ready && arq_push_ready;
   assign arq_in.addr = lsu2mem_i.ar_addr;
   assign arq_in.len  = lsu2mem_i.ar_len;
   assign arq_in.id   = lrob_alloc_id;
@@ -95,16 +107,16 @@ module bv_mem_if #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(lsu2mem_i.ar_valid && lrob_alloc_ready),
+      .push_valid_i(reset_done_q && lsu2mem_i.ar_valid && lrob_alloc_ready),
       .push_ready_o(arq_push_ready),
       .push_data_i (arq_in),
       .pop_valid_o (arq_pop_valid),
-      .pop_ready_i (axi_rsp_i.ar_ready),
+      .pop_ready_i (reset_done_q && axi_rsp_i.ar_ready),
       .pop_data_o  (arq_out),
       .count_o     (arq_count)
   );
 
-  // R and B are always accepted. The flops hold in reset, so no reset term is needed here.
+  // R and B are taken without a ready term, because no burst is open before ready rises
   assign r_beat = axi_rsp_i.r_valid;
 
   bv_lrob #(
@@ -112,7 +124,7 @@ module bv_mem_if #(
   ) u_lrob (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_valid_i(lsu2mem_i.ar_valid && arq_push_ready),
+      .alloc_valid_i(reset_done_q && lsu2mem_i.ar_valid && arq_push_ready),
       .alloc_ready_o(lrob_alloc_ready),
       .alloc_len_i  (lsu2mem_i.ar_len),
       .alloc_tag_i  (lsu2mem_i.ar_tag),
@@ -157,7 +169,7 @@ module bv_mem_if #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(lsu2mem_i.aw_valid),
+      .push_valid_i(reset_done_q && lsu2mem_i.aw_valid),
       .push_ready_o(awq_push_ready),
       .push_data_i (awq_in),
       .pop_valid_o (awq_pop_valid),
@@ -166,7 +178,7 @@ module bv_mem_if #(
       .count_o     (awq_count)
   );
 
-  assign mem2lsu_o.aw_ready = rst_ni && awq_push_ready;
+  assign mem2lsu_o.aw_ready = reset_done_q && awq_push_ready;
 
   bv_wbuf #(
       .DataW(DataW),
@@ -186,7 +198,7 @@ module bv_mem_if #(
       .room2_o    (wbuf_room2)
   );
 
-  assign mem2lsu_o.w_ready = wbuf_room2;
+  assign mem2lsu_o.w_ready = reset_done_q && wbuf_room2;
 
   assign wr_outstanding    = wt_aw_q - wt_b_q;
   assign wr_open           = wt_aw_q - wt_w_q;
@@ -232,16 +244,16 @@ module bv_mem_if #(
   always_comb begin
     axi_req_o          = '0;
 
-    axi_req_o.ar_valid = rst_ni && arq_pop_valid;
+    axi_req_o.ar_valid = reset_done_q && arq_pop_valid;
     axi_req_o.ar.id    = arq_out.id;
     axi_req_o.ar.addr  = arq_out.addr;
     axi_req_o.ar.len   = 8'(arq_out.len);
     axi_req_o.ar.size  = 3'(AxiSize);
     axi_req_o.ar.burst = BurstIncr;
     axi_req_o.ar.cache = CacheModifiable;
-    axi_req_o.r_ready  = rst_ni;
+    axi_req_o.r_ready  = reset_done_q;
 
-    axi_req_o.aw_valid = rst_ni && awq_pop_valid && (wr_outstanding < (WrPtrW + 1)'(Writes));
+    axi_req_o.aw_valid = reset_done_q && awq_pop_valid && (wr_outstanding < (WrPtrW + 1)'(Writes));
     axi_req_o.aw.id    = WriteId;
     axi_req_o.aw.addr  = awq_out.addr;
     axi_req_o.aw.len   = 8'(awq_out.len);
@@ -250,11 +262,11 @@ module bv_mem_if #(
     axi_req_o.aw.cache = CacheModifiable;
 
     // A beat follows its AW, never leads it
-    axi_req_o.w_valid  = rst_ni && wbuf_valid && (wr_open != '0);
+    axi_req_o.w_valid  = reset_done_q && wbuf_valid && (wr_open != '0);
     axi_req_o.w.data   = wbuf_data;
     axi_req_o.w.strb   = wbuf_strb;
     axi_req_o.w.last   = wbuf_last;
-    axi_req_o.b_ready  = rst_ni;
+    axi_req_o.b_ready  = reset_done_q;
   end
 
   // Write errors. Read errors go with their beat, and commit classifies them.
@@ -318,11 +330,11 @@ module bv_mem_if #(
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> wr_open != '0);
 
-  // R and B are never stalled. Every read holds its LROB slots from the LSU's request on, and a
-  // B response only moves the write count.
+  // R and B are never stalled after the first cycle out of reset. Every read holds its LROB slots
+  // from the LSU's request on, and a B response only moves the write count.
   a_r_b_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_o.r_ready && axi_req_o.b_ready);
+    reset_done_q |-> axi_req_o.r_ready && axi_req_o.b_ready);
 
   // Stores leave in program order: one ID, and the table retires in order
   a_aw_one_id :

@@ -34,7 +34,7 @@ module bv_wbuf #(
   assign pop_data_o  = data_q[rd_q];
   assign pop_strb_o  = strb_q[rd_q];
   assign pop_last_o  = last_q[rd_q];
-  assign room2_o     = rst_ni && (cnt_q <= CntW'(Depth - 2));
+  assign room2_o     = (cnt_q <= CntW'(Depth - 2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -187,7 +187,7 @@ module tb_fdiv;
     @(posedge clk);
 
     for (int i = 0; i < vectors.size(); i++) begin
-      // Reset part way through one operation; it is issued again in the first cycle after
+      // Reset part way through one operation; it is presented again from the first cycle after
       if (i == vectors.size() / 2) begin
         issue(i);
         repeat ($urandom_range(1, 20)) @(posedge clk);

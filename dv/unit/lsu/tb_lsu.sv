@@ -1068,6 +1068,7 @@ module tb_lsu #(
 
   bit kill_now;
   bit first_after_reset;
+  bit second_after_reset;
 
   // At a trap or interrupt every register matches the reference: older work is done and
   // younger work has no write permission, so nothing at or past vstart was written
@@ -1138,8 +1139,9 @@ module tb_lsu #(
       abort_active = 1'b0;
       kill_pending = 0;
       next_tag = '0;
-      // The first instruction waits at the port, to be taken in the first cycle after reset
-      first_after_reset = 1'b1;
+      // The first instruction waits at the port, to be taken in the second cycle after reset
+      first_after_reset  = 1'b1;
+      second_after_reset = 1'b0;
       if (next_disp == 0 && prog.size() > 0) begin
         uop_valid <= 1'b1;
         uop       <= make_uop(prog[0], '0, prog[0].vstart);
@@ -1149,10 +1151,14 @@ module tb_lsu #(
       kill <= '0;
       kill_now = 1'b0;
       if (first_after_reset && uop_valid) begin
-        check(uop_ready, "instruction not taken in the first cycle after reset");
-        $display("first cycle after reset: instruction %0s", uop_ready ? "taken" : "refused");
+        check(!uop_ready, "instruction taken in the first cycle after reset");
       end
-      first_after_reset = 1'b0;
+      if (second_after_reset && uop_valid) begin
+        check(uop_ready, "instruction not taken in the second cycle after reset");
+        $display("second cycle after reset: instruction %0s", uop_ready ? "taken" : "refused");
+      end
+      second_after_reset = first_after_reset;
+      first_after_reset  = 1'b0;
 
       // Dispatch handshake
       if (uop_valid && uop_ready) begin

@@ -157,6 +157,7 @@ module tb_memif;
   int unsigned           rd_errors;
   int unsigned           wr_errors;
   bit                    first_after_reset;
+  bit                    second_after_reset;
   bit                    r_active;
   int                    r_pick;
   bit                    sub_rd_ids         [16];
@@ -210,6 +211,7 @@ module tb_memif;
       ref_mem.delete();
       sub_mem.delete();
       first_after_reset = 1'b1;
+      second_after_reset = 1'b0;
     end else begin
       cycle++;
       stimulus_and_check();
@@ -270,11 +272,17 @@ module tb_memif;
       phase_refused++;
     end
     if (first_after_reset) begin
+      check(lsu2mem.ar_valid && lsu2mem.aw_valid && !mem2lsu.ar_ready && !mem2lsu.aw_ready &&
+              !mem2lsu.w_ready && !axi_req.r_ready && !axi_req.b_ready,
+            "ready high in the first cycle after reset");
+      first_after_reset  = 1'b0;
+      second_after_reset = 1'b1;
+    end else if (second_after_reset) begin
       check(lsu2mem.ar_valid && mem2lsu.ar_ready,
-            "read not accepted in the first cycle after reset");
+            "read not accepted in the second cycle after reset");
       check(lsu2mem.aw_valid && mem2lsu.aw_ready,
-            "write not accepted in the first cycle after reset");
-      first_after_reset = 1'b0;
+            "write not accepted in the second cycle after reset");
+      second_after_reset = 1'b0;
     end
     foreach (rd_bursts[s]) begin
       if (kill_now[rd_bursts[s].tag]) begin
@@ -599,7 +607,7 @@ module tb_memif;
     p_write = 30;
     no_kill = 1'b0;
 
-    // Reset in mid-traffic, then an access in the first cycle after it
+    // Reset in mid-traffic, then an access from the first cycle after it
     phase = PhaseReset;
     rd_lat_min = 1;
     rd_lat_span = 12;
@@ -636,7 +644,7 @@ module tb_memif;
     rst_n = 1'b1;
   endtask
 
-  // Reset drops the driver state and presents one read and one write for the first cycle
+  // Reset drops the driver state and presents one read and one write from the first cycle on
   function automatic bv_lsu2mem_t first_request();
     bv_lsu2mem_t req;
     req = '0;
