@@ -138,7 +138,8 @@ replay-plants: spike-ci
 # and the netlists are timed together. The units of SYN_SPLIT are synthesized as their
 # submodules and their own logic, because ABC does not finish bv_perm whole and the lane is laid
 # out in the same pieces. Adding bv_lsu gives the cell counts of its layout pieces, but its
-# paths then lose the optimization across its submodules.
+# paths then lose the optimization across its submodules. For bv_vpu the top's reset
+# distribution is timed as well, on the glue netlist alone, and both timing steps must pass.
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_OUT := $(BUILD)/syn
 SYN_TOP ?= bv_vpu
@@ -160,7 +161,12 @@ synth:
 	$(SYN_ENV) yosys -q -l $(SYN_OUT)/log/elab.log -c syn/bv_elab.tcl
 	$(SYN_ENV) xargs -a $(SYN_OUT)/elab/modules.txt -P $(SYN_JOBS) -I{} \
 	  env BV_SYN_MODULE={} yosys -q -l $(SYN_OUT)/log/{}.log -c syn/bv_synth.tcl
-	set -o pipefail; $(SYN_ENV) sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/log/sta.log
+	@set -o pipefail; fail=0; \
+	$(SYN_ENV) sta -no_init -no_splash -exit syn/bv_sta.tcl | tee $(SYN_OUT)/log/sta.log || fail=1; \
+	if [ "$(SYN_TOP)" = bv_vpu ]; then \
+	  $(SYN_ENV) sta -no_init -no_splash -exit syn/bv_reset_sta.tcl | tee $(SYN_OUT)/log/reset_sta.log \
+	    || fail=1; \
+	fi; exit $$fail
 
 # Layout through the stock OpenROAD flow on ASAP7, outside CI. The design is past 40,000 cells,
 # so it is taken piece by piece from pnr/config.mk and pnr/bv_pnr.sdc, one piece after the other

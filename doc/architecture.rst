@@ -1370,14 +1370,26 @@ the worst path in one run. ABC's SAT sweep is left out for the modules of ``SYN_
 OpenSTA reads all the netlists, links ``bv_vpu`` and times it as one design at the slow corner
 against the 2,500 ps clock, so a path that crosses units or pieces is timed whole and is charged
 to the unit of its endpoint, and to its piece as well. Inputs and outputs carry 750 ps of
-external delay (50 ps minimum). Before placement only data pins are timed, because the reset and
-clock nets are still unbuffered, so recovery, removal and clock skew are left to the layout run.
+external delay. Inputs change no earlier than 50 ps after the edge, and outputs must hold for
+50 ps after it. Before placement the asynchronous clear and set pins are left out, because the
+reset and clock nets are still unbuffered, so recovery, removal and clock skew are left to the
+layout run. No path from ``rst_ni`` is timed, because its rise reaches the units only through
+the synchronizer's two stages. Every data path is timed, the one between those stages included,
+and the synchronizer has its own row in the report.
 The report (``build/syn/bv_vpu_timing.rpt``) gives for every unit and piece its endpoints, the
 failing ones, the worst slack, and the worst path with its cell count and the units it passes
 through, followed by the 20 worst paths in full. The target fails when a Yosys run stops, a
 module has no netlist (it would otherwise be linked as a black box and its paths dropped), a
 unit has no timed endpoint, or any slack is negative. ``make synth SYN_TOP=<unit>`` runs one
 unit alone, grouped by its submodule instances.
+
+The layout SDC gives every piece its ``rst_ni`` 750 ps after the edge, so the top's reset
+distribution must meet that. In the linked design its net loads every asynchronous pin and has no
+buffer yet, so ``make synth`` times it on the top's glue netlist alone, with the units as black
+boxes and the net loaded by one ``BUFx2`` input per unit pin. The arrival at every unit's
+``rst_ni`` is reported in ``build/syn/bv_vpu_reset.rpt``, and the target fails when a pin misses
+750 ps or a unit's pin is not found on the synchronized reset. Only this latest arrival is
+checked, at the slow corner. The earliest, which the layout SDC puts at 50 ps, is not.
 
 ``make pnr`` takes the design through the stock OpenROAD flow in pieces, from one config
 (``pnr/config.mk``) and one SDC (``pnr/bv_pnr.sdc``), because a layout run of about 60,000 cells

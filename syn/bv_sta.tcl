@@ -1,12 +1,13 @@
 # Slow-corner timing of the synthesized design: worst slack per unit and worst paths.
 # Only data pins are timed before placement, because the reset and clock nets are unbuffered.
+# The reset synchronizer is a unit of its own here, so the path between its stages is timed.
 # The unit netlists and the top's glue are linked into one design, so paths between units are
 # timed whole. A unit synthesized alone is grouped by its own submodule instances.
 set out $::env(BV_SYN_OUT)
 set top $::env(BV_SYN_TOP)
 set full [string match bv_vpu* $top]
 set units {u_issue u_commit u_scoreboard u_vrf u_mask u_perm u_lsu u_mem_if u_alu u_mdu u_fpu
-  g_lane[0].u_lane g_lane[1].u_lane g_lane[2].u_lane g_lane[3].u_lane}
+  g_lane[0].u_lane g_lane[1].u_lane g_lane[2].u_lane g_lane[3].u_lane u_rst_sync}
 
 proc fail {msg} {
   puts "synth: $msg"
@@ -28,8 +29,17 @@ foreach module $modules {
 }
 link_design $top
 read_sdc syn/bv_vpu.sdc
-if {$full && [llength [get_cells -quiet u_rst_sync/*]] == 0} {
-  fail "no reset synchronizer cells to exclude"
+
+# The SDC leaves out the asynchronous set and clear pins only, which in ASAP7 are the RESETN and
+# SETN pins of DFFASRHQNx1
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] == 0} {
+  fail "no asynchronous register pins for the reset exception"
+}
+foreach pin $async_pins {
+  if {[lsearch -exact {RESETN SETN} [get_property $pin name]] < 0} {
+    fail "asynchronous pin [get_full_name $pin] is not a RESETN or SETN pin"
+  }
 }
 
 # A module without a netlist would be linked as a black box and its paths left out
@@ -70,9 +80,6 @@ foreach pin $macro_pins {
 }
 foreach pin $data_pins {
   set name [string map {\\ {}} [get_full_name $pin]]
-  if {[string match u_rst_sync/* $name]} {
-    continue
-  }
   if {$full} {
     set found [regexp {^([^/]+)/.+/} $name match unit]
   } else {
@@ -124,7 +131,11 @@ proc path_route {path_end pieces} {
 set report [open $out/${top}_timing.rpt w]
 puts $report "Setup at the ASAP7 RVT slow corner against 2500 ps, before placement."
 puts $report "Only data pins are timed: the reset and clock nets are unbuffered until placement,"
-puts $report "so recovery, removal and clock skew are left to the layout run.\n"
+puts $report "so recovery, removal and clock skew are left to the layout run."
+if {$top eq "bv_vpu"} {
+  puts $report "The top's reset distribution is timed on its own (bv_vpu_reset.rpt)."
+}
+puts $report ""
 set worst_all {}
 puts $report [format "%-22s %9s %7s %10s %5s  %s" unit endpoints failing "slack(ps)" cells \
   "worst path, and the units it passes"]

@@ -146,12 +146,16 @@ Figures from `make test` on the default build unless stated otherwise.
 ### Timing at 400 MHz
 
 Worst setup slack per unit from one `make synth` run of this release's RTL (commit c45a021): ASAP7
-RVT cells at the slow corner against the 2,500 ps clock, before placement, data pins only (the
-reset and clock nets are unbuffered until layout). Ports carry 750 ps of external delay. The
-netlists of all units are linked, so a path is charged to the unit of its endpoint wherever it
-starts. The run took 11 min 25 s on 3 jobs, beside the mutants of a `.ci/run`. `bv_perm` and the
-lane are synthesized as pieces (`SYN_SPLIT`). The earlier column is the release before (commit
-b11507e), from a run of the same flow.
+RVT cells at the slow corner against the 2,500 ps clock, before placement. The SDC leaves out only
+the asynchronous clear and set pins of the registers, because the reset and clock nets are
+unbuffered until layout, and paths from the asynchronous `rst_ni`. Ports carry 750 ps of external
+delay, and 50 ps minimum (inputs change no earlier than 50 ps after the edge, and outputs hold for
+50 ps after it). `make synth` also times the top's reset distribution on the top's glue alone,
+against the 750 ps at which the layout SDC gives every unit its `rst_ni`. The netlists of all units
+are linked, so a path is charged to the unit of its endpoint wherever it starts. The run took 11 min
+25 s on 3 jobs, beside the mutants of a `.ci/run`. `bv_perm` and the lane are synthesized as pieces
+(`SYN_SPLIT`). The earlier column is the release before (commit b11507e), from a run of the same
+flow.
 
 | Unit | Earlier (b11507e) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
