@@ -1366,10 +1366,18 @@ There is one clock and one reset. The reset is asserted asynchronously and relea
 initial value.
 
 The output of ``bv_rst_sync`` is the AND of its second stage and ``rst_ni``. In silicon the
-stages clear on the reset level, so the gate changes nothing. In simulation a reset that is
-already low at time zero has no falling edge, and without the gate the stages would keep random
-initial values up to the first clock edge. The units would then run one edge unreset, and their
-assertions would see that edge as a normal cycle.
+stages clear on the reset level, so the gate changes nothing, and no rise of ``rst_ni`` passes it
+because the second stage is still low then. In simulation a reset that is already low at time
+zero has no falling edge, and without the gate the stages would keep random initial values up to
+the first clock edge. The units would then run one edge unreset, and their assertions would see
+that edge as a normal cycle.
+
+The synchronized reset reaches only asynchronous clear and set pins, which ``make elab`` checks
+on the flattened design. A unit whose handshake must stay closed in reset gates it on a register
+instead (``reset_done_q``), which the reset clears and the first clock edge after it sets. There
+is one such register in ``bv_issue``, ``bv_lsu`` (for its queue's intake and the translation
+port), ``bv_mem_if``, the intake of ``bv_mask`` and of ``bv_perm``, and the FP divider of each
+lane. The ports therefore open one cycle after the unit leaves reset.
 
 Synthesis and timing
 --------------------
@@ -1389,14 +1397,26 @@ the worst path in one run. ABC's SAT sweep is left out for the modules of ``SYN_
 OpenSTA reads all the netlists, links ``bv_vpu`` and times it as one design at the slow corner
 against the 2,500 ps clock, so a path that crosses units or pieces is timed whole and is charged
 to the unit of its endpoint, and to its piece as well. Inputs and outputs carry 750 ps of
-external delay (50 ps minimum). Before placement only data pins are timed, because the reset and
-clock nets are still unbuffered, so recovery, removal and clock skew are left to the layout run.
+external delay. Inputs change no earlier than 50 ps after the edge, and outputs must hold for
+50 ps after it. Before placement the asynchronous clear and set pins are left out, because the
+reset and clock nets are still unbuffered, so recovery, removal and clock skew are left to the
+layout run. No path from ``rst_ni`` is timed, because its rise reaches the units only through
+the synchronizer's two stages. Every data path is timed, the one between those stages included,
+and the synchronizer has its own row in the report.
 The report (``build/syn/bv_vpu_timing.rpt``) gives for every unit and piece its endpoints, the
 failing ones, the worst slack, and the worst path with its cell count and the units it passes
 through, followed by the 20 worst paths in full. The target fails when a Yosys run stops, a
 module has no netlist (it would otherwise be linked as a black box and its paths dropped), a
 unit has no timed endpoint, or any slack is negative. ``make synth SYN_TOP=<unit>`` runs one
 unit alone, grouped by its submodule instances.
+
+The layout SDC gives every piece its ``rst_ni`` 750 ps after the edge, so the top's reset
+distribution must meet that. In the linked design its net loads every asynchronous pin and has no
+buffer yet, so ``make synth`` times it on the top's glue netlist alone, with the units as black
+boxes and the net loaded by one ``BUFx2`` input per unit pin. The arrival at every unit's
+``rst_ni`` is reported in ``build/syn/bv_vpu_reset.rpt``, and the target fails when a pin misses
+750 ps or a unit's pin is not found on the synchronized reset. Only this latest arrival is
+checked, at the slow corner. The earliest, which the layout SDC puts at 50 ps, is not.
 
 ``make pnr`` takes the design through the stock OpenROAD flow in pieces, from one config
 (``pnr/config.mk``) and one SDC (``pnr/bv_pnr.sdc``), because a layout run of about 60,000 cells
