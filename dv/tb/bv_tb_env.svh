@@ -50,6 +50,8 @@ class bv_tb_env;
   int abort_bound = 96;
   longint max_cycles = 400000;
   longint stop_at_cycle = -1;
+  // the core offers no instruction before this cycle
+  longint issue_from = -1;
   int hang_cycles = 20000;
   bit use_shadow;
   longint unsigned dump_base = 64'h7f00_0000;
@@ -309,14 +311,16 @@ class bv_tb_env;
     {issue_fire, commit_fire, compl_fire} = '0;
   endfunction
 
-  function void check_reset_outputs();
-    log.check(
-        !vif.issue_ready && !vif.commit_valid && !vif.compl_valid && !vif.xlat_req_valid &&
-              !vif.xlat_rsp_ready && !vif.axi_req.aw_valid && !vif.axi_req.w_valid &&
-              !vif.axi_req.b_ready && !vif.axi_req.ar_valid && !vif.axi_req.r_ready,
-        $sformatf(
-        "reset: a valid or ready output is high while rst_ni is low (cycle %0d): issue_ready %0d commit_valid %0d compl_valid %0d xlat_req_valid %0d xlat_rsp_ready %0d aw_valid %0d w_valid %0d b_ready %0d ar_valid %0d r_ready %0d",
-        cycle,
+  // Every valid and ready output of the unit
+  function bit outputs_low();
+    return !vif.issue_ready && !vif.commit_valid && !vif.compl_valid && !vif.xlat_req_valid &&
+        !vif.xlat_rsp_ready && !vif.axi_req.aw_valid && !vif.axi_req.w_valid &&
+        !vif.axi_req.b_ready && !vif.axi_req.ar_valid && !vif.axi_req.r_ready;
+  endfunction
+
+  function string outputs_text();
+    return $sformatf(
+        "issue_ready %0d commit_valid %0d compl_valid %0d xlat_req_valid %0d xlat_rsp_ready %0d aw_valid %0d w_valid %0d b_ready %0d ar_valid %0d r_ready %0d",
         vif.issue_ready,
         vif.commit_valid,
         vif.compl_valid,
@@ -327,7 +331,15 @@ class bv_tb_env;
         vif.axi_req.b_ready,
         vif.axi_req.ar_valid,
         vif.axi_req.r_ready
-        ));
+    );
+  endfunction
+
+  function void check_reset_outputs();
+    log.check(outputs_low(), $sformatf(
+              "reset: a valid or ready output is high while rst_ni is low (cycle %0d): %s",
+              cycle,
+              outputs_text()
+              ));
   endfunction
 
   function void sample ();
@@ -376,7 +388,14 @@ class bv_tb_env;
     vif.abort_req = abort_active;
     vif.st_drained_cnt = st_drained;
     vif.commit_ready = $urandom_range(99) < commit_ready_pct;
-    if (!pres_valid && !abort_active && !abort_wanted && !resend_pending) choose_issue();
+    if (!pres_valid && !abort_active && !abort_wanted && !resend_pending && cycle >= issue_from)
+      choose_issue();
+    drive_issue();
+    tlb.drive(cycle);
+    axi.drive(cycle);
+  endfunction
+
+  function void drive_issue();
     vif.issue_valid = pres_valid;
     if (pres_valid) begin
       vif.issue_req.insn = pres.insn;
@@ -385,8 +404,13 @@ class bv_tb_env;
       vif.issue_req.frm = pres.frm;
       vif.issue_req.st_cnt = 16'(sst_sent);
     end
-    tlb.drive(cycle);
-    axi.drive(cycle);
+  endfunction
+
+  // Offer the next instruction at once, outside the cycle loop. The cycle loop keeps offering
+  // it until the issue handshake.
+  function void offer_now();
+    if (!pres_valid) choose_issue();
+    drive_issue();
   endfunction
 
   // Next instruction for the issue port; scalar items are passed in program order

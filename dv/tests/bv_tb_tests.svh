@@ -4,6 +4,12 @@ localparam longint unsigned DataBase = 64'h1000_0000;
 localparam longint unsigned ResBase = 64'h2000_0000;
 localparam longint unsigned IdxBase = 64'h3000_0000;
 
+// Leaving reset: every valid and ready output is low up to this rising edge of clk_i after
+// rst_ni rises, issue_ready_o is high in the cycle after it, and an instruction offered then
+// is taken on the next edge
+localparam int ReleaseEdges = 3;
+localparam int ReleaseWatchEdges = 8;
+
 class bv_tb_test;
   string           name;
   virtual bv_tb_if vif;
@@ -12,7 +18,14 @@ class bv_tb_test;
   int unsigned     vlen;
   int unsigned     vlenb;
   int              res_slot;
-  string           measured [$];
+  string           measured       [$];
+
+  // Releases of rst_ni watched up to the first issue handshake. The core first offers in the
+  // cycle before rising edge offer_edge of the next release (1 is the release cycle itself).
+  bit              watch_releases;
+  int              offer_edge          = 2;
+  int              releases;
+  int              releases_done;
 
   function new(string test_name, virtual bv_tb_if tif, int unsigned vlen_bits, int unsigned dbytes);
     name = test_name;
@@ -43,6 +56,13 @@ class bv_tb_test;
     if ($value$plusargs("MAX_CYCLES=%d", limit)) env.max_cycles = limit;
     reset_dut(8);
     body();
+    if (watch_releases)
+      env.log.check(releases_done == releases, $sformatf(
+                    "%s: %0d releases of rst_ni, %0d of them watched to the first issue handshake",
+                    name,
+                    releases,
+                    releases_done
+                    ));
     env.end_checks();
     check_end();
   endtask
@@ -52,6 +72,12 @@ class bv_tb_test;
     // Reset falls together with the withdrawn request, so no offer is dropped before it
     vif.rst_n = 0;
     env.idle_drive();
+    // The outputs must fall before the next edge. The power-on reset is left out, because
+    // tb_top lowers rst_ni itself just after time 0.
+    if (env.cycle != 0) begin
+      #1;
+      env.check_reset_outputs();
+    end
     for (int c = 0; c < cycles; c++) begin
       @(negedge vif.clk);
       env.cycle++;
@@ -63,7 +89,98 @@ class bv_tb_test;
     env.ref_model.reset();
     env.shadow.reset();
     @(negedge vif.clk);
+    release_reset();
+  endtask
+
+  // Rise of rst_ni at a falling edge of clk_i
+  task release_reset();
+    int index;
+    int offer;
+    if (offer_edge == 1) env.offer_now();
+    env.issue_from = env.cycle + offer_edge - 1;
     vif.rst_n = 1;
+    if (!watch_releases) return;
+    index = ++releases;
+    offer = offer_edge;
+    fork
+      watch_release(index, offer);
+    join_none
+  endtask
+
+  // The cycles after a release, sampled after the stimulus of each falling edge and after each
+  // rising edge up to the first issue handshake
+  task watch_release(int index, int offer);
+    int offered = 0;
+    int ready = 0;
+    int taken = 0;
+    bit again = 0;
+    string what = $sformatf("%s: release %0d of rst_ni (cycle %0d)", name, index, env.cycle);
+    for (int e = 1; e <= ReleaseWatchEdges && taken == 0 && !again; e++) begin
+      // first half of the cycle before rising edge e
+      if (e > 1) begin
+        @(posedge vif.clk);
+        #1;
+        again = !vif.rst_n;
+        if (e <= ReleaseEdges && !again)
+          env.log.check(env.outputs_low(), $sformatf(
+                        "%s: expected every valid and ready output low up to rising edge %0d, seen after edge %0d: %s",
+                        what,
+                        ReleaseEdges,
+                        e - 1,
+                        env.outputs_text()
+                        ));
+        @(negedge vif.clk);
+      end
+
+      // second half, with the core's stimulus
+      #2;
+      again = again || !vif.rst_n;
+      if (again) break;
+      if (e <= ReleaseEdges)
+        env.log.check(env.outputs_low(), $sformatf(
+                      "%s: expected every valid and ready output low up to rising edge %0d, seen before edge %0d: %s",
+                      what,
+                      ReleaseEdges,
+                      e,
+                      env.outputs_text()
+                      ));
+      if (vif.issue_valid && offered == 0) offered = e;
+      if (vif.issue_ready && ready == 0) ready = e;
+      if (vif.issue_valid && vif.issue_ready) taken = e;
+    end
+
+    env.log.check(!again, $sformatf("%s: rst_ni fell again before the first issue handshake", what
+                  ));
+    env.log.check(offered == offer, $sformatf(
+                  "%s: stimulus must offer the first instruction from the cycle before rising edge %0d, seen from the cycle before edge %0d (0: none by edge %0d)",
+                  what,
+                  offer,
+                  offered,
+                  ReleaseWatchEdges
+                  ));
+    env.log.check(ready == ReleaseEdges + 1, $sformatf(
+                  "%s: expected issue_ready_o first high in the cycle before rising edge %0d, seen before edge %0d (0: not by edge %0d)",
+                  what,
+                  ReleaseEdges + 1,
+                  ready,
+                  ReleaseWatchEdges
+                  ));
+    env.log.check(taken == ReleaseEdges + 1, $sformatf(
+                  "%s: stimulus issue_valid_i high from the cycle before rising edge %0d, expected the issue handshake on edge %0d, seen on edge %0d (0: none by edge %0d)",
+                  what,
+                  offer,
+                  ReleaseEdges + 1,
+                  taken,
+                  ReleaseWatchEdges
+                  ));
+    measured.push_back($sformatf(
+                       "release %0d of rst_ni: first offer before rising edge %0d, issue_ready_o first high before edge %0d, issue handshake on edge %0d",
+                       index,
+                       offered,
+                       ready,
+                       taken
+                       ));
+    releases_done++;
   endtask
 
   function void finish();
@@ -1424,11 +1541,9 @@ endclass
 
 // Resets: alone, in mid-traffic, and an issue in the first cycle after reset
 class bv_test_reset extends bv_test_stream;
-  int first_edge;
-  longint rise_cycle;
-
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
+    watch_releases = 1;
   endfunction
 
   function void smoke_prog(bv_prog q);
@@ -1475,6 +1590,13 @@ class bv_test_reset extends bv_test_stream;
       env.axi.r_lat_max = 40;
       env.axi.reorder   = 1;
     end
+    // the power-on reset is the idle one, and the core offers from the release cycle
+    if (name == "reset_first") begin
+      smoke_prog(p);
+      p.check("after the first release");
+      env.load(p);
+      offer_edge = 1;
+    end
   endfunction
 
   // Reset of the unit alone: the core forgets what it sent, while the TLB and AXI models keep
@@ -1507,7 +1629,7 @@ class bv_test_reset extends bv_test_stream;
     {env.axi.ar_fire, env.axi.r_fire, env.axi.aw_fire, env.axi.w_fire, env.axi.b_fire} = '0;
     {env.tlb.req_fire, env.tlb.rsp_fire} = '0;
     @(negedge vif.clk);
-    vif.rst_n = 1;
+    release_reset();
   endtask
 
   // Raise rst_ni in the cycle both abort_req_i and quiesced_o are high
@@ -1523,10 +1645,20 @@ class bv_test_reset extends bv_test_stream;
     end
   endtask
 
+  // After the reset each test checks the state in the CSRs with its first instructions. The
+  // resets of the _first tests and reset_quiesced, and the second one of reset_first, have the
+  // core offer exactly in the first cycle issue_ready_o may be high, the others earlier.
   virtual task body();
     bv_prog first = new();
     bv_prog second = new();
+    if (name inside {"reset_first", "reset_mid_first", "reset_alone_first", "reset_quiesced"})
+      offer_edge = ReleaseEdges + 1;
     case (name)
+      "reset_first": begin
+        env.run();
+        reset_dut(6);
+        env.sync_mem();
+      end
       "reset_quiesced": begin
         env.load(p);
         fork
@@ -1573,56 +1705,10 @@ class bv_test_reset extends bv_test_stream;
       end
       default: ;
     endcase
-    rise_cycle = env.cycle;
     smoke_prog(second);
     env.add_final(second);
     env.load(second);
-    if (name == "reset_first") begin
-      bv_flight_t f;
-      // issue_valid_i is high from the cycle rst_ni rises; count edges to the handshake
-      vif.rst_n = 0;
-      @(negedge vif.clk);
-      vif.issue_valid = 1;
-      vif.issue_req = '0;
-      vif.issue_req.insn = second.items[0].insn;
-      vif.rst_n = 1;
-      first_edge = 0;
-      for (int e = 1; e <= 8; e++) begin
-        @(posedge vif.clk);
-        #1;
-        if (vif.issue_ready) begin
-          first_edge = e + 1;
-          break;
-        end
-      end
-      @(posedge vif.clk);
-      @(negedge vif.clk);
-      vif.issue_valid = 0;
-      measured.push_back($sformatf(
-                         "issue handshake on rising edge %0d after rst_ni rose", first_edge));
-      env.log.check(first_edge != 0 && first_edge <= 3, $sformatf(
-                    "reset_first: stimulus issue_valid_i high from rst_ni release, expected the handshake on edge 3 at the latest, seen %0d (0: none in 8 edges)",
-                    first_edge
-                    ));
-      // the accepted csrr vl still owes its commit response
-      f.item = second.items[0];
-      f.idx  = -1;
-      env.inflight.push_back(f);
-      env.prog.delete(0);
-    end
     env.run();
-    // the first instruction after the reset is offered from the cycle rst_ni rises, so its
-    // handshake falls on the third rising edge, as in reset_first
-    if (name inside {"reset_mid_first", "reset_alone_first", "reset_quiesced"}) begin
-      longint at = second.items[0].send_cycle;
-      measured.push_back($sformatf(
-                         "first issue handshake %0d cycles after rst_ni rose", at - rise_cycle));
-      env.log.check(at > rise_cycle && at <= rise_cycle + 3, $sformatf(
-                    "%s: stimulus issue_valid_i high from rst_ni release, expected the handshake on edge 3 at the latest, seen it %0d cycles after the release",
-                    name,
-                    at - rise_cycle
-                    ));
-    end
   endtask
 endclass
 

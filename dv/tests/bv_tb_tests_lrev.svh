@@ -52,6 +52,7 @@ class bv_test_lrev extends bv_tb_test;
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
     void'($value$plusargs("CASE=%d", only_case));
+    watch_releases = n == "lrev_reset_err";
   endfunction
 
   function bit want();
@@ -102,8 +103,8 @@ class bv_test_lrev extends bv_tb_test;
 
   // Reset of the unit, the TLB and the memory 1 to 7 cycles after a failing beat of a load that
   // is uncommitted, so the error report or its answer is on its way, and then loads, an add and
-  // a store from the first cycle after reset. A report or answer that outlived the reset would
-  // fault a load or raise the bus-error interrupt.
+  // a store offered in the first cycle issue_ready_o may be high. A report or answer that
+  // outlived the reset would fault a load or raise the bus-error interrupt.
   task reset_err();
     for (int k = 1; k <= 7; k++) begin
       bv_prog q = new();
@@ -131,9 +132,9 @@ class bv_test_lrev extends bv_tb_test;
                    ));
       env.stop_at_cycle = -1;
       env.axi.rd_err.delete();
+      offer_edge = ReleaseEdges + 1;
       reset_dut(6);
       env.sync_mem();
-      // from the first cycle after reset
       begin
         bv_prog r = new();
         longint unsigned a = DataBase + k * 2048;
@@ -154,8 +155,10 @@ class bv_test_lrev extends bv_tb_test;
             !vif.bus_err_irq, $sformatf(
             "reset %0d cycles after a failing R beat: bus_err_irq_o high after the next program", k
             ));
-        // the next round starts from a reset of the quiet unit and its models
+        // the next round starts from a reset of the quiet unit and its models, with its first
+        // instruction offered before issue_ready_o may be high
         if (k < 7) begin
+          offer_edge = 2;
           reset_dut(6);
           env.sync_mem();
         end

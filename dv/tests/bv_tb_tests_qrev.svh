@@ -7,6 +7,7 @@ class bv_test_qrev extends bv_test_dr;
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
+    watch_releases = n == "qrev_reset";
   endfunction
 
   // Mask and permute instructions the builder has no helper for
@@ -595,7 +596,9 @@ class bv_test_qrev extends bv_test_dr;
       return;
     end
     // Each stream runs on whatever the previous reset left in the registers, because a second
-    // run of the environment would replay the last cycle's handshakes
+    // run of the environment would replay the last cycle's handshakes. After the first and last
+    // resets the core offers in the first cycle issue_ready_o may be high, after the second one
+    // from the cycle after the first edge.
     for (int r = 0; r < 3; r++) begin
       bv_prog stream_prog = new();
       int stop = 10 + 45 * r;
@@ -608,10 +611,11 @@ class bv_test_qrev extends bv_test_dr;
       env.log.note($sformatf("reset %0d cycles into the stream, %0d instructions in flight", stop,
                              env.inflight.size()));
       env.stop_at_cycle = -1;
+      offer_edge = r == 1 ? 2 : ReleaseEdges + 1;
       reset_dut(6);
       env.sync_mem();
     end
-    // from the first cycle after the last reset: the same work, now run to the end
+    // the same work, now run to the end
     env.add_reg_init(p);
     reset_stream(p);
     save(16, 8);
