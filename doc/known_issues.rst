@@ -21,6 +21,22 @@ Failing tests
      - A one-EG slide's consumer waits longer than the hop of 4 cycles that the test takes from the permute charge. ``vslidedown`` by 3 or 5 adds 10 cycles and ``vslide1down.vx`` adds 7 to the chain ``vle8.v``, slide, ``vadd.vv``, ``vse8.v`` (16 and 13 cycles against 11). Slides publish their destination when they finish (architecture, Chaining and the scoreboard), and on the combinational answer permute results are never served from the write-through, which accounts for part of it. The rest has not been traced.
    * - ``top:rf_ra1``
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
+   * - ``top:reset_first``
+     - Its release checks follow the reset whose ready and valid terms use a registered copy of the synchronized reset, under which every valid and ready output stays low up to the third rising edge after ``rst_ni`` rises and the first instruction is taken on the fourth. The RTL and the interface specification (Reset) still take it on the third edge, with ``issue_ready_o``, ``b_ready`` and ``r_ready`` high after the second.
+   * - ``top:reset_mid_first``
+     - The release checks of ``top:reset_first``, after a reset in mid-traffic. The RTL takes the first instruction on the third rising edge, not the fourth.
+   * - ``top:reset_alone_first``
+     - The release checks of ``top:reset_first``, after a reset of the unit alone. The RTL takes the first instruction on the third rising edge, not the fourth.
+   * - ``top:reset_quiesced``
+     - The release checks of ``top:reset_first``, after a reset of the unit alone at quiesce. The RTL takes the first instruction on the third rising edge, not the fourth.
+   * - ``top:reset_mid``
+     - The release checks of ``top:reset_first``, after a reset in mid-traffic. The RTL takes the first instruction on the third rising edge, not the fourth.
+   * - ``top:reset_alone``
+     - The release checks of ``top:reset_first``, after a reset of the quiet unit and its models. The RTL takes the first instruction on the third rising edge, not the fourth.
+   * - ``top:lrev_reset_err``
+     - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
+   * - ``top:qrev_reset``
+     - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
 
 Targets not met
 ---------------

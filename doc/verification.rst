@@ -218,7 +218,7 @@ Test plan
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Reset
-     - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset. ``top:reset_first`` offers an instruction from the release of an idle reset, ``top:reset_mid_first`` from the release of a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` from the release of a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). Each must see the handshake on the third rising edge after ``rst_ni`` rises and the reset state in the CSRs. The two resets of the unit alone are asserted between clock edges, and every valid and ready output must be low before the next edge
+     - Reset alone, reset in mid-traffic with the models reset too, and the first instruction after each reset, by the release rule of the interface specification (Reset). Every valid and ready output must be low from the assertion of ``rst_ni``, before the next clock edge, until the edge after which ``issue_ready_o`` may rise. ``issue_ready_o`` must be high in the cycle after that edge, and the first instruction must be taken in that cycle. The testbench samples the ports after every rising edge and after the core's stimulus at every falling edge, and it also checks the cycle of the core's first offer. ``top:reset_first`` releases an idle reset with the instruction offered from the release cycle, then a second one with the instruction offered exactly in the first cycle ``issue_ready_o`` may be high. ``top:reset_mid_first`` offers in that cycle after a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` after a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). ``top:reset_mid`` and ``top:reset_alone`` (the quiet unit and its models after traffic) offer from the cycle after the first edge, so the instruction is held until taken. Each reads the reset state in the CSRs first. ``top:lrev_reset_err`` and ``top:qrev_reset`` check their resets the same way, with both kinds of offer. The power-on reset of the other tests is not checked this way
    * - Performance
      - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, the two interleaved, and mask logic interleaved with ``vslideup.vx`` and ``vslidedown.vx``, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
@@ -230,7 +230,7 @@ Test plan
    * - Write-through hops
      - A chained read behind every whole-EG writer (LSU load, FMA, multiplier, mask unit, one-EG slides) timed from the load's last R handshake to the store's WLAST, Kernel A with the load's last EGs meeting the multiplier's writes in one bank, masked writes of two units meeting in one bank with chained readers, and two writers of one EG behind a reserved write (``top:rf_hop_lsu``, ``top:rf_hop_fma``, ``top:rf_hop_mask``, ``top:rf_hop_perm``, ``top:rf_ra1``, ``top:rf_ra2``, ``top:rf_ra3``, Chained reads from the write-through, below)
    * - Read errors with write permission
-     - SLVERR on each beat of an LMUL 8 ``vle32.v`` that is the oldest uncommitted instruction behind a committed LMUL 8 ``vfredusum.vs``, whose charge of 70 keeps the load from committing while its EGs are written as the beats come, at 8 and 16 cycles of memory and from a base 4 bytes into a beat. Every case must take the precise load access fault, with nothing at or past ``vstart`` written, no syndrome and no interrupt (``top:lrev_wperm_err``). The same for a ``vle8.v v0`` whose fault lies inside an EG, with a masked store under ``v0`` after the trap (``top:lrev_v0_err``). A ``vle32ff.v`` with SLVERR on beats 0 to 15 behind that reduction or an LMUL 8 ``vdivu.vv`` must trap on beat 0 and otherwise commit with ``vl`` trimmed to the first element of the beat, which ``csrr vl`` and a younger ``vadd.vv`` show (``top:lrev_fof_err``). Two failing beats of one page-crossing load, the higher one returned first because memory serves the second burst ahead of the first, must fault at the lower one (``top:lrev_two_err``). Aborts 0 to 44 cycles after such a load (``top:lrev_wperm_abort``), and resets 1 to 7 cycles after a failing beat followed by loads and a store from the first cycle after reset (``top:lrev_reset_err``)
+     - SLVERR on each beat of an LMUL 8 ``vle32.v`` that is the oldest uncommitted instruction behind a committed LMUL 8 ``vfredusum.vs``, whose charge of 70 keeps the load from committing while its EGs are written as the beats come, at 8 and 16 cycles of memory and from a base 4 bytes into a beat. Every case must take the precise load access fault, with nothing at or past ``vstart`` written, no syndrome and no interrupt (``top:lrev_wperm_err``). The same for a ``vle8.v v0`` whose fault lies inside an EG, with a masked store under ``v0`` after the trap (``top:lrev_v0_err``). A ``vle32ff.v`` with SLVERR on beats 0 to 15 behind that reduction or an LMUL 8 ``vdivu.vv`` must trap on beat 0 and otherwise commit with ``vl`` trimmed to the first element of the beat, which ``csrr vl`` and a younger ``vadd.vv`` show (``top:lrev_fof_err``). Two failing beats of one page-crossing load, the higher one returned first because memory serves the second burst ahead of the first, must fault at the lower one (``top:lrev_two_err``). Aborts 0 to 44 cycles after such a load (``top:lrev_wperm_abort``), and resets 1 to 7 cycles after a failing beat followed by loads and a store offered in the first cycle ``issue_ready_o`` may be high (``top:lrev_reset_err``)
    * - Element-path look-ahead
      - Two element-path loads in a row at a 20 or 40-cycle TLB, the older touching two pages and page-faulting on the second, the younger (strided or indexed) with a page per element, so that the younger is flushed with translations outstanding and the re-sent loads translate before those are answered; aborts 0 to 150 cycles into the same pair at a 120-cycle TLB; two strided stores whose older one faults during the younger's probe pass. At most four translations may be outstanding, flushed ones included, and the results must equal the unbroken run. The TLB model answers every request outstanding when an exception response is first offered or ``abort_req_i`` has risen, and every request taken from then until the next issue, with a page that nothing maps and no fault, so a response taken for the wrong request sends an access there, which fails the test. Both kinds of flush must have had such responses to discard (``top:lrev_xlat_flush``). A scalar store between two element-path loads to a byte that the younger one reads, drained 3, 15 or 40 cycles after it retires (``top:lrev_lookahead_order``). A read error on the younger load of such a pair whose older load page-faults, kept only for the flushed copy's reads, which must not fault the copy sent again (``top:lrev_lookahead_err``)
    * - Cross-lane port under abort
