@@ -48,6 +48,8 @@ class bv_tb_env;
   int drain_delay = 3;
   int abort_pct_x1000;  // random aborts per thousand cycles
   int abort_bound = 96;
+  // cycles the core keeps abort_req_i high after it sees quiesced_o (+QUIESCE_HOLD=<n>)
+  int quiesce_hold;
   longint max_cycles = 400000;
   longint stop_at_cycle = -1;
   int hang_cycles = 20000;
@@ -100,12 +102,24 @@ class bv_tb_env;
   longint unsigned resend_vstart;
   bit resend_vstart_valid;
   bit quiesce_drop;
+  longint hold_end;
   int unsigned aborts;
   int unsigned interrupted;
   int unsigned exceptions;
   int unsigned trace_undefined;  // trace register bytes not taken because undefined
   int max_quiesce;
   int quiesce_lat[$];
+
+  // Quiesce rule at the ports: the previous sampled cycle, and the cycles and offers checked
+  bit rule_abort_q;
+  bit rule_ar_wait;
+  bit rule_xlat_wait;
+  bv_axi_ax_t rule_ar;
+  bv_xlat_req_t rule_xlat;
+  bit rule_window;
+  string rule_seen[string];
+  int unsigned quiet_cycles;
+  int unsigned quiet_offers;
 
   // statistics
   int unsigned responses;
@@ -133,6 +147,7 @@ class bv_tb_env;
     vmem.log_writes = 1;
     phys.log_writes = 1;
     trace_on = $test$plusargs("TRACE");
+    void'($value$plusargs("QUIESCE_HOLD=%d", quiesce_hold));
     core_reset();
     idle_drive();
   endfunction
@@ -158,7 +173,12 @@ class bv_tb_env;
     abort_active = 0;
     resend_pending = 0;
     quiesce_drop = 0;
+    hold_end = -1;
     abort_at = -1;
+    rule_abort_q = 0;
+    rule_ar_wait = 0;
+    rule_xlat_wait = 0;
+    rule_window = 0;
   endfunction
 
   // Initial memory: the same bytes in the reference (virtual) and AXI (physical) memories
@@ -337,15 +357,81 @@ class bv_tb_env;
     rsp_q = vif.commit_rsp;
     rpt_q = vif.compl_rpt;
     quiesced_q = vif.quiesced;
+    quiesce_rule();
     tlb.sample();
     axi.sample();
+  endfunction
+
+  // While abort_req_i and quiesced_o are both high nothing is accepted and nothing is sent. A
+  // translation request or AR already offered when quiesced_o rises stays offered until it is
+  // taken, so only an offer left waiting in the cycle before may be high, with the same payload.
+  function void rule_error(string channel, string what);
+    if (rule_seen.exists(channel)) return;
+    rule_seen[channel] = 1;
+    log.error($sformatf(
+              "quiesce rule: %s at cycle %0d while abort_req_i and quiesced_o are both high (abort at cycle %0d)",
+              what,
+              cycle,
+              abort_start
+              ));
+  endfunction
+
+  function void quiesce_rule();
+    bit both = vif.abort_req && vif.quiesced;
+    if (!both) rule_window = 0;
+    else begin
+      // one report per channel and window
+      if (!rule_window) rule_seen.delete();
+      rule_window = 1;
+      quiet_cycles++;
+      if (vif.axi_req.aw_valid)
+        rule_error("AW", $sformatf(
+                   "AWVALID high (addr 0x%0h len %0d)", vif.axi_req.aw.addr, vif.axi_req.aw.len));
+      if (vif.axi_req.w_valid)
+        rule_error("W", $sformatf(
+                   "WVALID high (strb 0x%0h last %0d)", vif.axi_req.w.strb, vif.axi_req.w.last));
+      if (vif.axi_req.ar_valid) begin
+        if (!rule_ar_wait)
+          rule_error("AR", $sformatf("ARVALID raised (addr 0x%0h)", vif.axi_req.ar.addr));
+        else if (vif.axi_req.ar != rule_ar)
+          rule_error("AR", $sformatf(
+                     "AR payload changed from addr 0x%0h to 0x%0h while offered",
+                     rule_ar.addr,
+                     vif.axi_req.ar.addr
+                     ));
+        else quiet_offers++;
+      end
+      if (vif.xlat_req_valid) begin
+        if (!rule_xlat_wait)
+          rule_error(
+              "translation", $sformatf(
+              "xlat_req_valid_o raised (vpn 0x%0h store %0d)", vif.xlat_req.vpn, vif.xlat_req.store
+              ));
+        else if (vif.xlat_req != rule_xlat)
+          rule_error("translation", $sformatf(
+                     "translation request changed from vpn 0x%0h to 0x%0h while offered",
+                     rule_xlat.vpn,
+                     vif.xlat_req.vpn
+                     ));
+        else quiet_offers++;
+      end
+      if (vif.commit_valid) rule_error("commit", "commit_valid_o high");
+      if (vif.compl_valid) rule_error("completion", "compl_valid_o high");
+      if (vif.issue_ready && rule_abort_q) rule_error("issue", "issue_ready_o high");
+    end
+    rule_ar_wait = vif.axi_req.ar_valid && !vif.axi_rsp.ar_ready;
+    rule_xlat_wait = vif.xlat_req_valid && !vif.xlat_req_ready;
+    rule_ar = vif.axi_req.ar;
+    rule_xlat = vif.xlat_req;
+    rule_abort_q = vif.abort_req;
   endfunction
 
   function void apply();
     if (issue_fire) on_issue();
     if (commit_fire) on_response();
     if (compl_fire) on_report();
-    if (abort_active && quiesced_q && !quiesce_drop) quiesce_seen();
+    if (abort_active && quiesced_q && !quiesce_drop && hold_end < 0) quiesce_seen();
+    if (hold_end >= 0 && cycle >= hold_end) quiesce_release();
     tlb.apply(cycle);
     axi.apply(cycle);
     drain_stores();
@@ -753,7 +839,13 @@ class bv_tb_env;
         ));
     log.check(!vif.compl_pending, $sformatf(
               "abort at cycle %0d: compl_pending_o still high at quiesced_o", abort_start));
-    // everything without a response is sent again
+    hold_end = cycle + quiesce_hold;
+    if (quiesce_hold == 0) quiesce_release();
+  endfunction
+
+  // The core drops abort_req_i and sends again everything without a response
+  function void quiesce_release();
+    hold_end = -1;
     if (!resend_pending) begin
       inflight.delete();
       sent_ld = committed_ld;
@@ -1160,6 +1252,12 @@ class bv_tb_env;
         "measured: AXI AR %0d, R beats %0d, AW %0d, W beats %0d, B %0d, max reads out %0d, max writes out %0d, translations %0d (max out %0d)",
         axi.ar_count, axi.r_beats, axi.aw_count, axi.w_beats, axi.b_count, axi.max_reads_seen,
         axi.max_writes_seen, tlb.requests, tlb.max_seen);
+    if (quiet_cycles != 0)
+      $display(
+          "measured: %0d cycles with abort_req_i and quiesced_o both high, %0d of them with a request offered before",
+          quiet_cycles,
+          quiet_offers
+      );
     if (quiesce_lat.size() != 0)
       $display(
           "measured: abort to quiesced_o, worst %0d cycles over %0d aborts (bound %0d)",
