@@ -21,6 +21,18 @@ Failing tests
      - A one-EG slide's consumer waits longer than the hop of 4 cycles that the test takes from the permute charge. ``vslidedown`` by 3 or 5 adds 10 cycles and ``vslide1down.vx`` adds 7 to the chain ``vle8.v``, slide, ``vadd.vv``, ``vse8.v`` (16 and 13 cycles against 11). Slides publish their destination when they finish (architecture, Chaining and the scoreboard), and on the combinational answer permute results are never served from the write-through, which accounts for part of it. The rest has not been traced.
    * - ``top:rf_ra1``
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
+   * - ``top:drain_aw_held``
+     - ``quiesced_o`` rises about 19 cycles after the abort while the committed store's AW is still offered and its 16 W beats are in the unit, and they leave while ``abort_req_i`` and ``quiesced_o`` are both high, because the idle flag of the LSU that commit waits for does not cover the memory interface's AW queue and write-data buffer.
+   * - ``top:drain_reset``
+     - For the same reason ``quiesced_o`` rises with the store's AW not taken, so the reset of the unit alone that is then allowed drops a store whose commit response the core has taken, and the scalar loads after it read the old bytes.
+   * - ``top:drain_seg``
+     - The interrupted segment store reports a ``vstart`` above fields whose AW still waits in the memory interface for a free write slot, so they are missing at ``quiesced_o`` and are sent while both levels are high once a B response frees a slot.
+   * - ``top:drain_xlat``
+     - A translation request that the limit of four held back in the LSU is offered after ``quiesced_o`` when a response frees a place, because an abort only marks the held request dead.
+   * - ``top:drain_store_rate``
+     - Streams of stores of one register move fewer than one W beat per cycle, because the scoreboard enters a store's data register group as its destination, so each store waits for the one before to finish.
+   * - ``top:drain_store_read``
+     - Readers of a store's data register, and masked instructions behind a store of ``v0``, wait until the store finishes, for the same reason.
 
 Targets not met
 ---------------

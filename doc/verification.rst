@@ -30,6 +30,16 @@ The testbench in ``dv/tb`` instantiates ``bv_vpu`` and surrounds it with three m
    * - AXI memory
      - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), extra latency for a read burst that holds a chosen beat, reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
 
+The environment also checks the quiesce rule of the interface specification in every cycle of
+every test. While ``abort_req_i`` and ``quiesced_o`` are both high, ``awvalid``, ``wvalid``,
+``commit_valid_o`` and ``compl_valid_o`` must be low, and so must ``issue_ready_o`` from the
+second cycle of the abort. ``arvalid`` and ``xlat_req_valid_o`` may be high only for a request
+that was offered and not taken in the cycle before, with the same payload, so an offer made
+before ``quiesced_o`` rose may stay until it is taken and no new one may start. The core model
+drops ``abort_req_i`` in the cycle after it sees ``quiesced_o``, so this window is one cycle long
+unless a test, or ``+QUIESCE_HOLD=<n>`` on the command line, keeps ``abort_req_i`` high for ``n``
+more cycles.
+
 The reference model executes each issued instruction on an architectural copy of the vector
 state and covers integer, fixed-point, mask, permute and memory semantics. FP expected values come
 from Spike traces and from softfloat vectors. A scoreboard compares every commit response,
@@ -217,10 +227,12 @@ Test plan
      - Precise faults with younger work in flight, abort at random points with ``quiesced_o`` within 96 cycles, resumed runs equal to unbroken runs; LMUL 8 ``vfredosum`` and ``vfwredosum`` aborted in flight, restarted from element 0 with no flags reported below ``vstart`` (``top:intr_fred``); an LMUL 8 ``vle32.v`` at a 30-cycle memory with nine dependent one-EG mask and permute instructions behind it, aborted 0 to 47 cycles after the last issue, with ``quiesced_o`` within 96 cycles (``top:intr_mask_chain``); sixteen one-EG stores, with an LMUL 8 store across a page in front of them in odd rounds and behind them in every fourth round, held by the eight write slots while B answers 30 cycles after WLAST, aborted 0 to 78 cycles after the last store (``top:intr_store_run``)
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
+   * - Quiesce with writes on their way
+     - An LMUL 8 ``vse32.v`` whose AW and W (or W only) the interconnect holds from before the AW, with ``abort_req_i`` 1, 4 or 12 cycles after its commit response. ``quiesced_o`` must stay low until the AW and all 16 beats have left, and ``abort_req_i`` is held 40 cycles past ``quiesced_o`` (``top:drain_aw_held``). The same with a reset of the unit alone once ``quiesced_o`` is high and nothing is outstanding, after which scalar loads and a vector load must find the stored data (``top:drain_reset``). A ``vsseg3e16.v`` of ``vl`` 40 from 32 bytes below a page with B 30 cycles after WLAST, aborted 1 to 36 cycles after its 16th AW, where every field of the segments below the reported ``vstart`` must be in memory when ``quiesced_o`` rises (``top:drain_seg``). A ``vsuxei32.v`` on 32 pages and a ``vsse32.v`` by 300 bytes behind it against a TLB answering in 30 cycles, aborted 1 to 591 cycles after the first translation request (``top:drain_xlat``). Each holds ``abort_req_i`` for 40 cycles past ``quiesced_o`` so that a B or translation response arrives while both are high, and the environment's quiesce rule applies. The sweeps must hit a store interrupted with eight writes or four translations outstanding, and resumed runs must equal the unbroken run
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, an instruction in the first cycle after reset ends, every valid and ready output low during reset. ``top:reset_first`` offers an instruction from the release of an idle reset, ``top:reset_mid_first`` from the release of a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` from the release of a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). Each must see the handshake on the third rising edge after ``rst_ni`` rises and the reset state in the CSRs. The two resets of the unit alone are asserted between clock edges, and every valid and ready output must be low before the next edge
    * - Performance
-     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, the two interleaved, and mask logic interleaved with ``vslideup.vx`` and ``vslidedown.vx``, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, the two interleaved, and mask logic interleaved with ``vslideup.vx`` and ``vslidedown.vx``, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``), also when all sixteen store ``v8`` at LMUL 8 (``top:drain_store_rate``); masked ``vcpop.m`` and ``vfirst.m``, ``vcpop.m`` of ``v0``, ``vmv.x.s`` of a masked ``vadd.vv`` result and of the data of an unfinished LMUL 8 store, all behind a ``vse32.v v0`` or ``vsm.v v0`` that two LMUL 8 stores keep from finishing while WREADY is low, must respond within the 200 cycles that WREADY stays low, and a younger writer of ``v0`` must leave the stored bytes unchanged (``top:drain_store_read``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
      - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``). Two beats of one LMUL 8 ``vle32.v`` that crosses a page fail, one on each page, and the memory model holds the lower one (SLVERR) back by 24, 80 or 200 cycles, so it arrives after the higher one (DECERR). An LMUL 8 ``vdivu.vv`` of large quotients in front keeps the load uncommitted. The load must take exactly one load access fault, at the first element with a byte in the lower beat and with ``tval`` at that element's first byte in the beat, and raise no bus-error interrupt. The base is 32-byte aligned or 2 bytes past, so that an element can straddle the beats. A case fails unless the lower beat's error came after the higher one's and the divide committed more than four cycles after the higher one, because otherwise either answer is allowed (``top:dr73_rd_err_order``)
    * - Flush by age

@@ -66,6 +66,39 @@ class bv_tb_test;
     vif.rst_n = 1;
   endtask
 
+  // Reset of the unit alone: the core forgets what it sent, while the TLB and AXI models keep
+  // their state and checks. Defined only with no AXI or translation transaction outstanding.
+  task reset_unit_alone(int cycles);
+    env.log.check(env.axi.reads_out == 0 && env.axi.writes_out == 0 &&
+                  env.tlb.pending.size() == 0, $sformatf(
+                  "%s: stimulus must reset the unit alone with nothing outstanding, seen %0d reads, %0d writes and %0d translations (cycle %0d)",
+                  name,
+                  env.axi.reads_out,
+                  env.axi.writes_out,
+                  env.tlb.pending.size(),
+                  env.cycle
+                  ));
+    // the reset is asserted between clock edges, and the outputs must fall without one
+    vif.rst_n = 0;
+    env.idle_drive();
+    #1;
+    env.check_reset_outputs();
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge vif.clk);
+      env.cycle++;
+      env.check_reset_outputs();
+    end
+    env.core_reset();
+    env.ref_model.reset();
+    env.shadow.reset();
+    env.tlb.any_id = 1;
+    // handshakes sampled before the reset were applied already
+    {env.axi.ar_fire, env.axi.r_fire, env.axi.aw_fire, env.axi.w_fire, env.axi.b_fire} = '0;
+    {env.tlb.req_fire, env.tlb.rsp_fire} = '0;
+    @(negedge vif.clk);
+    vif.rst_n = 1;
+  endtask
+
   function void finish();
     env.log.summary();
     env.report_stats();
@@ -1477,39 +1510,6 @@ class bv_test_reset extends bv_test_stream;
     end
   endfunction
 
-  // Reset of the unit alone: the core forgets what it sent, while the TLB and AXI models keep
-  // their state and checks. Defined only with no AXI or translation transaction outstanding.
-  task reset_unit_alone(int cycles);
-    env.log.check(env.axi.reads_out == 0 && env.axi.writes_out == 0 &&
-                  env.tlb.pending.size() == 0, $sformatf(
-                  "%s: stimulus must reset the unit alone with nothing outstanding, seen %0d reads, %0d writes and %0d translations (cycle %0d)",
-                  name,
-                  env.axi.reads_out,
-                  env.axi.writes_out,
-                  env.tlb.pending.size(),
-                  env.cycle
-                  ));
-    // the reset is asserted between clock edges, and the outputs must fall without one
-    vif.rst_n = 0;
-    env.idle_drive();
-    #1;
-    env.check_reset_outputs();
-    for (int c = 0; c < cycles; c++) begin
-      @(negedge vif.clk);
-      env.cycle++;
-      env.check_reset_outputs();
-    end
-    env.core_reset();
-    env.ref_model.reset();
-    env.shadow.reset();
-    env.tlb.any_id = 1;
-    // handshakes sampled before the reset were applied already
-    {env.axi.ar_fire, env.axi.r_fire, env.axi.aw_fire, env.axi.w_fire, env.axi.b_fire} = '0;
-    {env.tlb.req_fire, env.tlb.rsp_fire} = '0;
-    @(negedge vif.clk);
-    vif.rst_n = 1;
-  endtask
-
   // Raise rst_ni in the cycle both abort_req_i and quiesced_o are high
   task reset_at_quiesce();
     forever begin
@@ -1776,6 +1776,7 @@ endclass
 `include "bv_tb_tests_lrev.svh"
 `include "bv_tb_tests_chain.svh"
 `include "bv_tb_tests_rf.svh"
+`include "bv_tb_tests_drain.svh"
 
 // Test names
 class bv_tb_tests;
@@ -1817,6 +1818,7 @@ class bv_tb_tests;
     bv_test_lrev lrev;
     bv_test_chain chain;
     bv_test_rf rf;
+    bv_test_drain drain;
     case (name)
       "smoke": begin
         smoke = new(name, tif, vlen, dbytes);
@@ -1968,6 +1970,11 @@ class bv_tb_tests;
       "rf_hop_lsu", "rf_hop_fma", "rf_hop_mask", "rf_hop_perm", "rf_ra1", "rf_ra2", "rf_ra3": begin
         rf = new(name, tif, vlen, dbytes);
         t  = rf;
+      end
+      "drain_aw_held", "drain_reset", "drain_seg", "drain_xlat", "drain_store_rate",
+          "drain_store_read": begin
+        drain = new(name, tif, vlen, dbytes);
+        t = drain;
       end
       default: begin
         $display("unknown test %s", name);

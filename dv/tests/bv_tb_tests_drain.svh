@@ -1,0 +1,618 @@
+// Quiesce with committed stores and translations still on their way, and streams of stores that
+// read one register
+
+class bv_test_drain extends bv_tb_test;
+  localparam longint unsigned HeldBase = 64'h8000_0000;
+  localparam longint unsigned SegBase = 64'h8400_0000;
+  localparam longint unsigned XlatBase = 64'h9000_0000;
+  localparam longint unsigned RateBase = 64'h8800_0000;
+  localparam longint unsigned ReadBase = 64'h8c00_0000;
+  // cycles AW and W stay stalled after the abort, past the 96 of the interrupt bound
+  localparam int Stall = 120;
+  // cycles W stays stalled after the store of v0 commits
+  localparam int ReadStall = 200;
+
+  typedef struct {
+    string           label;
+    longint          start;
+    bv_item          store;
+    bv_item          readers[$];       // instructions that read the store's data register
+    bit              hold_aw;          // AWREADY low from the mark until the release
+    bit              hold_w;
+    int              delay;            // cycles from the trigger to abort_req_i
+    int              beats;            // W beats of the case
+    longint unsigned lo;               // physical bytes of the case's store
+    longint unsigned hi;
+    int              stride;           // segment or element stride of the store, in bytes
+    int              fields;
+    int              field_bytes;
+    int              vl;
+    // seen at the ports
+    longint          trigger;
+    longint          abort_cycle;
+    longint          quiesce_cycle;
+    longint          release_cycle;
+    int              aw_n;
+    int              w_n;
+    longint          w_cycles[$];
+    int              vstart;           // interrupted response of the store, -1 for none
+    int              writes_at_abort;
+    int              xlat_at_abort;
+    bit              early_quiesce;
+    bit              closed;           // the unit was reset after the case
+  } bv_drain_case_t;
+
+  bv_drain_case_t cases[$];
+  int cur = -1;
+  longint seen_mark = -1;
+  bit abort_q;
+
+  function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
+    super.new(n, t, v, d);
+  endfunction
+
+  function void open_case(string label, int delay = 0);
+    bv_drain_case_t c;
+    c.label = label;
+    c.start = -1;
+    c.delay = delay;
+    c.trigger = -1;
+    c.abort_cycle = -1;
+    c.quiesce_cycle = -1;
+    c.release_cycle = -1;
+    c.vstart = -1;
+    c.writes_at_abort = -1;
+    c.xlat_at_abort = -1;
+    cases.push_back(c);
+    p.mark(label);
+    // the case's ready levels are set at the mark, before the store is sent
+    p.wait_cycles(2);
+  endfunction
+
+  function void store_range(longint unsigned va, int bytes);
+    cases[$].lo = env.pages.pa(va);
+    cases[$].hi = env.pages.pa(va + bytes - 1);
+  endfunction
+
+  function bit in_case(longint unsigned pa);
+    return pa >= (cases[cur].lo & ~64'(env.dbytes - 1)) && pa <= cases[cur].hi;
+  endfunction
+
+  // Committed AW and W beats of a unit-stride store held by the interconnect, with the abort in
+  // the cycles after its commit response
+  function void aw_held();
+    env.add_reg_init(p);
+    env.quiesce_hold = 40;
+    env.abort_bound  = Stall + 96;
+    for (int held = 0; held < 2; held++)
+    for (int k = 0; k < 3; k++) begin
+      int delay[3] = '{1, 4, 12};
+      longint unsigned va = HeldBase + 8192 * (3 * held + k);
+      open_case($sformatf(
+                "vse32.v v8 at e32 m8 with %s held low, abort %0d cycles after its commit response",
+                held == 0 ? "AWREADY and WREADY" : "WREADY",
+                delay[k]
+                ), delay[k]);
+      cases[$].hold_aw = held == 0;
+      cases[$].hold_w  = 1;
+      cases[$].beats   = 16;
+      store_range(va, 512);
+      p.vset(128, 32, 3);
+      p.st(32, 8, va);
+      cases[$].store = p.items[$];
+      p.check($sformatf("case %0d", cases.size() - 1));
+    end
+    env.add_final(p);
+  endfunction
+
+  // The same store with AW and W held, and a reset of the unit alone once quiesced_o is high and
+  // nothing is outstanding on AXI or the translation port. The handler then reads the stored
+  // bytes with scalar loads and a vector load.
+  function void reset_prog(bv_prog q, int k);
+    longint unsigned va = HeldBase + 64'h10_0000 + 8192 * k;
+    bv_prog keep = p;
+    p = q;
+    if (k == 0) env.add_reg_init(p);
+    open_case($sformatf(
+              "vse32.v v8 at e32 m8 with AWREADY and WREADY held low, abort %0d cycles after its commit response, reset at quiesce",
+              1 + 3 * k
+              ), 1 + 3 * k);
+    cases[$].hold_aw = 1;
+    cases[$].hold_w  = 1;
+    cases[$].beats   = 16;
+    store_range(va, 512);
+    p.vset(128, 32, 3);
+    p.st(32, 8, va);
+    cases[$].store = p.items[$];
+    // keeps the core model running until the abort
+    p.wait_cycles(40);
+    p = keep;
+  endfunction
+
+  function void after_reset(bv_prog q, int k, bit last);
+    longint unsigned va = HeldBase + 64'h10_0000 + 8192 * k;
+    for (int b = 0; b < 512; b += 104) q.sld(va + b, 8);
+    q.sld(va + 504, 8);
+    q.vset(128, 32, 3);
+    q.ld(32, 16, va);
+    q.st(32, 16, va + 4096);
+    q.check($sformatf("after reset %0d", k));
+    if (last) env.add_final(q);
+  endfunction
+
+  // Wait for quiesced_o with nothing outstanding, releasing the held channels after the stall
+  task quiesce_for_reset(output bit reached);
+    reached = 0;
+    forever begin
+      @(negedge vif.clk);
+      #2;
+      if (!vif.rst_n) continue;
+      watch_cycle();
+      if (cur >= 0 && cases[cur].abort_cycle >= 0 && vif.abort_req && vif.quiesced &&
+          env.axi.reads_out == 0 && env.axi.writes_out == 0 && !vif.axi_rsp.b_valid &&
+          env.tlb.pending.size() == 0) begin
+        reached = 1;
+        return;
+      end
+    end
+  endtask
+
+  // vsseg3e16.v across a page with eight single-beat writes outstanding, B 30 cycles after WLAST,
+  // and the abort 1 to 36 cycles after the store's 16th AW
+  function void seg_store();
+    env.add_reg_init(p);
+    env.use_shadow   = 1;
+    env.quiesce_hold = 40;
+    for (int d = 1; d <= 36; d++) begin
+      longint unsigned va = SegBase + 8192 * d + 4096 - 32;
+      open_case($sformatf(
+                "vsseg3e16.v v8 32 bytes below a page, vl 40, abort %0d cycles after its 16th AW", d
+                ), d);
+      cases[$].stride = 6;
+      cases[$].fields = 3;
+      cases[$].field_bytes = 2;
+      cases[$].vl = 40;
+      store_range(va, 240);
+      p.vset(40, 16, 1);
+      p.st(16, 8, va, 1, 2);
+      cases[$].store = p.items[$];
+      p.check($sformatf("case %0d", cases.size() - 1));
+    end
+    env.add_final(p);
+    env.axi.r_lat_min = 30;
+    env.axi.r_lat_max = 30;
+    env.axi.b_lat = 30;
+  endfunction
+
+  // vsuxei32.v with a page per element, then vsse32.v across pages, against a TLB that takes
+  // every request at once and answers 30 cycles later, with the abort swept over their run
+  function void xlat_held();
+    longint unsigned offs[];
+    env.add_reg_init(p);
+    env.use_shadow = 1;
+    env.quiesce_hold = 40;
+    offs = new[32];
+    foreach (offs[i]) offs[i] = i * 4096 + 4 * ((i * 13 + 2) % 1000);
+    env.init_words(IdxBase, 4, offs);
+    void'(p.v(bv_asm::vlr(2, 5'd24, 32), IdxBase));
+    for (int d = 1; d <= 600; d += 10) begin
+      longint unsigned va = XlatBase + 64'h4_0000 * cases.size();
+      open_case($sformatf(
+                "vsuxei32.v v8 on 32 pages and vsse32.v v16 by 300 bytes, abort %0d cycles after the first translation",
+                d
+                ), d);
+      store_range(va, 40 * 4096);
+      p.vset(32, 32, 1);
+      void'(p.v(bv_asm::vsx(32, 5'd8, 5'd24), va));
+      cases[$].store = p.items[$];
+      void'(p.v(bv_asm::vsse(32, 5'd16), va + 36 * 4096 - 4000, 300));
+      p.check($sformatf("case %0d", cases.size() - 1));
+    end
+    env.add_final(p);
+    env.tlb.lat_min = 30;
+    env.tlb.lat_max = 30;
+  endfunction
+
+  // Sixteen unit-stride stores of one register group, of 1, 2 and 4 EGs, with AW, W and B never
+  // stalled
+  function void store_rate();
+    int egs[3] = '{1, 2, 4};
+    env.add_reg_init(p);
+    for (int s = 0; s < 3; s++) begin
+      open_case($sformatf("16 vse32.v v8 of %0d EG%s each at e32 m8", egs[s], egs[s] == 1 ? "" : "s"
+                ));
+      cases[$].beats = 16 * egs[s];
+      p.vset(8 * egs[s], 32, 3);
+      for (int k = 0; k < 16; k++) p.st(32, 8, RateBase + 8192 * s + 32 * egs[s] * k);
+      p.check($sformatf("stream %0d", s));
+    end
+    env.add_final(p);
+    env.axi.b_lat   = 2;
+    env.tlb.lat_min = 1;
+    env.tlb.lat_max = 1;
+  endfunction
+
+  // A store of v0 kept from finishing by two LMUL 8 stores in front while WREADY is low, then
+  // masked instructions and readers of the stored registers that return a scalar, and a writer
+  // of v0 last
+  function void store_read();
+    env.add_reg_init(p);
+    for (int r = 0; r < 2; r++) begin
+      longint unsigned va = ReadBase + 8192 * r;
+      open_case($sformatf("vse32.v v0 behind two LMUL 8 stores with WREADY held low, round %0d", r
+                ));
+      cases[$].hold_w = 1;
+      p.vset(128, 32, 3);
+      p.st(32, 16, va);
+      p.st(32, 24, va + 512);
+      p.vset(16, 32, 0);
+      if (r == 0) p.st(32, 0, va + 1024);
+      else void'(p.v(bv_asm::vsm(5'd0), va + 1024));
+      cases[$].store = p.items[$];
+      void'(p.v(bv_asm::opv(F6Wxunary0, 0, 5'd4, UnCpop, F3Mvv, 5'd10)));
+      cases[$].readers.push_back(p.items[$]);
+      void'(p.v(bv_asm::opv(F6Wxunary0, 0, 5'd5, UnFirst, F3Mvv, 5'd10)));
+      cases[$].readers.push_back(p.items[$]);
+      void'(p.v(bv_asm::opv(F6Wxunary0, 1, 5'd0, UnCpop, F3Mvv, 5'd10)));
+      cases[$].readers.push_back(p.items[$]);
+      p.vv(F6Add, 20, 8, 12, 0);
+      p.mvx(F6Slide1down, 21, 20, 0, 0);
+      void'(p.v(bv_asm::opv(F6Wxunary0, 1, 5'd20, UnMvXS, F3Mvv, 5'd10)));
+      cases[$].readers.push_back(p.items[$]);
+      void'(p.v(bv_asm::opv(F6Wxunary0, 1, 5'd24, UnMvXS, F3Mvv, 5'd10)));
+      cases[$].readers.push_back(p.items[$]);
+      p.mvv(F6Mxor, 0, 0, 1);
+      p.st(32, 20, va + 1536);
+      p.st(32, 21, va + 1600);
+      p.check($sformatf("round %0d", r));
+      save(0, 1);
+    end
+    env.add_final(p);
+  endfunction
+
+  virtual function void build();
+    case (name)
+      "drain_aw_held": aw_held();
+      "drain_reset": ;
+      "drain_seg": seg_store();
+      "drain_xlat": xlat_held();
+      "drain_store_rate": store_rate();
+      "drain_store_read": store_read();
+      default: env.log.error({"unknown test ", name});
+    endcase
+  endfunction
+
+  virtual task body();
+    if (name == "drain_reset") begin
+      reset_body();
+      return;
+    end
+    env.load(p);
+    fork
+      env.run();
+      watch();
+    join_any
+    disable fork;
+  endtask
+
+  task reset_body();
+    env.quiesce_hold = 400;
+    env.abort_bound  = Stall + 96;
+    for (int k = 0; k < 2; k++) begin
+      bv_prog first = new();
+      bv_prog second = new();
+      bit reached;
+      reset_prog(first, k);
+      env.load(first);
+      fork
+        env.run();
+        quiesce_for_reset(reached);
+      join_any
+      disable fork;
+      env.log.check(reached, $sformatf(
+                    "%s: expected quiesced_o with nothing outstanding, seen none by cycle %0d",
+                    cases[k].label,
+                    env.cycle
+                    ));
+      if (!reached) return;
+      env.log.note($sformatf("%s: reset of the unit alone at cycle %0d", cases[k].label, env.cycle
+                   ));
+      reset_unit_alone(6);
+      cases[k].closed = 1;
+      env.axi.aw_ready_pct = 100;
+      env.axi.w_ready_pct = 100;
+      after_reset(second, k, k == 1);
+      env.load(second);
+      fork
+        env.run();
+        watch();
+      join_any
+      disable fork;
+    end
+  endtask
+
+  task watch();
+    forever begin
+      @(negedge vif.clk);
+      #2;
+      if (!vif.rst_n) continue;
+      watch_cycle();
+    end
+  endtask
+
+  // Sampled after the drive of the cycle, where the environment samples
+  function void watch_cycle();
+    bit aw_fire = vif.axi_req.aw_valid && vif.axi_rsp.aw_ready;
+    bit w_fire = vif.axi_req.w_valid && vif.axi_rsp.w_ready;
+    bit commit_fire = vif.commit_valid && vif.commit_ready;
+    bit both = vif.abort_req && vif.quiesced;
+    bit ours;
+    if (env.mark_cycle != seen_mark && env.mark_cycle != 0) begin
+      seen_mark = env.mark_cycle;
+      cur++;
+      if (cur < cases.size()) begin
+        cases[cur].start = env.cycle;
+        env.axi.aw_ready_pct = cases[cur].hold_aw ? 0 : 100;
+        env.axi.w_ready_pct = cases[cur].hold_w ? 0 : 100;
+      end
+    end
+    if (cur < 0 || cur >= cases.size() || cases[cur].closed) begin
+      abort_q = vif.abort_req;
+      return;
+    end
+    ours = commit_fire && env.inflight.size() != 0 && env.inflight[0].item == cases[cur].store;
+
+    // the quiesce checks see the handshakes of the cycles before
+    if (both && cases[cur].quiesce_cycle < 0 && cases[cur].abort_cycle >= 0) begin
+      cases[cur].quiesce_cycle = env.cycle;
+      if (name inside {"drain_seg"}) check_segments();
+    end
+    if (both && name inside {"drain_aw_held", "drain_reset"} && !cases[cur].early_quiesce &&
+        (cases[cur].aw_n < 1 || cases[cur].w_n < cases[cur].beats)) begin
+      cases[cur].early_quiesce = 1;
+      env.log.error($sformatf(
+                    "%s: expected quiesced_o only once the committed store's AW and W beats have left, seen it high at cycle %0d, %0d cycles after abort_req_i, with %0d of 1 AW and %0d of %0d W beats sent",
+                    cases[cur].label,
+                    env.cycle,
+                    env.cycle - cases[cur].abort_cycle,
+                    cases[cur].aw_n,
+                    cases[cur].w_n,
+                    cases[cur].beats
+                    ));
+    end
+
+    // abort triggers
+    if (ours && rsp_status() == RspCommitted && name inside {"drain_aw_held", "drain_reset"} &&
+        cases[cur].trigger < 0) begin
+      cases[cur].trigger = env.cycle;
+      env.abort_wanted = 1;
+      env.abort_at = env.cycle + cases[cur].delay;
+    end
+    if (name == "drain_seg" && aw_fire && in_case(
+            vif.axi_req.aw.addr
+        ) && cases[cur].aw_n == 15 && cases[cur].trigger < 0) begin
+      cases[cur].trigger = env.cycle;
+      env.abort_wanted = 1;
+      env.abort_at = env.cycle + cases[cur].delay;
+    end
+    if (name == "drain_xlat" && vif.xlat_req_valid && vif.xlat_req_ready &&
+        cases[cur].trigger < 0) begin
+      cases[cur].trigger = env.cycle;
+      env.abort_wanted = 1;
+      env.abort_at = env.cycle + cases[cur].delay;
+    end
+    if (vif.abort_req && !abort_q && cases[cur].abort_cycle < 0 && cases[cur].trigger >= 0) begin
+      cases[cur].abort_cycle = env.cycle;
+      cases[cur].writes_at_abort = env.axi.writes_out;
+      cases[cur].xlat_at_abort = env.tlb.pending.size();
+    end
+    abort_q = vif.abort_req;
+
+    // stalled channels come back after the stall, or once the reset is over
+    if (cases[cur].abort_cycle >= 0 && cases[cur].release_cycle < 0 &&
+        env.cycle >= cases[cur].abort_cycle + Stall && name != "drain_store_read") begin
+      cases[cur].release_cycle = env.cycle;
+      env.axi.aw_ready_pct = 100;
+      env.axi.w_ready_pct = 100;
+    end
+    if (name == "drain_store_read" && ours && rsp_status() == RspCommitted &&
+        cases[cur].release_cycle < 0) begin
+      cases[cur].trigger = env.cycle;
+    end
+    // WREADY comes back after the stall, or anyway once the store of v0 has had 1,000 cycles
+    if (name == "drain_store_read" && cases[cur].release_cycle < 0 &&
+        (cases[cur].trigger >= 0 && env.cycle >= cases[cur].trigger + ReadStall ||
+         env.cycle >= cases[cur].start + 1000)) begin
+      cases[cur].release_cycle = env.cycle;
+      env.axi.w_ready_pct = 100;
+    end
+
+    if (ours && rsp_status() == RspInterrupted) cases[cur].vstart = int'(vif.commit_rsp.vstart);
+    if (aw_fire && (cases[cur].lo == 0 || in_case(vif.axi_req.aw.addr))) cases[cur].aw_n++;
+    if (w_fire) begin
+      cases[cur].w_n++;
+      cases[cur].w_cycles.push_back(env.cycle);
+    end
+  endfunction
+
+  function bv_rsp_status_e rsp_status();
+    return bv_rsp_status_e'(vif.commit_rsp.status);
+  endfunction
+
+  // Every field of every segment below the reported vstart has reached memory through its AW
+  // and W beat before quiesced_o
+  function void check_segments();
+    bv_drain_case_t c = cases[cur];
+    int missing = 0;
+    string first = "";
+    if (c.vstart < 0) return;
+    for (int s = 0; s < c.vstart; s++)
+    for (int f = 0; f < c.fields; f++)
+    for (int b = 0; b < c.field_bytes; b++) begin
+      longint unsigned pa = c.lo + s * c.stride + f * c.field_bytes + b;
+      if (!env.phys.wlog.exists(pa)) begin
+        if (missing == 0) first = $sformatf("segment %0d field %0d (0x%0h)", s, f, pa);
+        missing++;
+      end
+    end
+    env.log.check(missing == 0, $sformatf(
+                  "%s: interrupted at vstart %0d, expected every field below it written by quiesced_o (cycle %0d), seen %0d bytes not written, first in %s",
+                  c.label,
+                  c.vstart,
+                  c.quiesce_cycle,
+                  missing,
+                  first
+                  ));
+  endfunction
+
+  function void check_aw_held();
+    foreach (cases[i]) begin
+      bv_drain_case_t c = cases[i];
+      if (c.abort_cycle < 0) begin
+        env.log.error($sformatf("%s: abort_req_i never rose", c.label));
+        continue;
+      end
+      env.log.check(c.abort_cycle == c.trigger + c.delay, $sformatf(
+                    "%s: stimulus abort %0d cycles after the commit response, seen %0d",
+                    c.label,
+                    c.delay,
+                    c.abort_cycle - c.trigger
+                    ));
+      env.log.check(
+          c.aw_n == 1 && c.w_n == c.beats, $sformatf(
+          "%s: expected 1 AW and %0d W beats, seen %0d and %0d", c.label, c.beats, c.aw_n, c.w_n));
+      measured.push_back($sformatf(
+                         "%s: quiesced_o %0d cycles after abort_req_i (channels released after %0d)",
+                         c.label,
+                         c.quiesce_cycle < 0 ? -1 : c.quiesce_cycle - c.abort_cycle,
+                         Stall
+                         ));
+    end
+  endfunction
+
+  function void check_seg();
+    int interrupted = 0;
+    int full = 0;
+    foreach (cases[i]) begin
+      bv_drain_case_t c = cases[i];
+      if (c.vstart >= 0) interrupted++;
+      if (c.vstart >= 0 && c.writes_at_abort == env.axi.max_writes) full++;
+      measured.push_back($sformatf(
+                         "%s: %0d writes outstanding at the abort, %s, quiesced_o %0d cycles after abort_req_i",
+                         c.label,
+                         c.writes_at_abort,
+                         c.vstart >= 0 ? $sformatf(
+                             "interrupted at vstart %0d", c.vstart
+                         ) : "not interrupted",
+                         c.quiesce_cycle < 0 ? -1 : c.quiesce_cycle - c.abort_cycle
+                         ));
+    end
+    env.log.check(full != 0, $sformatf(
+                  "drain_seg: stimulus must interrupt the store with eight writes outstanding, seen %0d interrupted cases, none with eight",
+                  interrupted
+                  ));
+    measured.push_back($sformatf(
+                       "drain_seg: %0d of %0d cases interrupted, %0d of them with eight writes outstanding",
+                       interrupted,
+                       cases.size(),
+                       full
+                       ));
+  endfunction
+
+  function void check_xlat();
+    int interrupted = 0;
+    int full = 0;
+    foreach (cases[i]) begin
+      bv_drain_case_t c = cases[i];
+      if (c.vstart >= 0) interrupted++;
+      if (c.vstart >= 0 && c.xlat_at_abort == env.tlb.max_outstanding) full++;
+    end
+    env.log.check(full != 0, $sformatf(
+                  "drain_xlat: stimulus must interrupt the indexed store with four translations outstanding, seen %0d interrupted cases, none with four",
+                  interrupted
+                  ));
+    measured.push_back($sformatf(
+                       "drain_xlat: %0d of %0d cases interrupted, %0d of them with four translations outstanding",
+                       interrupted,
+                       cases.size(),
+                       full
+                       ));
+  endfunction
+
+  function void check_rate();
+    foreach (cases[i]) begin
+      bv_drain_case_t c = cases[i];
+      longint span;
+      if (c.w_cycles.size() < c.beats) begin
+        env.log.error($sformatf(
+                      "%s: expected %0d W beats, seen %0d", c.label, c.beats, c.w_cycles.size()));
+        continue;
+      end
+      span = c.w_cycles[c.beats-1] - c.w_cycles[0] + 1;
+      measured.push_back($sformatf(
+                         "%s: %0d W beats over %0d cycles (%0.3f per cycle)",
+                         c.label,
+                         c.beats,
+                         span,
+                         real'(c.beats) / real'(span)
+                         ));
+      env.log.check(span == c.beats, $sformatf(
+                    "%s, AW, W and B never stalled: expected one W beat per cycle (%0d beats in %0d cycles), seen %0d cycles",
+                    c.label,
+                    c.beats,
+                    c.beats,
+                    span
+                    ));
+    end
+  endfunction
+
+  function void check_read();
+    foreach (cases[i]) begin
+      bv_drain_case_t c = cases[i];
+      if (c.trigger < 0) begin
+        env.log.error($sformatf(
+                      "%s: expected the store of v0 to commit while WREADY is low, seen no committed response in 1,000 cycles",
+                      c.label
+                      ));
+        continue;
+      end
+      foreach (c.readers[r]) begin
+        longint at = c.readers[r].rsp_first[int'(RspCommitted)];
+        env.log.check(at >= 0 && at <= c.release_cycle, $sformatf(
+                      "%s: %s reads a register the unfinished store only reads, expected its committed response while WREADY is low (released at cycle %0d, %0d cycles after the store's commit response), seen %s",
+                      c.label,
+                      bv_asm::dis(
+                          c.readers[r].insn
+                      ),
+                      c.release_cycle,
+                      ReadStall,
+                      at < 0 ? "none" : $sformatf(
+                          "it at cycle %0d", at
+                      )
+                      ));
+        if (at >= 0)
+          measured.push_back($sformatf(
+                             "%s: %s answered %0d cycles after the store's commit response",
+                             c.label,
+                             bv_asm::dis(
+                                 c.readers[r].insn
+                             ),
+                             at - c.trigger
+                             ));
+      end
+    end
+  endfunction
+
+  virtual function void check_end();
+    foreach (cases[i])
+    env.log.check(cases[i].start >= 0, $sformatf("%s: the case never started", cases[i].label));
+    case (name)
+      "drain_aw_held", "drain_reset": check_aw_held();
+      "drain_seg": check_seg();
+      "drain_xlat": check_xlat();
+      "drain_store_rate": check_rate();
+      "drain_store_read": check_read();
+      default: ;
+    endcase
+  endfunction
+endclass
