@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 This list holds every test that fails, every target that is not met, every feature that is not
 built yet and every weakness found by reasoning, one line each with its reason. The test runner
 reads the test names in the first table and reports those tests as known failures instead of
@@ -37,6 +36,19 @@ Failing tests
      - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
    * - ``top:qrev_reset``
      - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
+=======
+   * - ``top:drain_aw_held``
+     - ``quiesced_o`` rises about 19 cycles after the abort while the committed store's AW is still offered and its 16 W beats are in the unit, and they leave while ``abort_req_i`` and ``quiesced_o`` are both high, because the idle flag of the LSU that commit waits for does not cover the memory interface's AW queue and write-data buffer.
+   * - ``top:drain_reset``
+     - For the same reason ``quiesced_o`` rises with the store's AW not taken, so the reset of the unit alone that is then allowed drops a store whose commit response the core has taken, and the scalar loads after it read the old bytes.
+   * - ``top:drain_seg``
+     - The interrupted segment store reports a ``vstart`` above fields whose AW still waits in the memory interface for a free write slot, so they are missing at ``quiesced_o`` and are sent while both levels are high once a B response frees a slot.
+   * - ``top:drain_xlat``
+     - A translation request that the limit of four held back in the LSU is offered after ``quiesced_o`` when a response frees a place, because an abort only marks the held request dead.
+   * - ``top:drain_store_rate``
+     - Streams of stores of one register move fewer than one W beat per cycle, because the scoreboard enters a store's data register group as its destination, so each store waits for the one before to finish.
+   * - ``top:drain_store_read``
+     - Readers of a store's data register, and masked instructions behind a store of ``v0``, wait until the store finishes, for the same reason.
 
 Targets not met
 ---------------
