@@ -22,21 +22,21 @@ Failing tests
    * - ``top:rf_ra1``
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
    * - ``top:reset_first``
-     - Its release checks follow the reset whose ready and valid terms use a registered copy of the synchronized reset, under which every valid and ready output stays low up to the third rising edge after ``rst_ni`` rises and the first instruction is taken on the fourth. The RTL and the interface specification (Reset) still take it on the third edge, with ``issue_ready_o``, ``b_ready`` and ``r_ready`` high after the second.
+     - Its release checks follow the reset whose ready and valid terms use a registered copy of the synchronized reset, under which every valid and ready output stays low up to the third rising edge after ``rst_ni`` rises and ``issue_ready_o`` is first high in the cycle after it. The RTL and the interface specification (Reset) release a cycle earlier. ``issue_ready_o``, ``xlat_rsp_ready_o`` and the AXI B and R readies are high after the second edge, and an instruction offered from the release is taken on the third.
    * - ``top:reset_mid_first``
-     - The release checks of ``top:reset_first``, after a reset in mid-traffic. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after a reset in mid-traffic, with the outputs high after the second rising edge.
    * - ``top:reset_alone_first``
-     - The release checks of ``top:reset_first``, after a reset of the unit alone. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after a reset of the unit alone, with the outputs high after the second rising edge.
    * - ``top:reset_quiesced``
-     - The release checks of ``top:reset_first``, after a reset of the unit alone at quiesce. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after a reset of the unit alone at quiesce, with the outputs high after the second rising edge.
    * - ``top:reset_mid``
-     - The release checks of ``top:reset_first``, after a reset in mid-traffic. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after a reset in mid-traffic, with the outputs high after the second rising edge.
    * - ``top:reset_alone``
-     - The release checks of ``top:reset_first``, after a reset of the quiet unit and its models. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after a reset of the quiet unit and its models, with the outputs high after the second rising edge.
    * - ``top:lrev_reset_err``
-     - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after each of its resets, with the outputs high after the second rising edge.
    * - ``top:qrev_reset``
-     - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
+     - The release checks of ``top:reset_first`` fail the same way after each of its resets, with the outputs high after the second rising edge.
 
 Targets not met
 ---------------
