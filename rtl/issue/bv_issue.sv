@@ -195,8 +195,12 @@ module bv_issue
   end
 
 `ifndef SYNTHESIS
+  // A reset low from time zero reaches the flag only at the first edge, so the check in reset
+  // starts at the second
   a_no_accept_in_reset :
-  assert property (@(posedge clk_i) !rst_ni || !reset_done_q |-> !issue_ready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !issue_ready_o);
+  a_no_accept_before_done :
+  assert property (@(posedge clk_i) !reset_done_q |-> !issue_ready_o);
   a_disp_has_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_o |-> cm2iss_i.tag_free);
   a_disp_unit_ready :
