@@ -881,3 +881,50 @@ by the units), so the rows below say which part each fix has reached.
      - plan claim wrong
      - The stream target covers mask logic instructions and slides, which commit at dispatch. Gathers keep their commit rule for the interrupt bound and have no rate target.
      - ``top:short_stream`` (1.000 EG per cycle for mask logic, slides, both interleaved, and mask logic with slides by a register offset)
+
+Faults found at the ports
+-------------------------
+
+These faults were seen at the top-level ports of ``bv_vpu`` after the registered scoreboard
+answer landed. Each row names the test written from the specification for it. No reviewer
+worked these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-109
+     - ``vsetvli`` e16, m1, ``vle16.v v8`` of the int16 values 0, 1, 2, 3, -1, then ``vfwcvt.f.x.v v16, v8``. The FMA lane converted each pair of int16 elements as one int32 to binary64, so {0, 1} gave 0x40F00000_00000000 instead of 0x00000000 and 0x3F800000, and ``vfncvt.xu.f.w`` of 255.5 at SEW 16 gave 0xFFFF twice instead of 256 with NX.
+     - data corruption
+     - ``bv_fp_cvt`` takes 16-bit integer sources and results, with int16 and uint16 saturation, and at SEW 16 the lane runs the six conversions two to a lane word.
+     - ``top:fpconv16``, ``top:fpconv16_trap``, ``top:fpconv_model``; ``unit:fma`` (softfloat vectors at SEW 16)
+   * - DR-110
+     - ``vse32.v v8`` at e32, m8 with AWREADY and WREADY held low, and ``abort_req_i`` in the cycle after its commit response. ``quiesced_o`` rose with the AW not taken and all 16 beats in the unit, they left while both levels were high, and a reset of the unit alone then allowed lost a committed store. An interrupted ``vsseg3e16.v`` across a page reported a ``vstart`` above fields whose AW still waited for a write slot.
+     - data loss
+     - The memory interface tells the LSU from registers that its write side is empty (AW queue and write-data buffer empty, every AW sent has had its WLAST), and the LSU is idle only with that flag.
+     - ``top:drain_seg``; ``top:drain_aw_held`` and ``top:drain_reset`` (both fail, see the known issues); ``unit:memif``; ``formal:memif_write``
+   * - DR-111
+     - ``vsuxei32.v`` with a page per element, then ``vsse32.v`` across pages, the TLB answering after 30 cycles. A request held back by the limit of four was offered after ``quiesced_o`` rose, because an abort only marked it dead.
+     - protocol violation
+     - A held request that is not being offered is dropped on an abort or a kill of its tag, and the LSU is idle only with its holding register empty.
+     - ``top:drain_xlat``; ``unit:lsu``
+   * - DR-112
+     - ``vfmv.s.f v15`` at SEW 32 with ``rs1`` 0x00000000_40000000 wrote 0x40000000 instead of the canonical NaN, and so did the element inserted by ``vfslide1up.vf`` and ``vfslide1down.vf``, while the FPU forms applied the NaN-boxing rule.
+     - wrong result
+     - Decode forms the scalar of every OPFVF instruction at SEW 32, and the canonical NaN replaces a scalar that is not NaN-boxed. The FMA and FP divide lanes no longer check it themselves.
+     - ``top:nanbox``; ``unit:ctrl``
+   * - DR-113
+     - Sixteen ``vse32.v v8`` of one EG, no back-pressure: 0.348 W beats per cycle (0.516 and 0.681 for two and four EGs), because the scoreboard entered a store's data group as its destination, so every younger reader of it, a store of ``v0`` included, met a RAW hazard.
+     - requirement missed (one W beat per cycle)
+     - A store's entry has no destination. Younger writers of its data group still wait for the store's read of each EG, or for its end for segment stores, which read their fields out of EG order.
+     - ``top:drain_store_rate``; ``top:drain_store_read`` (fails, see the known issues); ``unit:sb``; ``formal:sb``
+   * - DR-114
+     - The SDC of ``make synth`` excluded every path from ``rst_ni`` and from the reset synchronizer, but the synchronized reset also gated ``issue_ready_o`` and the AXI and translation handshakes as data, and no ``make pnr`` piece holds the top's own logic, so those paths were never timed. Outputs had a minimum delay of 50 ps instead of -50 ps, so no output hold was checked.
+     - timing not checked
+     - Every unit gates its handshakes on a flag register set on the first edge after reset, so the reset reaches only asynchronous clear pins and the ports open a cycle later (interface specification, Reset). The SDC excludes only the asynchronous pins before placement and sets -50 ps on outputs.
+     - ``top:reset_first`` and the other reset tests (release checked edge by edge); ``make synth`` was not run on this RTL

@@ -20,35 +20,12 @@ Failing tests
      - A one-EG slide's consumer waits longer than the hop of 4 cycles that the test takes from the permute charge. ``vslidedown`` by 3 or 5 adds 10 cycles and ``vslide1down.vx`` adds 7 to the chain ``vle8.v``, slide, ``vadd.vv``, ``vse8.v`` (16 and 13 cycles against 11). Slides publish their destination when they finish (architecture, Chaining and the scoreboard), and on the combinational answer permute results are never served from the write-through, which accounts for part of it. The rest has not been traced.
    * - ``top:rf_ra1``
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
-   * - ``top:reset_first``
-     - Its release checks follow the reset whose ready and valid terms use a registered copy of the synchronized reset, under which every valid and ready output stays low up to the third rising edge after ``rst_ni`` rises and the first instruction is taken on the fourth. The RTL and the interface specification (Reset) still take it on the third edge, with ``issue_ready_o``, ``b_ready`` and ``r_ready`` high after the second.
-   * - ``top:reset_mid_first``
-     - The release checks of ``top:reset_first``, after a reset in mid-traffic. The RTL takes the first instruction on the third rising edge, not the fourth.
-   * - ``top:reset_alone_first``
-     - The release checks of ``top:reset_first``, after a reset of the unit alone. The RTL takes the first instruction on the third rising edge, not the fourth.
-   * - ``top:reset_quiesced``
-     - The release checks of ``top:reset_first``, after a reset of the unit alone at quiesce. The RTL takes the first instruction on the third rising edge, not the fourth.
-   * - ``top:reset_mid``
-     - The release checks of ``top:reset_first``, after a reset in mid-traffic. The RTL takes the first instruction on the third rising edge, not the fourth.
-   * - ``top:reset_alone``
-     - The release checks of ``top:reset_first``, after a reset of the quiet unit and its models. The RTL takes the first instruction on the third rising edge, not the fourth.
-   * - ``top:lrev_reset_err``
-     - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
-   * - ``top:qrev_reset``
-     - The release checks of ``top:reset_first``, after each of its resets. The RTL takes the first instruction on the third rising edge, not the fourth.
-=======
    * - ``top:drain_aw_held``
-     - ``quiesced_o`` rises about 19 cycles after the abort while the committed store's AW is still offered and its 16 W beats are in the unit, and they leave while ``abort_req_i`` and ``quiesced_o`` are both high, because the idle flag of the LSU that commit waits for does not cover the memory interface's AW queue and write-data buffer.
+     - The test counts 80 W beats where it expects the 16 of one LMUL 8 ``vse32.v v8`` with WREADY held low and an abort 12 cycles after the store's commit response. The quiesce fix (the memory interface's write side empty before ``quiesced_o``) is in, and the memory compares of every case match. Whether the count takes in the beats of earlier cases or the unit sends a burst again has not been traced.
    * - ``top:drain_reset``
-     - For the same reason ``quiesced_o`` rises with the store's AW not taken, so the reset of the unit alone that is then allowed drops a store whose commit response the core has taken, and the scalar loads after it read the old bytes.
-   * - ``top:drain_seg``
-     - The interrupted segment store reports a ``vstart`` above fields whose AW still waits in the memory interface for a free write slot, so they are missing at ``quiesced_o`` and are sent while both levels are high once a B response frees a slot.
-   * - ``top:drain_xlat``
-     - A translation request that the limit of four held back in the LSU is offered after ``quiesced_o`` when a response frees a place, because an abort only marks the held request dead.
-   * - ``top:drain_store_rate``
-     - Streams of stores of one register move fewer than one W beat per cycle, because the scoreboard enters a store's data register group as its destination, so each store waits for the one before to finish.
+     - The store and its data reach memory, but after the reset of the unit alone at quiesce ``a_b_expected`` in ``bv_lsu_bq`` fires at cycle 3,775: a B response arrives that the LSU does not expect. It has not been traced whether the response belongs to a write sent before the reset, which the reset rule of the interface specification forbids the testbench to leave outstanding, or to the unit.
    * - ``top:drain_store_read``
-     - Readers of a store's data register, and masked instructions behind a store of ``v0``, wait until the store finishes, for the same reason.
+     - ``vmv.x.s`` of ``v20`` and ``v24``, which an unfinished committed LMUL 8 store behind WREADY held low only reads, answers at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The scoreboard no longer treats a store as a writer (design review DR-113), and the wait has not been traced to its unit.
 
 Targets not met
 ---------------
@@ -60,7 +37,9 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. Best figure, from ``make synth`` on this release's RTL (README, Timing at 400 MHz): worst slack -887.5 ps before placement at the slow corner (``bv_lsu``), then ``bv_fpu`` -130.2 ps, ``bv_mask`` -128.4 ps, ``bv_alu`` -86.2 ps and ``bv_perm`` -80.3 ps, while ``bv_scoreboard`` (+311.1 ps), ``bv_vrf`` (+243.6 ps), ``bv_mdu`` (+40.9 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. The release before had -1,430.4 ps (``bv_scoreboard``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains. The LSU's worst path is new: commit's abort tag through the LSU, the memory interface and back into the LSU's pre-translation queue, on the load write request that now leaves the memory interface's registers a cycle after the R handshake. This is the first attempt at the clock under the plan's registered rule. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
+     - Not met. Best figure, from ``make synth`` on the RTL of the release before, commit c45a021 (README, Timing at 400 MHz), not rerun on this release: worst slack -887.5 ps before placement at the slow corner (``bv_lsu``), then ``bv_fpu`` -130.2 ps, ``bv_mask`` -128.4 ps, ``bv_alu`` -86.2 ps and ``bv_perm`` -80.3 ps, while ``bv_scoreboard`` (+311.1 ps), ``bv_vrf`` (+243.6 ps), ``bv_mdu`` (+40.9 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. The release before had -1,430.4 ps (``bv_scoreboard``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains. The LSU's worst path is new: commit's abort tag through the LSU, the memory interface and back into the LSU's pre-translation queue, on the load write request that now leaves the memory interface's registers a cycle after the R handshake. This is the first attempt at the clock under the plan's registered rule. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
+   * - Reset paths in ``make synth``
+     - Not measured. The SDC of ``make synth`` now excludes only the asynchronous set and clear pins before placement and sets -50 ps as the minimum output delay, and the units gate their handshakes on a register instead of the reset, so every data path from the synchronizer is timed and the top's reset distribution is checked against the 750 ps that the layout SDC assumes on each piece's ``rst_ni``. ``make synth`` was not run on this release's RTL, so neither figure is known.
 
 Coverage shortfalls
 -------------------
@@ -81,7 +60,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so two runs were made, and six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on the RTL of commit ef1a6f5, and the lane's divider, bank, ALU stage and FP divide on this release's RTL. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. The store charge of the commit budget changed ``bv_decode`` and ``bv_commit`` after their layout, and they were not laid out again. The first run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the second was stopped in the synthesis of ``bv_issue``. The report check and the bench of both were run on their pieces with the target's commands afterwards. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
+     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so two runs were made, and six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on the RTL of commit ef1a6f5, and the lane's divider, bank, ALU stage and FP divide on this release's RTL. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. ``bv_issue`` and ``bv_commit`` were laid out again on this release's RTL and pass (README, Layout piece by piece). The FP divide piece of the lane changed after its layout (its NaN-boxing check moved to decode and its ready waits for the flag set after reset) and was not laid out again, so its row in the README is of the earlier RTL. The first run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the second was stopped in the synthesis of ``bv_issue``. The report check and the bench of both were run on their pieces with the target's commands afterwards. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 

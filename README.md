@@ -130,21 +130,21 @@ Figures from `make test` on the default build unless stated otherwise.
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
-| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 1.00, 1.00 and 1.00 at the top level (16 stores each); 1.00, 1.00 and 1.00 in the LSU testbench (48 stores each, B after 2 cycles) | `top:store_rate`, `unit:lsu_stream` |
+| Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 1.00, 1.00 and 1.00 at the top level (16 stores each), also with every store from one register; 1.00, 1.00 and 1.00 in the LSU testbench (48 stores each, B after 2 cycles) | `top:store_rate`, `top:drain_store_rate`, `unit:lsu_stream` |
 | Idle AR cycles between two element-path loads, and idle AW cycles between two element-path stores (strided, indexed, segment) | at most 2 | loads 1, 1 and 1 at 8-cycle memory (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); stores 2, 2 and 2 at 8 and at 30-cycle memory (11, 14 and 11 before the stores overlapped) | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000) from random register contents, on the RTL of the release before (commit c4e5af5, testbench binary built from commit eb9bb7e), not rerun on this release's RTL. The 2,000 traces were built in 31 min on 2 jobs beside other top-level builds, and replayed in 5 min 32 s on 3 jobs with that binary (`dv/bv_run_tests.py --top-binary`) | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
-| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (sb 59 s, commit 128 s, memif_write 15 s, memif_read 50 s, side by side inside `.ci/run`) |
-| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 15 min 42 s whole, in a fresh clone with an empty HOME on commit c45a021 (the RTL and tests of this release), installs included, beside the start of a `make synth` (an earlier run of the same RTL beside a top-level build and test run took 22 min 40 s) | `.ci/run`, `doc/verification.rst` |
-| One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in that `.ci/run` | `make mutants` |
-| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,934 of 1,986), branches 99.4% (2,164 of 2,176), 80 of 80 cover points, from that `.ci/run` | `make coverage` (part of `make ci`) |
+| Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (sb 842 s, commit 981 s, memif_write 87 s, memif_read 296 s, side by side inside the `.ci/run` of commit c8ce896 on a loaded machine) |
+| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 29 min 39 s to the end of coverage, in a fresh clone with an empty HOME on commit c8ce896 (this release's RTL but the assertion fix of `bv_issue`), beside unit-level builds. That run failed `top:qrev_units_seed12` and the replay of CI seed 12 on an assertion of `bv_issue` that fired at time zero (fixed since, see the known issues), so `make ci` stopped before the mutants | `.ci/run`, `doc/verification.rst` |
+| One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in the `.ci/run` of commit c45a021; not run on this release | `make mutants` |
+| Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,952 of 2,004), branches 99.5% (2,172 of 2,184), 80 of 80 cover points, from the `.ci/run` of commit c8ce896 | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
 | 400 MHz on ASAP7 | no negative slack | not met: worst slack -887.5 ps (`bv_lsu`) before placement, and -130.2 ps or better in every other unit, was -1,430.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of this release's RTL (commit c45a021): ASAP7
+Worst setup slack per unit from one `make synth` run of the RTL of the release before (commit c45a021, not rerun on this release): ASAP7
 RVT cells at the slow corner against the 2,500 ps clock, before placement. The SDC leaves out only
 the asynchronous clear and set pins of the registers, because the reset and clock nets are
 unbuffered until layout, and paths from the asynchronous `rst_ni`. Ports carry 750 ps of external
@@ -237,24 +237,25 @@ output: `bv_ram_1r1w` (read data only), `bv_lsu_mask` (no reset) and `bv_perm_sl
 Last, the routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the
 top-level testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
 
-Six pieces have been through the whole flow, in two `make pnr` runs on 6 cores, and all six
-pass. `bv_issue` and `bv_commit` were laid out from the RTL of commit ef1a6f5, before the store
-charge of the commit budget changed `bv_decode` and `bv_commit`, and the lane's divider,
-register-file bank, ALU stage and FP divide from this release's RTL (commit 4266858, in which
-these four are unchanged since ef1a6f5). Cells do not count fill cells.
+Six pieces have been through the whole flow. `bv_issue` and `bv_commit` were laid out again on
+the RTL of this release, in two runs side by side (`bv_commit` by `make pnr` on 5 cores, and
+`bv_issue` by the same flow command on 3 cores, with its report check, bench from X and
+`top:smoke` then run with the target's commands), beside unit-level builds. The lane's divider,
+register-file bank and ALU stage come from the runs of commit 4266858, and their RTL is unchanged
+since. The lane's FP divide piece comes from the same run, but its RTL has changed since (its
+own NaN-boxing check was removed and its ready now waits for the flag set after reset), and it
+was not laid out again (see the known issues). Cells do not count fill cells.
 
 | Piece | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
 |---|---|---|---|---|---|---|---|---|
-| `bv_issue` | 15 min | 13,645 | 1,741 µm² | +371.2 ps | +808.2 ps | +20.9 ps | +10.8 ps | 0 |
-| `bv_commit` | 42 min | 36,409 | 4,111 µm² | +205.3 ps | +859.1 ps | +72.6 ps | +36.7 ps | 0 |
+| `bv_issue` | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
+| `bv_commit` | 92 min | 36,154 | 4,104 µm² | +267.2 ps | +886.1 ps | +79.8 ps | +36.4 ps | 0 |
 | `bv_div_lane` | 9 min | 6,199 | 708 µm² | +660.8 ps | +920.3 ps | +8.8 ps | +23.4 ps | 0 |
 | `bv_ram_1r1w` | 8 min | 5,922 | 800 µm² | +538.4 ps | +786.7 ps | +11.5 ps | +23.4 ps | 0 |
 | `bv_alu_lane` | 17 min | 9,579 | 1,018 µm² | +60.0 ps | +997.5 ps | +20.1 ps | +23.8 ps | 0 |
-| `bv_fdiv_lane` | 16 min | 11,105 | 1,298 µm² | +309.9 ps | +922.6 ps | +8.0 ps | +15.4 ps | 0 |
+| `bv_fdiv_lane` (earlier RTL) | 16 min | 11,105 | 1,298 µm² | +309.9 ps | +922.6 ps | +8.0 ps | +15.4 ps | 0 |
 
 Every routed netlist leaves reset with its control outputs known in the bench from X (the bank
 has no control output, so nothing is checked in it), and `top:smoke` passes with the routed
-`bv_issue` of the first run in place of its RTL. The second run was stopped after the FP divide,
-in the synthesis of `bv_issue`, so its report check and bench from X were run on its four pieces
-with the target's commands, and its top-level step did not run. The other 20 pieces have not
-been laid out (see the known issues).
+`bv_issue` and, in a second build, with the routed `bv_commit` in place of their RTL. The other
+20 pieces have not been laid out (see the known issues).
