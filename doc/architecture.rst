@@ -572,7 +572,7 @@ time, and the oldest uncommitted store's burst is at most the eighth.
        ``quiesced_o`` rises by about 69
 
 ``top:intr_store_run`` builds cases like the last two rows, with B answering 30 cycles after
-WLAST and all eight writes outstanding, and measures at most 34 cycles from ``abort_req_i`` to
+WLAST and all eight writes outstanding, and measures at most 44 cycles from ``abort_req_i`` to
 ``quiesced_o`` over its 40 aborts. It does not force the write-data buffer to be full at the
 abort, so it does not reach the walks above.
 

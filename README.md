@@ -126,7 +126,7 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 10 cycles (13 with the register set of `top:rf_ra1`, see the known issues) | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.905 (512 EGs in 566 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 77 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 77 over 48 aborts), `top:trev_pend` (72), `top:karev_abort` (72), `top:rev5` (72), `top:intr_latency` (60, 71 in its seed rows), `top:lrev_compress_intr` (70), `top:trev_v0_abort` (70), `top:dr3` (70), `top:qrev_intr` (69), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 34), `top:lrev_fred_budget` and `top:intr_fred` (11, LMUL 8 FP reductions now restart on an abort), `top:lrev_wperm_abort` (10), `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
+| Interrupt to `quiesced` | at most 96 cycles | 77 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 77 over 48 aborts), `top:trev_pend` (72), `top:karev_abort` (72), `top:rev5` (72), `top:intr_latency` (60, 71 in its seed rows), `top:lrev_compress_intr` (70), `top:trev_v0_abort` (70), `top:dr3` (70), `top:qrev_intr` (69), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 44), `top:lrev_fred_budget` and `top:intr_fred` (11, LMUL 8 FP reductions now restart on an abort), `top:lrev_wperm_abort` (10), `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000, and 1.000 with slides by a register offset | `top:short_stream` |
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
