@@ -356,6 +356,8 @@ class bv_tb_env;
     compl_fire = vif.compl_valid;
     rsp_q = vif.commit_rsp;
     rpt_q = vif.compl_rpt;
+    if (trace_on && (vif.abort_req != rule_abort_q || vif.quiesced != quiesced_q))
+      $display("%0d: abort_req_i %0d quiesced_o %0d", cycle, vif.abort_req, vif.quiesced);
     quiesced_q = vif.quiesced;
     quiesce_rule();
     tlb.sample();
@@ -426,10 +428,33 @@ class bv_tb_env;
     rule_abort_q = vif.abort_req;
   endfunction
 
+  // Handshakes of the cycle before on the memory and translation ports, with +TRACE
+  function void trace_ports();
+    if (axi.aw_fire)
+      $display("%0d: AW addr 0x%0h len %0d", cycle - 1, axi.req_q.aw.addr, axi.req_q.aw.len);
+    if (axi.w_fire)
+      $display("%0d: W strb 0x%0h last %0d", cycle - 1, axi.req_q.w.strb, axi.req_q.w.last);
+    if (axi.b_fire) $display("%0d: B", cycle - 1);
+    if (axi.ar_fire)
+      $display(
+          "%0d: AR addr 0x%0h len %0d id %0d",
+          cycle - 1,
+          axi.req_q.ar.addr,
+          axi.req_q.ar.len,
+          axi.req_q.ar.id
+      );
+    if (tlb.req_fire)
+      $display(
+          "%0d: translation request vpn 0x%0h store %0d", cycle - 1, tlb.req_q.vpn, tlb.req_q.store
+      );
+    if (tlb.rsp_fire) $display("%0d: translation response", cycle - 1);
+  endfunction
+
   function void apply();
     if (issue_fire) on_issue();
     if (commit_fire) on_response();
     if (compl_fire) on_report();
+    if (trace_on) trace_ports();
     if (abort_active && quiesced_q && !quiesce_drop && hold_end < 0) quiesce_seen();
     if (hold_end >= 0 && cycle >= hold_end) quiesce_release();
     tlb.apply(cycle);

@@ -102,6 +102,7 @@ class bv_test_drain extends bv_tb_test;
       cases[$].store = p.items[$];
       p.check($sformatf("case %0d", cases.size() - 1));
     end
+    p.mark("end of the cases");
     env.add_final(p);
   endfunction
 
@@ -178,6 +179,7 @@ class bv_test_drain extends bv_tb_test;
       cases[$].store = p.items[$];
       p.check($sformatf("case %0d", cases.size() - 1));
     end
+    p.mark("end of the cases");
     env.add_final(p);
     env.axi.r_lat_min = 30;
     env.axi.r_lat_max = 30;
@@ -208,6 +210,7 @@ class bv_test_drain extends bv_tb_test;
       void'(p.v(bv_asm::vsse(32, 5'd16), va + 36 * 4096 - 4000, 300));
       p.check($sformatf("case %0d", cases.size() - 1));
     end
+    p.mark("end of the cases");
     env.add_final(p);
     env.tlb.lat_min = 30;
     env.tlb.lat_max = 30;
@@ -226,6 +229,7 @@ class bv_test_drain extends bv_tb_test;
       for (int k = 0; k < 16; k++) p.st(32, 8, RateBase + 8192 * s + 32 * egs[s] * k);
       p.check($sformatf("stream %0d", s));
     end
+    p.mark("end of the cases");
     env.add_final(p);
     env.axi.b_lat   = 2;
     env.tlb.lat_min = 1;
@@ -267,6 +271,7 @@ class bv_test_drain extends bv_tb_test;
       p.check($sformatf("round %0d", r));
       save(0, 1);
     end
+    p.mark("end of the cases");
     env.add_final(p);
   endfunction
 
