@@ -37,7 +37,7 @@ Targets not met
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
      - Not met. Best figure, from ``make synth`` on the RTL of the release before, commit c45a021 (README, Timing at 400 MHz), not rerun on this release: worst slack -887.5 ps before placement at the slow corner (``bv_lsu``), then ``bv_fpu`` -130.2 ps, ``bv_mask`` -128.4 ps, ``bv_alu`` -86.2 ps and ``bv_perm`` -80.3 ps, while ``bv_scoreboard`` (+311.1 ps), ``bv_vrf`` (+243.6 ps), ``bv_mdu`` (+40.9 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. The release before had -1,430.4 ps (``bv_scoreboard``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains. The LSU's worst path is new: commit's abort tag through the LSU, the memory interface and back into the LSU's pre-translation queue, on the load write request that now leaves the memory interface's registers a cycle after the R handshake. This is the first attempt at the clock under the plan's registered rule. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
    * - Reset paths in ``make synth``
-     - Not measured. The SDC of ``make synth`` now excludes only the asynchronous set and clear pins before placement and sets -50 ps as the minimum output delay, and the units gate their handshakes on a register instead of the reset, so every data path from the synchronizer is timed and the top's reset distribution is checked against the 750 ps that the layout SDC assumes on each piece's ``rst_ni``. ``make synth`` was not run on this release's RTL, so neither figure is known.
+     - Not measured on this release. The SDC of ``make synth`` now excludes only the asynchronous set and clear pins before placement and sets -50 ps as the minimum output delay, and the units gate their handshakes on a register instead of the reset, so every data path from the synchronizer is timed and the top's reset distribution is checked against the 750 ps that the layout SDC assumes on each piece's ``rst_ni``. ``make synth`` was not run on this release's RTL. One run on the reset change alone, without this release's other fixes (so the LSU, scoreboard and FPU differ), gave the reset at every unit's ``rst_ni`` 146.4 ps after the edge (+603.6 ps against 750 ps), +2,370.8 ps on the synchronizer's second stage, and worst setup slack -577.2 ps in ``bv_lsu``, -222.2 ps in ``bv_fpu``, -151.2 ps in ``bv_alu``, -134.0 ps in ``bv_mask``, -73.8 ps in ``bv_perm`` and -10.6 ps in ``bv_mdu``. The minimum arrival that the layout SDC assumes (50 ps) is not checked.
 
 Coverage shortfalls
 -------------------
