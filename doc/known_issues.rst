@@ -90,7 +90,7 @@ partitions and did not decide it).
    * - M19 (``bv_lsu_st_ctrl``, ``st_adv`` of the store pointer)
      - ``st_adv`` moves a unit-stride store from the store pointer into the store queue and steps the pointer past it. The mutant never moves a store, so no unit-stride store starts, and ``unit:lsu`` reports its first random program hung (its cycle watchdog) and register groups that differ. ``dv/mutants/bv_mutants.py run --ids M19`` reports it killed by ``unit:lsu``. The store-rate checks of ``unit:lsu`` and ``unit:lsu_stream`` are not what kills it. The row runs in ``make mutants``. Its line moved to 245 when the store sequencer took the drain input of the element path, and ``bv_mutants.py run --ids M19`` reports it killed there.
    * - M02, M10, M14, M26, M28, M31 and M32 (rows on ``unit:lsu``)
-     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged.
+     - ``unit:lsu`` passes with its CI seed again, so these rows count. The lines of M02, M10, M19, M23, M27, M28 and M31 moved with the element path and the Verible reflow, and those of M02, M10 and M31 moved again into ``bv_lsu_ptq.sv`` when the queue left ``bv_lsu.sv``. Their rows follow them with the old and new text unchanged, except M28: the condition it changes (a new request may enter the translation request register while no abort is raised and the register is free or sending) now forms the register's ready, so the row changes the first ``&&`` of ``req_ready_o`` to ``||`` and ``unit:lsu`` kills it.
    * - M24 (removed)
      - Its line in ``bv_commit`` (the tail pointer step of a dispatch) is gone since the window's next state is formed in one block for the registered outputs, so the row left the table and M36 (a done report that clears the done flag) was drawn in its place by ``bv_mutants.py draw``. ``unit:ctrl`` kills it.
    * - M05 and M25 (removed)
