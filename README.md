@@ -237,25 +237,26 @@ output: `bv_ram_1r1w` (read data only), `bv_lsu_mask` (no reset) and `bv_perm_sl
 Last, the routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the
 top-level testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
 
-Six pieces have been through the whole flow. `bv_issue` and `bv_commit` were laid out again on
-the RTL of this release, in two runs side by side (`bv_commit` by `make pnr` on 5 cores, and
-`bv_issue` by the same flow command on 3 cores, with its report check, bench from X and
-`top:smoke` then run with the target's commands), beside unit-level builds. The lane's divider,
-register-file bank and ALU stage come from the runs of commit 4266858, and their RTL is unchanged
-since. The lane's FP divide piece comes from the same run, but its RTL has changed since (its
-own NaN-boxing check was removed and its ready now waits for the flag set after reset), and it
-was not laid out again (see the known issues). Cells do not count fill cells.
+Six pieces have been through the whole flow. The table names the commit each piece was laid out
+from, and each piece's RTL on this release is the same as there (the `bv_issue` run took
+f4b6f10 with this release's changes to `bv_decode` and `bv_issue`, and one assertion of
+`bv_issue` has changed since). `bv_issue` (3 cores) and `bv_commit` (5 cores) ran side by side,
+`bv_issue` by the flow command with its report check, bench from X and `top:smoke` then run with
+the target's commands. `bv_fdiv_lane` ran by `make pnr` on 5 cores beside `make synth`, with the
+routed netlist in every lane for `top:dr3` (`PNR_TEST_UNIT=bv_fdiv_lane PNR_TEST=dr3`). Cells do
+not count fill cells.
 
-| Piece | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
-|---|---|---|---|---|---|---|---|---|
-| `bv_issue` | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
-| `bv_commit` | 92 min | 36,154 | 4,104 µm² | +267.2 ps | +886.1 ps | +79.8 ps | +36.4 ps | 0 |
-| `bv_div_lane` | 9 min | 6,199 | 708 µm² | +660.8 ps | +920.3 ps | +8.8 ps | +23.4 ps | 0 |
-| `bv_ram_1r1w` | 8 min | 5,922 | 800 µm² | +538.4 ps | +786.7 ps | +11.5 ps | +23.4 ps | 0 |
-| `bv_alu_lane` | 17 min | 9,579 | 1,018 µm² | +60.0 ps | +997.5 ps | +20.1 ps | +23.8 ps | 0 |
-| `bv_fdiv_lane` (earlier RTL) | 16 min | 11,105 | 1,298 µm² | +309.9 ps | +922.6 ps | +8.0 ps | +15.4 ps | 0 |
+| Piece | Commit | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| `bv_issue` | f4b6f10 and this release's issue port | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
+| `bv_commit` | f4b6f10 | 92 min | 36,154 | 4,104 µm² | +267.2 ps | +886.1 ps | +79.8 ps | +36.4 ps | 0 |
+| `bv_div_lane` | 4266858 | 9 min | 6,199 | 708 µm² | +660.8 ps | +920.3 ps | +8.8 ps | +23.4 ps | 0 |
+| `bv_ram_1r1w` | 4266858 | 8 min | 5,922 | 800 µm² | +538.4 ps | +786.7 ps | +11.5 ps | +23.4 ps | 0 |
+| `bv_alu_lane` | 4266858 | 17 min | 9,579 | 1,018 µm² | +60.0 ps | +997.5 ps | +20.1 ps | +23.8 ps | 0 |
+| `bv_fdiv_lane` | 32ff2f1 | 22 min | 10,563 | 1,237 µm² | +395.4 ps | +1,117.6 ps | +20.6 ps | +22.8 ps | 0 |
 
 Every routed netlist leaves reset with its control outputs known in the bench from X (the bank
-has no control output, so nothing is checked in it), and `top:smoke` passes with the routed
-`bv_issue` and, in a second build, with the routed `bv_commit` in place of their RTL. The other
+has no control output, so nothing is checked in it). `top:smoke` passes with the routed
+`bv_issue` and, in a second build, with the routed `bv_commit` in place of their RTL, and `top:dr3`
+passes with the routed `bv_fdiv_lane`. The other
 20 pieces have not been laid out (see the known issues).
