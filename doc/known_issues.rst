@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 This list holds every test that fails, every target that is not met, every feature that is not
 built yet and every weakness found by reasoning, one line each with its reason. The test runner
 reads the test names in the first table and reports those tests as known failures instead of
@@ -19,7 +20,7 @@ Failing tests
    * - ``top:rf_hop_perm``
      - A one-EG slide's consumer waits longer than the hop of 4 cycles that the test takes from the permute charge. ``vslidedown`` by 3 or 5 adds 10 cycles and ``vslide1down.vx`` adds 7 to the chain ``vle8.v``, slide, ``vadd.vv``, ``vse8.v`` (16 and 13 cycles against 11). Slides publish their destination when they finish (architecture, Chaining and the scoreboard), and on the combinational answer permute results are never served from the write-through, which accounts for part of it. The rest has not been traced.
    * - ``top:rf_ra1``
-     - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
+     - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12.
    * - ``top:drain_reset``
      - The store and its data reach memory, but after the reset of the unit alone at quiesce ``a_b_expected`` in ``bv_lsu_bq`` fires at cycle 3,775: a B response arrives that the LSU does not expect. It has not been traced whether the response belongs to a write sent before the reset, which the reset rule of the interface specification forbids the testbench to leave outstanding, or to the unit.
    * - ``top:drain_store_read``
@@ -58,7 +59,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs, so two runs were made, and six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on the RTL of commit ef1a6f5, and the lane's divider, bank, ALU stage and FP divide on this release's RTL. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue``. ``bv_issue`` and ``bv_commit`` were laid out again on this release's RTL and pass (README, Layout piece by piece). The FP divide piece of the lane changed after its layout (its NaN-boxing check moved to decode and its ready waits for the flag set after reset) and was not laid out again, so its row in the README is of the earlier RTL. The first run used the target as it was before the bench from X covered every piece, so it reported ``bv_commit`` as having no bench, and the second was stopped in the synthesis of ``bv_issue``. The report check and the bench of both were run on their pieces with the target's commands afterwards. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
+     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs. Six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on this release's RTL, and the lane's divider, bank, ALU stage and FP divide on the RTL of commit 4266858. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue`` and with the routed ``bv_commit``. The divider, bank and ALU stage are unchanged since their layout. The FP divide piece changed after it (its NaN-boxing check moved to decode and its ready waits for the flag set after reset) and was not laid out again, so its row in the README is of the earlier RTL. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 
@@ -120,7 +121,7 @@ Weaknesses found by reasoning
    * - Element-path stores with more than eight new pages translate every page twice
      - The probe pass keeps its first eight translations, and the access pass takes them when they were all of the store's new pages (checked in ``unit:lsu`` with a strided store on one page and one on two pages). A store whose probe pass takes more new pages, such as an indexed store with a page per element, asks the TLB again for every page it writes, because keeping them all would take a buffer of one translation per element.
    * - Review of the mask and permute contexts seen at the ports only
-     - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (``design_review.rst``, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
+     - The write-only scoreboard question and the eight contexts of the mask and permute units were reviewed from the specification and tested at the top-level ports (design review, rows DR-28 to DR-40). No test can show that the two questions met on one EG in a given cycle or that all eight contexts were taken, because nothing at the ports tells, and no cover point counts either.
    * - Later changes of the mask and permute units partly reviewed
      - The cross-lane port's request register with held scoreboard answers and early write queries, its waiting step register and its promised results (design review DR-70 and DR-71) were worked through from the specification in DR-107, with ``top:lrev_compress_intr`` (32 aborts over a committed ``vcompress.vm`` chain) and ``top:lrev_fred_budget`` (34 aborts over LMUL 8 FP reductions, which were committed then and are treated as long since their charge counts a cycle per source EG), which pass with the CI seed and with seeds 2 to 6 (outside CI). The shared dispatch intake, the byte-level compress network and the partitioned reduction adder, which came after the runs behind design review rows DR-42 to DR-49, still have no review. The tests of those rows run on them in CI.
    * - LMUL 8 unordered FP reductions treated as long
@@ -136,7 +137,7 @@ Weaknesses found by reasoning
    * - AR of a flushed load behind AR back-pressure
      - The LSU waits for the memory interface's write side before it reports idle, but not for its two-entry AR queue. With ARREADY held low, an AR of a load flushed by the abort could still wait there when ``quiesced_o`` rises and then be sent while ``abort_req_i`` and ``quiesced_o`` are both high, which the rule of the interface specification allows only for an AR already being offered. This was found by reading the RTL. No test holds ARREADY low over an abort, and no assertion covers AR at quiesce.
    * - Aliased virtual pages
-     - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
+     - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. The interface specification (Memory ordering) forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
      - A committed tag is charged all of its EGs until it completes, because commit sees no per-EG progress. This is safe for the interrupt bound but costs throughput. Stores are now charged per write burst and beat with the write round trip once for all committed stores (design review DR-76), which removed the round trip per store, but a committed store still keeps its whole charge until its last beat. A store behind a committed load that has not landed cannot commit (34 + 36 + 5 is over 72) and waits as the oldest uncommitted tag, which may write, so only one such store moves at a time. No test measures what that costs a stream of loads and stores.
    * - FPU results are not forwarded
@@ -144,13 +145,13 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. ``make synth`` ran on this release's RTL, and the LSU's worst path there is the chain across the units (README, Timing at 400 MHz), but these paths were not looked up in its report.
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. The last ``make synth`` run, on the RTL of commit c45a021 (README, Timing at 400 MHz), was not searched for these paths, and ``make synth`` has not been run on this release's RTL.
    * - Untraced hang of ``top:intr_latency`` on a design that did not land
      - A version of the registered chain cut (the scoreboard counting only registered announces in their announce cycle, commit's abort from a register and the sequencer fronts' step EGs from a register, without the read grant formed beside the arbiter) hung ``top:intr_latency`` with its CI seed (4) at cycle 50,984. During an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` that read a committed ``vle32.v v24``, never answered. That version did not land, and its RTL was not kept in the repository, so the hang cannot be rebuilt and was never traced. Its symptom is the one design review DR-51 gives (the multiply and divide sequencer dropping a resumed instruction that reuses a stopped tag), and that version predates DR-51's fix, but this is inferred from the symptom only. The parts of it that later landed run in every ``top:intr_latency`` row of CI and in the sweep of seeds 1 to 100 (verification plan, Seed sweeps) without a hang.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes
-     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on the design before this release (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68), and so was the hang of the CI seed (4) on commit a91d87a, which ended unit-stride stores with the step of their last beat (design review DR-88). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only. On the RTL of commit 35ce9cd, with its tb_top binary run outside CI, seeds 1 to 53 of ``top:intr_latency`` and ``top:axi_stress``, 1 to 54 of ``top:fault_resume``, ``top:qrev_units`` and ``top:random``, and 1 to 55 of ``top:mem_idx_resume`` all pass. On the RTL of this release, and before on that of commit ef1a6f5, seeds 1 to 100 of those six tests pass (verification plan, Seed sweeps), the nine seeds above among them. That shows only that these seeds no longer hang, not why, so the seeds that were not traced are still attributed to DR-51 by their symptom only.
+     - Seeds 6, 10, 31, 39, 47, 53, 73, 76 and 77 of ``top:intr_latency`` hung on an earlier design (seeds 1 to 82 were swept), with a ``vdiv.vv`` or ``vrem.vv`` the oldest unanswered instruction, in an interrupt or with no abort. Seeds 2, 10 and 20 were traced to design review DR-51 (the multiply and divide sequencer dropped the steps of a resumed instruction that reused a stopped tag) and seed 6 to DR-52, and both are fixed. The six seeds that hung on the LSU's question register and store stream change without the sequencer fixes (9, 15, 19, 25, 26 and 29) were rebuilt and traced cycle by cycle to DR-51 as well (design review DR-68), and so was the hang of the CI seed (4) on commit a91d87a, which ended unit-stride stores with the step of their last beat (design review DR-88). On the merged design seeds 1 to 31, 39, 47, 53, 73, 76 and 77 pass (the tb_top binary of the merged RTL, run outside CI). Seeds 31, 39, 47, 53, 73, 76 and 77 show the symptoms of DR-51 but were not traced one by one, so their cause is taken to be DR-51 by their symptom only. On the RTL of commit 35ce9cd, with its tb_top binary run outside CI, seeds 1 to 53 of ``top:intr_latency`` and ``top:axi_stress``, 1 to 54 of ``top:fault_resume``, ``top:qrev_units`` and ``top:random``, and 1 to 55 of ``top:mem_idx_resume`` all pass. On the RTL of commit d7b4f06, and before on that of commit ef1a6f5, seeds 1 to 100 of those six tests pass (verification plan, Seed sweeps), the nine seeds above among them. The sweep has not been repeated on this release's RTL. That shows only that these seeds no longer hang, not why, so the seeds that were not traced are still attributed to DR-51 by their symptom only.
    * - One more cycle before a mask or permute step reads
-     - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide now take 25 cycles from dispatch to report (24 before), and an LMUL 8 ``vredsum.vs`` at SEW 8 takes 31 (30 before).
+     - The cross-lane port's request register, which lets the bank requests leave from registers, adds a cycle between a step's issue and its first bank request. In the unit testbenches a 16-EG ``vid.v`` and a 17-EG slide take 25 cycles from dispatch to report, against 24 without the register.
    * - Bank conflicts inside a mask or permute step
      - The cross-lane port moves the next step from its waiting register into its request register, where it may ask for banks, only once every read slot of the current one is granted, so a step whose two sources sit in one bank, or that loses a bank to an older read, costs the stream a cycle. Mask logic steps read two EGs (three where ``vstart`` or ``vl`` cuts a byte), the first step of a slide up to two. The EGs of ``top:short_stream`` never meet in a bank, so it runs at 1.0 EG per cycle, but a stream of ``vmand.mm`` on ``v17`` and ``v20`` (EGs 34 and 40, both in bank 0) would run at 0.5 EG per cycle by this reasoning. No test measures such a stream. Letting the free slots request the next step's EGs while one slot waits needs a second operand register per slot.
    * - Reduced build streaming
