@@ -399,10 +399,9 @@ cycles after its WLAST, AW and W never stalled), for any mix of instructions in 
 Outstanding translation requests are not waited for. Every AW and W beat of a committed store has
 left when ``quiesced_o`` rises, but its B responses and the R data of flushed loads may still be
 outstanding, because they change no architectural state. While both levels are high nothing is
-accepted and nothing is sent. A translation request or AR that is being offered when
-``quiesced_o`` rises stays offered until it is taken, and its response is discarded. When the
-core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit accepts
-instructions again.
+accepted and nothing is sent. An AR that is being offered when ``quiesced_o`` rises stays
+offered until it is taken, and its data is discarded. When the core drops ``abort_req_i``,
+``quiesced_o`` falls in the next cycle and the unit accepts instructions again.
 
 .. list-table:: Requests that meet at abort
    :header-rows: 1
@@ -559,7 +558,7 @@ AXI4 usage
    * - Write ID
      - Always 0, at most 8 writes outstanding, W beats in AW order, ``wlast`` on the last beat
    * - ``rready``, ``bready``
-     - High in every cycle out of reset, so R and B are never stalled. A read is taken from the LSU only once its read ID and ``len`` + 1 slots of the load reorder buffer are free, so every R beat has its slot before the AR leaves, and a B response only moves the count of outstanding writes (and latches the syndrome on an error)
+     - High in every cycle from the first cycle in which the ports are open after reset (Reset, below), so R and B are never stalled. A read is taken from the LSU only once its read ID and ``len`` + 1 slots of the load reorder buffer are free, so every R beat has its slot before the AR leaves, and a B response only moves the count of outstanding writes (and latches the syndrome on an error)
    * - Read order
      - ARs leave in the order of the unit's read requests, and an ID is used again only after the last beat of its burst has arrived. R beats are taken in any ID order, and each goes to its burst's next slot. The beats leave the reorder buffer in AR order, each once, and the beats of a killed load are dropped there
    * - ``cache``, ``prot``
