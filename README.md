@@ -63,9 +63,10 @@ size, with the same properties run under Verilator) and `make mutants` (the one-
 side, and the mutants follow. The tests run only once, on the instrumented builds, and give both
 the pass and fail list and the coverage figures. Tests listed in `doc/known_issues.rst` are run
 and reported as known failures without failing the command. `make test` runs the same tests
-without counters, which builds faster for work on one change. `.ci/run` installs the packages these use and then runs the same command. `make model` runs the Murphi
-models with rumur, `make regress` runs the full Spike replay, `make replay-plants` checks that
-the replay reports deliberately wrong traces, and `make synth` synthesizes the default build to
+without counters, which builds faster for work on one change. `.ci/run` installs the packages
+these use and then runs the same command. `make model` runs the Murphi models with rumur, `make
+regress` runs the full Spike replay, `make replay-plants` checks that the replay reports
+deliberately wrong traces, and `make synth` synthesizes the default build to
 ASAP7 with Yosys and times it with OpenSTA at the slow corner against 2,500 ps (`SYN_TOP=<unit>`
 times one unit alone); none of them is part of CI. `make synth` elaborates the design once,
 synthesizes every unit from that checkpoint in its own Yosys run (`SYN_JOBS`, 4 by default) and
@@ -125,36 +126,36 @@ Figures from `make test` on the default build unless stated otherwise.
 |---|---|---|---|
 | Kernel A, last R beat to WLAST | at most 12 cycles | 10 cycles (13 with the register set of `top:rf_ra1`, see the known issues) | `top:kernel_a` |
 | Kernel B, FMA EGs per cycle at 30-cycle memory | at least 0.9 | 0.905 (512 EGs in 566 cycles) | `top:kernel_b` |
-| Interrupt to `quiesced` | at most 96 cycles | 77 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 77 over 48 aborts), `top:trev_pend` (72), `top:karev_abort` (72), `top:rev5` (72), `top:intr_latency` (60, 71 in its seed rows), `top:lrev_compress_intr` (70), `top:trev_v0_abort` (70), `top:dr3` (70), `top:qrev_intr` (69), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 44), `top:lrev_fred_budget` and `top:intr_fred` (11, LMUL 8 FP reductions now restart on an abort), `top:lrev_wperm_abort` (10), `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
+| Interrupt to `quiesced` | at most 96 cycles | 77 cycles worst seen | `top:intr_mask_chain` (a committed mask and permute chain behind an LMUL 8 load, 77 over 48 aborts), `top:trev_pend` (72), `top:karev_abort` (72), `top:rev5` (72), `top:intr_latency` (60, 71 in its seed rows), `top:lrev_compress_intr` (70), `top:trev_v0_abort` (70), `top:dr3` (70), `top:qrev_intr` (69), `top:intr_store_run` (committed store streams held by the eight write slots with B after 30 cycles, 44), `top:lrev_fred_budget` and `top:intr_fred` (11, as LMUL 8 FP reductions restart on an abort), `top:lrev_wperm_abort` (10), `top:dr4`, `top:dr10`, `top:dr11`, `top:dr12`, `top:rev4` |
 | Streams of one-EG mask logic, slides and both interleaved | 1 EG per cycle | 1.000, 1.000 and 1.000, and 1.000 with slides by a register offset | `top:short_stream` |
 | Element-path reads: strided, segment, indexed within a page | one element per cycle | 1.00, 1.00 and 1.00 reads per cycle | `top:mem_rate_stride`, `top:mem_rate_seg`, `top:mem_rate_index` |
 | Reads outstanding (30-cycle memory), translations outstanding (indexed, a page per element) | 16 and 4 | 16 and 4 | `top:mem_reads_out`, `top:mem_xlat_out` |
 | Two strided loads in a row at 30-cycle memory | overlapped | the second sends its first read 12 cycles before the first's last R beat | `top:mem_elem_overlap` |
 | Streams of unit-stride stores of 1, 2 and 4 EGs, no back-pressure | one W beat per cycle | 1.00, 1.00 and 1.00 at the top level (16 stores each), also with every store from one register; 1.00, 1.00 and 1.00 in the LSU testbench (48 stores each, B after 2 cycles) | `top:store_rate`, `top:drain_store_rate`, `unit:lsu_stream` |
-| Idle AR cycles between two element-path loads, and idle AW cycles between two element-path stores (strided, indexed, segment) | at most 2 | loads 1, 1 and 1 at 8-cycle memory (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); stores 2, 2 and 2 at 8 and at 30-cycle memory (11, 14 and 11 before the stores overlapped) | `top:mem_elem_gap` |
+| Idle AR cycles between two element-path loads, and idle AW cycles between two element-path stores (strided, indexed, segment) | at most 2 | loads 1, 1 and 1 at 8-cycle memory (at 30-cycle memory 2 beyond the cycles with 16 reads outstanding); stores 2, 2 and 2 at 8 and at 30-cycle memory | `top:mem_elem_gap` |
 | Divide by 9 through `vmulh` | equal to integer division | 64 of 64 elements | `top:div9` |
 | Spike replays, CI subset (35 seeds, every class), from random register contents | all match | 35 of 35 | `make test` |
 | Spike replays, 2,000 seeds | 99% | 100.00% (2,000 of 2,000) from random register contents, on the RTL of the release before (commit c4e5af5, testbench binary built from commit eb9bb7e), not rerun on this release's RTL. The 2,000 traces were built in 31 min on 2 jobs beside other top-level builds, and replayed in 5 min 32 s on 3 jobs with that binary (`dv/bv_run_tests.py --top-binary`) | `make regress` (traces and replay, run as its two steps), `doc/verification.rst` |
 | Invariants in SymbiYosys at VLEN 128, two lanes | proved | no EG read before its producer writes it: proved unbounded on the scoreboard (k-induction, depth 2), including that a registered go answer meets no hazard when it is used; no write at or past a faulting `vstart`: proved unbounded on the commit unit (k-induction, depth 2), with the precise load error report in the proof; stores in program order, W and AW progress and no B lost or duplicated: proved unbounded on the memory interface (k-induction, depth 2); read IDs and AR order, every R beat delivered once, in order and within its bound with kills: proved unbounded on the memory interface at 8 LROB slots, 4 read IDs, 4 tags and bursts of 1 to 4 beats (k-induction, depth 2), and checked under Verilator at the reduced configuration's 64 slots and 16-beat bursts (see the known issues) | `make formal` (sb 842 s, commit 981 s, memif_write 87 s, memif_read 296 s, side by side inside the `.ci/run` of commit c8ce896 on a loaded machine) |
-| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 29 min 39 s to the end of coverage, in a fresh clone with an empty HOME on commit c8ce896 (this release's RTL but the assertion fix of `bv_issue`), beside unit-level builds. That run failed `top:qrev_units_seed12` and the replay of CI seed 12 on an assertion of `bv_issue` that fired at time zero (fixed since, see the known issues), so `make ci` stopped before the mutants | `.ci/run`, `doc/verification.rst` |
+| Length of `.ci/run` (lint, coverage, elab, formal, mutants) | about half an hour | 29 min 39 s to the end of coverage, in a fresh clone with an empty HOME on commit c8ce896 (this release's RTL but the assertion fix of `bv_issue`), beside unit-level builds. That run failed `top:qrev_units_seed12` and the replay of CI seed 12 on an assertion of `bv_issue` that fired at time zero (fixed since in commit cece8a7), so `make ci` stopped before the mutants | `.ci/run`, `doc/verification.rst` |
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in the `.ci/run` of commit c45a021; not run on this release | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,952 of 2,004), branches 99.5% (2,172 of 2,184), 80 of 80 cover points, from the `.ci/run` of commit c8ce896 | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -887.5 ps (`bv_lsu`) before placement, and -130.2 ps or better in every other unit, was -1,430.4 ps in the release before (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -887.5 ps (`bv_lsu`) before placement, and -130.2 ps or better in every other unit, against -1,430.4 ps on commit b11507e (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of the RTL of the release before (commit c45a021, not rerun on this release): ASAP7
-RVT cells at the slow corner against the 2,500 ps clock, before placement. The SDC leaves out only
-the asynchronous clear and set pins of the registers, because the reset and clock nets are
-unbuffered until layout, and paths from the asynchronous `rst_ni`. Ports carry 750 ps of external
-delay, and 50 ps minimum (inputs change no earlier than 50 ps after the edge, and outputs hold for
-50 ps after it). `make synth` also times the top's reset distribution on the top's glue alone,
-against the 750 ps at which the layout SDC gives every unit its `rst_ni`. The netlists of all units
-are linked, so a path is charged to the unit of its endpoint wherever it starts. The run took 11 min
-25 s on 3 jobs, beside the mutants of a `.ci/run`. `bv_perm` and the lane are synthesized as pieces
-(`SYN_SPLIT`). The earlier column is the release before (commit b11507e), from a run of the same
-flow.
+Worst setup slack per unit from one `make synth` run of the RTL of the release before (commit
+c45a021), which has not been repeated on this release: ASAP7 RVT cells at the slow corner against
+the 2,500 ps clock, before placement. That run used the SDC of its release, which timed data pins
+only, left out every path from `rst_ni` and the reset synchronizer, and gave every port 750 ps of
+external delay and 50 ps minimum. The SDC of this release and the check of the top's reset
+distribution are described in the architecture specification (Synthesis and timing), and have run
+only on the reset change alone (see the known issues, Reset paths in `make synth`). The netlists
+of all units are linked, so a path is charged to the unit of its endpoint wherever it starts. The
+run took 11 min 25 s on 3 jobs, beside the mutants of a `.ci/run`. `bv_perm` and the lane are
+synthesized as pieces (`SYN_SPLIT`). The earlier column is from commit b11507e, from a run of the
+same flow.
 
 | Unit | Earlier (b11507e) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
@@ -174,18 +175,18 @@ flow.
 
 The lane pieces alone: divider +658.4 ps, FMA +587.5 ps, banks +488.1 to +528.3 ps, FP divide
 +423.5 ps, multiplier +368.7 ps and ALU stage +268.0 ps, so the lane meets. In `bv_perm` the
-gather (+857.2 ps), the integer reduction (+623.7 ps) and the FP reduction (+274.4 ps) meet now
-that the gather and reduction datapaths have a pipeline register behind the port's step record,
+gather (+857.2 ps), the integer reduction (+623.7 ps) and the FP reduction (+274.4 ps) meet, since
+the gather and reduction datapaths have a pipeline register behind the port's step record,
 and only the cross-lane port misses (-80.3 ps into its write-queue count).
 
-The scoreboard's answer is registered in this release and its write pointers move on registered
+The scoreboard's answer is registered and its write pointers move on registered
 announces only, so the scoreboard meets. The units still read on its combinational answer, which
 the scoreboard keeps until they move onto the registered read protocol (see the known issues,
 Registered read protocol not used by the units). So the chain across the units remains, now
 ending in the units instead of the scoreboard: from the ALU's registered announce or commit's
 abort tag through the scoreboard's answer, the LSU's read request and the register file's read
 arbiter into the next question of the ALU, the FPU and the mask and permute ports (-86.2 to
--130.2 ps). The LSU's worst path is new. It runs from commit's abort tag through the LSU, the
+-130.2 ps). The LSU's worst path runs from commit's abort tag through the LSU, the
 memory interface and back into the LSU's pre-translation queue (68 cells), on the load write
 request that now leaves the memory interface's registers a cycle after the R handshake. The
 figures include the buffer chains that ABC builds on high-fanout nets (about 1,000 ps on the
