@@ -53,11 +53,12 @@ FP reduction vectors
 ``dv/tests/cases/bv_fred_vectors.txt`` from a fixed seed. Each line holds one reduction: the
 instruction, SEW, LMUL, ``vl``, ``vm``, ``frm``, ``vstart``, the kind of data, the expected
 ``vd[0]`` and ``fflags``, and the images of ``vs1``, ``v0`` and the ``vs2`` group. The expected
-values come from SoftFloat. The unordered sums use the tree order of ``architecture.rst``
-(through ``dv/spike/bv_fred_tree.py``), the ordered sums use element order, and ``vfredmin`` and
-``vfredmax`` follow the RISC-V ``fmin`` and ``fmax`` rules. The top-level tests load the three
-registers with whole-register loads, run the reduction, and check ``vd`` and the completion
-report's ``fflags`` against the line. Elements past ``vl`` hold random data, NaNs included.
+values come from SoftFloat. The unordered sums use the tree order of the architecture specification
+(Permutes and reductions), computed by ``dv/spike/bv_fred_tree.py``, the ordered sums use element
+order, and ``vfredmin`` and ``vfredmax`` follow the RISC-V ``fmin`` and ``fmax`` rules. The
+top-level tests load the three registers with whole-register loads, run the reduction, and check
+``vd`` and the completion report's ``fflags`` against the line. Elements past ``vl`` hold random
+data, NaNs included.
 
 With ``vl`` above 0 and no active element the result is ``vs1[0]`` unchanged with no flags, for
 all six instructions. The vectors include that case with a quiet and a signaling NaN in
@@ -193,32 +194,21 @@ gives the instruction and the first mismatch with its expected and seen values. 
 digest of the generator, the converter and the compiler and Spike options, and it is rebuilt only
 when that digest changes, so a second run replays only.
 
-The measured runs shared their 8 cores with other jobs that kept the load near 20. With 4 jobs,
-building the 2,000 traces took 46 min of wall time (about 1.15 CPU seconds per seed), and
-replaying them on the integrated design took 24 min (1,480 CPU seconds). A run from scratch
-therefore needs about 63 CPU minutes, which is about 16 min on 4 free cores; that figure is
-derived from the CPU times and was not measured on an idle machine. The traces of that run were
-replayed once more on the final design with the testbench binary of ``make test``, one trace per
-job on 3 jobs, in 11 min 43 s: 1,998 of 2,000 matched (99.90%). Seeds 1136 and 1332 failed only
-the store-order check, because the check summed its unknown-write flags as one-bit values and so
-took an address with two writes of unknown value (spills of registers never written since reset)
-as fully known. After that was corrected, the two traces were built again and replayed alone, and
-both match. The other 1,998 seeds have not been replayed with the corrected check, so the
-measured figure of that run stays 99.90%. For this release the first step of ``make regress``
-built all 2,000 traces again with 2 jobs in 16 min 15 s, at low priority beside ``.ci/run``, and
-the second step replayed them on 2 jobs in 8 min 34 s, with a testbench binary of this release's
-RTL (built for the top-level tests of commit d7b4f06) given by ``--top-binary`` so that no second
-top-level build was needed. All 2,000 match (100.00%).
+An earlier run of ``make regress`` shared the 8 cores with other jobs that kept the load near 20.
+With 4 jobs, building the 2,000 traces took 46 min of wall time (about 1.15 CPU seconds per seed),
+and replaying them took 24 min (1,480 CPU seconds). A run from scratch therefore needs about 63 CPU
+minutes, which is about 16 min on 4 free cores. That figure is derived from the CPU times and was
+not measured on an idle machine.
 
-For the reference that keeps undefined bytes unknown, the 2,000 traces were built again with 2
-jobs in 31 min (1,863 s, beside other top-level builds) and replayed from random state on 3 jobs
-in 5 min 32 s with the testbench binary of commit eb9bb7e, on the RTL of commit c4e5af5: all 2,000
-match (100.00%). In 1,993 of them the final memory comparison skipped bytes of unknown value,
-1,882,069 in all, and 1,873,372 of those were not zero in the unit's memory. The same traces from
-the same random state on the binary of the old reference (the uncommitted copy above) matched in
-33 seeds only. In 1,947 of the 1,967 failures the first mismatch was a register of the final image
-holding the unit's reset value where the trace had Spike's zero, and in the other 20 it was a
-``vmv.x.s`` or ``vfmv.f.s`` result read from such a register.
+The last run of ``make regress`` built the 2,000 traces with 2 jobs in 31 min (1,863 s, beside other
+top-level builds) and replayed them from random state on 3 jobs in 5 min 32 s with the testbench
+binary of commit eb9bb7e, on the RTL of commit c4e5af5: all 2,000 match (100.00%). It has not been
+repeated on this release's RTL. In 1,993 of the traces the final memory comparison skipped bytes of
+unknown value, 1,882,069 in all, and 1,873,372 of those were not zero in the unit's memory. The same
+traces from the same random state on the binary of the old reference (the uncommitted copy above)
+matched in 33 seeds only. In 1,947 of the 1,967 failures the first mismatch was a register of the
+final image holding the unit's reset value where the trace had Spike's zero, and in the other 20 it
+was a ``vmv.x.s`` or ``vfmv.f.s`` result read from such a register.
 
 The store-order check compares, per address, the distinct values the unit wrote with the ones
 the model wrote in program order. When one of the model's writes has an unknown value, the unit's
@@ -463,11 +453,11 @@ the test's row and ``+SEED=<n> +verilator+seed+<n>``, three runs at a time. A ru
 testbench's closing line counts no failed check, and a crash or a wall-clock time-out counts as a
 failure.
 
-The last sweep used the ``tb_top`` binary of the top-level tests of commit d7b4f06, whose RTL is
-that of this release. An earlier sweep of the same seeds on the RTL of commit ef1a6f5, with the
-binary of commit 836f2fe, passed every run as well.
+The last sweep used the ``tb_top`` binary of the top-level tests of commit d7b4f06, built from the
+RTL of that commit, and has not been repeated on this release's RTL. An earlier sweep of the same
+seeds on the RTL of commit ef1a6f5, with the binary of commit 836f2fe, passed every run as well.
 
-.. list-table:: Seeds 1 to 100 on the RTL of this release
+.. list-table:: Seeds 1 to 100 on the RTL of commit d7b4f06
    :header-rows: 1
    :widths: 30 20 20 30
 
@@ -508,8 +498,7 @@ Because no seed failed, the watchdog's dump was checked on runs cut short with
 cycle 20,000, listed all 22 instructions without a commit response, oldest first, each with its
 program item, bits, disassembly and issue cycle, and then the port state. ``top:random`` with
 seed 3, stopped at cycle 3,000, also named the oldest committed instruction without a completion
-report. Before that commit the dump stopped after eight instructions and gave only the count of
-the rest.
+report.
 
 Cover points
 ------------
@@ -577,7 +566,7 @@ from the data files that the runs wrote, and the target fails after them.
 
 The target fails below 90% of line points, below 90% of branch points, when a cover property
 was never hit, and when a row of the cover-point table has no cover property, unless the
-shortfall is named in the coverage table of ``known_issues.rst``. It also fails when an
+shortfall is named in the Coverage shortfalls table of the known issues. It also fails when an
 exclusion matches no point, so the list cannot go stale.
 
 Exclusions live in ``dv/coverage/bv_cov_exclusions.tsv``, one per line with the file, a pattern
@@ -585,33 +574,13 @@ of the source line and the reason. Only code that no correct run can reach is ex
 assertion actions and assertion-only state, the defaults of full cases, and the like. Code is
 never excluded because no test reaches it.
 
-The whole design was measured once, by ``make coverage`` on commit 412d024 with the Makefile
-change that lets the figures follow a failing test. The run shared the 8 cores with other
-top-level builds and tests (load average 16 to 22) and took 20 min 45 s, with the Spike traces
-already built. The instrumented top-level build took 1,054 s (13 s elaboration, 341 s
+The figures of the last ``make coverage`` run are in the README (Measured results). The cost of
+the instrumented build was measured on commit 412d024, in a run that shared the 8 cores with
+other top-level builds and tests (load average 16 to 22) and took 20 min 45 s with the Spike
+traces already built. The instrumented top-level build took 1,054 s (13 s elaboration, 341 s
 conversion, 651 s C++ compile on 3 jobs, beside the unit builds). Verilator itself peaked at
 1.06 GB, and with its three compiler processes the build peaked at 4.4 GB (sampled every 5 s).
 No single process of the run passed 1.4 GB.
-
-.. list-table:: Results of ``make coverage`` on commit 412d024
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Measure
-     - Result
-     - Notes
-   * - Line points of ``rtl/``
-     - 97.4% (1,838 of 1,888)
-     - 96.8% (1,838 of 1,899) in the run itself. The figure here is from ``bv_coverage.py`` rerun on the same data after the exclusions of constant functions and full-case defaults were added. 42 of the 50 misses are case items of functions that end in ``return`` (below)
-   * - Branch points of ``rtl/``
-     - 98.8% (1,980 of 2,004)
-     - 14 of the 24 misses are in the LSU
-   * - Cover properties
-     - 77 of 82 hit
-     - ``c_axi_b_stall``, ``c_axi_r_stall`` and ``c_chained_read_lsu``, ``_mask`` and ``_perm`` never hit
-   * - Tests
-     - 143 passed, 2 failed, 3 known failures
-     - ``unit:lsu`` (a testbench race, since fixed) and ``top:mem_rate_seg`` (listed as a known failure after the run)
 
 Verilator 5.052 never counts a case item that leaves a function with ``return``. We checked
 this on a small module, in which a function called from an ``assign`` and from an
@@ -622,33 +591,16 @@ them, but they are not excluded, because they are reachable code.
 
 R and B have no cover point for a stall, because they are never stalled. A read is accepted
 only with its read ID and LROB slots free, and a B response only moves a count, so ``bv_mem_if``
-holds ``r_ready`` and ``b_ready`` high out of reset (interface specification, AXI4 usage). The
-assertion ``a_r_b_ready`` at the end of ``bv_mem_if`` checks this in every cycle out of reset,
-in every test that builds the memory interface, and the formal harness of the memory interface
-checks it too. The former cover points ``c_axi_r_stall`` and ``c_axi_b_stall`` were never hit
-for that reason and were removed. The memory models still stall AR, AW and W
-(``c_axi_ar_stall``, ``c_axi_aw_stall``, ``c_axi_w_stall``). The chained reads of the three
-variable-latency writers, missed in the run above, are hit since by the tests that aim at them
-(Chained reads of variable-latency writers, above).
+holds ``r_ready`` and ``b_ready`` high once its ports are open after reset (interface
+specification, AXI4 usage). The assertion ``a_r_b_ready`` at the end of ``bv_mem_if`` checks this
+in every such cycle, in every test that builds the memory interface, and the formal harness of
+the memory interface checks it too. The memory models still stall AR, AW and W
+(``c_axi_ar_stall``, ``c_axi_aw_stall``, ``c_axi_w_stall``).
 
-``unit:lsu`` used to fail ``a_out_stable`` of ``bv_lrob`` at 525 ns when it was built with
-``--coverage-line``. The cause was a race in the testbench, not in the LROB. The testbench's
-checker updates its instruction window and its register file model with blocking assignments at
-the rising edge, and the scoreboard answer (``sb_ok``, which reads the window) and ``v0``, which
-reads the register file, fed the LSU combinationally. When the checker ran before the LSU's
-registers in that time step, the write-back saw a new answer, took a beat and raised
-``r_ready``, while the assertion had sampled ``r_ready`` low before the edge. A display at both
-clock edges showed ``r_ready`` low at the falling edge and high in the rising edge's active
-region. The counters only changed the order in which Verilator runs those processes. The
-testbench now feeds the LSU from copies of the window and of ``v0`` taken at the falling edge,
-and the build with counters, the build without them and the build before the change print the
-same lines (105,755 checks, with the same rates).
-
-``top:mem_rate_seg`` sent 192 reads in 355 cycles on the instrumented build of that run. That is
-the 0.54 reads per cycle that the uninstrumented build gave when the test was listed as a known
-failure shortly after that run, with the LSU's question register (already in 412d024) as the
-cause, so the counters are not taken to have changed it. The two builds of one commit were not
-compared on this test.
+The LSU testbench feeds the LSU from copies of its checker's instruction window and of ``v0``
+taken at the falling edge. The checker updates both with blocking assignments at the rising edge,
+so a direct connection would let the order in which Verilator runs those processes decide what
+the LSU sees, and the coverage counters change that order.
 
 Protocol models
 ---------------
@@ -1025,16 +977,13 @@ CI run
 once, on the builds with coverage counters, which go to ``build/cov`` so that a plain ``make
 test`` keeps its own builds. The runner's list of passes, failures and known failures comes
 first, then the coverage figures and the cover points. A test that fails fails the command after
-the figures, and so does a shortfall that ``known_issues.rst`` does not name. The mutants follow
+the figures, and so does a shortfall that the known issues do not name. The mutants follow
 alone, because their builds beside those of the tests would pass the 23 GB of the build machine.
-The whole ``.ci/run`` took 15 min 42 s in a fresh clone with an empty HOME on commit c45a021,
-installs included, beside other jobs (README, Measured results). The longest single
-step is the top-level testbench build (8 to 11 minutes in earlier runs), so the runner submits
-it first, with two build jobs fewer than the machine has cores, and builds the unit testbenches
-beside it with two jobs each. The top-level tests start as soon as their binary exists and do
-not wait for the unit testbenches. The runner used to queue the
-top-level build behind the 13 unit builds on four workers, and in a run on a loaded machine it
-started about 38 minutes after ``make test`` did.
+The length of the last ``.ci/run`` is in the README (Measured results). The longest single step
+is the top-level testbench build (8 to 11 minutes in the measured runs), so the runner submits it
+first, with two build jobs fewer than the machine has cores, and builds the unit testbenches
+beside it with two jobs each. The top-level tests start as soon as their binary exists and do not
+wait for the unit testbenches.
 
 The number of build jobs matters more than it seems, because Verilator concatenates the fast C++
 of a model into one file per build job (``--output-groups`` follows ``--build-jobs``). With two
@@ -1055,18 +1004,12 @@ a time across the tree and its mutant copies, to keep the peak memory of the run
 23 GB of the CI machine. The peak was estimated from the sizes of single compiler processes
 (up to 1.4 GB for a top-level file) and not measured.
 
-``.ci/run`` in a fresh clone with an empty HOME took 21 min 43 s on the 8-core machine with
-nothing else running, the apt and venv installs included. Lint, test, elab and formal had all
-ended 8 min 48 s after the start, when the mutants were already running, and the mutants took
-the remaining 13 minutes. The peak memory of the run was not recorded. On this release's RTL, with
-the six new element-path tests and seven design review tests added, a fresh-clone run took 32 min
-30 s while a layout run of ``make pnr`` and the last units of ``make synth`` shared the machine,
-so it gives no idle figure. Runs tried earlier on a
-machine shared with other jobs (load averages up to 42) were stopped in ``make test`` and gave
-no usable stage times.
+The only ``.ci/run`` on an otherwise idle machine was made on an earlier release. It took 21 min
+43 s in a fresh clone with an empty HOME, the apt and venv installs included. The peak memory of
+a run has not been recorded.
 
 The C++ optimization level of the model (``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``) and more
 output groups than build jobs were not measured against the test run time, so both stay at
 their defaults.
 
-Known failures and targets not yet met are listed in ``known_issues.rst``.
+Known failures and targets not yet met are listed in the known issues.
