@@ -3,23 +3,24 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second review of
-the plan followed later with the same brief. Every fault they found was fixed in the plan, and
-each row names the test or run that covers it. The forwarding of chained reads, added later to
-meet the Kernel A target, had its own review from the requirements and the changed specification
-only, and its cases are in the third table. The write-only scoreboard question and the eight
-instruction contexts of the mask and permute units were reviewed in the same way, and their cases
-are in the fourth table. The fifth table holds the review of the later changes to the mask and
-permute units and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults
-that tests found after the reviews follow, then hangs of earlier designs traced later and the
-faults found on the write ports of the mask and permute units, then the review of the timing rule
-at the unit boundaries, the timing faults of the lane units, the faults found while building
-the LSU's requested writes, the slow chains behind ``viota`` and ``vcompress``, the hand-over
-between element-path stores, the timing fault of the LSU's read requests with the faults found
-while fixing it, and the cases of the store charge in the commit budget follow. The review of
-the LSU's requested writes and early read-error reports, the element path's look-ahead generator
-and the cross-lane port of the mask and permute units follows, and the review of the registered
-scoreboard answer, which the second miss of the whole-design timing led to, closes the document. Test names are those
-of ``dv/tests/ci.list`` (``top:``) and of the unit testbenches in ``dv/unit`` (``unit:``).
+the plan followed later with the same brief. Every fault they found was fixed in the plan, and each
+row names the test or run that covers it. The forwarding of chained reads, added later to meet the
+Kernel A target, had its own review from the requirements and the changed specification only, and
+its cases are in the third table. The write-only scoreboard question and the eight instruction
+contexts of the mask and permute units were reviewed in the same way, and their cases are in the
+fourth table. The fifth table holds the review of the later changes to the mask and permute units
+and of the timing changes to the ``v0`` read, the scoreboard and the abort. Faults that tests found
+after the reviews follow, then hangs of earlier designs traced later and the faults found on the
+write ports of the mask and permute units, then the review of the timing rule at the unit
+boundaries, the timing faults of the lane units, the faults found while building the LSU's
+requested writes, the slow chains behind ``viota`` and ``vcompress``, the hand-over between
+element-path stores, the timing fault of the LSU's read requests with the faults found while fixing
+it, and the cases of the store charge in the commit budget follow. The review of the LSU's
+requested writes and early read-error reports, the element path's look-ahead generator and the
+cross-lane port of the mask and permute units follows, the review of the registered scoreboard
+answer, which the second miss of the whole-design timing led to, follows, and the faults found at
+the top-level ports close the document. Test names are those of ``dv/tests/ci.list`` (``top:``) and
+of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
 ------------
@@ -76,7 +77,7 @@ First review
    * - DR-9
      - ``vfredusum.vs`` at SEW 32 on {2^24, 1, 1, -2^24}: Spike sums in order and gets 0, the butterfly gets 1, so trace comparison fails on correct hardware.
      - requirement missed
-     - The butterfly stays. ``architecture.rst`` fixes the tree order and identity, and the checker takes these two instructions' expected values from an independent implementation in that order.
+     - The butterfly stays. The architecture specification fixes the tree order and identity, and the checker takes these two instructions' expected values from an independent implementation in that order.
      - ``top:dr9`` (that case, then the random ``vfredusum`` and ``vfwredusum`` vectors, with SoftFloat expected values in the tree order); ``top:fred``
    * - DR-10
      - Oldest uncommitted ``vsse8.v`` at LMUL 1 aborted just after element 0 of EG 1: stopping at the EG boundary needs 31 more single-beat writes against 8 outstanding, about 100 to 124 cycles.
@@ -124,7 +125,7 @@ Second review
    * - DR-16
      - Three ``vse32.v`` are sent, an interrupt stops the first and flushes the others, and all three are sent again. The core's sent count becomes 16 while the unit completes 13, so the next scalar load waits for a count that never comes.
      - hang
-     - On every exception or abort the core rolls its sent counts back to the instructions that received a committed response, and a trapped instruction is counted once, when its resumed copy completes. ``interface.rst`` states this.
+     - On every exception or abort the core rolls its sent counts back to the instructions that received a committed response, and a trapped instruction is counted once, when its resumed copy completes. The interface specification states this.
      - ``top:rev2``; ``model/bv_protocol.m``
    * - DR-17
      - ``vdiv.vv``, ``sw t0,(a0)``, ``vle32.v v8,(a0)``: the store count carried by the load omitted the uncommitted ``sw``, so the load read memory before the store drained and received stale data.
@@ -145,14 +146,14 @@ Second review
 Review of chained-read forwarding
 ---------------------------------
 
-Forwarding of full ALU and multiplier writes to chained reads, and the ALU's use of a bank's
-write buffer ahead of the variable writers, were reviewed against the register file, chaining and
-pipeline sections of ``architecture.rst`` and against ``interface.rst``, without the RTL. Each case
-below was turned into a top-level test with expected values from the reference model. None of
-them broke the design, so no fix was needed, and the severity column gives the damage the case
-would have done. The testbench sees only the top's ports, so these tests show that the results are
-right under the stated traffic, not that a given read was forwarded or that a given write took
-the buffer. The cover point for a forwarded read is not written yet.
+Forwarding of full ALU and multiplier writes to chained reads, and the ALU's use of a bank's write
+buffer ahead of the variable writers, were reviewed against the register file, chaining and
+pipeline sections of the architecture specification and against the interface specification,
+without the RTL. Each case below was turned into a top-level test with expected values from the
+reference model. None of them broke the design, so no fix was needed, and the severity column gives
+the damage the case would have done. The testbench sees only the top's ports, so these tests show
+that the results are right under the stated traffic, not that a given read was forwarded or that a
+given write took the buffer. The cover point for a forwarded read is not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -208,12 +209,12 @@ Review of the mask and permute contexts
 ---------------------------------------
 
 The second, write-only scoreboard question of the mask and permute units and their eight
-instruction contexts were reviewed against the scoreboard, chaining, commit and permute sections
-of ``architecture.rst`` and against ``interface.rst``, without the RTL. Each case below was turned
-into a top-level test with expected values from the reference model, and the tests with
-interrupts also compare the resumed run with an unbroken one. The testbench sees only the top's
-ports, so it cannot tell how many contexts were taken in a given cycle or which question a write
-used. The tests show only that results, responses and the interrupt bound are right under the
+instruction contexts were reviewed against the scoreboard, chaining, commit and permute sections of
+the architecture specification and against the interface specification, without the RTL. Each case
+below was turned into a top-level test with expected values from the reference model, and the tests
+with interrupts also compare the resumed run with an unbroken one. The testbench sees only the
+top's ports, so it cannot tell how many contexts were taken in a given cycle or which question a
+write used. The tests show only that results, responses and the interrupt bound are right under the
 stated traffic. Where a row gives a figure, it is the worst over the aborts of that test with its
 CI seed.
 
@@ -300,17 +301,17 @@ CI seed.
 Review of the later mask, permute and timing changes
 ----------------------------------------------------
 
-Two sets of changes were reviewed here against ``architecture.rst`` and ``interface.rst``, without
-the RTL. The first set is the two pending slots with a registered dispatch ready in front of the
-mask and permute contexts, the one-step read of a slide window (the lower EG through the old-vd
-slot) and the skipped old-destination read of byte-aligned mask logic steps. The second set
-removes same-cycle paths for timing: a masked read of ``v0`` no longer sees a write in its
-announce cycle, the scoreboard answers with other units' read progress of the previous cycle,
-and commit's abort comes from a register. Each case became a top-level test with expected values
-from the reference model, and the tests with interrupts also compare the resumed run with an
-unbroken one. As before, the testbench sees only the top's ports, so it cannot tell which pending
-slot held an instruction, which slot read a window EG or in which cycle a check was answered. A
-figure in a row is the worst over the aborts of that test with its CI seed.
+Two sets of changes were reviewed here against the architecture and interface specifications,
+without the RTL. The first set is the two pending slots with a registered dispatch ready in front
+of the mask and permute contexts, the one-step read of a slide window (the lower EG through the
+old-vd slot) and the skipped old-destination read of byte-aligned mask logic steps. The second set
+removes same-cycle paths for timing: a masked read of ``v0`` no longer sees a write in its announce
+cycle, the scoreboard answers with other units' read progress of the previous cycle, and commit's
+abort comes from a register. Each case became a top-level test with expected values from the
+reference model, and the tests with interrupts also compare the resumed run with an unbroken one.
+As before, the testbench sees only the top's ports, so it cannot tell which pending slot held an
+instruction, which slot read a window EG or in which cycle a check was answered. A figure in a row
+is the worst over the aborts of that test with its CI seed.
 
 The rows were first run on the design from before the shared dispatch intake, the restructured
 permute datapaths and the second set, with a first version of each test. Of the second set only
@@ -477,7 +478,7 @@ that commit with tracing compiled in. No reviewer worked these cases.
    * - DR-88
      - ``top:intr_latency`` with its CI seed (4) on commit a91d87a, which ended a unit-stride store with the step of its last beat. It hung with no progress from cycle 46,772 (reported at 66,772) and seven memory instructions left in the LSU's queue. Traced on that commit, the cause is DR-51 and not the store change. An abort names the oldest uncommitted ``vdiv.vv v16,v8,v24`` (LMUL 8, SEW 64, tag 15) in cycle 46,730 while its first step is in the iterative divider. The back end of the multiply and divide sequencer stops it, reports it interrupted with ``vstart`` 0 and records tag 15 for dropping. The only step that reaches the back end's head before the divide is sent again is a second step of tag 15, which the front pushed in cycle 46,732 and the flush killed, and a dead step does not clear the record. The re-sent divide gets tag 15 again (dispatched in cycle 46,749), and the back end drops all 16 of its steps in cycles 46,753 to 46,768. Tag 15 never reports and stays at the head of a full window as the only tag with write permission, so the LSU's entries (tags 0 to 14) wait for permission. The store sequencer is idle and every AW has had its B (8,492 of each), so no write is left open.
      - hang
-     - DR-51's fix, as for DR-40. The current store path ends a store the same way and also starts the next store in that cycle (``architecture.rst``, Memory), so the store ending needs no fix of its own.
+     - DR-51's fix, as for DR-40. The current store path ends a store the same way and also starts the next store in that cycle (architecture, Memory), so the store ending needs no fix of its own.
      - ``top:intr_latency`` with seed 4 on a91d87a, which hangs as above, and on a copy of a91d87a with the fixes of DR-51 and DR-52 ported by hand, which passes. On that copy seeds 1 to 40 end without a hang, but seeds 2, 6 and 18 stop on ``a_ann_with_entry`` of ``bv_lsu``. In seed 6, traced on a91d87a itself, an element-path load announces a register write in cycle 53,172, 15 cycles after a flush killed its entry, with the store sequencer idle. Seed 6 stops the same way on the parent of a91d87a with the same ported fixes, so that fault does not come from the store change, and seeds 2, 6 and 18 pass on the current design. On a copy of the current design with DR-51's fix taken out, ``top:intr_latency`` (seed 4) and ``top:intr_latency_seed31`` hang (no progress from cycles 50,676 and 13,288, not traced), and both pass on the current design.
 
 Faults found on the write ports of the mask and permute units
@@ -741,9 +742,9 @@ Store charge in the commit budget
 ---------------------------------
 
 The commit budget charged a unit-stride store the memory round trip plus its EGs until it
-completed. It now charges a store per write burst and per beat, with the write round trip once
-for all committed stores, and the interrupt bound in ``architecture.rst`` (Interrupt bound) was
-worked again for that charge. These cases were found by tests and by reasoning while the change
+completed. It now charges a store per write burst and per beat, with the write round trip once for
+all committed stores, and the interrupt bound of the architecture specification (Interrupt bound)
+was worked again for that charge. These cases were found by tests and by reasoning while the change
 was made. No reviewer has worked cases through the new charge or the new bound.
 
 .. list-table::
@@ -774,15 +775,15 @@ was made. No reviewer has worked cases through the new charge or the new bound.
 Review of the LSU's requested writes, the look-ahead generator and the cross-lane port
 ---------------------------------------------------------------------------------------
 
-The LSU's write port requested a cycle ahead and its early read-error report (DR-72 to DR-74),
-the look-ahead address generator of the element path (DR-61, DR-62) and the cross-lane port of
-the mask and permute units with its request register, waiting step register and promised results
-(DR-70, DR-71) had been worked through only while they were designed. This review took them from
-the requirements, ``architecture.rst`` and ``interface.rst``, without the RTL. Each case became a
+The LSU's write port requested a cycle ahead and its early read-error report (DR-72 to DR-74), the
+look-ahead address generator of the element path (DR-61, DR-62) and the cross-lane port of the mask
+and permute units with its request register, waiting step register and promised results (DR-70,
+DR-71) had been worked through only while they were designed. This review took them from the
+requirements and the architecture and interface specifications, without the RTL. Each case became a
 top-level test with expected values from the reference model, and the tests with interrupts also
-compare the resumed run with an unbroken one. The testbench sees only the ports, so a passing
-test shows that results, responses and the interrupt bound are right under the stated traffic,
-not that a given path inside the LSU or the port was taken. Figures are from the CI seed.
+compare the resumed run with an unbroken one. The testbench sees only the ports, so a passing test
+shows that results, responses and the interrupt bound are right under the stated traffic, not that
+a given path inside the LSU or the port was taken. Figures are from the CI seed.
 
 .. list-table::
    :header-rows: 1
@@ -904,7 +905,7 @@ worked these cases.
      - ``bv_fp_cvt`` takes 16-bit integer sources and results, with int16 and uint16 saturation, and at SEW 16 the lane runs the six conversions two to a lane word.
      - ``top:fpconv16``, ``top:fpconv16_trap``, ``top:fpconv_model``; ``unit:fma`` (softfloat vectors at SEW 16)
    * - DR-110
-     - ``vse32.v v8`` at e32, m8 with AWREADY and WREADY held low, and ``abort_req_i`` in the cycle after its commit response. ``quiesced_o`` rose with the AW not taken and all 16 beats in the unit, they left while both levels were high, and a reset of the unit alone then allowed lost a committed store. An interrupted ``vsseg3e16.v`` across a page reported a ``vstart`` above fields whose AW still waited for a write slot.
+     - ``vse32.v v8`` at e32, m8 with AWREADY and WREADY held low, and ``abort_req_i`` in the cycle after its commit response. ``quiesced_o`` rose with the AW not taken and all 16 beats in the unit, they left while both levels were high, and a reset of the unit alone, which the reset rule allowed at that point, lost a committed store. An interrupted ``vsseg3e16.v`` across a page reported a ``vstart`` above fields whose AW still waited for a write slot.
      - data loss
      - The memory interface tells the LSU from registers that its write side is empty (AW queue and write-data buffer empty, every AW sent has had its WLAST), and the LSU is idle only with that flag.
      - ``top:drain_aw_held``, ``top:drain_seg``; ``top:drain_reset`` (fails, see the known issues); ``unit:memif``; ``formal:memif_write``
