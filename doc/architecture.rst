@@ -1,12 +1,11 @@
 Brayton-VPU architecture
 ========================
 
-Brayton-VPU executes RISC-V V 1.0 instructions for one RV64 application core. The core sends
-vector instructions in program order with their scalar operands, and the unit answers each with a
-commit response. The unit owns the vector register file and the vector CSRs. It reaches memory
-through its own AXI4 manager, after translating every page through the core's TLB. The ports and
-the protocol seen by the core are in ``interface.rst``. This document explains how the inside
-works.
+Brayton-VPU executes RISC-V V 1.0 instructions for one RV64 application core. The core sends vector
+instructions in program order with their scalar operands, and the unit answers each with a commit
+response. The unit owns the vector register file and the vector CSRs. It reaches memory through its
+own AXI4 manager, after translating every page through the core's TLB. The ports and the protocol
+seen by the core are in the interface specification. This document explains how the inside works.
 
 The default build has VLEN 512 and four 64-bit lanes, so DLEN is 256 bits. We call one
 DLEN-wide half of a register an element group (EG). The register file holds 64 EGs, and an EG is
@@ -214,11 +213,11 @@ The ``v0`` check of a masked read looks at the registered write pointers only, s
 ``v0`` does not count as written until the cycle after it. A sequencer, the mask unit and the
 permute unit sample the shadow at least one cycle after their question, which is then the cycle
 after the write. The LSU samples ``v0`` in the cycle of its question (the page check of a masked
-unit-stride access), so for its questions the check is registered once more and go comes a
-cycle later still. In that registered check a tag dispatched in the cycle before counts as a
-writer of ``v0`` unless it is a store, because its pointers are not loaded yet. For example, when the ALU announces the last EG of ``v0`` in cycle A, a masked
-``vadd`` gets go for its question of A + 1 and samples the mask in A + 2, and a masked ``vle32``
-gets go for its question of A + 2.
+unit-stride access), so for its questions the check is registered once more and go comes a cycle
+later still. In that registered check a tag dispatched in the cycle before counts as a writer of
+``v0`` unless it is a store, because its pointers are not loaded yet. For example, when the ALU
+announces the last EG of ``v0`` in cycle A, a masked ``vadd`` gets go for its question of A + 1 and
+samples the mask in A + 2, and a masked ``vle32`` gets go for its question of A + 2.
 
 A writer announces each write one cycle ahead, and a bank returns the new data to a read of the
 same word in the cycle of the write. The scoreboard counts an announced EG as written in the
@@ -1430,7 +1429,7 @@ with no datapath submodule to take apart, are not laid out. Taking them would ne
 hierarchical mode, with the submodules as hardened blocks.
 
 The per-unit results of the whole design are in the README. The table below is from the two
-control units synthesized alone, before the whole design could be timed.
+control units synthesized alone (``make synth SYN_TOP=<unit>``).
 
 .. list-table:: Worst setup slack at the slow corner, 2,500 ps, before placement
    :header-rows: 1
@@ -1447,7 +1446,3 @@ control units synthesized alone, before the whole design could be timed.
    * - ``bv_commit``, stop bus
      - 704 ps
      - unit done report (input, 750 ps) through the oldest-report selection to the tval entry
-
-Before the budget sum became a balanced tree, ``bv_commit`` missed by 596 ps (commit response
-ready through the kill set into the stop bus) and by 364 ps (the budget sum as a chain of 16
-adds).
