@@ -821,22 +821,22 @@ the burst) at any accepted request while no other is pending, so a proof holds f
        configuration are covered only by the Verilator run below and by the unit and top-level
        tests.
 
-The jobs run side by side, one solver each. One ``make formal`` on the shared machine, under
-a load near 15, took 5 min 4 s of wall time with the Verilator build and run included, and
-passed every job: ``sb`` 37 s, ``commit`` 223 s, ``memif_write`` 26 s and ``memif_read`` 65 s
-(each job's wall time as ``sby`` gives it). Run alone under a load near 18, ``memif_read``
-took 138 s and ``commit`` 195 s. The read job maps the LROB banks to flops and splits off the
-data bits that no property reads before the proof (``memory_map``, ``splitcells``). An
-earlier version of this harness with beat numbers modulo 32 and 16 tags did not finish its
-induction step in 5 minutes, and neither did a form that kept the tag, kill and arrival of
-every beat number, which as a bounded run took over 11 minutes to reach step 9 under a load
-near 20. That form became the Verilator checker described below. The
-progress bound of 2 was found on the earlier bounded harness, where a bound of 0 failed at
-step 6 and a bound of 1 failed in a 400,000-cycle Verilator run. It was not tried lower on the
-current harness. The element-write
-property of ``commit`` covers what commit controls, which is the permission of the stopped tag
-from its kill on. That the LSU writes no element at or past the fault before the kill is assumed
-here and checked at the top level by ``top:mem_probe``.
+The jobs run side by side, one solver each. The job times of the last run are in the README
+(Measured results). On an earlier release, before this release's store and write-side properties,
+one ``make formal`` on the shared machine, under a load near 15, took 5 min 4 s of wall time with
+the Verilator build and run included, and passed every job: ``sb`` 37 s, ``commit`` 223 s,
+``memif_write`` 26 s and ``memif_read`` 65 s (each job's wall time as ``sby`` gives it). Run alone
+under a load near 18, ``memif_read`` took 138 s and ``commit`` 195 s. The read job maps the LROB
+banks to flops and splits off the data bits that no property reads before the proof
+(``memory_map``, ``splitcells``). An earlier version of this harness with beat numbers modulo 32
+and 16 tags did not finish its induction step in 5 minutes, and neither did a form that kept the
+tag, kill and arrival of every beat number, which as a bounded run took over 11 minutes to reach
+step 9 under a load near 20. That form became the Verilator checker described below. The progress
+bound of 2 was found on the earlier bounded harness, where a bound of 0 failed at step 6 and a
+bound of 1 failed in a 400,000-cycle Verilator run. It was not tried lower on the current harness.
+The element-write property of ``commit`` covers what commit controls, which is the permission of
+the stopped tag from its kill on. That the LSU writes no element at or past the fault before the
+kill is assumed here and checked at the top level by ``top:mem_probe``.
 
 Without the strengthening assertion ``abc pdr`` did not converge on ``sb`` in nine minutes, and
 with it k-induction under ``smtbmc yices`` did not finish in five.
