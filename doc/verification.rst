@@ -30,15 +30,17 @@ The testbench in ``dv/tb`` instantiates ``bv_vpu`` and surrounds it with three m
    * - AXI memory
      - Sparse memory with configurable latency (a fixed 30 cycles for the performance tests), extra latency for a read burst that holds a chosen beat, reordering across read IDs, random back-pressure on every channel, SLVERR and DECERR injection, and checks of the AXI rules used by the unit.
 
-The environment also checks the quiesce rule of the interface specification in every cycle of
-every test. While ``abort_req_i`` and ``quiesced_o`` are both high, ``awvalid``, ``wvalid``,
-``commit_valid_o`` and ``compl_valid_o`` must be low, and so must ``issue_ready_o`` from the
-second cycle of the abort. ``arvalid`` and ``xlat_req_valid_o`` may be high only for a request
-that was offered and not taken in the cycle before, with the same payload, so an offer made
-before ``quiesced_o`` rose may stay until it is taken and no new one may start. The core model
-drops ``abort_req_i`` in the cycle after it sees ``quiesced_o``, so this window is one cycle long
-unless a test, or ``+QUIESCE_HOLD=<n>`` on the command line, keeps ``abort_req_i`` high for ``n``
-more cycles.
+The environment also checks the quiesce rule of the interface specification in every cycle of every
+test. While ``abort_req_i`` and ``quiesced_o`` are both high, ``awvalid``, ``wvalid``,
+``commit_valid_o`` and ``compl_valid_o`` must be low, and so must ``issue_ready_o`` from the second
+cycle of the abort. ``arvalid`` and ``xlat_req_valid_o`` may be high only for a request that was
+offered and not taken in the cycle before, with the same payload, so an offer made before
+``quiesced_o`` rose may stay until it is taken and no new one may start. The interface
+specification is stricter for the translation port, where ``quiesced_o`` waits for the handshake of
+an offered request, and ``a_quiet_no_xlat`` in ``bv_vpu`` checks that. The core model drops
+``abort_req_i`` in the cycle after it sees ``quiesced_o``, so this window is one cycle long unless
+a test, or ``+QUIESCE_HOLD=<n>`` on the command line, keeps ``abort_req_i`` high for ``n`` more
+cycles.
 
 The reference model executes each issued instruction on an architectural copy of the vector
 state and covers integer, fixed-point, mask, permute and memory semantics. FP expected values come
