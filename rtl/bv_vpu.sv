@@ -671,7 +671,7 @@ module bv_vpu
       axi_rsp_i.b
   ));
 
-  // Nothing is sent on AW, W or the translation port while abort_req_i and quiesced_o are high
+  // Nothing is sent on AW, W or the translation port while quiesced_o is high
   a_quiet_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     quiesced_o |-> !axi_req_o.aw_valid && !axi_req_o.w_valid);
