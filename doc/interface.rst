@@ -191,7 +191,9 @@ Issue request
      - Number of scalar stores earlier in program order than this instruction, committed or not, modulo 2^16
 
 Vector FP instructions round with ``frm``. An FP instruction issued with ``frm`` 5, 6 or 7 is an
-illegal instruction, because those values are reserved in ``fcsr``.
+illegal instruction, because those values are reserved in ``fcsr``. At SEW 32 an ``f[rs1]`` operand
+whose upper 32 bits are not all ones is not NaN-boxed, and the unit uses the canonical NaN in its
+place.
 
 FP results follow IEEE 754 as RISC-V specifies it. Subnormal operands and results are
 kept (never flushed), tininess is detected after rounding, and every NaN result is the canonical
@@ -650,9 +652,9 @@ Reset
 The unit has one clock and one reset. While ``rst_ni`` is low every valid and ready output is low
 and no transfer is accepted. ``rst_ni`` is released through a two-stage synchronizer, so the unit
 leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. Its valid and ready
-outputs rise no earlier than the cycle after that, because each unit gates its handshakes on a
-register that is set on its first clock edge out of reset. ``issue_ready_o`` is therefore first
-high after the third rising edge, and an instruction presented then is accepted.
+outputs rise no earlier than the cycle after that, because the units behind the ports gate their
+handshakes on a register that is set on its first clock edge out of reset. ``issue_ready_o`` is
+therefore first high after the third rising edge, and an instruction presented then is accepted.
 
 A reset drops every instruction and every outstanding translation and AXI transaction. A reset
 in mid-traffic must therefore include the TLB and the AXI subordinate, or the interconnect port
