@@ -928,4 +928,4 @@ worked these cases.
      - The SDC of ``make synth`` excluded every path from ``rst_ni`` and from the reset synchronizer, but the synchronized reset also gated ``issue_ready_o`` and the AXI and translation handshakes as data, and no ``make pnr`` piece holds the top's own logic, so those paths were never timed. Outputs had a minimum delay of 50 ps instead of -50 ps, so no output hold was checked.
      - timing not checked
      - Every unit gates its handshakes on a flag register set on the first edge after reset, so the reset reaches only asynchronous clear pins and the ports open a cycle later (interface specification, Reset). The SDC excludes only the asynchronous pins before placement and sets -50 ps on outputs.
-     - ``top:reset_first`` and the other reset tests (release checked edge by edge); ``make synth`` was not run on this RTL
+     - ``top:reset_first`` and the other reset tests (release checked edge by edge); ``make synth`` was not run on this release's RTL, only on the reset change alone (known issues, Reset paths in ``make synth``)
