@@ -59,7 +59,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs. Six pieces have been through the flow: ``bv_issue`` and ``bv_commit`` on this release's RTL, and the lane's divider, bank, ALU stage and FP divide on the RTL of commit 4266858. All six routed with no DRC violation and no negative slack at either corner (README, Layout piece by piece), their routed netlists leave reset with their control outputs known in the bench from X, and ``top:smoke`` passes with the routed ``bv_issue`` and with the routed ``bv_commit``. The divider, bank and ALU stage are unchanged since their layout. The FP divide piece changed after it (its NaN-boxing check moved to decode and its ready waits for the flag set after reset) and was not laid out again, so its row in the README is of the earlier RTL. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
+     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs. Six pieces have been through the flow, each on RTL that is the same on this release (README, Layout piece by piece, names the commits): ``bv_issue``, ``bv_commit``, the lane's FP divide, and the lane's divider, bank and ALU stage. All six routed with no DRC violation and no negative slack at either corner, their routed netlists leave reset with their control outputs known in the bench from X, ``top:smoke`` passes with the routed ``bv_issue`` and with the routed ``bv_commit``, and ``top:dr3`` with the routed FP divide in every lane. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 

@@ -35,9 +35,7 @@ test. While ``abort_req_i`` and ``quiesced_o`` are both high, ``awvalid``, ``wva
 ``commit_valid_o`` and ``compl_valid_o`` must be low, and so must ``issue_ready_o`` from the second
 cycle of the abort. ``arvalid`` and ``xlat_req_valid_o`` may be high only for a request that was
 offered and not taken in the cycle before, with the same payload, so an offer made before
-``quiesced_o`` rose may stay until it is taken and no new one may start. The interface
-specification is stricter for the translation port, where ``quiesced_o`` waits for the handshake of
-an offered request, and ``a_quiet_no_xlat`` in ``bv_vpu`` checks that. The core model drops
+``quiesced_o`` rose may stay until it is taken and no new one may start. The core model drops
 ``abort_req_i`` in the cycle after it sees ``quiesced_o``, so this window is one cycle long unless
 a test, or ``+QUIESCE_HOLD=<n>`` on the command line, keeps ``abort_req_i`` high for ``n`` more
 cycles.
