@@ -907,7 +907,7 @@ worked these cases.
      - ``vse32.v v8`` at e32, m8 with AWREADY and WREADY held low, and ``abort_req_i`` in the cycle after its commit response. ``quiesced_o`` rose with the AW not taken and all 16 beats in the unit, they left while both levels were high, and a reset of the unit alone then allowed lost a committed store. An interrupted ``vsseg3e16.v`` across a page reported a ``vstart`` above fields whose AW still waited for a write slot.
      - data loss
      - The memory interface tells the LSU from registers that its write side is empty (AW queue and write-data buffer empty, every AW sent has had its WLAST), and the LSU is idle only with that flag.
-     - ``top:drain_aw_held``, ``top:drain_seg``; ``top:drain_reset`` (fails, see the known issues); ``unit:memif``; ``formal:memif_write``
+     - ``top:drain_aw_held``, ``top:drain_seg``; ``top:drain_reset``; ``unit:memif``; ``formal:memif_write``
    * - DR-111
      - ``vsuxei32.v`` with a page per element, then ``vsse32.v`` across pages, the TLB answering after 30 cycles. A request held back by the limit of four was offered after ``quiesced_o`` rose, because an abort only marked it dead.
      - protocol violation

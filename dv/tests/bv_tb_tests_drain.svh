@@ -113,7 +113,8 @@ class bv_test_drain extends bv_tb_test;
     longint unsigned va = HeldBase + 64'h10_0000 + 8192 * k;
     bv_prog keep = p;
     p = q;
-    if (k == 0) env.add_reg_init(p);
+    // the register file is undefined after a reset
+    env.add_reg_init(p);
     open_case($sformatf(
               "vse32.v v8 at e32 m8 with AWREADY and WREADY held low, abort %0d cycles after its commit response, reset at quiesce",
               1 + 3 * k
@@ -300,15 +301,19 @@ class bv_test_drain extends bv_tb_test;
     disable fork;
   endtask
 
+  // Every program but the first begins after a reset of the unit alone, which also resets the
+  // core model, and every run but the last ends at such a reset. A run that ends with its program
+  // leaves that cycle undriven, so a further run without a reset between would see the
+  // handshakes of the cycle before again at the next edge.
   task reset_body();
+    bv_prog prog = new();
     env.quiesce_hold = 400;
     env.abort_bound  = Stall + 96;
+    reset_prog(prog, 0);
     for (int k = 0; k < 2; k++) begin
-      bv_prog first = new();
-      bv_prog second = new();
+      bv_prog next = new();
       bit reached;
-      reset_prog(first, k);
-      env.load(first);
+      env.load(prog);
       fork
         env.run();
         quiesce_for_reset(reached);
@@ -326,14 +331,16 @@ class bv_test_drain extends bv_tb_test;
       cases[k].closed = 1;
       env.axi.aw_ready_pct = 100;
       env.axi.w_ready_pct = 100;
-      after_reset(second, k, k == 1);
-      env.load(second);
-      fork
-        env.run();
-        watch();
-      join_any
-      disable fork;
+      after_reset(next, k, k == 1);
+      if (k == 0) reset_prog(next, 1);
+      prog = next;
     end
+    env.load(prog);
+    fork
+      env.run();
+      watch();
+    join_any
+    disable fork;
   endtask
 
   task watch();
