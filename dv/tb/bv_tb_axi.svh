@@ -223,9 +223,11 @@ class bv_tb_axi;
     end
     // B
     if (b_fire) begin
+      log.check(bq.size() != 0 && writes_out != 0, $sformatf(
+                "B handshake at cycle %0d with no B response due", cycle));
       b_count++;
-      void'(bq.pop_front());
-      writes_out--;
+      if (bq.size() != 0) void'(bq.pop_front());
+      if (writes_out != 0) writes_out--;
     end
   endfunction
 
