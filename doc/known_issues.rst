@@ -23,7 +23,7 @@ Failing tests
    * - ``top:drain_reset``
      - The store and its data reach memory, but after the reset of the unit alone at quiesce ``a_b_expected`` in ``bv_lsu_bq`` fires at cycle 3,775: a B response arrives that the LSU does not expect. It has not been traced whether the response belongs to a write sent before the reset, which the reset rule of the interface specification forbids the testbench to leave outstanding, or to the unit.
    * - ``top:drain_store_read``
-     - ``vmv.x.s`` of ``v20`` and ``v24``, which an unfinished committed LMUL 8 store behind WREADY held low only reads, answers at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The scoreboard no longer treats a store as a writer (design review DR-113), and the wait has not been traced to its unit.
+     - In the round with ``vsm.v v0``, ``vmv.x.s`` of ``v20`` and ``v24`` answer at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The wait is in the bank arbiter. The write-data buffer is full with the first store's 16 beats, so the store sequencer waits for W room at the first beat of ``vse32.v v24`` and requests ``v24`` EG 0 (physical EG 48, bank 3) in every cycle without taking its grant (see Unused read grants of the LSU, below). The masked ``vadd.vv v20,v8,v12`` commits at cycle 462, gets go from the scoreboard and then asks for ``v12`` EG 0 (physical EG 24, also bank 3) in every cycle, and the older store wins that bank until W room returns. ``vmv.x.s`` of ``v20`` waits for the add's result, and ``vmv.x.s`` of ``v24`` answers in order behind it. In the round with ``vse32.v v0`` the add reads ``v12`` before the second store starts, and both answers come 15 and 17 cycles after the store's commit response. A copy of the RTL in which the store sequencer requests the data of a beat only while W room is high passes the test, with 15 and 17 cycles in both rounds.
 
 Targets not met
 ---------------
@@ -112,7 +112,7 @@ Weaknesses found by reasoning
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers to store data questions, so a repeated one is answered at once, but every EG asked about for the first time costs a cycle, and an index read that loses its bank is asked again (design review DR-82). In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Unused read grants of the LSU
-     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. No test measures what this costs the other units.
+     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. A younger reader of the same bank then waits for as long as W room stays low. ``top:drain_store_read`` fails on this with a unit-stride store (see Failing tests), and no test measures it for an element-path store.
    * - Scoreboard answer against a 1,000 ps budget
      - The scoreboard's registered answer (``ans_o``, ``wr_ans_o``) meets with +532.0 ps alone, but the combinational ``ok_o`` and ``wr_ok_o`` that every unit still uses miss by 171.9 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). They leave the scoreboard when the last unit reads on the registered answer.
    * - Streams of three or more element-path stores
