@@ -678,6 +678,12 @@ module bv_vpu
   a_quiet_no_xlat :
   assert property (@(posedge clk_i) disable iff (!rst_n) quiesced_o |-> !xlat_req_valid_o);
 
+  // An AR offered before quiesced_o rises stays offered until taken, and no other AR follows it
+  a_quiet_no_new_read :
+  assert property (@(posedge clk_i) disable iff (!rst_n) quiesced_o && axi_req_o.ar_valid |-> $past(
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready
+  ));
+
   // No valid or ready output while the unit is in reset, nor in its first cycle out of reset,
   // because the units gate their ports on a register set at the end of reset. The check in reset
   // starts at the second edge, because a reset low from time zero reaches the flops at the first.

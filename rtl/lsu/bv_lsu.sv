@@ -364,8 +364,9 @@ module bv_lsu #(
 
   // A store that reported its end may still send its last pieces, and the memory interface may
   // still hold AWs and W beats handed to it. An offered translation request must be taken
-  // first, as nothing may be sent once commit reports quiesced.
-  assign idle_o = ptq_idle && !el_drain && mem2lsu_i.w_idle && xlat_idle;
+  // first, as nothing may be sent once commit reports quiesced. With ARREADY low, the AR of a
+  // flushed load can wait behind the one on the port, and we stay busy until it is offered.
+  assign idle_o = ptq_idle && !el_drain && mem2lsu_i.w_idle && mem2lsu_i.ar_settled && xlat_idle;
 
   // Translation and the read bursts of unit-stride loads
   bv_lsu_access #(
@@ -741,11 +742,13 @@ module bv_lsu #(
   a_uop_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid_i |-> uop_i.unit == UnitLsu);
 
-  // Nothing is handed to the memory interface while idle, so its write side, which sees a
-  // handover a cycle later, never looks empty with a beat or AW on the way in
+  // Nothing is handed to the memory interface while idle, so its write and read sides, which see
+  // a handover a cycle later, never look settled with a read, beat or AW on the way in
   a_idle_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> !lsu2mem_o.aw_valid && !lsu2mem_o.w_valid);
+  a_idle_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !lsu2mem_o.ar_valid);
   a_idle_no_xlat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !xlat_req_valid_o);
   /* verilator lint_on SYNCASYNCNET */

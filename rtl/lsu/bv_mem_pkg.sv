@@ -49,6 +49,7 @@ package bv_mem_pkg;
     logic [1:0]                 r_resp;
     logic                       b_done;      // one write burst completed, in program order
     logic                       w_idle;      // no AW or beat held, and every AW sent had its WLAST
+    logic                       ar_settled;  // no read held behind the AR being offered
     logic                       land;        // the last beat of a live read burst arrived
     logic [bv_pkg::UopTagW-1:0] land_tag;
     // beat waiting right behind r_valid's, the next one out once that is taken, from the

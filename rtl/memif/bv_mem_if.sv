@@ -30,6 +30,7 @@ module bv_mem_if #(
   localparam int unsigned LenW = bv_mem_pkg::MemBurstW;
   localparam int unsigned Writes = Cfg.MaxWrites;
   localparam int unsigned WrPtrW = $clog2(Writes);
+  localparam int unsigned ArqDepth = 2;
   localparam int unsigned WbufDepth = 16;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0011;
@@ -102,7 +103,7 @@ module bv_mem_if #(
 
   bv_fifo #(
       .data_t(ar_entry_t),
-      .Depth (2)
+      .Depth (ArqDepth)
   ) u_arq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -157,6 +158,10 @@ module bv_mem_if #(
   end
 
   assign mem2lsu_o.ar_ready = ar_accept;
+
+  // Read side settled, from the queue count. The queue head is always on AR, so only a full
+  // queue holds a read that has not been offered yet.
+  assign mem2lsu_o.ar_settled = (arq_count < 2'(ArqDepth));
 
   // Writes: bursts queue for AW, beats queue in the buffer
   assign awq_in.addr = lsu2mem_i.aw_addr;
@@ -341,6 +346,16 @@ module bv_mem_if #(
   a_w_idle_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mem2lsu_o.w_idle && !lsu2mem_i.aw_valid && !lsu2mem_i.w_valid |=> mem2lsu_o.w_idle);
+
+  // A settled read side starts no new AR and stays settled until the LSU hands it a read
+  a_ar_settled_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem2lsu_o.ar_settled && !ar_accept |=> !axi_req_o.ar_valid || $past(
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready
+  ));
+  a_ar_settled_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem2lsu_o.ar_settled && !ar_accept |=> mem2lsu_o.ar_settled);
 
   // R and B are never stalled after the first cycle out of reset. Every read holds its LROB slots
   // from the LSU's request on, and a B response only moves the write count.

@@ -877,6 +877,25 @@ module tb_lsu #(
   end
 
   // AXI memory model: reads reordered across IDs, writes in order on one ID
+  // Commit takes the LSU's idle report as the end of its memory traffic, so from the cycle after
+  // it no new AR may start on the bus
+  bit idle_seen_q;
+  bit ar_waiting_q;
+  int unsigned idle_ar_offered;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_seen_q  = 1'b0;
+      ar_waiting_q = 1'b0;
+    end else begin
+      check(!idle_seen_q || !axi_req.ar_valid || ar_waiting_q, $sformatf(
+            "cycle %0d: new AR offered at %h after the LSU reported idle", cycle, axi_req.ar.addr));
+      if (idle_seen_q && axi_req.ar_valid) idle_ar_offered++;
+      idle_seen_q  = idle;
+      ar_waiting_q = axi_req.ar_valid && !axi_rsp.ar_ready;
+    end
+  end
+
   typedef struct {
     logic [3:0]      id;
     longint unsigned addr;
@@ -2056,6 +2075,7 @@ module tb_lsu #(
     check(reported_errors > 0 && reported_errors <= injected_errors, "bus error reports");
     check(precise_errors > 0 && imprecise_errors > 0, "load read errors of both kinds");
 `endif
+    $display("cycles with an AR still offered after the LSU reported idle %0d", idle_ar_offered);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_lsu failed");
     $finish;

@@ -37,6 +37,7 @@ module tb_memif;
   typedef enum int {
     PhaseRandom,
     PhaseLimits,
+    PhaseArHeld,
     PhaseFill,
     PhaseCapacity,
     PhaseReset,
@@ -136,6 +137,10 @@ module tb_memif;
   int                    sub_w_beat;
   int                    w_held;  // beats pushed and not yet sent on W
   int unsigned           w_idle_cycles;
+  int unsigned           ar_settled_cycles;
+  int unsigned           ar_queued_cycles;  // cycles a read waited behind the AR being offered
+  bit                    ar_quiet_q;  // read side settled and handed no read in the cycle before
+  bit                    ar_waiting_q;  // AR offered and not taken in the cycle before
   int unsigned           w_idle_traffic;  // cycles the write side held something
   int                    sub_wr_outstanding;
   int                    max_wr_outstanding;
@@ -172,6 +177,10 @@ module tb_memif;
   int                    rd_len_force = -1;
   int unsigned           p_r_ready = 75;
   bit                    no_kill;
+  int unsigned           p_ar_ready = 70;
+  int                    rd_tag_force = -1;
+  bit                    rd_withdraw;  // drop a read not accepted, as a flush does
+  int                    kill_once = -1;
   int unsigned           phase_beats;       // beats of reads accepted in the current phase
   int unsigned           phase_refused;     // cycles a read waited for ar_ready
   int unsigned           phase_delivered;   // beats the LSU took in the current phase
@@ -267,6 +276,22 @@ module tb_memif;
       else w_idle_traffic++;
     end
 
+    // The read side is settled exactly when at most one accepted read still waits for its AR,
+    // and a settled side that is handed no read starts no new AR
+    begin
+      bit exp_settled;
+      exp_settled = (rd_to_axi.size() < 2);
+      check(mem2lsu.ar_settled == exp_settled, $sformatf(
+            "ar_settled %0d, expected %0d with %0d reads waiting for AR", mem2lsu.ar_settled,
+            exp_settled, rd_to_axi.size()));
+      check(!ar_quiet_q || !axi_req.ar_valid || ar_waiting_q,
+            "new AR offered after the read side reported itself settled");
+      if (exp_settled) ar_settled_cycles++;
+      else ar_queued_cycles++;
+      ar_quiet_q   = mem2lsu.ar_settled && !(lsu2mem.ar_valid && mem2lsu.ar_ready);
+      ar_waiting_q = axi_req.ar_valid && !axi_rsp.ar_ready;
+    end
+
     // Kills apply to every burst of the tag accepted up to this cycle
     if (lsu2mem.ar_valid && mem2lsu.ar_ready) begin
       rd_burst_t b;
@@ -356,7 +381,7 @@ module tb_memif;
         check(sub_rd_outstanding <= int'(MaxReads), "more than the read limit outstanding");
       end
     end
-    next_rsp.ar_ready = ($urandom_range(99) < 70);
+    next_rsp.ar_ready = ($urandom_range(99) < p_ar_ready);
 
     // Subordinate: R, interleaving beats of different IDs
     exp_land = 1'b0;
@@ -489,7 +514,9 @@ module tb_memif;
       next_req.ar_len = 4'(len);
       next_req.ar_addr = pick_addr(ReadBase, ReadPages, len);
       next_req.ar_tag = 4'($urandom_range(15));
+      if (rd_tag_force >= 0) next_req.ar_tag = 4'(rd_tag_force);
     end
+    if (rd_withdraw) next_req.ar_valid = 1'b0;
     next_req.r_ready = ($urandom_range(99) < p_r_ready);
 
     // LSU side: writes, AW then beats, pushed only with room for two
@@ -544,6 +571,10 @@ module tb_memif;
     if (!no_kill && $urandom_range(99) < 5) begin
       next_req.kill[$urandom_range(15)] = 1'b1;
     end
+    if (kill_once >= 0) begin
+      next_req.kill[kill_once] = 1'b1;
+      kill_once = -1;
+    end
 
     lsu2mem <= next_req;
     axi_rsp <= next_rsp;
@@ -568,6 +599,10 @@ module tb_memif;
     max_wr_outstanding = 0;
     w_idle_cycles = 0;
     w_idle_traffic = 0;
+    ar_settled_cycles = 0;
+    ar_queued_cycles = 0;
+    ar_quiet_q = 1'b0;
+    ar_waiting_q = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -583,6 +618,10 @@ module tb_memif;
           "read limit reached (%0d)", max_rd_outstanding));
     check(max_wr_outstanding == int'(MaxWrites), $sformatf(
           "write limit reached (%0d)", max_wr_outstanding));
+
+    // Two reads of a load queued behind ARREADY held low, then flushed
+    phase = PhaseArHeld;
+    ar_held_case();
 
     // Reset while the LROB is full of beats that the LSU has not taken
     phase = PhaseFill;
@@ -650,6 +689,11 @@ module tb_memif;
     check(w_idle_cycles > 1000 && w_idle_traffic > 1000, $sformatf(
           "w_idle compared over %0d empty and %0d busy cycles, expected over 1000 of each",
           w_idle_cycles, w_idle_traffic));
+    check(ar_settled_cycles > 1000 && ar_queued_cycles > 100, $sformatf(
+          "ar_settled compared over %0d settled and %0d queued cycles, expected over 1000 and 100",
+          ar_settled_cycles, ar_queued_cycles));
+    $display("ar_settled compared over %0d settled and %0d queued cycles", ar_settled_cycles,
+             ar_queued_cycles);
     $display(
         "reads %0d, writes %0d, beats %0d, read errors %0d, write errors %0d, max reads %0d, max writes %0d",
         reads_sent, writes_sent, beats_delivered, rd_errors, wr_errors, max_rd_outstanding,
@@ -658,6 +702,76 @@ module tb_memif;
     if (failed != 0) $fatal(1, "tb_memif failed");
     $finish;
   end
+
+  // With ARREADY low the LSU hands over reads of tag 5 until two wait in the queue, then the load
+  // is flushed. The read side must stay unsettled while the second read waits behind the one on
+  // AR, and once ARREADY returns both reads leave in order and their beats are dropped.
+  task automatic ar_held_case();
+    int unsigned guard;
+    int unsigned held;
+    int unsigned ar_before;
+    int unsigned delivered_before;
+    p_read = 0;
+    p_write = 0;
+    no_kill = 1'b1;
+    rd_withdraw = 1'b1;
+    guard = 0;
+    while ((rd_to_axi.size() != 0 || sub_rd.size() != 0 || rd_expect.size() != 0 ||
+            lsu2mem.ar_valid) && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 2000, "AR held: reads did not drain before the case");
+    p_ar_ready = 0;
+    repeat (2) @(posedge clk);
+
+    rd_withdraw = 1'b0;
+    rd_tag_force = 5;
+    rd_len_force = 3;
+    p_read = 100;
+    guard = 0;
+    while (rd_to_axi.size() < 2 && guard < 200) begin
+      @(posedge clk);
+      guard++;
+    end
+    p_read = 0;
+    rd_withdraw = 1'b1;
+    check(rd_to_axi.size() == 2, $sformatf(
+          "AR held: stimulus reads with ARREADY low, expected two waiting for AR, seen %0d",
+          rd_to_axi.size()));
+    @(posedge clk);
+    kill_once = 5;
+    delivered_before = beats_delivered;
+    held = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if (!mem2lsu.ar_settled && axi_req.ar_valid) held++;
+    end
+    check(held == 40, $sformatf(
+          "AR held: two reads of a flushed load behind ARREADY low, expected the read side unsettled with an AR offered for 40 cycles, seen %0d",
+          held));
+
+    ar_before = reads_sent;
+    p_ar_ready = 100;
+    guard = 0;
+    while ((rd_to_axi.size() != 0 || sub_rd.size() != 0) && guard < 400) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 400 && reads_sent == ar_before, $sformatf(
+          "AR held: after ARREADY rose, expected both ARs sent and their bursts answered, %0d waiting and %0d open",
+          rd_to_axi.size(), sub_rd.size()));
+    check(beats_delivered == delivered_before,
+          "AR held: a beat of the flushed load was delivered");
+
+    rd_tag_force = -1;
+    rd_len_force = -1;
+    rd_withdraw = 1'b0;
+    p_ar_ready = 70;
+    p_read = 50;
+    p_write = 30;
+    no_kill = 1'b0;
+  endtask
 
   task automatic reset_pulse();
     @(negedge clk);
