@@ -517,13 +517,18 @@ still in the LSU's holding register is dropped if it is not yet offered to the T
 later discarded if it is. Then ``quiesced_o`` rises.
 
 Commit raises ``quiesced_o`` once every unit reports itself idle. The LSU does so only when its
-queue is empty, no store drains, no translation request is held and the memory interface's write
-side is empty. The memory interface forms that last flag (``w_idle``) from registers: its AW
-queue and write-data buffer are empty and every AW sent has had its WLAST. An AW or beat handed
-over in one cycle shows in those registers in the next, and the LSU is not idle in the cycle it
-hands one over (``a_idle_no_write`` in ``bv_lsu``), so the two never look empty together while a
-write is on its way. Only B responses, R data of flushed loads and translation responses can
-then be outstanding.
+queue is empty, no store drains, no translation request is held, the memory interface's write
+side is empty and its read side is settled. The memory interface forms both flags from
+registers. The write side is empty (``w_idle``) when its AW queue and write-data buffer are empty
+and every AW sent has had its WLAST. The read side is settled (``ar_settled``) when its two-entry
+AR queue is not full. The queue head is always offered on AR, so a full queue is the only way a
+read can wait unoffered, which with ARREADY low happens to the AR of a flushed load behind the
+one on the port. We wait for that AR to reach the port instead of dropping it, because the LROB
+has already given it a read ID and slots. A read, AW or beat handed over in one cycle shows in
+those registers in the next, and the LSU is not idle in the cycle it hands one over
+(``a_idle_no_read`` and ``a_idle_no_write`` in ``bv_lsu``), so the flags never look settled
+while a request is on its way. Only the AR on the port, B responses, R data of flushed loads and
+translation responses can then be outstanding.
 
 Interrupt bound
 ~~~~~~~~~~~~~~~

@@ -400,9 +400,10 @@ Outstanding translation requests are not waited for. Every AW and W beat of a co
 left when ``quiesced_o`` rises, but its B responses and the R data of flushed loads may still be
 outstanding, because they change no architectural state. While both levels are high nothing is
 accepted and nothing is sent. A translation request or AR that is being offered when
-``quiesced_o`` rises stays offered until it is taken, and its response is discarded. When the
-core drops ``abort_req_i``, ``quiesced_o`` falls in the next cycle and the unit accepts
-instructions again.
+``quiesced_o`` rises stays offered until it is taken, and its response is discarded.
+``quiesced_o`` rises only when at most one AR is left to send, so with ARREADY held low it can
+wait for the handshake of an AR of a flushed load. When the core drops ``abort_req_i``,
+``quiesced_o`` falls in the next cycle and the unit accepts instructions again.
 
 .. list-table:: Requests that meet at abort
    :header-rows: 1

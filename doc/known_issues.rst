@@ -133,8 +133,8 @@ Weaknesses found by reasoning
      - The replay model keeps register bytes that no instruction wrote unknown through spills and reloads, and every replay starts from random register contents (verification plan, Spike replay). The accrued ``fflags`` records of a trace are still compared as they are, so a program whose FP instruction read an undefined byte in an active element would be held to the flags Spike raised on its zeros. The generator loads every FP operand with the instruction's own ``vl``, so no program of the seed lists should do this. That was read from the generator's source, not checked per trace. The 2,000 traces all match from random state, which shows only that no such flag differed in them.
    * - Read path of the memory interface proved at a small size
      - ``memif_read`` proves the read path for every trace (k-induction), but at 8 LROB slots, 4 read IDs, 4 tags and bursts of at most 4 beats (verification plan, Formal proofs). The 64 slots and 16-beat bursts of the reduced configuration are checked by the Verilator run of the same harness and by ``unit:memif``, not by a proof. The proved progress bound covers a beat once every beat before it has been delivered. The bound for a beat behind killed beats (2 counted cycles plus one per killed beat) is checked only in the Verilator run. The harness holds back requests while 12 or more beats are requested and not delivered, which only kills can reach. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job also assumes the LSU's side of the load error report: no done report in the cycle of the report, and a further report on a load naming a lower element.
-   * - AR of a flushed load behind AR back-pressure
-     - The LSU waits for the memory interface's write side before it reports idle, but not for its two-entry AR queue. With ARREADY held low, an AR of a load flushed by the abort could still wait there when ``quiesced_o`` rises and then be sent while ``abort_req_i`` and ``quiesced_o`` are both high, which the rule of the interface specification allows only for an AR already being offered. This was found by reading the RTL. No test holds ARREADY low over an abort, and no assertion covers AR at quiesce.
+   * - AR of a flushed load sent under AR back-pressure
+     - With ARREADY held low, the second AR in the memory interface's two-entry queue can belong to a load flushed by the abort. It is not dropped, because the LROB has already given it a read ID and slots, so the LSU reports itself idle only once that AR is being offered, and ``quiesced_o`` can wait for the handshake of the AR in front of it (interface specification, Interrupts and abort). The flushed AR is then taken after ``quiesced_o`` and its R data discarded. ``unit:memif`` holds two reads of a flushed load behind ARREADY and checks the read side's flag, and ``a_quiet_no_new_read`` in ``bv_vpu`` checks the port rule in every top-level test, but no top-level test on this branch holds ARREADY low over an abort.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
