@@ -397,14 +397,14 @@ its end between two interrupts.
 ``quiesced_o`` rises when no committed instruction can still write architectural state, the
 translation requests are accounted for and every response owed has been sent. It rises within
 96 cycles of ``abort_req_i`` with a 30-cycle memory latency (R data 30 cycles after its AR, B 30
-cycles after its WLAST, AW and W never stalled), for any mix of instructions in flight.
+cycles after its WLAST, AR, AW and W never stalled), for any mix of instructions in flight.
 Outstanding translation requests are not waited for. Every AW and W beat of a committed store has
 left when ``quiesced_o`` rises, but its B responses and the R data of flushed loads may still be
 outstanding, because they change no architectural state. While both levels are high nothing is
 accepted and nothing is sent. A translation request or AR that is being offered when
-``quiesced_o`` rises stays offered until it is taken, and its response is discarded.
-``quiesced_o`` rises only when at most one AR is left to send, so with ARREADY held low it can
-wait for the handshake of an AR of a flushed load. When the core drops ``abort_req_i``,
+``quiesced_o`` rises stays offered until it is taken, and its response is discarded. An AR that
+waits behind it in the unit is sent before ``quiesced_o`` rises, so with ARREADY held low
+``quiesced_o`` can wait for an AR handshake. When the core drops ``abort_req_i``,
 ``quiesced_o`` falls in the next cycle and the unit accepts instructions again.
 
 .. list-table:: Requests that meet at abort
