@@ -903,7 +903,7 @@ worked these cases.
      - ``vsetvli`` e16, m1, ``vle16.v v8`` of the int16 values 0, 1, 2, 3, -1, then ``vfwcvt.f.x.v v16, v8``. The FMA lane converted each pair of int16 elements as one int32 to binary64, so {0, 1} gave 0x40F00000_00000000 instead of 0x00000000 and 0x3F800000, and ``vfncvt.xu.f.w`` of 255.5 at SEW 16 gave 0xFFFF twice instead of 256 with NX.
      - data corruption
      - ``bv_fp_cvt`` takes 16-bit integer sources and results, with int16 and uint16 saturation, and at SEW 16 the lane runs the six conversions two to a lane word.
-     - ``top:fpconv16``, ``top:fpconv16_trap``, ``top:fpconv_model``; ``unit:fma`` (softfloat vectors at SEW 16)
+     - ``top:fpconv16``, which fails on the RTL before the fix. ``top:fpconv16_trap`` (the forms that stay illegal at SEW 16) and ``top:fpconv_model`` (the reference model alone) pass on both; ``unit:fma`` (softfloat vectors at SEW 16)
    * - DR-110
      - ``vse32.v v8`` at e32, m8 with AWREADY and WREADY held low, and ``abort_req_i`` in the cycle after its commit response. ``quiesced_o`` rose with the AW not taken and all 16 beats in the unit, they left while both levels were high, and a reset of the unit alone, which the reset rule allowed at that point, lost a committed store. An interrupted ``vsseg3e16.v`` across a page reported a ``vstart`` above fields whose AW still waited for a write slot.
      - data loss
