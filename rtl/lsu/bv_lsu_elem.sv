@@ -527,7 +527,7 @@ module bv_lsu_elem #(
     end
   end
 
-  // Store data question as query_o gives it, without the terms that only hold it back
+  // Store data question as query_o gives it, without its abort, kill and go terms
   always_comb begin
     data_want_o          = '0;
     data_want_o.valid    = st_q_want;

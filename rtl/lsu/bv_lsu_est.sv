@@ -30,7 +30,7 @@ module bv_lsu_est #(
 
     // Source EG reads through the scoreboard
     output logic                         q_req_o,
-    output logic                         q_want_o,    // q_req_o before abort, kill and room
+    output logic                         q_want_o,    // q_req_o before abort and kill
     output logic [  bv_lsu_pkg::EgW-1:0] q_eg_o,
     input  logic                         q_gnt_i,
     input  logic                         sb_ok_i,
@@ -88,6 +88,7 @@ module bv_lsu_est #(
   logic                          have_eg_q;
   logic          [      EgW-1:0] have_eg_q_eg;
   logic                          need_read;
+  logic                          ws_room;
   logic                          read_go;
   logic                          advance;
   logic                          piece_fault;
@@ -124,7 +125,11 @@ module bv_lsu_est #(
   assign send = active_q && !probe_q && ws_vld_q && !stop_now && go_i && aw_ready_i && w_room_i;
   assign ws_free = !ws_vld_q || send;
   assign need_read = !(have_eg_q && (have_eg_q_eg == piece_i.eg));
-  assign q_want_o = active_q && !probe_q && piece_valid_i && !piece_fault && need_read;
+  // The next EG is not wanted while a full write stage waits for AW or W room, because a kept
+  // answer would request it in every cycle and hold its bank. Both rooms come from counter
+  // registers of the memory interface.
+  assign ws_room = !ws_vld_q || (aw_ready_i && w_room_i);
+  assign q_want_o = active_q && !probe_q && piece_valid_i && !piece_fault && need_read && ws_room;
   assign q_req_o = q_want_o && !abort_i && ws_free && !kill_i;
   assign q_eg_o = piece_i.eg;
   assign rd_valid_o = q_req_o && q_gnt_i && sb_ok_i;

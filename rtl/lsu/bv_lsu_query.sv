@@ -44,7 +44,7 @@ module bv_lsu_query #(
     output logic                                          el_gnt_o,
     output logic                                          el_ok_o,
 
-    // Element-path store data question without its abort, kill and write stage terms
+    // Element-path store data question without its abort, kill and go terms
     input bv_pkg::bv_sb_query_t el_want_i,
 
     // Register reads: store data of the store sequencer, and the element path's reads as it
@@ -132,9 +132,9 @@ module bv_lsu_query #(
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
   assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
-  // Kept answers are matched against the store data question before its abort, kill and
-  // write stage terms, so the read request below depends on registers only. When the element
-  // path presents a store data question, it is this same question.
+  // Kept answers are matched against the store data question before its abort, kill and go
+  // terms, so the read request below depends on registers only. When the element path presents
+  // a store data question, it is this same question.
   for (genvar k = 0; k < Kept; k++) begin : g_kept
     assign kept_hit[k] = kept_valid_q[k] && (kept_q[k] == el_want_i);
   end

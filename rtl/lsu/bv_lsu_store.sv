@@ -189,11 +189,12 @@ module bv_lsu_store #(
   end
 
   // The read request is formed from registers and this cycle's answer only, to keep commit's
-  // abort and the memory interface's ready off the path into the bank arbiter. A request in
-  // the cycle of an abort, a kill or a full write queue goes out anyway, and the step then
-  // leaves its grant unused.
+  // abort off the path into the bank arbiter. A request in the cycle of an abort or a kill goes
+  // out anyway, and the step then leaves its grant unused. A step that waits for W or AW room
+  // does not request, which leaves the bank to younger readers. Both rooms come from counter
+  // registers of the memory interface.
   assign rd_valid_o = busy_q && !pad_q && !aborted_i && (pre_q || (emit && (beat_q <= k1_q)))
-                      && permitted;
+                      && room_ok && permitted;
   assign rd_eg_o = eg0_q + 7'(k);
   assign rd_take_o = read && go;
 

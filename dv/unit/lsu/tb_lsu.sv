@@ -279,6 +279,11 @@ module tb_lsu #(
   int unsigned dropped_ahead;  // stores taken ahead and then ended without the engine
   int unsigned beat_at_start;  // first W beat in the cycle the store is started
   bit perm_late;  // write permission rises a cycle later, as from bv_commit's registers
+  bit w_hold;  // WREADY held low
+  bit aw_hold;  // AWREADY held low
+  bit room_on;  // measure store data requests while the memory interface has no room
+  int unsigned room_run;
+  int unsigned room_max;
   logic [15:0] perm_last;
 
   // Address map and memory contents
@@ -1023,8 +1028,8 @@ module tb_lsu #(
         end
       end
       n.ar_ready = fixed_latency || ($urandom_range(99) < p_axi_ready);
-      n.aw_ready = fixed_latency || ($urandom_range(99) < p_axi_ready);
-      n.w_ready  = fixed_latency || ($urandom_range(99) < p_axi_ready);
+      n.aw_ready = !aw_hold && (fixed_latency || ($urandom_range(99) < p_axi_ready));
+      n.w_ready  = !w_hold && (fixed_latency || ($urandom_range(99) < p_axi_ready));
       axi_rsp <= n;
     end
   end
@@ -1482,6 +1487,19 @@ module tb_lsu #(
     if (rst_n && u_lsu.u_elem.chain) chained_stores++;
     if (rst_n && u_lsu.u_elem.drop) dropped_ahead++;
     if (rst_n && u_lsu.el_st_start && u_lsu.el_aw_fire) beat_at_start++;
+  end
+
+  // Longest run of cycles with a store data read request while the memory interface has no AW
+  // or no W room
+  always @(posedge clk) begin
+    if (rst_n && room_on) begin
+      if (vrf_rd_req[OpndVd].valid && !(mem2lsu.w_ready && mem2lsu.aw_ready)) begin
+        room_run++;
+        if (room_run > room_max) room_max = room_run;
+      end else begin
+        room_run = 0;
+      end
+    end
   end
 
   // Run one program
@@ -2031,6 +2049,67 @@ module tb_lsu #(
               "stimulus vsse32.v of 16 elements with a 40-byte stride on %0d page(s), expected %0d translation request(s), seen %0d",
               k + 1, k + 1, xlat_reqs));
       end
+    end
+
+    // Stores behind a full write buffer or AW queue: two vse32.v of 16 EGs with WREADY held low,
+    // eight vse32.v of one EG with AWREADY held low, and two vsseg3e16.v of 64 segments with
+    // WREADY held low, each hold lasting 500 cycles. A store that waits for W or AW room must
+    // not request its data, since the grant would go unused and keep a younger reader off the
+    // bank. A request that can be taken is granted at once here, so it never lasts two cycles.
+    for (int k = 0; k < 3; k++) begin
+      string held;
+      string stores;
+      if (k == 2 && !ElemPath) break;
+      held = (k == 1) ? "AWREADY" : "WREADY";
+      stores = (k == 0) ? "two vse32.v of 16 EGs"
+               : ((k == 1) ? "eight vse32.v of one EG" : "two vsseg3e16.v of 64 segments");
+      p_sb_ok = 100;
+      p_gnt = 100;
+      p_axi_ready = 100;
+      mem_lat_min = 2;
+      mem_lat_span = 0;
+      prog.delete();
+      aborted_once.delete();
+      for (int i = 0; i < ((k == 1) ? 8 : 2); i++) begin
+        insn_t in;
+        in        = plain_insn(1'b1, i);
+        in.eew    = 2;
+        in.vl     = (k == 1) ? BeatBytes / 4 : 16 * BeatBytes / 4;
+        in.vd     = (k == 1) ? 8 + 4 * (i % 4) : 8 + 8 * (i % 2);
+        in.base   = Region + 64'(i * ((k == 1) ? 1 : 16) * BeatBytes);
+        in.st_cnt = scalar_stores;
+        if (k == 2) begin
+          in.nf   = 2;
+          in.sew  = 1;
+          in.lmul = 1;
+          in.eew  = 1;
+          in.vl   = 64;
+          in.base = Region + 64'h1000 * i;
+        end
+        prog.push_back(in);
+      end
+      w_hold = (k != 1);
+      aw_hold = (k == 1);
+      room_run = 0;
+      room_max = 0;
+      room_on = 1'b1;
+      next_disp = 0;
+      next_vstart = -1;
+      fork
+        begin
+          repeat (500) @(posedge clk);
+          w_hold  = 1'b0;
+          aw_hold = 1'b0;
+        end
+      join_none
+      wait_program();
+      room_on = 1'b0;
+      compare_state("stores behind a full write buffer or AW queue");
+      $display("%s with %s held low for 500 cycles: longest store data request without room %0d cycles",
+               stores, held, room_max);
+      check(room_max <= 1, $sformatf(
+            "stimulus %s with %s held low for 500 cycles, expected no store data request that lasts two cycles while the memory interface has no AW or W room, seen %0d cycles",
+            stores, held, room_max));
     end
 
     $display("loads %0d, stores %0d, traps %0d, interrupts %0d, trims %0d, element-path %0d",
