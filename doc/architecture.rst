@@ -709,10 +709,13 @@ The LSU's register reads are formed from its registers and the scoreboard answer
 sequencer requests the EG at its read pointer when that EG was cleared earlier or is cleared by
 this cycle's answer. The element path requests its store data EG when the question is kept, or
 when it was asked in the cycle before and the answer is ok, and its index EG when the question
-register holds that read and the answer is ok. Commit's abort and kill and the memory
-interface's AW and W ready never withdraw a request. They only decide whether the step takes its
-grant, so a grant can go unused in the cycle of an abort or a kill, and in every cycle that a
-store waits for W room with its read already cleared. Read progress counts only the reads that
+register holds that read and the answer is ok. A store step that waits for AW or W room does
+not request, and the element path does not want its next store data EG while its full write
+stage waits for that room, so a store held by WREADY leaves the banks to younger readers. The
+memory interface gives both rooms from its counter registers (the AW queue count and the
+write-data buffer count), so they add no path from the AXI ports. Commit's abort and kill never
+withdraw a request. They only decide whether the step takes its grant, so a grant can go unused
+from the cycle of an abort or a kill until the step stops. Read progress counts only the reads that
 were taken, because a younger writer may overwrite an EG once it counts as read. Only store data
 answers are kept. The index read is requested from the question register, and a kept answer to
 an index question would let the address generator take a grant meant for another EG. A ``v0``

@@ -725,7 +725,7 @@ reasoning about the fixed design before it ran. No reviewer worked these cases.
    * - DR-80
      - An abort names the unit-stride store in work in the cycle the scoreboard clears its next EG. The store's read request was gated by the compare of ``abort_tag_i`` with its tag, by the pad and stop decisions built on it and by the AW and W ready of the memory interface. The element path's store data and index requests also carried the abort, the kill and the write stage's room, through its question, the compare with the question register and the eight kept answers. Commit's abort tag therefore reached the register file's read arbiter through about 1.1 ns of LSU logic, and from there every unit's question register.
      - timing
-     - The requests depend on LSU registers and the scoreboard answer only. The store sequencer requests from its step registers, its permission pointer and the abort it registered in an earlier cycle. The element path requests store data from the question as it stands before the abort, kill and room terms, matched against the kept answers and the question register, and index EGs from the question register. The abort, the kill and the ready signals now only decide whether the step takes its grant. A register term (the element path wants store data) picks the owner of the vd slot, so the answer reaches only the valid bits. Assertions check that every taken read had its request on the slot and that the element path and the store sequencer never want the vd slot together.
+     - The requests depend on registers and the scoreboard answer only. The store sequencer requests from its step registers, its permission pointer, the abort it registered in an earlier cycle and the AW and W room, which the memory interface gives from its counter registers. The element path requests store data from the question as it stands before the abort, kill and go terms, matched against the kept answers and the question register, and index EGs from the question register. The abort and the kill only decide whether the step takes its grant. A register term (the element path wants store data) picks the owner of the vd slot, so the answer reaches only the valid bits. Assertions check that every taken read had its request on the slot and that the element path and the store sequencer never want the vd slot together.
      - ``unit:lsu`` (its CI seed and Verilator seeds 2, 3, 5, 7, 11 and 13), ``unit:lsu_stream``, ``unit:lsu_wport`` and ``unit:memif``, with every rate that ``unit:lsu`` prints unchanged. Every row of ``dv/tests/ci.list`` on one ``tb_top`` build of this RTL: 120 pass, and ``top:store_rate``, ``top:chain_mask`` and ``top:chain_perm`` fail as listed in the known issues. ``top:kernel_a`` gives 9 cycles, ``top:kernel_b`` 0.906 FMA EGs per cycle and ``top:intr_latency`` at most 59 cycles from abort to ``quiesced_o``. The Spike replays were not run on it. On the netlist of ``make synth SYN_TOP=bv_lsu`` OpenSTA finds no path from ``abort_tag_i``, ``abort_i`` or ``kill_i`` to ``vrf_rd_req_o``, and the read request has +645.8 ps from ``sb_ok_i`` with 750 ps on each port.
    * - DR-81
      - A ``vse32.v`` of ``v8`` at the head of the store path is cleared for EG 3 and its read of ``v8`` EG 3 is granted in a cycle when the W queue is full, so the step does not go. With the request no longer waiting for W room, read progress taken from the grant would count EG 3 as read, and a younger ``vadd.vv v8`` could overwrite it before the store reads it again.
@@ -923,9 +923,14 @@ worked these cases.
      - Sixteen ``vse32.v v8`` of one EG, no back-pressure: 0.348 W beats per cycle (0.516 and 0.681 for two and four EGs), because the scoreboard entered a store's data group as its destination, so every younger reader of it, a store of ``v0`` included, met a RAW hazard.
      - requirement missed (one W beat per cycle)
      - A store's entry has no destination. Younger writers of its data group still wait for the store's read of each EG, or for its end for segment stores, which read their fields out of EG order.
-     - ``top:drain_store_rate``; ``top:drain_store_read`` (fails, see the known issues); ``unit:sb``; ``formal:sb``
+     - ``top:drain_store_rate``; ``top:drain_store_read``; ``unit:sb``; ``formal:sb``
    * - DR-114
      - The SDC of ``make synth`` excluded every path from ``rst_ni`` and from the reset synchronizer, but the synchronized reset also gated ``issue_ready_o`` and the AXI and translation handshakes as data, and no ``make pnr`` piece holds the top's own logic, so those paths were never timed. Outputs had a minimum delay of 50 ps instead of -50 ps, so no output hold was checked.
      - timing not checked
      - Every unit gates its handshakes on a flag register set on the first edge after reset, so the reset reaches only asynchronous clear pins and the ports open a cycle later (interface specification, Reset). The SDC excludes only the asynchronous pins before placement and sets -50 ps on outputs.
      - ``top:reset_first`` and the other reset tests (release checked edge by edge); ``make synth`` was not run on this release's RTL, only on the reset change alone (known issues, Reset paths in ``make synth``)
+   * - DR-115
+     - ``vse32.v v16`` and ``vse32.v v24`` at e32, m8 with WREADY held low, then ``vsm.v v0``, a masked ``vadd.vv v20,v8,v12`` and ``vmv.x.s`` of ``v20`` and ``v24``. The write-data buffer filled with the first LMUL 8 store's 16 beats, and the store sequencer, waiting for W room at the first beat of ``v24``, requested ``v24`` EG 0 (bank 3) in every cycle without taking the grant. The older tag won bank 3, so the committed add could not read ``v12`` EG 0, and ``vmv.x.s`` of ``v20`` and ``v24`` answered at cycles 673 and 675, after WREADY was released at cycle 657, instead of while it was low. An element-path store whose full write stage waited for room held a bank the same way through a kept answer.
+     - requirement missed (answers while WREADY is low)
+     - A store step that waits for AW or W room does not request its data, and the element path does not want its next store data EG while its full write stage waits for that room. Both rooms come from the counter registers of the memory interface (the AW queue count and the write-data buffer count), so the request gains no path from the AXI ports or from commit's abort.
+     - ``top:drain_store_read``; ``unit:lsu`` (two ``vse32.v`` of 16 EGs and two ``vsseg3e16.v`` with WREADY held low, eight one-EG ``vse32.v`` with AWREADY held low)

@@ -439,7 +439,9 @@ instruction, the abort cycle and every differing element with its reference and 
 ``vsse32.v``, four ``vsoxei32.v`` and four ``vsseg3e16.v`` in a row) hand on write permission two
 cycles after a store's completion report, as ``bv_commit`` does, and fail when the second store of a stream
 finds more than two idle AW cycles or when no store sends its first W beat in the cycle it is
-started. The memory interface
+started. With WREADY held low for 500 cycles behind two ``vse32.v`` of 16 EGs and behind two
+``vsseg3e16.v``, and AWREADY held low behind eight one-EG ``vse32.v``, it fails when a store data
+read request stays up for two cycles while the memory interface has no AW or W room. The memory interface
 testbench resets the unit with the LROB full, then checks that the LROB accepts reads up to its
 64 slots while the LSU takes no beat and delivers every accepted beat, and it stops kills while
 draining so that every live beat must come out.
