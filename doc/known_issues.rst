@@ -22,7 +22,7 @@ Failing tests
    * - ``top:rf_ra1``
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12.
    * - ``top:drain_store_read``
-     - In the round with ``vsm.v v0``, ``vmv.x.s`` of ``v20`` and ``v24`` answer at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The wait is in the bank arbiter. The write-data buffer is full with the first store's 16 beats, so the store sequencer waits for W room at the first beat of ``vse32.v v24`` and requests ``v24`` EG 0 (physical EG 48, bank 3) in every cycle without taking its grant (see Unused read grants of the LSU, below). The masked ``vadd.vv v20,v8,v12`` commits at cycle 462, gets go from the scoreboard and then asks for ``v12`` EG 0 (physical EG 24, also bank 3) in every cycle, and the older store wins that bank until W room returns. ``vmv.x.s`` of ``v20`` waits for the add's result, and ``vmv.x.s`` of ``v24`` answers in order behind it. In the round with ``vse32.v v0`` the add reads ``v12`` before the second store starts, and both answers come 15 and 17 cycles after the store's commit response. A copy of the RTL in which the store sequencer requests the data of a beat only while W room is high passes the test, with 15 and 17 cycles in both rounds.
+     - In the round with ``vsm.v v0``, ``vmv.x.s`` of ``v20`` and ``v24`` answer at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The wait is in the bank arbiter. The write-data buffer is full with the first store's 16 beats, so the store sequencer waits for W room at the first beat of ``vse32.v v24`` and requests ``v24`` EG 0 (physical EG 48, bank 3) in every cycle without taking its grant (see Unused read grants of the LSU, below). The masked ``vadd.vv v20,v8,v12`` commits at cycle 462, gets go from the scoreboard and then asks for ``v12`` EG 0 (physical EG 24, also bank 3) in every cycle, and the older store wins that bank until W room returns. ``vmv.x.s`` of ``v20`` waits for the add's result, and ``vmv.x.s`` of ``v24`` answers in order behind it. In the round with ``vse32.v v0`` the add reads ``v12`` before the second store starts, and both answers come 15 and 17 cycles after the store's commit response. A copy of the RTL in which the store sequencer requests the data of a beat only while W room is high passes the test, with 15 and 17 cycles in both rounds. The 48 rounds with element-path stores pass.
 
 Targets not met
 ---------------
@@ -111,7 +111,7 @@ Weaknesses found by reasoning
    * - Element-path reads ask their question in the cycle they need it
      - The store data reads of an element-path store and the index and ``v0`` reads of the address generator present the scoreboard question they wait on, which the question register answers a cycle later. The register keeps the last eight ok answers to store data questions, so a repeated one is answered at once, but every EG asked about for the first time costs a cycle, and an index read that loses its bank is asked again (design review DR-82). In ``unit:lsu``, with B answering in 2 cycles, four ``vsse32.v`` of 64 elements send 256 W beats in 314 cycles (0.82 per cycle, a cycle lost at each of their 8 source EGs besides the gaps between stores), and four ``vsseg3e16.v`` send 768 in 842 (0.91), where they sent 768 in 1,562 (0.49) when only the last answer was kept.
    * - Unused read grants of the LSU
-     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. A younger reader of the same bank then waits for as long as W room stays low. ``top:drain_store_read`` fails on this with a unit-stride store (see Failing tests), and no test measures it for an element-path store.
+     - The LSU's read requests no longer wait for commit's abort and kill or for W room (design review DR-80), so a request that its step cannot take still wins its bank over younger readers. This happens from the cycle of an abort or a kill until the step stops, which is the next cycle except for an element-path store whose write stage still has a piece to send, and in every cycle that a store waits for W room with its next EG cleared, which an element-path store with a kept answer can do for as long as W is held. A younger reader of the same bank then waits for as long as W room stays low. ``top:drain_store_read`` fails on this with a unit-stride store (see Failing tests). An element-path store commits only once its last piece has a place in the write-data buffer, so while it waits for W room it is uncommitted and no younger instruction may respond before it, and once committed it reads nothing more. The ports therefore show the cost only as the time from its commit response to the younger responses. In the 48 element-path rounds of ``top:drain_store_read`` the younger readers respond 3 to 18 cycles after a store that committed while WREADY was low and 2 to 17 cycles after one that waited for W room, so no extra wait is seen there.
    * - Scoreboard answer against a 1,000 ps budget
      - The scoreboard's registered answer (``ans_o``, ``wr_ans_o``) meets with +532.0 ps alone, but the combinational ``ok_o`` and ``wr_ok_o`` that every unit still uses miss by 171.9 ps from a registered announce (``fix_ann_i``, 750 ps of input delay) to ``ok_o`` (750 ps of output delay). They leave the scoreboard when the last unit reads on the registered answer.
    * - Streams of three or more element-path stores

@@ -277,7 +277,7 @@ Test plan
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, and the first instruction after each reset, by the release rule of the interface specification (Reset). Every valid and ready output must be low from the assertion of ``rst_ni``, before the next clock edge, until the edge after which ``issue_ready_o`` may rise. ``issue_ready_o`` must be high in the cycle after that edge, and the first instruction must be taken in that cycle. The testbench samples the ports after every rising edge and after the core's stimulus at every falling edge, and it also checks the cycle of the core's first offer. ``top:reset_first`` releases an idle reset with the instruction offered from the release cycle, then a second one with the instruction offered exactly in the first cycle ``issue_ready_o`` may be high. ``top:reset_mid_first`` offers in that cycle after a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` after a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). ``top:reset_mid`` and ``top:reset_alone`` (the quiet unit and its models after traffic) offer from the cycle after the first edge, so the instruction is held until taken. Each reads the reset state in the CSRs first. ``top:lrev_reset_err`` and ``top:qrev_reset`` check their resets the same way, with both kinds of offer. The power-on reset of the other tests is not checked this way
    * - Performance
-     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, the two interleaved, and mask logic interleaved with ``vslideup.vx`` and ``vslidedown.vx``, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``), also when all sixteen store ``v8`` at LMUL 8 (``top:drain_store_rate``); masked ``vcpop.m`` and ``vfirst.m``, ``vcpop.m`` of ``v0``, ``vmv.x.s`` of a masked ``vadd.vv`` result and of the data of an unfinished LMUL 8 store, all behind a ``vse32.v v0`` or ``vsm.v v0`` that two LMUL 8 stores keep from finishing while WREADY is low, must respond within the 200 cycles that WREADY stays low, and a younger writer of ``v0`` must leave the stored bytes unchanged (``top:drain_store_read``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
+     - Kernel A within 12 cycles of the load's last R beat; Kernel B at 0.9 FMA EGs per cycle; back-to-back one-EG mask logic instructions, slides, the two interleaved, and mask logic interleaved with ``vslideup.vx`` and ``vslidedown.vx``, on independent registers, at one EG per cycle between the first and last completion reports (``top:short_stream``); streams of sixteen unit-stride stores of 1, 2 and 4 EGs with AW, W and B never stalled at one W beat per cycle, so that stores of n beats start n cycles apart (``top:store_rate``), also when all sixteen store ``v8`` at LMUL 8 (``top:drain_store_rate``); masked ``vcpop.m`` and ``vfirst.m``, ``vcpop.m`` of ``v0``, ``vmv.x.s`` of a masked ``vadd.vv`` result and of the data of an unfinished LMUL 8 store, all behind a ``vse32.v v0`` or ``vsm.v v0`` that two LMUL 8 stores keep from finishing while WREADY is low, must respond within the 200 cycles that WREADY stays low, and a younger writer of ``v0`` must leave the stored bytes unchanged. The same test puts a ``vsse32.v``, ``vsuxei32.v`` or ``vsseg3e32.v`` of ``v8`` with six single-beat pieces behind a ``vse32.v`` of 1 to 16 beats while WREADY is low. When that store commits while WREADY is low, a ``vadd.vv`` of ``v8`` and ``v13`` (whose EGs share the banks of ``v8``), a ``vslide1down.vx`` of a data register and ``vmv.x.s`` of the data registers, ``v13`` and both results must respond before WREADY returns, and a younger writer of ``v8`` must leave the stored bytes unchanged. Each of the three sweeps must also reach rounds in which the write path fills before the store's last piece. The store then responds only after WREADY returns, and younger instructions cannot respond before it, so there the test prints their answer times only (``top:drain_store_read``); the idle AR or AW cycles between two element-path accesses in a row (``top:mem_elem_gap``, below)
    * - Read errors on loads
      - SLVERR on each of the 16 beats of an LMUL 8 ``vle32.v``, with nothing, an LMUL 8 ``vdivu.vv`` of ``vl`` 1 to 64 or an older ``vlse32.v`` that page-faults after 13 reads in front, so that the error arrives before, at and after the load commits. Each load gets exactly one response of its own. Either it is a load access fault at the first element of the failing beat with ``tval`` at that beat, no syndrome latched and no register element at or past ``vstart`` written (the core stores the register group after the trap, before it restores ``vstart``), or it is committed with ``bus_err_irq_o`` raised, ``vbuserr`` holding the beat's physical address and the data written as returned. A load still without its commit response 64 cycles after its failing beat must take the precise fault, and an error on a copy flushed by the older trap must be dropped (``top:dr16_rd_err``). Two beats of one LMUL 8 ``vle32.v`` that crosses a page fail, one on each page, and the memory model holds the lower one (SLVERR) back by 24, 80 or 200 cycles, so it arrives after the higher one (DECERR). An LMUL 8 ``vdivu.vv`` of large quotients in front keeps the load uncommitted. The load must take exactly one load access fault, at the first element with a byte in the lower beat and with ``tval`` at that element's first byte in the beat, and raise no bus-error interrupt. The base is 32-byte aligned or 2 bytes past, so that an element can straddle the beats. A case fails unless the lower beat's error came after the higher one's and the divide committed more than four cycles after the higher one, because otherwise either answer is allowed (``top:dr73_rd_err_order``)
    * - Flush by age

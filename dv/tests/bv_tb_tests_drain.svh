@@ -7,16 +7,20 @@ class bv_test_drain extends bv_tb_test;
   localparam longint unsigned XlatBase = 64'h9000_0000;
   localparam longint unsigned RateBase = 64'h8800_0000;
   localparam longint unsigned ReadBase = 64'h8c00_0000;
+  localparam longint unsigned ReadElemBase = 64'h8c10_0000;
   // cycles AW and W stay stalled after the abort, past the 96 of the interrupt bound
   localparam int Stall = 120;
   // cycles W stays stalled after the store of v0 commits
   localparam int ReadStall = 200;
+  // registers read by vmv.x.s behind an element-path store (v9 only behind the segment store)
+  localparam int ReadRegs[5] = '{20, 21, 13, 8, 9};
 
   typedef struct {
     string           label;
     longint          start;
     bv_item          store;
     bv_item          readers[$];       // instructions that read the store's data register
+    string           sweep;            // element-path store that may wait for W room, by form
     bit              hold_aw;          // AWREADY low from the mark until the release
     bit              hold_w;
     int              delay;            // cycles from the trigger to abort_req_i
@@ -272,8 +276,59 @@ class bv_test_drain extends bv_tb_test;
       p.check($sformatf("round %0d", r));
       save(0, 1);
     end
+
+    // indices of vsuxei32.v, one beat each
+    env.init_words(ReadElemBase + 64'h8_0000, 4, '{200, 8, 460, 96, 332, 40});
+    p.vset(6, 32, 0);
+    p.ld(32, 24, ReadElemBase + 64'h8_0000);
+
+    for (int form = 0; form < 3; form++)
+    for (int beats = 1; beats <= 16; beats++) store_read_elem(form, beats);
     p.mark("end of the cases");
     env.add_final(p);
+  endfunction
+
+  // An element-path store of six pieces behind a unit-stride store of 1 to 16 beats with WREADY
+  // held low, so that the write path fills before, at or after the store's last piece. Readers of
+  // its data registers and of v13, whose EGs share the banks of v8, write other registers, and a
+  // writer of v8 comes last.
+  function void store_read_elem(int form, int beats);
+    string forms[3] = '{"vsse32.v v8 by 68 bytes", "vsuxei32.v v8 by v24", "vsseg3e32.v v8"};
+    longint unsigned va = ReadElemBase + 8192 * cases.size();
+    open_case(
+        $sformatf(
+        "%s of 6 pieces behind vse32.v v0 of %0d beats with WREADY held low", forms[form], beats));
+    cases[$].hold_w = 1;
+    cases[$].sweep  = forms[form];
+    p.vset(8 * beats, 32, 3);
+    p.st(32, 0, va);
+
+    // store of six single-beat pieces
+    p.vset(form == 2 ? 2 : 6, 32, 0);
+    case (form)
+      0: void'(p.v(bv_asm::vsse(32, 5'd8), va + 4096, 68));
+      1: void'(p.v(bv_asm::vsx(32, 5'd8, 5'd24), va + 4096));
+      default: p.st(32, 8, va + 4096, 1, 2);
+    endcase
+    cases[$].store = p.items[$];
+
+    // readers
+    p.vset(16, 32, 0);
+    p.vv(F6Add, 20, 8, 13);
+    cases[$].readers.push_back(p.items[$]);
+    p.mvx(F6Slide1down, 21, form == 2 ? 10 : 8, 0);
+    cases[$].readers.push_back(p.items[$]);
+    foreach (ReadRegs[i]) begin
+      if (ReadRegs[i] == 9 && form != 2) continue;
+      void'(p.v(bv_asm::opv(F6Wxunary0, 1, 5'(ReadRegs[i]), UnMvXS, F3Mvv, 5'd10)));
+      cases[$].readers.push_back(p.items[$]);
+    end
+
+    // writer of the data register
+    p.vi(F6Add, 8, 8, 1);
+    p.st(32, 20, va + 1024);
+    p.st(32, 21, va + 1088);
+    p.check($sformatf("case %0d", cases.size() - 1));
   endfunction
 
   virtual function void build();
@@ -579,8 +634,42 @@ class bv_test_drain extends bv_tb_test;
   endfunction
 
   function void check_read();
+    int committed[string];
+    int waited[string];
     foreach (cases[i]) begin
       bv_drain_case_t c = cases[i];
+      string answers = "";
+      longint stored = c.store == null ? -1 : c.store.rsp_first[int'(RspCommitted)];
+      longint from = c.trigger >= 0 ? c.trigger : stored;
+      foreach (c.readers[r]) begin
+        longint at = c.readers[r].rsp_first[int'(RspCommitted)];
+        answers = {
+          answers, r == 0 ? "" : ", ", at < 0 || from < 0 ? "none" : $sformatf("%0d", at - from)
+        };
+      end
+
+      // an element-path store answers only once its last piece is placed
+      if (c.sweep != "") begin
+        if (!committed.exists(c.sweep)) begin
+          committed[c.sweep] = 0;
+          waited[c.sweep] = 0;
+        end
+        if (c.trigger >= 0) committed[c.sweep]++;
+        else waited[c.sweep]++;
+        env.log.check(stored >= 0, $sformatf(
+                      "%s: expected a committed response of the store, seen none", c.label));
+        measured.push_back($sformatf(
+                           "%s: store %s, readers answered %s cycles after its commit response",
+                           c.label,
+                           c.trigger >= 0 ? "committed while WREADY was low" : $sformatf(
+                               "committed %0d cycles after WREADY returned",
+                               stored - c.release_cycle
+                           ),
+                           answers
+                           ));
+        if (c.trigger < 0) continue;
+      end
+
       if (c.trigger < 0) begin
         env.log.error($sformatf(
                       "%s: expected the store of v0 to commit while WREADY is low, seen no committed response in 1,000 cycles",
@@ -602,7 +691,7 @@ class bv_test_drain extends bv_tb_test;
                           "it at cycle %0d", at
                       )
                       ));
-        if (at >= 0)
+        if (at >= 0 && c.sweep == "")
           measured.push_back($sformatf(
                              "%s: %s answered %0d cycles after the store's commit response",
                              c.label,
@@ -613,6 +702,19 @@ class bv_test_drain extends bv_tb_test;
                              ));
       end
     end
+
+    // each sweep must cross the point where the write path fills
+    foreach (committed[form])
+    env.log.check(committed[form] != 0 && waited[form] != 0, $sformatf(
+                  "%s: stimulus must commit the store while WREADY is low in some rounds and fill the write path before its last piece in others, seen %0d and %0d rounds",
+                  form,
+                  committed[form],
+                  waited[form]
+                  ));
+    env.log.check(committed.size() == 3, $sformatf(
+                  "drain_store_read: expected rounds of 3 element-path store forms, seen %0d",
+                  committed.size()
+                  ));
   endfunction
 
   virtual function void check_end();
