@@ -7,20 +7,16 @@ class bv_test_drain extends bv_tb_test;
   localparam longint unsigned XlatBase = 64'h9000_0000;
   localparam longint unsigned RateBase = 64'h8800_0000;
   localparam longint unsigned ReadBase = 64'h8c00_0000;
-  localparam longint unsigned ReadElemBase = 64'h8c10_0000;
   // cycles AW and W stay stalled after the abort, past the 96 of the interrupt bound
   localparam int Stall = 120;
   // cycles W stays stalled after the store of v0 commits
   localparam int ReadStall = 200;
-  // registers read by vmv.x.s behind an element-path store (v9 only behind the segment store)
-  localparam int ReadRegs[5] = '{20, 21, 13, 8, 9};
 
   typedef struct {
     string           label;
     longint          start;
     bv_item          store;
     bv_item          readers[$];       // instructions that read the store's data register
-    string           sweep;            // element-path store that may wait for W room, by form
     bit              hold_aw;          // AWREADY low from the mark until the release
     bit              hold_w;
     int              delay;            // cycles from the trigger to abort_req_i
@@ -241,6 +237,12 @@ class bv_test_drain extends bv_tb_test;
     env.tlb.lat_max = 1;
   endfunction
 
+  localparam longint unsigned ReadElemBase = 64'h8c10_0000;
+  // registers read by vmv.x.s behind an element-path store (v9 only behind the segment store)
+  localparam int ReadRegs[5] = '{20, 21, 13, 8, 9};
+  // form of the element-path store of a case, which may wait for W room
+  string elem_form[int];
+
   // A store of v0 kept from finishing by two LMUL 8 stores in front while WREADY is low, then
   // masked instructions and readers of the stored registers that return a scalar, and a writer
   // of v0 last
@@ -299,7 +301,7 @@ class bv_test_drain extends bv_tb_test;
         $sformatf(
         "%s of 6 pieces behind vse32.v v0 of %0d beats with WREADY held low", forms[form], beats));
     cases[$].hold_w = 1;
-    cases[$].sweep  = forms[form];
+    elem_form[cases.size()-1] = forms[form];
     p.vset(8 * beats, 32, 3);
     p.st(32, 0, va);
 
@@ -638,6 +640,7 @@ class bv_test_drain extends bv_tb_test;
     int waited[string];
     foreach (cases[i]) begin
       bv_drain_case_t c = cases[i];
+      string sweep = elem_form.exists(i) ? elem_form[i] : "";
       string answers = "";
       longint stored = c.store == null ? -1 : c.store.rsp_first[int'(RspCommitted)];
       longint from = c.trigger >= 0 ? c.trigger : stored;
@@ -649,13 +652,13 @@ class bv_test_drain extends bv_tb_test;
       end
 
       // an element-path store answers only once its last piece is placed
-      if (c.sweep != "") begin
-        if (!committed.exists(c.sweep)) begin
-          committed[c.sweep] = 0;
-          waited[c.sweep] = 0;
+      if (sweep != "") begin
+        if (!committed.exists(sweep)) begin
+          committed[sweep] = 0;
+          waited[sweep] = 0;
         end
-        if (c.trigger >= 0) committed[c.sweep]++;
-        else waited[c.sweep]++;
+        if (c.trigger >= 0) committed[sweep]++;
+        else waited[sweep]++;
         env.log.check(stored >= 0, $sformatf(
                       "%s: expected a committed response of the store, seen none", c.label));
         measured.push_back($sformatf(
@@ -691,7 +694,7 @@ class bv_test_drain extends bv_tb_test;
                           "it at cycle %0d", at
                       )
                       ));
-        if (at >= 0 && c.sweep == "")
+        if (at >= 0 && sweep == "")
           measured.push_back($sformatf(
                              "%s: %s answered %0d cycles after the store's commit response",
                              c.label,
