@@ -934,3 +934,8 @@ worked these cases.
      - requirement missed (answers while WREADY is low)
      - A store step that waits for AW or W room does not request its data, and the element path does not want its next store data EG while its full write stage waits for that room. Both rooms come from the counter registers of the memory interface (the AW queue count and the write-data buffer count), so the request gains no path from the AXI ports or from commit's abort.
      - ``top:drain_store_read``; ``unit:lsu`` (two ``vse32.v`` of 16 EGs and two ``vsseg3e16.v`` with WREADY held low, eight one-EG ``vse32.v`` with AWREADY held low)
+   * - DR-116
+     - Loads flushed by an abort with ARREADY held low. The memory interface's two-entry AR queue held the AR of a flushed load behind the one on the port, the LSU reported idle without looking at the queue, and after ``quiesced_o`` rose the queued AR was raised while ``abort_req_i`` and ``quiesced_o`` were both high, which the interface specification allows only for an AR already being offered.
+     - protocol violation
+     - The memory interface tells the LSU from its queue count that at most the AR on the port is left (``ar_settled``), and the LSU is idle only with that flag. The queued AR is still sent, before ``quiesced_o`` rises, because the load reorder buffer has already given it a read ID and slots.
+     - ``top:drain_ar_held``; ``unit:memif`` (two reads of a killed tag behind ARREADY held low); ``a_quiet_no_new_read`` in ``bv_vpu`` in every top-level test
