@@ -21,7 +21,7 @@ Failing tests
    * - ``top:rf_ra1``
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
    * - ``top:drain_reset``
-     - The store and its data reach memory, but after the reset of the unit alone at quiesce ``a_b_expected`` in ``bv_lsu_bq`` fires at cycle 3,775: a B response arrives that the LSU does not expect. It has not been traced whether the response belongs to a write sent before the reset, which the reset rule of the interface specification forbids the testbench to leave outstanding, or to the unit.
+     - The store and its data reach memory, and the reset of the unit alone at cycle 282 meets the reset rule of the interface specification: the store's AW (cycle 260), its 16 W beats (261 to 276) and its B (281) are done, no read or translation is outstanding, and nothing is offered on either port, which the test checks before it resets. After the reset, ``a_b_expected`` in ``bv_lsu_bq`` fires at simulation time 3,775, the clock edge after the B of the first store after the reset (``vse32.v v16`` to 0x80101000, AW at cycle 308, B at cycle 374). So the unit does not expect the B of its own store, and the cause is in the unit.
    * - ``top:drain_store_read``
      - ``vmv.x.s`` of ``v20`` and ``v24``, which an unfinished committed LMUL 8 store behind WREADY held low only reads, answers at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The scoreboard no longer treats a store as a writer (design review DR-113), and the wait has not been traced to its unit.
 

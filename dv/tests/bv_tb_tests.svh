@@ -184,15 +184,29 @@ class bv_tb_test;
   endtask
 
   // Reset of the unit alone: the core forgets what it sent, while the TLB and AXI models keep
-  // their state and checks. Defined only with no AXI or translation transaction outstanding.
+  // their state and checks. Defined only with no AXI or translation transaction outstanding or
+  // being offered.
   task reset_unit_alone(int cycles);
-    env.log.check(env.axi.reads_out == 0 && env.axi.writes_out == 0 &&
-                  env.tlb.pending.size() == 0, $sformatf(
+    env.log.check(env.axi.reads_out == 0 && env.axi.writes_out == 0 && env.tlb.pending.size() == 0,
+                  $sformatf(
                   "%s: stimulus must reset the unit alone with nothing outstanding, seen %0d reads, %0d writes and %0d translations (cycle %0d)",
                   name,
                   env.axi.reads_out,
                   env.axi.writes_out,
                   env.tlb.pending.size(),
+                  env.cycle
+                  ));
+    // A response being offered belongs to an outstanding transaction, while the unit's own
+    // offers are checked here
+    env.log.check(!vif.axi_req.ar_valid && !vif.axi_req.aw_valid && !vif.axi_req.w_valid &&
+                  !vif.xlat_req_valid && env.axi.wbeats.size() == 0, $sformatf(
+                  "%s: stimulus must reset the unit alone with nothing offered, seen ARVALID %0d AWVALID %0d WVALID %0d xlat_req_valid_o %0d and %0d W beats without an AW (cycle %0d)",
+                  name,
+                  vif.axi_req.ar_valid,
+                  vif.axi_req.aw_valid,
+                  vif.axi_req.w_valid,
+                  vif.xlat_req_valid,
+                  env.axi.wbeats.size(),
                   env.cycle
                   ));
     // the reset is asserted between clock edges, and the outputs must fall without one
