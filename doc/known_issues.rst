@@ -22,6 +22,10 @@ Failing tests
      - Kernel A with ``v4``, ``v12``, ``v20`` and ``v28`` takes 13 cycles from the last R handshake to WLAST against 12. The load's write slot request now leaves the memory interface's registers a cycle after the R handshake (architecture, LSU register writes), so a load writes three cycles after its last beat instead of two, and the rest of the chain still reads on the combinational protocol. The plan's walk of 11 cycles needs the multiplier's read of the load's EGs served from the write-through. The requirement's Kernel A (``v0``, ``v4``, ``v8``, ``v16``) takes 10 cycles, and the set ``v16``, ``v24``, ``v0`` 12. The test passed on the RTL before the slot request moved.
    * - ``top:drain_reset``
      - The store and its data reach memory, and the reset of the unit alone at cycle 282 meets the reset rule of the interface specification: the store's AW (cycle 260), its 16 W beats (261 to 276) and its B (281) are done, no read or translation is outstanding, and nothing is offered on either port, which the test checks before it resets. After the reset, ``a_b_expected`` in ``bv_lsu_bq`` fires at simulation time 3,775, the clock edge after the B of the first store after the reset (``vse32.v v16`` to 0x80101000, AW at cycle 308, B at cycle 374). So the unit does not expect the B of its own store, and the cause is in the unit.
+   * - ``top:drain_ar_held``
+     - An LMUL 8 ``vdivu.vx`` with a masked ``vluxei32.v`` and two masked ``vle32.v`` behind it, ARREADY held low from before the first AR, and the abort 1 to 30 cycles after the first AR. While ``abort_req_i`` and ``quiesced_o`` are both high, only the AR offered when ``quiesced_o`` rose may be high, until its handshake. In all five cases of the first round, a second AR of a flushed load is raised in the cycle after that AR is taken. In case 0, ``quiesced_o`` rises at cycle 162 with an AR offered, ARREADY returns and that AR is taken at cycle 276, and the AR at 0x94003020 is raised at 277 (see AR of a flushed load behind AR back-pressure, below). The loads' registers and memory match the model after every resume. After the reset of the unit alone at quiesce (cycle 4,677), with nothing outstanding or offered, ``a_b_expected`` in ``bv_lsu_bq`` fires at simulation time 48,495 on the B of the second store after the reset (AW at cycle 4,838, B at 4,846), as in ``top:drain_reset``, so the second round does not run.
+   * - ``top:drain_ar_held_seed2``
+     - ``top:drain_ar_held`` with seed 2, so other registers, masks and data. Cases 1 to 4 raise the second AR in the cycle after the AR offered at quiesce is taken (0x94011000 at cycle 1,339 in case 1), and case 0 does not. ``a_b_expected`` then fires after the reset (simulation time 48,515).
    * - ``top:drain_store_read``
      - ``vmv.x.s`` of ``v20`` and ``v24``, which an unfinished committed LMUL 8 store behind WREADY held low only reads, answers at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The scoreboard no longer treats a store as a writer (design review DR-113), and the wait has not been traced to its unit.
 
@@ -134,7 +138,7 @@ Weaknesses found by reasoning
    * - Read path of the memory interface proved at a small size
      - ``memif_read`` proves the read path for every trace (k-induction), but at 8 LROB slots, 4 read IDs, 4 tags and bursts of at most 4 beats (verification plan, Formal proofs). The 64 slots and 16-beat bursts of the reduced configuration are checked by the Verilator run of the same harness and by ``unit:memif``, not by a proof. The proved progress bound covers a beat once every beat before it has been delivered. The bound for a beat behind killed beats (2 counted cycles plus one per killed beat) is checked only in the Verilator run. The harness holds back requests while 12 or more beats are requested and not delivered, which only kills can reach. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job also assumes the LSU's side of the load error report: no done report in the cycle of the report, and a further report on a load naming a lower element.
    * - AR of a flushed load behind AR back-pressure
-     - The LSU waits for the memory interface's write side before it reports idle, but not for its two-entry AR queue. With ARREADY held low, an AR of a load flushed by the abort could still wait there when ``quiesced_o`` rises and then be sent while ``abort_req_i`` and ``quiesced_o`` are both high, which the rule of the interface specification allows only for an AR already being offered. This was found by reading the RTL. No test holds ARREADY low over an abort, and no assertion covers AR at quiesce.
+     - The LSU waits for the memory interface's write side before it reports idle, but not for its two-entry AR queue. With ARREADY held low, an AR of a load flushed by the abort could still wait there when ``quiesced_o`` rises and then be sent while ``abort_req_i`` and ``quiesced_o`` are both high, which the rule of the interface specification allows only for an AR already being offered. This was found by reading the RTL, and ``top:drain_ar_held`` shows it at the ports (Failing tests, above). No assertion of the RTL covers AR at quiesce.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. ``interface.rst`` forbids such aliasing between vector accesses in flight.
    * - Commit budget charge

@@ -2078,7 +2078,7 @@ class bv_tb_tests;
         t = fpconv;
       end
       "drain_aw_held", "drain_reset", "drain_seg", "drain_xlat", "drain_store_rate",
-          "drain_store_read": begin
+          "drain_store_read", "drain_ar_held": begin
         drain = new(name, tif, vlen, dbytes);
         t = drain;
       end

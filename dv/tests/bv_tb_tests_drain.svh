@@ -1,5 +1,5 @@
-// Quiesce with committed stores and translations still on their way, and streams of stores that
-// read one register
+// Quiesce with committed stores, translations and reads still on their way, and streams of
+// stores that read one register
 
 class bv_test_drain extends bv_tb_test;
   localparam longint unsigned HeldBase = 64'h8000_0000;
@@ -7,7 +7,10 @@ class bv_test_drain extends bv_tb_test;
   localparam longint unsigned XlatBase = 64'h9000_0000;
   localparam longint unsigned RateBase = 64'h8800_0000;
   localparam longint unsigned ReadBase = 64'h8c00_0000;
-  // cycles AW and W stay stalled after the abort, past the 96 of the interrupt bound
+  localparam longint unsigned ArBase = 64'h9400_0000;
+  // bytes of a drain_ar_held case, rewritten while the unit is quiesced
+  localparam int ArCaseBytes = 'h6000;
+  // cycles AW, W and AR stay stalled after the abort, past the 96 of the interrupt bound
   localparam int Stall = 120;
   // cycles W stays stalled after the store of v0 commits
   localparam int ReadStall = 200;
@@ -16,14 +19,17 @@ class bv_test_drain extends bv_tb_test;
     string           label;
     longint          start;
     bv_item          store;
-    bv_item          readers[$];       // instructions that read the store's data register
-    bit              hold_aw;          // AWREADY low from the mark until the release
+    bv_item          readers[$];        // instructions that read the store's data register
+    bit              hold_aw;           // AWREADY low from the mark until the release
     bit              hold_w;
-    int              delay;            // cycles from the trigger to abort_req_i
-    int              beats;            // W beats of the case
-    longint unsigned lo;               // physical bytes of the case's store
+    bit              hold_ar;
+    bit              reset_at_quiesce;  // the unit is reset alone at quiesce instead of resumed
+    longint unsigned base;              // virtual base of the case's loads
+    int              delay;             // cycles from the trigger to abort_req_i
+    int              beats;             // W beats of the case
+    longint unsigned lo;                // physical bytes of the case's store
     longint unsigned hi;
-    int              stride;           // segment or element stride of the store, in bytes
+    int              stride;            // segment or element stride of the store, in bytes
     int              fields;
     int              field_bytes;
     int              vl;
@@ -35,17 +41,31 @@ class bv_test_drain extends bv_tb_test;
     int              aw_n;
     int              w_n;
     longint          w_cycles[$];
-    int              vstart;           // interrupted response of the store, -1 for none
+    int              vstart;            // interrupted response of the store, -1 for none
     int              writes_at_abort;
     int              xlat_at_abort;
     bit              early_quiesce;
-    bit              closed;           // the unit was reset after the case
+    bit              closed;            // the unit was reset after the case
+    // AR and translation offers over the abort
+    bit              ar_at_abort;
+    bit              ar_kept;           // an AR was offered in the cycle quiesced_o rose
+    bv_axi_ax_t      ar_kept_req;
+    longint          ar_kept_taken;
+    int              ar_kept_beats;     // R beats of the kept AR
+    bit              xlat_kept;
+    bv_xlat_req_t    xlat_kept_req;
+    longint          xlat_kept_taken;
+    int              rule_errors;
+    longint          rewrite_cycle;
   } bv_drain_case_t;
 
   bv_drain_case_t cases[$];
   int cur = -1;
   longint seen_mark = -1;
   bit abort_q;
+  // AR left waiting in the cycle before, for the AXI rule
+  bit ar_wait_q;
+  bv_axi_ax_t ar_q;
 
   function new(string n, virtual bv_tb_if t, int unsigned v, int unsigned d);
     super.new(n, t, v, d);
@@ -63,6 +83,9 @@ class bv_test_drain extends bv_tb_test;
     c.vstart = -1;
     c.writes_at_abort = -1;
     c.xlat_at_abort = -1;
+    c.ar_kept_taken = -1;
+    c.xlat_kept_taken = -1;
+    c.rewrite_cycle = -1;
     cases.push_back(c);
     p.mark(label);
     // the case's ready levels are set at the mark, before the store is sent
@@ -119,8 +142,9 @@ class bv_test_drain extends bv_tb_test;
               1 + 3 * k
               ), 1 + 3 * k);
     cases[$].hold_aw = 1;
-    cases[$].hold_w  = 1;
-    cases[$].beats   = 16;
+    cases[$].hold_w = 1;
+    cases[$].reset_at_quiesce = 1;
+    cases[$].beats = 16;
     store_range(va, 512);
     p.vset(128, 32, 3);
     p.st(32, 8, va);
@@ -141,7 +165,8 @@ class bv_test_drain extends bv_tb_test;
     if (last) env.add_final(q);
   endfunction
 
-  // Wait for quiesced_o with nothing outstanding, releasing the held channels after the stall
+  // Wait for quiesced_o in a case that ends in a reset, with nothing outstanding or offered on
+  // the AXI and translation ports, releasing the held channels after the stall
   task quiesce_for_reset(output bit reached);
     reached = 0;
     forever begin
@@ -149,14 +174,83 @@ class bv_test_drain extends bv_tb_test;
       #2;
       if (!vif.rst_n) continue;
       watch_cycle();
-      if (cur >= 0 && cases[cur].abort_cycle >= 0 && vif.abort_req && vif.quiesced &&
-          env.axi.reads_out == 0 && env.axi.writes_out == 0 && !vif.axi_rsp.b_valid &&
-          env.tlb.pending.size() == 0) begin
+      if (cur >= 0 && cur < cases.size() && cases[cur].reset_at_quiesce &&
+          cases[cur].abort_cycle >= 0 && cases[cur].release_cycle >= 0 && vif.abort_req &&
+          vif.quiesced && ports_idle()) begin
         reached = 1;
         return;
       end
     end
   endtask
+
+  // An LMUL 8 vdivu.vx that the abort interrupts, with three masked loads behind it whose reads
+  // wait on ARREADY, held low from the start of the case until Stall cycles after the abort. The
+  // indexed load comes first in the even cases and last in the odd ones. Every case but the last
+  // of a round is resumed, and the loads' bytes are rewritten once the reads sent at quiesce have
+  // returned, so stale R data that reached a register or a resumed load would differ from the
+  // model.
+  function void ar_held_prog(bv_prog q, int k);
+    int delay[2][5] = '{'{1, 4, 12, 30, 6}, '{2, 8, 20, 40, 3}};
+    bv_prog keep = p;
+    p = q;
+    env.add_reg_init(p);
+    if (k == 0) begin
+      longint unsigned offs[];
+      offs = new[32];
+      foreach (offs[i]) offs[i] = (i % 4) * 4096 + 36 * i;
+      env.init_words(IdxBase, 4, offs);
+    end
+    void'(p.v(bv_asm::vlr(2, 5'd28, 32), IdxBase));
+    for (int c = 0; c < 5; c++) begin
+      longint unsigned va = ArBase + 64'h1_0000 * cases.size();
+      bit last = c == 4;
+      bit indexed_first = c % 2 == 0;
+      string loads = "vluxei32.v v2 and two vle32.v";
+      string ending = "";
+      if (!indexed_first) loads = "two vle32.v and vluxei32.v v2";
+      if (last) ending = ", reset at quiesce";
+      open_case($sformatf(
+                "vdivu.vx at e32 m8, then %s behind ARREADY held low, abort %0d cycles after the first AR%s",
+                loads,
+                delay[k][c],
+                ending
+                ), delay[k][c]);
+      cases[$].hold_ar = 1;
+      cases[$].reset_at_quiesce = last;
+      cases[$].base = va;
+      env.init_random(va, ArCaseBytes);
+      p.vset(128, 32, 3);
+      p.mvx(F6Divu, 16, 24, 3);
+      p.vset(24, 32, 1);
+      if (indexed_first) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28, 0), va + 'h2000));
+      p.ld(32, 4, va + 8, 0);
+      p.ld(32, 6, va + 'h1000 + 8, 0);
+      if (!indexed_first) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28, 0), va + 'h2000));
+      if (last) begin
+        // keeps the core model running until the abort
+        p.wait_cycles(40);
+        break;
+      end
+      p.check($sformatf("case %0d", cases.size() - 1));
+      save(2, 2);
+      save(4, 2);
+      save(6, 2);
+    end
+    p = keep;
+  endfunction
+
+  // Unmasked loads, because v0 is undefined after the reset, and stores of what they read
+  function void ar_after_reset(bv_prog q, int k, bit last);
+    longint unsigned va = cases[$].base;
+    void'(q.v(bv_asm::vlr(2, 5'd28, 32), IdxBase));
+    q.vset(24, 32, 1);
+    void'(q.v(bv_asm::vlx(32, 5'd2, 5'd28), va + 'h2000));
+    q.ld(32, 4, va + 8);
+    q.st(32, 2, va + 'h8000);
+    q.st(32, 4, va + 'h9000);
+    q.check($sformatf("after reset %0d", k));
+    if (last) env.add_final(q);
+  endfunction
 
   // vsseg3e16.v across a page with eight single-beat writes outstanding, B 30 cycles after WLAST,
   // and the abort 1 to 36 cycles after the store's 16th AW
@@ -278,7 +372,7 @@ class bv_test_drain extends bv_tb_test;
   virtual function void build();
     case (name)
       "drain_aw_held": aw_held();
-      "drain_reset": ;
+      "drain_reset", "drain_ar_held": ;
       "drain_seg": seg_store();
       "drain_xlat": xlat_held();
       "drain_store_rate": store_rate();
@@ -290,6 +384,10 @@ class bv_test_drain extends bv_tb_test;
   virtual task body();
     if (name == "drain_reset") begin
       reset_body();
+      return;
+    end
+    if (name == "drain_ar_held") begin
+      ar_held_body();
       return;
     end
     env.load(p);
@@ -336,6 +434,42 @@ class bv_test_drain extends bv_tb_test;
     end
   endtask
 
+  task ar_held_body();
+    env.quiesce_hold = 400;
+    env.abort_bound  = Stall + 96;
+    for (int k = 0; k < 2; k++) begin
+      bv_prog first = new();
+      bv_prog second = new();
+      bit reached;
+      ar_held_prog(first, k);
+      env.load(first);
+      fork
+        env.run();
+        quiesce_for_reset(reached);
+      join_any
+      disable fork;
+      env.log.check(reached, $sformatf(
+                    "%s: expected quiesced_o with nothing outstanding or offered, seen none by cycle %0d",
+                    cases[$].label,
+                    env.cycle
+                    ));
+      if (!reached) return;
+      env.log.note($sformatf("%s: reset of the unit alone at cycle %0d", cases[$].label, env.cycle
+                   ));
+      reset_unit_alone(6);
+      cases[$].closed = 1;
+      ar_wait_q = 0;
+      env.axi.ar_ready_pct = 100;
+      ar_after_reset(second, k, k == 1);
+      env.load(second);
+      fork
+        env.run();
+        watch();
+      join_any
+      disable fork;
+    end
+  endtask
+
   task watch();
     forever begin
       @(negedge vif.clk);
@@ -359,10 +493,12 @@ class bv_test_drain extends bv_tb_test;
         cases[cur].start = env.cycle;
         env.axi.aw_ready_pct = cases[cur].hold_aw ? 0 : 100;
         env.axi.w_ready_pct = cases[cur].hold_w ? 0 : 100;
+        env.axi.ar_ready_pct = cases[cur].hold_ar ? 0 : 100;
       end
     end
     if (cur < 0 || cur >= cases.size() || cases[cur].closed) begin
-      abort_q = vif.abort_req;
+      abort_q   = vif.abort_req;
+      ar_wait_q = 0;
       return;
     end
     ours = commit_fire && env.inflight.size() != 0 && env.inflight[0].item == cases[cur].store;
@@ -406,10 +542,16 @@ class bv_test_drain extends bv_tb_test;
       env.abort_wanted = 1;
       env.abort_at = env.cycle + cases[cur].delay;
     end
+    if (name == "drain_ar_held" && vif.axi_req.ar_valid && cases[cur].trigger < 0) begin
+      cases[cur].trigger = env.cycle;
+      env.abort_wanted = 1;
+      env.abort_at = env.cycle + cases[cur].delay;
+    end
     if (vif.abort_req && !abort_q && cases[cur].abort_cycle < 0 && cases[cur].trigger >= 0) begin
       cases[cur].abort_cycle = env.cycle;
       cases[cur].writes_at_abort = env.axi.writes_out;
       cases[cur].xlat_at_abort = env.tlb.pending.size();
+      cases[cur].ar_at_abort = vif.axi_req.ar_valid;
     end
     abort_q = vif.abort_req;
 
@@ -419,6 +561,7 @@ class bv_test_drain extends bv_tb_test;
       cases[cur].release_cycle = env.cycle;
       env.axi.aw_ready_pct = 100;
       env.axi.w_ready_pct = 100;
+      env.axi.ar_ready_pct = 100;
     end
     if (name == "drain_store_read" && ours && rsp_status() == RspCommitted &&
         cases[cur].release_cycle < 0) begin
@@ -437,6 +580,103 @@ class bv_test_drain extends bv_tb_test;
     if (w_fire) begin
       cases[cur].w_n++;
       cases[cur].w_cycles.push_back(env.cycle);
+    end
+    if (name == "drain_ar_held") watch_ar_held();
+  endfunction
+
+  // Nothing outstanding or offered on the AXI and translation ports, in either direction
+  function bit ports_idle();
+    return env.axi.reads_out == 0 && env.axi.writes_out == 0 && env.axi.wbeats.size() == 0 &&
+        env.tlb.pending.size() == 0 && !vif.axi_req.ar_valid && !vif.axi_req.aw_valid &&
+        !vif.axi_req.w_valid && !vif.axi_rsp.r_valid && !vif.axi_rsp.b_valid &&
+        !vif.xlat_req_valid && !vif.xlat_rsp_valid;
+  endfunction
+
+  // The first three breaches of a case are listed, and every one fails the test
+  function void ar_rule_error(string what);
+    cases[cur].rule_errors++;
+    if (cases[cur].rule_errors <= 3)
+      env.log.error($sformatf(
+                    "%s: %s at cycle %0d (abort at cycle %0d, quiesced_o at cycle %0d)",
+                    cases[cur].label,
+                    what,
+                    env.cycle,
+                    cases[cur].abort_cycle,
+                    cases[cur].quiesce_cycle
+                    ));
+    else env.log.failed++;
+  endfunction
+
+  // While abort_req_i and quiesced_o are both high, only an AR or translation request offered
+  // in the cycle quiesced_o rose may be high, unchanged, until its handshake
+  function void watch_ar_held();
+    bit both = vif.abort_req && vif.quiesced;
+    bit ar_fire = vif.axi_req.ar_valid && vif.axi_rsp.ar_ready;
+    bit xlat_fire = vif.xlat_req_valid && vif.xlat_req_ready;
+    bit rise = both && cases[cur].quiesce_cycle == env.cycle;
+
+    // AXI rule on AR
+    if (ar_wait_q && !vif.axi_req.ar_valid)
+      ar_rule_error($sformatf("AR (addr 0x%0h) withdrawn before its handshake", ar_q.addr));
+    else if (ar_wait_q && vif.axi_req.ar != ar_q)
+      ar_rule_error($sformatf(
+                    "AR payload changed from addr 0x%0h to 0x%0h before its handshake",
+                    ar_q.addr,
+                    vif.axi_req.ar.addr
+                    ));
+    ar_wait_q = vif.axi_req.ar_valid && !vif.axi_rsp.ar_ready;
+    ar_q = vif.axi_req.ar;
+
+    if (rise) begin
+      cases[cur].ar_kept = vif.axi_req.ar_valid;
+      cases[cur].ar_kept_req = vif.axi_req.ar;
+      cases[cur].xlat_kept = vif.xlat_req_valid;
+      cases[cur].xlat_kept_req = vif.xlat_req;
+    end
+    if (both && !rise && cases[cur].quiesce_cycle >= 0) begin
+      if (vif.axi_req.ar_valid && (!cases[cur].ar_kept || cases[cur].ar_kept_taken >= 0))
+        ar_rule_error($sformatf(
+                      "ARVALID high (addr 0x%0h id %0d) while abort_req_i and quiesced_o are both high, %s",
+                      vif.axi_req.ar.addr,
+                      vif.axi_req.ar.id,
+                      cases[cur].ar_kept ? $sformatf(
+                          "after the AR offered at quiesce was taken at cycle %0d",
+                          cases[cur].ar_kept_taken
+                      ) : "with no AR offered at quiesce"
+                      ));
+      if (vif.xlat_req_valid && (!cases[cur].xlat_kept || cases[cur].xlat_kept_taken >= 0))
+        ar_rule_error($sformatf(
+                      "xlat_req_valid_o high (vpn 0x%0h) while abort_req_i and quiesced_o are both high",
+                      vif.xlat_req.vpn
+                      ));
+    end
+    if (both && cases[cur].quiesce_cycle >= 0) begin
+      if (vif.axi_req.aw_valid)
+        ar_rule_error($sformatf(
+                      "AWVALID high (addr 0x%0h) while abort_req_i and quiesced_o are both high",
+                      vif.axi_req.aw.addr
+                      ));
+      if (vif.axi_req.w_valid)
+        ar_rule_error("WVALID high while abort_req_i and quiesced_o are both high");
+    end
+
+    // the kept offers and the R data of the kept AR
+    if (cases[cur].ar_kept && cases[cur].ar_kept_taken < 0 && ar_fire &&
+        vif.axi_req.ar == cases[cur].ar_kept_req)
+      cases[cur].ar_kept_taken = env.cycle;
+    if (cases[cur].xlat_kept && cases[cur].xlat_kept_taken < 0 && xlat_fire)
+      cases[cur].xlat_kept_taken = env.cycle;
+    if (cases[cur].ar_kept_taken >= 0 && vif.axi_rsp.r_valid && vif.axi_req.r_ready &&
+        vif.axi_rsp.r.id == cases[cur].ar_kept_req.id &&
+        cases[cur].ar_kept_beats <= int'(cases[cur].ar_kept_req.len))
+      cases[cur].ar_kept_beats++;
+
+    // the handler rewrites the loads' bytes once every read has returned
+    if (both && !cases[cur].reset_at_quiesce && cases[cur].release_cycle >= 0 &&
+        cases[cur].rewrite_cycle < 0 && env.axi.reads_out == 0 && !vif.axi_rsp.r_valid &&
+        !ar_fire) begin
+      env.init_random(cases[cur].base, ArCaseBytes);
+      cases[cur].rewrite_cycle = env.cycle;
     end
   endfunction
 
@@ -608,6 +848,64 @@ class bv_test_drain extends bv_tb_test;
     end
   endfunction
 
+  function void check_ar_held();
+    int waited = 0;
+    int kept = 0;
+    foreach (cases[i]) begin
+      bv_drain_case_t c = cases[i];
+      if (c.abort_cycle < 0) begin
+        env.log.error($sformatf("%s: abort_req_i never rose", c.label));
+        continue;
+      end
+      if (c.ar_at_abort) waited++;
+      if (c.ar_kept) kept++;
+      env.log.check(c.quiesce_cycle >= 0, $sformatf("%s: quiesced_o never rose", c.label));
+      if (c.ar_kept)
+        env.log.check(c.ar_kept_taken >= 0 && c.ar_kept_beats == int'(c.ar_kept_req.len) + 1,
+                      $sformatf(
+                      "%s: expected the AR offered at quiesce (addr 0x%0h len %0d) taken and its %0d R beats returned, seen %s and %0d beats",
+                      c.label,
+                      c.ar_kept_req.addr,
+                      c.ar_kept_req.len,
+                      int'(c.ar_kept_req.len) + 1,
+                      c.ar_kept_taken >= 0 ? $sformatf(
+                          "it taken at cycle %0d", c.ar_kept_taken
+                      ) : "it never taken",
+                      c.ar_kept_beats
+                      ));
+      if (!c.reset_at_quiesce)
+        env.log.check(c.rewrite_cycle >= 0, $sformatf(
+                      "%s: stimulus must rewrite the loads' bytes while quiesced with no read outstanding, seen no such cycle",
+                      c.label
+                      ));
+      measured.push_back($sformatf(
+                         "%s: AR %s at the abort, quiesced_o %0d cycles after abort_req_i (ARREADY released after %0d), %s",
+                         c.label,
+                         c.ar_at_abort ? string'("waiting") : string'("not offered"),
+                         c.quiesce_cycle < 0 ? -1 : c.quiesce_cycle - c.abort_cycle,
+                         Stall,
+                         c.ar_kept ? $sformatf(
+                             "AR 0x%0h offered at quiesce, taken %0d cycles after quiesced_o, %0d R beats discarded",
+                             c.ar_kept_req.addr,
+                             c.ar_kept_taken - c.quiesce_cycle,
+                             c.ar_kept_beats
+                         ) : "no AR offered at quiesce"
+                         ));
+    end
+    env.log.check(waited != 0 && kept != 0, $sformatf(
+                  "drain_ar_held: stimulus must reach an abort with an AR waiting and quiesced_o with an AR offered, seen %0d and %0d of %0d cases",
+                  waited,
+                  kept,
+                  cases.size()
+                  ));
+    measured.push_back($sformatf(
+                       "drain_ar_held: %0d of %0d cases with an AR waiting at the abort, %0d with an AR offered when quiesced_o rose",
+                       waited,
+                       cases.size(),
+                       kept
+                       ));
+  endfunction
+
   virtual function void check_end();
     foreach (cases[i])
     env.log.check(cases[i].start >= 0, $sformatf("%s: the case never started", cases[i].label));
@@ -617,6 +915,7 @@ class bv_test_drain extends bv_tb_test;
       "drain_xlat": check_xlat();
       "drain_store_rate": check_rate();
       "drain_store_read": check_read();
+      "drain_ar_held": check_ar_held();
       default: ;
     endcase
   endfunction
