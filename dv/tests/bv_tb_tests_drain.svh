@@ -434,15 +434,19 @@ class bv_test_drain extends bv_tb_test;
     end
   endtask
 
+  // Every program but the first begins after a reset of the unit alone, and every run but the
+  // last ends at one. A run that ends with its program leaves the ports at the drive of the cycle
+  // before, so a further run straight after it would repeat that cycle's handshakes at the next
+  // edge.
   task ar_held_body();
+    bv_prog prog = new();
     env.quiesce_hold = 400;
     env.abort_bound  = Stall + 96;
+    ar_held_prog(prog, 0);
     for (int k = 0; k < 2; k++) begin
-      bv_prog first = new();
-      bv_prog second = new();
+      bv_prog next = new();
       bit reached;
-      ar_held_prog(first, k);
-      env.load(first);
+      env.load(prog);
       fork
         env.run();
         quiesce_for_reset(reached);
@@ -454,20 +458,22 @@ class bv_test_drain extends bv_tb_test;
                     env.cycle
                     ));
       if (!reached) return;
-      env.log.note($sformatf("%s: reset of the unit alone at cycle %0d", cases[$].label, env.cycle
+      env.log.note($sformatf("%s: reset of the unit alone at cycle %0d", cases[cur].label, env.cycle
                    ));
       reset_unit_alone(6);
-      cases[$].closed = 1;
+      cases[cur].closed = 1;
       ar_wait_q = 0;
       env.axi.ar_ready_pct = 100;
-      ar_after_reset(second, k, k == 1);
-      env.load(second);
-      fork
-        env.run();
-        watch();
-      join_any
-      disable fork;
+      ar_after_reset(next, k, k == 1);
+      if (k == 0) ar_held_prog(next, 1);
+      prog = next;
     end
+    env.load(prog);
+    fork
+      env.run();
+      watch();
+    join_any
+    disable fork;
   endtask
 
   task watch();
