@@ -23,9 +23,9 @@ Failing tests
    * - ``top:drain_reset``
      - The fault is in the test, not in the unit. The reset of the unit alone at cycle 282 meets the reset rule of the interface specification: the store's AW (cycle 260), its 16 W beats (261 to 276) and its B (281) are done, no read or translation is outstanding, and nothing is offered. But the environment's run loop ends after it applies a cycle's handshakes and before it drives that cycle, and ``reset_body`` starts the second case's run straight after the run of the checks that follow the first reset, with no reset between. BVALID of the B taken in cycle 374 therefore stays high over one more edge, the unit takes the same B again, and ``a_b_expected`` in ``bv_lsu_bq`` fires at simulation time 3,775. The core model is not reset either, so its program indices lie past the end of the second case's program, which never runs.
    * - ``top:drain_ar_held``
-     - An LMUL 8 ``vdivu.vx`` with a masked ``vluxei32.v`` and two masked ``vle32.v`` behind it, ARREADY held low from before the first AR, and the abort 1 to 40 cycles after the first AR. While ``abort_req_i`` and ``quiesced_o`` are both high, only the AR offered when ``quiesced_o`` rose may be high, until its handshake. In all ten cases, ``quiesced_o`` rises 7 cycles after ``abort_req_i`` with an AR offered, and in the cycle after ARREADY returns and that AR is taken, an AR of a flushed load is raised. In case 0, ``quiesced_o`` rises at cycle 162, the AR at 0x94002000 is taken at 276 and the AR at 0x94003020 is raised at 277 (see AR of a flushed load behind AR back-pressure, below). Registers and memory match the model after every resume and after both resets of the unit alone.
+     - An LMUL 8 ``vdivu.vx`` with a masked ``vluxei32.v`` and two masked ``vle32.v`` behind it, ARREADY held low from before the first AR, and the abort 1 to 40 cycles after the first AR. While ``abort_req_i`` and ``quiesced_o`` are both high, only the AR offered when ``quiesced_o`` rose may be high, until its handshake. In every case ``quiesced_o`` rises 7 cycles after ``abort_req_i`` with an AR offered, and in ten of the twelve (all but the two with a single load of one element), an AR of a flushed load is raised in the cycle after ARREADY returns and that AR is taken. In case 0, ``quiesced_o`` rises at cycle 162, the AR at 0x94002000 is taken at 276 and the AR at 0x94003020 is raised at 277 (see AR of a flushed load behind AR back-pressure, below). Registers and memory match the model after every resume and after both resets of the unit alone.
    * - ``top:drain_ar_held_seed2``
-     - ``top:drain_ar_held`` with seed 2, so other registers, masks and data. Nine of the ten cases raise the AR of a flushed load in the cycle after the AR offered at quiesce is taken (0x94011000 at cycle 1,339 in case 1), and case 0 does not.
+     - ``top:drain_ar_held`` with seed 2, so other registers, masks and data. Nine of the twelve cases raise the AR of a flushed load in the cycle after the AR offered at quiesce is taken (0x94011000 at cycle 1,339 in case 1). Case 0 and the two cases with a single load do not.
    * - ``top:drain_store_read``
      - ``vmv.x.s`` of ``v20`` and ``v24``, which an unfinished committed LMUL 8 store behind WREADY held low only reads, answers at cycles 673 and 675, after WREADY is released at cycle 657, where the test expects the answer while WREADY is low. The scoreboard no longer treats a store as a writer (design review DR-113), and the wait has not been traced to its unit.
 

@@ -185,12 +185,13 @@ class bv_test_drain extends bv_tb_test;
 
   // An LMUL 8 vdivu.vx that the abort interrupts, with three masked loads behind it whose reads
   // wait on ARREADY, held low from the start of the case until Stall cycles after the abort. The
-  // indexed load comes first in the even cases and last in the odd ones. Every case but the last
-  // of a round is resumed, and the loads' bytes are rewritten once the reads sent at quiesce have
-  // returned, so stale R data that reached a register or a resumed load would differ from the
-  // model.
+  // indexed load comes first in the even cases and last in the odd ones. Case 4 has a single
+  // load of one element instead, so that one AR is left to send at the abort. Every case but the
+  // last of a round is resumed, and the loads' bytes are rewritten once the reads sent at quiesce
+  // have returned, so stale R data that reached a register or a resumed load would differ from
+  // the model.
   function void ar_held_prog(bv_prog q, int k);
-    int delay[2][5] = '{'{1, 4, 12, 30, 6}, '{2, 8, 20, 40, 3}};
+    int delay[2][6] = '{'{1, 4, 12, 30, 1, 6}, '{2, 8, 20, 40, 1, 3}};
     bv_prog keep = p;
     p = q;
     env.add_reg_init(p);
@@ -201,13 +202,16 @@ class bv_test_drain extends bv_tb_test;
       env.init_words(IdxBase, 4, offs);
     end
     void'(p.v(bv_asm::vlr(2, 5'd28, 32), IdxBase));
-    for (int c = 0; c < 5; c++) begin
+    for (int c = 0; c < 6; c++) begin
       longint unsigned va = ArBase + 64'h1_0000 * cases.size();
-      bit last = c == 4;
+      bit last = c == 5;
+      bit single = c == 4;
       bit indexed_first = c % 2 == 0;
       string loads = "vluxei32.v v2 and two vle32.v";
       string ending = "";
       if (!indexed_first) loads = "two vle32.v and vluxei32.v v2";
+      if (single && k == 0) loads = "vluxei32.v v2 of one element";
+      if (single && k == 1) loads = "vle32.v v4 of one element";
       if (last) ending = ", reset at quiesce";
       open_case($sformatf(
                 "vdivu.vx at e32 m8, then %s behind ARREADY held low, abort %0d cycles after the first AR%s",
@@ -221,11 +225,17 @@ class bv_test_drain extends bv_tb_test;
       env.init_random(va, ArCaseBytes);
       p.vset(128, 32, 3);
       p.mvx(F6Divu, 16, 24, 3);
-      p.vset(24, 32, 1);
-      if (indexed_first) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28, 0), va + 'h2000));
-      p.ld(32, 4, va + 8, 0);
-      p.ld(32, 6, va + 'h1000 + 8, 0);
-      if (!indexed_first) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28, 0), va + 'h2000));
+      if (single) begin
+        p.vset(1, 32, 1);
+        if (k == 0) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28), va + 'h2000));
+        else p.ld(32, 4, va + 8);
+      end else begin
+        p.vset(24, 32, 1);
+        if (indexed_first) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28, 0), va + 'h2000));
+        p.ld(32, 4, va + 8, 0);
+        p.ld(32, 6, va + 'h1000 + 8, 0);
+        if (!indexed_first) void'(p.v(bv_asm::vlx(32, 5'd2, 5'd28, 0), va + 'h2000));
+      end
       if (last) begin
         // keeps the core model running until the abort
         p.wait_cycles(40);
