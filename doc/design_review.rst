@@ -928,7 +928,7 @@ worked these cases.
      - The SDC of ``make synth`` excluded every path from ``rst_ni`` and from the reset synchronizer, but the synchronized reset also gated ``issue_ready_o`` and the AXI and translation handshakes as data, and no ``make pnr`` piece holds the top's own logic, so those paths were never timed. Outputs had a minimum delay of 50 ps instead of -50 ps, so no output hold was checked.
      - timing not checked
      - Every unit gates its handshakes on a flag register set on the first edge after reset, so the reset reaches only asynchronous clear pins and the ports open a cycle later (interface specification, Reset). The SDC excludes only the asynchronous pins before placement and sets -50 ps on outputs.
-     - ``top:reset_first`` and the other reset tests (release checked edge by edge); ``make synth`` was not run on this release's RTL, only on the reset change alone (known issues, Reset paths in ``make synth``)
+     - ``top:reset_first`` and the other reset tests (release checked edge by edge); ``make synth`` on commit 23f2c73 (reset at every unit 146.4 ps after the edge, +603.6 ps against 750 ps; README, Timing at 400 MHz)
    * - DR-115
      - ``vse32.v v16`` and ``vse32.v v24`` at e32, m8 with WREADY held low, then ``vsm.v v0``, a masked ``vadd.vv v20,v8,v12`` and ``vmv.x.s`` of ``v20`` and ``v24``. The write-data buffer filled with the first LMUL 8 store's 16 beats, and the store sequencer, waiting for W room at the first beat of ``v24``, requested ``v24`` EG 0 (bank 3) in every cycle without taking the grant. The older tag won bank 3, so the committed add could not read ``v12`` EG 0, and ``vmv.x.s`` of ``v20`` and ``v24`` answered at cycles 673 and 675, after WREADY was released at cycle 657, instead of while it was low. An element-path store whose full write stage waited for room held a bank the same way through a kept answer.
      - requirement missed (answers while WREADY is low)

@@ -32,9 +32,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. Best figure, from ``make synth`` on the RTL of the release before, commit c45a021 (README, Timing at 400 MHz), not rerun on this release: worst slack -887.5 ps before placement at the slow corner (``bv_lsu``), then ``bv_fpu`` -130.2 ps, ``bv_mask`` -128.4 ps, ``bv_alu`` -86.2 ps and ``bv_perm`` -80.3 ps, while ``bv_scoreboard`` (+311.1 ps), ``bv_vrf`` (+243.6 ps), ``bv_mdu`` (+40.9 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. The release before had -1,430.4 ps (``bv_scoreboard``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains. The LSU's worst path is new: commit's abort tag through the LSU, the memory interface and back into the LSU's pre-translation queue, on the load write request that now leaves the memory interface's registers a cycle after the R handshake. This is the first attempt at the clock under the plan's registered rule. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
-   * - Reset paths in ``make synth``
-     - Not measured on this release. The SDC of ``make synth`` now excludes only the asynchronous set and clear pins before placement and sets -50 ps as the minimum output delay, and the units gate their handshakes on a register instead of the reset, so every data path from the synchronizer is timed and the top's reset distribution is checked against the 750 ps that the layout SDC assumes on each piece's ``rst_ni``. ``make synth`` was not run on this release's RTL. One run on the reset change alone, without this release's other fixes (so the LSU, scoreboard and FPU differ), gave the reset at every unit's ``rst_ni`` 146.4 ps after the edge (+603.6 ps against 750 ps), +2,370.8 ps on the synchronizer's second stage, and worst setup slack -577.2 ps in ``bv_lsu``, -222.2 ps in ``bv_fpu``, -151.2 ps in ``bv_alu``, -134.0 ps in ``bv_mask``, -73.8 ps in ``bv_perm`` and -10.6 ps in ``bv_mdu``. The minimum arrival that the layout SDC assumes (50 ps) is not checked.
+     - Not met. Best figure, from ``make synth`` on this release's RTL, commit 23f2c73 (README, Timing at 400 MHz): worst slack -486.8 ps before placement at the slow corner (``bv_lsu``), then ``bv_mdu`` -155.5 ps, ``bv_alu`` -81.7 ps, ``bv_mask`` -61.0 ps, ``bv_fpu`` -37.8 ps and ``bv_perm`` -15.5 ps, while ``bv_scoreboard`` (+370.9 ps), ``bv_vrf`` (+308.1 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. Commit c45a021 had -887.5 ps (``bv_lsu``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains, and every failing unit's worst path is on it. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
 
 Coverage shortfalls
 -------------------
@@ -132,6 +130,8 @@ Weaknesses found by reasoning
      - ``memif_read`` proves the read path for every trace (k-induction), but at 8 LROB slots, 4 read IDs, 4 tags and bursts of at most 4 beats (verification plan, Formal proofs). The 64 slots and 16-beat bursts of the reduced configuration are checked by the Verilator run of the same harness and by ``unit:memif``, not by a proof. The proved progress bound covers a beat once every beat before it has been delivered. The bound for a beat behind killed beats (2 counted cycles plus one per killed beat) is checked only in the Verilator run. The harness holds back requests while 12 or more beats are requested and not delivered, which only kills can reach. The element-write property of the commit job takes the LSU's restraint between its stop and the kill as an assumption, so that part rests on ``top:mem_probe``. The commit job also assumes the LSU's side of the load error report: no done report in the cycle of the report, and a further report on a load naming a lower element.
    * - AR of a flushed load sent under AR back-pressure
      - With ARREADY held low, the second AR in the memory interface's two-entry queue can belong to a load flushed by the abort. It is not dropped, because the LROB has already given it a read ID and slots, so the LSU reports itself idle only once that AR is being offered, and ``quiesced_o`` can wait for the handshake of the AR in front of it (interface specification, Interrupts and abort). The flushed AR is then taken after ``quiesced_o`` and its R data discarded. ``unit:memif`` holds two reads of a flushed load behind ARREADY and checks the read side's flag, and ``a_quiet_no_new_read`` in ``bv_vpu`` checks the port rule in every top-level test, and ``top:drain_ar_held`` holds ARREADY low over aborts with several loads queued.
+   * - Minimum arrival of the reset at the pieces
+     - ``make synth`` times the top's reset distribution against the 750 ps that the layout SDC assumes as the latest arrival on each piece's ``rst_ni`` (146.4 ps, +603.6 ps on commit 23f2c73, README, Timing at 400 MHz), but not against the 50 ps it assumes as the earliest, so the hold side of the reset at the piece boundaries is checked by no run until the top's own logic is laid out.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. The interface specification (Memory ordering) forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
@@ -141,7 +141,7 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. The last ``make synth`` run, on the RTL of commit c45a021 (README, Timing at 400 MHz), was not searched for these paths, and ``make synth`` has not been run on this release's RTL.
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. The ``make synth`` run of commit 23f2c73 (README, Timing at 400 MHz) was not searched for these paths. The LSU's worst path there is the chain across the units.
    * - Untraced hang of ``top:intr_latency`` on a design that did not land
      - A version of the registered chain cut (the scoreboard counting only registered announces in their announce cycle, commit's abort from a register and the sequencer fronts' step EGs from a register, without the read grant formed beside the arbiter) hung ``top:intr_latency`` with its CI seed (4) at cycle 50,984. During an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` that read a committed ``vle32.v v24``, never answered. That version did not land, and its RTL was not kept in the repository, so the hang cannot be rebuilt and was never traced. Its symptom is the one design review DR-51 gives (the multiply and divide sequencer dropping a resumed instruction that reuses a stopped tag), and that version predates DR-51's fix, but this is inferred from the symptom only. The parts of it that later landed run in every ``top:intr_latency`` row of CI and in the sweep of seeds 1 to 100 (verification plan, Seed sweeps) without a hang.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes

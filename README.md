@@ -141,56 +141,55 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in the `.ci/run` of commit c45a021; not run on this release | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,952 of 2,004), branches 99.5% (2,172 of 2,184), 80 of 80 cover points, from the `.ci/run` of commit c8ce896 | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -887.5 ps (`bv_lsu`) before placement, and -130.2 ps or better in every other unit, against -1,430.4 ps on commit b11507e (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -486.8 ps (`bv_lsu`) before placement, and -155.5 ps or better in every other unit, against -887.5 ps on commit c45a021 (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of the RTL of the release before (commit
-c45a021), which has not been repeated on this release: ASAP7 RVT cells at the slow corner against
-the 2,500 ps clock, before placement. That run used the SDC of its release, which timed data pins
-only, left out every path from `rst_ni` and the reset synchronizer, and gave every port 750 ps of
-external delay and 50 ps minimum. The SDC of this release and the check of the top's reset
-distribution are described in the architecture specification (Synthesis and timing), and have run
-only on the reset change alone (see the known issues, Reset paths in `make synth`). The netlists
-of all units are linked, so a path is charged to the unit of its endpoint wherever it starts. The
-run took 11 min 25 s on 3 jobs, beside the mutants of a `.ci/run`. `bv_perm` and the lane are
-synthesized as pieces (`SYN_SPLIT`). The earlier column is from commit b11507e, from a run of the
-same flow.
+Worst setup slack per unit from one `make synth` run of this release's RTL (commit 23f2c73):
+ASAP7 RVT cells at the slow corner against the 2,500 ps clock, before placement, with the SDC
+described in the architecture specification (Synthesis and timing). The netlists of all units
+are linked, so a path is charged to the unit of its endpoint wherever it starts. The run took
+17 min 38 s on 3 jobs, beside a top-level test run. `bv_perm` and the lane are synthesized as
+pieces (`SYN_SPLIT`). The earlier column is from commit c45a021, from the same flow with the SDC
+of that release, which left out every path from `rst_ni` and the reset synchronizer and gave
+every port 50 ps minimum delay.
 
-| Unit | Earlier (b11507e) | Endpoints | Failing | Worst slack |
+| Unit | Earlier (c45a021) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +680.3 ps | 1,881 | 0 | +634.6 ps |
-| `bv_commit` | +301.7 ps | 3,181 | 0 | +294.7 ps |
-| `bv_scoreboard` | -1,430.4 ps | 990 | 0 | +311.1 ps |
-| `bv_vrf` | -376.7 ps | 2,000 | 0 | +243.6 ps |
-| lane (each of 4) | +271.1 ps | 8,970 | 0 | +268.0 ps |
-| `bv_mem_if` | +72.7 ps | 8,212 | 0 | +121.4 ps |
-| `bv_mdu` | -384.6 ps | 5,892 | 0 | +40.9 ps |
-| `bv_perm` | -416.3 ps | 10,269 | 12 | -80.3 ps |
-| `bv_alu` | -379.7 ps | 4,536 | 5 | -86.2 ps |
-| `bv_mask` | -471.5 ps | 4,924 | 20 | -128.4 ps |
-| `bv_fpu` | -391.8 ps | 7,431 | 5 | -130.2 ps |
-| `bv_lsu` | -705.0 ps | 22,356 | 6,127 | -887.5 ps |
-| output ports | +417.5 ps | 726 | 0 | +419.6 ps |
+| `bv_issue` | +634.6 ps | 1,882 | 0 | +573.4 ps |
+| `bv_commit` | +294.7 ps | 3,181 | 0 | +294.7 ps |
+| `bv_scoreboard` | +311.1 ps | 990 | 0 | +370.9 ps |
+| `bv_vrf` | +243.6 ps | 2,000 | 0 | +308.1 ps |
+| lane (each of 4) | +268.0 ps | 8,978 | 0 | +264.7 ps |
+| `bv_mem_if` | +121.4 ps | 8,213 | 0 | +178.3 ps |
+| `bv_perm` | -80.3 ps | 10,270 | 1 | -15.5 ps |
+| `bv_fpu` | -130.2 ps | 7,432 | 7 | -37.8 ps |
+| `bv_mask` | -128.4 ps | 4,925 | 11 | -61.0 ps |
+| `bv_alu` | -86.2 ps | 4,536 | 5 | -81.7 ps |
+| `bv_mdu` | +40.9 ps | 5,892 | 52 | -155.5 ps |
+| `bv_lsu` | -887.5 ps | 22,357 | 4,455 | -486.8 ps |
+| output ports | +419.6 ps | 726 | 0 | +843.9 ps |
 
-The lane pieces alone: divider +658.4 ps, FMA +587.5 ps, banks +488.1 to +528.3 ps, FP divide
-+423.5 ps, multiplier +368.7 ps and ALU stage +268.0 ps, so the lane meets. In `bv_perm` the
-gather (+857.2 ps), the integer reduction (+623.7 ps) and the FP reduction (+274.4 ps) meet, since
-the gather and reduction datapaths have a pipeline register behind the port's step record,
-and only the cross-lane port misses (-80.3 ps into its write-queue count).
+The lane pieces alone: divider +682.1 ps, FP divide +613.4 ps, banks +457.3 to +514.5 ps, FMA
++389.4 ps, multiplier +347.5 ps and ALU stage +264.7 ps, so the lane meets. In `bv_perm` the
+intake (+836.3 ps), the gather (+819.6 ps), the integer reduction (+467.3 ps) and the FP reduction
+(+274.4 ps) meet, and only the cross-lane port misses (-15.5 ps into its write-queue count).
 
-The scoreboard's answer is registered and its write pointers move on registered
-announces only, so the scoreboard meets. The units still read on its combinational answer, which
-the scoreboard keeps until they move onto the registered read protocol (see the known issues,
-Registered read protocol not used by the units). So the chain across the units remains, now
-ending in the units instead of the scoreboard: from the ALU's registered announce or commit's
-abort tag through the scoreboard's answer, the LSU's read request and the register file's read
-arbiter into the next question of the ALU, the FPU and the mask and permute ports (-86.2 to
--130.2 ps). The LSU's worst path runs from commit's abort tag through the LSU, the
-memory interface and back into the LSU's pre-translation queue (68 cells), on the load write
-request that now leaves the memory interface's registers a cycle after the R handshake. The
-figures include the buffer chains that ABC builds on high-fanout nets (about 1,000 ps on the
-abort tag in that path), which the layout flow removes before it buffers the placed design.
+The scoreboard's answer is registered and its write pointers move on registered announces only,
+so the scoreboard meets. The units still read on its combinational answer, which the scoreboard
+keeps until they move onto the registered read protocol (see the known issues, Registered read
+protocol not used by the units). So the chain across the units remains and ends in the units:
+from the ALU's registered announce through the scoreboard's answer, the LSU's read request and
+the register file's read arbiter into the next question of the LSU (69 cells), the multiplier and
+divider, the ALU and the FPU, and from commit's abort tag through the ALU and the register file
+into the write-queue counts of the mask and permute ports. The figures include the buffer chains
+that ABC builds on high-fanout nets, which the layout flow removes before it buffers the placed
+design.
+
+The same run times the top's reset distribution on the top's glue alone (`syn/bv_reset_sta.tcl`):
+the synchronized reset reaches every unit's `rst_ni` 146.4 ps after the clock edge, +603.6 ps
+against the 750 ps that the layout SDC assumes, and the synchronizer's second stage has
++2,370.8 ps.
 
 ### Layout piece by piece
 
