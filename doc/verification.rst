@@ -273,7 +273,7 @@ Test plan
    * - Corner cases
      - ``vl`` 0 and ``vstart`` at or past ``vl``; tail and mask agnostic against undisturbed; fault-only-first on element 0 against a later element; a segment load split across a page; ``vrgather`` with out-of-range indices
    * - Quiesce with writes and reads on their way
-     - An LMUL 8 ``vse32.v`` whose AW and W (or W only) the interconnect holds from before the AW, with ``abort_req_i`` 1, 4 or 12 cycles after its commit response. ``quiesced_o`` must stay low until the AW and all 16 beats have left, and ``abort_req_i`` is held 40 cycles past ``quiesced_o`` (``top:drain_aw_held``). The same with a reset of the unit alone once ``quiesced_o`` is high and nothing is outstanding or offered, after which scalar loads and a vector load must find the stored data (``top:drain_reset``). A ``vsseg3e16.v`` of ``vl`` 40 from 32 bytes below a page with B 30 cycles after WLAST, aborted 1 to 36 cycles after its 16th AW, where every field of the segments below the reported ``vstart`` must be in memory when ``quiesced_o`` rises (``top:drain_seg``). A ``vsuxei32.v`` on 32 pages and a ``vsse32.v`` by 300 bytes behind it against a TLB answering in 30 cycles, aborted 1 to 591 cycles after the first translation request (``top:drain_xlat``). Each holds ``abort_req_i`` for 40 cycles past ``quiesced_o`` so that a B or translation response arrives while both are high, and the environment's quiesce rule applies. The sweeps must hit a store interrupted with eight writes or four translations outstanding, and resumed runs must equal the unbroken run. An LMUL 8 ``vdivu.vx`` with a masked ``vluxei32.v`` and two masked ``vle32.v`` behind it, the indexed load first or last (or a single load of one element, so that one AR is left to send), with ARREADY held low from before the first AR until 120 cycles after ``abort_req_i``, which comes 1 to 40 cycles after the first AR, and ``abort_req_i`` held 400 cycles past ``quiesced_o``. While ``abort_req_i`` and ``quiesced_o`` are both high, no AW or W may be offered, and an AR or translation request only if it was offered when ``quiesced_o`` rose, unchanged until its handshake. Every AR must keep its payload until taken. Once the R data of that AR has returned, the loads' bytes are rewritten before the resume, so stale data in a register or in a resumed load shows in the comparison. The last of the six cases of each round resets the unit alone once nothing is outstanding or offered, and an indexed load, a unit-stride load and two stores must then run correctly (``top:drain_ar_held``, seeds 1 and 2). The sweep must reach an abort with an AR waiting and ``quiesced_o`` with an AR offered.
+     - An LMUL 8 ``vse32.v`` whose AW and W (or W only) the interconnect holds from before the AW, with ``abort_req_i`` 1, 4 or 12 cycles after its commit response. ``quiesced_o`` must stay low until the AW and all 16 beats have left, and ``abort_req_i`` is held 40 cycles past ``quiesced_o`` (``top:drain_aw_held``). The same with ``abort_req_i`` held 400 cycles and a reset of the unit alone once ``quiesced_o`` is high and nothing is outstanding or offered, after which scalar loads and a vector load must find the stored data (``top:drain_reset``). A ``vsseg3e16.v`` of ``vl`` 40 from 32 bytes below a page with B 30 cycles after WLAST, aborted 1 to 36 cycles after its 16th AW, where every field of the segments below the reported ``vstart`` must be in memory when ``quiesced_o`` rises (``top:drain_seg``). A ``vsuxei32.v`` on 32 pages and a ``vsse32.v`` by 300 bytes behind it against a TLB answering in 30 cycles, aborted 1 to 591 cycles after the first translation request (``top:drain_xlat``). These three hold ``abort_req_i`` for 40 cycles past ``quiesced_o`` so that a B or translation response arrives while both are high, and the environment's quiesce rule applies. The sweeps must hit a store interrupted with eight writes or four translations outstanding, and resumed runs must equal the unbroken run. An LMUL 8 ``vdivu.vx`` with a masked ``vluxei32.v`` and two masked ``vle32.v`` behind it, the indexed load first or last (or a single load of one element, so that one AR is left to send), with ARREADY held low from before the first AR until 120 cycles after ``abort_req_i``, which comes 1 to 40 cycles after the first AR, and ``abort_req_i`` held 400 cycles past ``quiesced_o``. While ``abort_req_i`` and ``quiesced_o`` are both high, no AW or W may be offered, and an AR or translation request only if it was offered when ``quiesced_o`` rose, unchanged until its handshake. Every AR must keep its payload until taken. Once the R data of that AR has returned, the loads' bytes are rewritten before the resume, so stale data in a register or in a resumed load shows in the comparison. The last of the six cases of each round resets the unit alone once nothing is outstanding or offered, and an indexed load, a unit-stride load and two stores must then run correctly (``top:drain_ar_held``, seeds 1 and 2). The sweep must reach an abort with an AR waiting and ``quiesced_o`` with an AR offered.
    * - Reset
      - Reset alone, reset in mid-traffic with the models reset too, and the first instruction after each reset, by the release rule of the interface specification (Reset). Every valid and ready output must be low from the assertion of ``rst_ni``, before the next clock edge, until the edge after which ``issue_ready_o`` may rise. ``issue_ready_o`` must be high in the cycle after that edge, and the first instruction must be taken in that cycle. The testbench samples the ports after every rising edge and after the core's stimulus at every falling edge, and it also checks the cycle of the core's first offer. ``top:reset_first`` releases an idle reset with the instruction offered from the release cycle, then a second one with the instruction offered exactly in the first cycle ``issue_ready_o`` may be high. ``top:reset_mid_first`` offers in that cycle after a reset in mid-traffic, and ``top:reset_alone_first`` and ``top:reset_quiesced`` after a reset of the unit alone, while the TLB and AXI models keep running with their checks (after traffic, and while ``abort_req_i`` and ``quiesced_o`` are high over an aborted LMUL 8 ``vdivu.vv``, with ``vxrm`` and ``vxsat`` set before). ``top:reset_mid`` and ``top:reset_alone`` (the quiet unit and its models after traffic) offer from the cycle after the first edge, so the instruction is held until taken. Each reads the reset state in the CSRs first. ``top:lrev_reset_err`` and ``top:qrev_reset`` check their resets the same way, with both kinds of offer. The power-on reset of the other tests is not checked this way
    * - Performance
