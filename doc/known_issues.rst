@@ -132,6 +132,10 @@ Weaknesses found by reasoning
      - With ARREADY held low, the second AR in the memory interface's two-entry queue can belong to a load flushed by the abort. It is not dropped, because the LROB has already given it a read ID and slots, so the LSU reports itself idle only once that AR is being offered, and ``quiesced_o`` can wait for the handshake of the AR in front of it (interface specification, Interrupts and abort). The flushed AR is then taken after ``quiesced_o`` and its R data discarded. ``unit:memif`` holds two reads of a flushed load behind ARREADY and checks the read side's flag, and ``a_quiet_no_new_read`` in ``bv_vpu`` checks the port rule in every top-level test, and ``top:drain_ar_held`` holds ARREADY low over aborts with several loads queued.
    * - Minimum arrival of the reset at the pieces
      - ``make synth`` times the top's reset distribution against the 750 ps that the layout SDC assumes as the latest arrival on each piece's ``rst_ni`` (146.4 ps, +603.6 ps on commit 23f2c73, README, Timing at 400 MHz), but not against the 50 ps it assumes as the earliest, so the hold side of the reset at the piece boundaries is checked by no run until the top's own logic is laid out.
+   * - Testbench runs without a reset between them
+     - The environment's run loop ends after it applies a cycle's handshakes and before it drives that cycle, so a second ``env.run()`` without a reset of the unit between them sees the last drive again at the next edge. Every top-level test starts each program after a reset, and the AXI model fails a B handshake with no response due, but a repeated R beat or translation response would not be caught by the models themselves.
+   * - Element-path store data wanted without the step's go
+     - The element path's store-data want, which the kept answers are matched against, leaves out the step's go term, because go depends on the start of the next store. A store that walked ahead and waits for go has no kept answer for its next piece, so it cannot hold a bank that way. This rests on reading the RTL, and no test checks it.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. The interface specification (Memory ordering) forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
