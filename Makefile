@@ -173,22 +173,23 @@ synth:
 	fi; exit $$fail
 
 # Layout through the stock OpenROAD flow on ASAP7, outside CI. The design is past 40,000 cells,
-# so it is taken piece by piece from pnr/config.mk and pnr/bv_pnr.sdc, one piece after the other
-# on PNR_CORES cores. A piece is a unit, or where the unit is past what a layout run holds in the
-# machine's memory, its datapath submodules (PNR_UNITS). bv_vrf is not taken, because it is past
-# that size and has no such submodules. Every piece must route every net with no router DRC
-# violation and no negative setup or hold slack at either corner, as read from the flow's own
-# reports by pnr/bv_pnr_check.py. The routed netlist of every piece is then started from X in
-# Icarus by pnr/bv_gl_tb.v, with the idle inputs and control outputs of its row in
-# pnr/bv_gl_pieces.tsv, and must leave reset with every control output known. Last, the routed
-# netlist of PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
+# so it is taken piece by piece from pnr/config.mk and pnr/bv_pnr.sdc, the largest first. A
+# piece is a unit at full size, a submodule of a unit too large for one layout run, or such a
+# unit whole at the reduced build's size (a name ending in _reduced). Detailed routing of a piece
+# of 30,000 cells peaks near 10 GB, so the pieces run one at a time (PNR_JOBS) on every core
+# (PNR_CORES). Every piece must route every net with no router DRC violation and no negative
+# setup or hold slack at either corner, as read from the flow's own reports by
+# pnr/bv_pnr_check.py. The routed netlist of every piece is then started from X in Icarus by
+# pnr/bv_gl_tb.v, with the idle inputs and control outputs of its row in pnr/bv_gl_pieces.tsv,
+# and must leave reset with every control output known. Last, the routed netlist of
+# PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
 PNR_OUT := $(BUILD)/pnr
-PNR_UNITS ?= $(PNR_WHOLE) $(PNR_LANE) $(PNR_LSU) $(PNR_PERM)
-PNR_WHOLE := bv_issue bv_commit bv_scoreboard bv_mask bv_mem_if bv_alu bv_mdu bv_fpu
-PNR_LANE := bv_alu_lane bv_mul_lane bv_div_lane bv_fma_lane bv_fdiv_lane bv_ram_1r1w
-PNR_LSU := bv_lsu_ptq bv_lsu_mask bv_lsu_xlat bv_lsu_ar bv_lsu_ldwb bv_lsu_elem bv_lsu_store bv_lsu_bq
-PNR_PERM := bv_perm_fred bv_perm_gather bv_perm_red bv_perm_slide
-PNR_CORES ?= 2
+PNR_UNITS ?= bv_vrf_reduced bv_perm_reduced bv_fma_lane bv_lsu_st_ctrl bv_scoreboard \
+  bv_perm_fred bv_fpu bv_mask bv_mem_if bv_mdu bv_lsu_wb_ctrl bv_perm_gather bv_alu \
+  bv_mul_lane bv_lsu_elem bv_commit bv_lsu_access bv_lsu_ptq bv_perm_red bv_issue bv_fdiv_lane \
+  bv_alu_lane bv_perm_slide bv_ram_1r1w bv_div_lane bv_lsu_query bv_rst_sync
+PNR_JOBS ?= 1
+PNR_CORES ?= $(shell nproc)
 PNR_TEST_UNIT ?= bv_issue
 PNR_TEST ?= smoke
 PNR_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
@@ -201,14 +202,8 @@ PNR_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME has no OpenROAD flow"; exit 1; }
 	@mkdir -p $(PNR_OUT)/gl
-	@fail=0; for unit in $(PNR_UNITS); do \
-	  echo "pnr: $$unit"; \
-	  rm -rf $(foreach stage,logs objects reports results,$(PNR_OUT)/$(stage)/asap7/$$unit); \
-	  $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
-	    WORK_HOME=$(CURDIR)/$(PNR_OUT) BV_ROOT=$(CURDIR) BV_PNR_UNIT=$$unit \
-	    NUM_CORES=$(PNR_CORES) finish > $(PNR_OUT)/$$unit.log 2>&1 \
-	    || { tail -n 20 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit stopped in the flow"; fail=1; }; \
-	done; \
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-piece-,$(PNR_UNITS))
+	@fail=0; \
 	$(PYTHON) pnr/bv_pnr_check.py reports $(PNR_OUT) $(PNR_UNITS) || fail=1; \
 	for unit in $(PNR_UNITS); do \
 	  gl=$(PNR_OUT)/gl/$$unit; mkdir -p $$gl; \
@@ -237,6 +232,18 @@ pnr:
 	else \
 	  tail -n 20 $(PNR_OUT)/gl/tb_build.log; echo "pnr: top-level build failed"; fail=1; \
 	fi; exit $$fail
+
+# One piece through the flow. A piece that stops in the flow lacks its reports, which fails it in
+# the report check of make pnr, so the other pieces still run.
+pnr-piece-%:
+	@echo "pnr: $* started $$(date +%T)"
+	@mkdir -p $(PNR_OUT)
+	@rm -rf $(foreach stage,logs objects reports results,$(PNR_OUT)/$(stage)/asap7/$*)
+	@$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_OUT) BV_ROOT=$(CURDIR) BV_PNR_UNIT=$* \
+	  NUM_CORES=$(PNR_CORES) finish > $(PNR_OUT)/$*.log 2>&1 \
+	  && echo "pnr: $* ended $$(date +%T)" \
+	  || { tail -n 20 $(PNR_OUT)/$*.log; echo "pnr: $* stopped in the flow $$(date +%T)"; }
 
 clean:
 	rm -rf $(BUILD)

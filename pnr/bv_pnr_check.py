@@ -122,11 +122,20 @@ def netlist_ports(path, piece):
     return ports
 
 
+def module_of(piece):
+    """Module of a piece, and the slang arguments of its configuration."""
+    if piece.endswith("_reduced"):
+        return piece.removesuffix("_reduced"), ["-G", "Cfg=bv_pkg::BvReducedCfg"]
+    return piece, []
+
+
 def rtl_types(piece):
     """Port types of the piece's RTL and the named types they use, from slang's AST."""
+    module, params = module_of(piece)
     with tempfile.NamedTemporaryFile(suffix=".json") as dump:
-        subprocess.run(["slang", "-q", "-f", "rtl/bv_vpu.f", "--top", piece, "--ast-json",
-                        dump.name, "--ast-json-detailed-types"], cwd=ROOT, check=True)
+        subprocess.run(["slang", "-q", "-f", "rtl/bv_vpu.f", "--top", module, *params,
+                        "--ast-json", dump.name, "--ast-json-detailed-types"], cwd=ROOT,
+                       check=True)
         design = json.load(open(dump.name))["design"]["members"]
     names = {}
     for unit in design:
@@ -137,9 +146,9 @@ def rtl_types(piece):
                     # An enum's alias and the enum itself share a name
                     if member["kind"].endswith("Type") or key not in names:
                         names[key] = member
-    top = next(m for m in design if m.get("kind") == "Instance" and m["name"] == piece)
+    top = next(m for m in design if m.get("kind") == "Instance" and m["name"] == module)
     members = top["body"]["members"]
-    names.update({f"{piece}.{m['name']}": m for m in members})
+    names.update({f"{module}.{m['name']}": m for m in members})
     return {m["name"]: m["type"] for m in members if m["kind"] == "Port"}, names
 
 
@@ -209,12 +218,13 @@ def select(items, direction, ports, types, names):
 
 
 def bench(piece, netlist, out):
-    ports = netlist_ports(netlist, piece)
+    module = module_of(piece)[0]
+    ports = netlist_ports(netlist, module)
     types, names = rtl_types(piece)
     for port in set(ports) | set(types):
         if port not in types or port not in ports or \
                 type_width(types[port], names) != ports[port][1]:
-            raise Missing(f"{netlist.name}: port {port} differs from the RTL of {piece}")
+            raise Missing(f"{netlist.name}: port {port} differs from the RTL of {module}")
     zero, one, control = piece_row(piece)
 
     # Inputs: X but for the listed bits, clock and reset from the bench
@@ -232,7 +242,7 @@ def bench(piece, netlist, out):
             runs = re.findall(r"((.)\2*)", "".join(reversed(bits[port])))
             value = " = {" + ", ".join(f"{{{len(r)}{{1'b{r[0]}}}}}" for r, _ in runs) + "}"
         lines.append(f"wire [{width - 1}:0] {port}{value};")
-    lines.append(f"{piece} dut (")
+    lines.append(f"{module} dut (")
     bench_nets = {"clk_i": "clk", "rst_ni": "rst_n"}
     lines.append(",\n".join(f"  .{p}({bench_nets.get(p, p)})" for p in ports))
     lines.append(");")

@@ -1,7 +1,12 @@
-# One piece of the default build through the stock OpenROAD flow on ASAP7 (BV_PNR_UNIT names its
-# module, elaborated with its default parameters, which are those of the default build)
+# One piece of the design through the stock OpenROAD flow on ASAP7. BV_PNR_UNIT names its module,
+# elaborated with its default parameters, which are those of the default build, or ends in
+# _reduced for the module with the configuration of the reduced build (bv_pkg, BvReducedCfg).
 export PLATFORM = asap7
-export DESIGN_NAME = $(BV_PNR_UNIT)
+export DESIGN_NICKNAME = $(BV_PNR_UNIT)
+export DESIGN_NAME = $(patsubst %_reduced,%,$(BV_PNR_UNIT))
+ifneq ($(DESIGN_NAME),$(BV_PNR_UNIT))
+export VERILOG_TOP_PARAMS = Cfg bv_pkg::BvReducedCfg
+endif
 
 export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(filter-out +incdir+%,$(file < $(BV_ROOT)/rtl/bv_vpu.f)))
 export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/pkg
@@ -24,8 +29,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 50
-export PLACE_DENSITY = 0.60
+# The register file has more pins (7,432 at the reduced size) than the die's edge holds at the
+# default spacing of two tracks
+ifeq ($(BV_PNR_UNIT),bv_vrf_reduced)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
 
 # Worst slack per corner after extraction, for pnr/bv_pnr_check.py
 export POST_FINAL_REPORT_TCL = $(BV_ROOT)/pnr/bv_corner_slack.tcl
