@@ -256,6 +256,8 @@ module bv_seq_front
   logic                   partial_q;
   logic [            1:0] rotate_q;
   logic                   all_granted;
+  logic                   step_now;
+  logic                   reads_done;
   logic                   step_done;
 
   assign missing = need & ~granted_q;
@@ -296,13 +298,17 @@ module bv_seq_front
     rd_req_o[OpndVd].eg  = query_q.eg_vd_rd;
   end
 
-  assign all_granted = ((missing & ~(rd_gnt_i &{NumOperands{sb_ok_i}})) == '0);
-  assign step_done   = cur_valid_q && !killed && buf_free_i &&
-      (term || (sb_ok_i && !partial && all_granted));
-  assign push_o = step_done;
+  // A step with reads outstanding completes only on a yes to its whole question with every
+  // missing operand granted. We keep that case apart from the outcomes known from registers, so
+  // the late grant and answer reach the state and the next question through final muxes only.
+  assign all_granted = ((missing & ~rd_gnt_i) == '0);
+  assign step_now    = cur_valid_q && !killed && buf_free_i && term;
+  assign reads_done  = asking && !partial && sb_ok_i && all_granted;
+  assign step_done   = step_now || reads_done;
+  assign push_o      = step_done;
   // Only a step with reads granted has an entry at the tail. With the buffer full the tail is
   // the head, whose operands must stay.
-  assign abandon_o = cur_valid_q && (granted_q != '0) && (killed || stop_hit);
+  assign abandon_o   = cur_valid_q && (granted_q != '0) && (killed || stop_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,7 +359,9 @@ module bv_seq_front
   end
 
   // Instruction load
+  logic            finish_now;
   logic            finish;
+  logic            load_now;
   logic            load;
   uop_t            new_uop;
   logic      [3:0] new_elems_log;
@@ -361,9 +369,11 @@ module bv_seq_front
   step_idx_t       new_last;
   logic            new_empty;
 
-  assign finish        = cur_valid_q && (killed || (step_done && (last || term)));
+  assign finish_now    = cur_valid_q && (killed || step_now);
+  assign finish        = finish_now || (reads_done && last);
   assign uop_ready_o   = !cur_valid_q || finish;
-  assign load          = uop_valid_i && uop_ready_o;
+  assign load_now      = uop_valid_i && (!cur_valid_q || finish_now);
+  assign load          = load_now || (reads_done && last && uop_valid_i);
   assign new_uop       = uop_i;
   assign new_elems_log = 4'(DlenLog) - work_log_of(new_uop);
   assign new_first     = step_idx_t'(new_uop.vstart >> new_elems_log);
@@ -405,56 +415,63 @@ module bv_seq_front
     end
   end
 
-  // Question of the next cycle, from the state the front takes at this edge. The shapes of the
-  // three candidate steps (this one again, the next one, the first of the next micro-op) come
-  // from registers, and the answer and the read grants of this cycle only pick one and mark the
-  // operands already granted. A grant then reaches the question register through a few gates.
-  logic                     next_valid;
-  logic                     next_empty;
-  logic   [NumOperands-1:0] next_granted;
+  // Question of the next cycle, from the state the front takes at this edge. Every candidate
+  // comes from registers: the first step of the next micro-op, the current step once finished
+  // (invalid), the next step, and the current step again. The answer only picks among them, and
+  // the grants pick the outcome of a completed step and drop granted operands from the repeat.
   logic                     next_partial;
-  logic   [            1:0] next_rotate;
-  logic   [       TagW-1:0] next_tag;
-  logic                     next_use_v0;
+  logic   [NumOperands-1:0] clear_rd;
   shape_t                   shape_stay;
   shape_t                   shape_advance;
   shape_t                   shape_new;
-  shape_t                   next_shape;
+  query_t                   query_new;
+  query_t                   query_finished;
+  query_t                   query_advance;
+  query_t                   query_stay;
+  query_t                   query_wait;
+  query_t                   query_done;
   query_t                   next_query;
 
   assign shape_stay    = step_shape(cur_uop_q, step_q, first_step_q, last_step_q);
   assign shape_advance = step_shape(cur_uop_q, step_q + 1'b1, first_step_q, last_step_q);
   assign shape_new     = step_shape(uop_i, new_first, new_first, new_last);
+  assign next_partial  = asking && !partial && !sb_ok_i;
+  assign clear_rd      = ask_rd & {NumOperands{asking && sb_ok_i}};
 
   always_comb begin
-    next_valid   = cur_valid_q && !finish;
-    next_empty   = empty_q;
-    next_tag     = cur_uop_q.tag;
-    next_use_v0  = cur_uop_q.use_v0;
-    next_shape   = (step_done && !finish) ? shape_advance : shape_stay;
-    next_granted = '0;
-    if (!step_done && !finish && asking && sb_ok_i) begin
-      next_granted = granted_q | (rd_gnt_i & ask_rd);
-    end else if (!step_done && !finish) begin
-      next_granted = granted_q;
-    end
-    if (load) begin
-      next_valid   = 1'b1;
-      next_empty   = new_empty;
-      next_tag     = uop_i.tag;
-      next_use_v0  = uop_i.use_v0;
-      next_shape   = shape_new;
-      next_granted = '0;
-    end
-    next_partial = asking && !partial && !sb_ok_i;
-    next_rotate  = rotate_q;
-    if (partial) begin
-      next_rotate = (rotate_q == 2'(NumOperands - 1)) ? '0 : rotate_q + 1'b1;
-    end
-    next_query =
-        form_query(next_tag, next_use_v0, next_shape, next_granted, next_partial, next_rotate);
-    next_query.valid = next_valid && !next_empty;
+    query_new = form_query(uop_i.tag, uop_i.use_v0, shape_new, '0, 1'b0, rotate_q);
+    query_new.valid = !new_empty;
+    query_finished = form_query(cur_uop_q.tag, cur_uop_q.use_v0, shape_stay, '0, 1'b0, rotate_q);
+    query_finished.valid = 1'b0;
+    query_advance = form_query(cur_uop_q.tag, cur_uop_q.use_v0, shape_advance, '0, 1'b0, rotate_q);
+    query_advance.valid = !empty_q;
+    query_stay =
+        form_query(cur_uop_q.tag, cur_uop_q.use_v0, shape_stay, granted_q, next_partial, rotate_q);
+    query_stay.valid = cur_valid_q && !empty_q;
   end
+
+  // Step still waiting, or an outcome known without the grants. A step that loads or finishes
+  // here is not asking, so the clear of granted operands needs no other condition.
+  always_comb begin
+    query_wait = query_stay;
+    if (load_now) begin
+      query_wait = query_new;
+    end else if (finish_now) begin
+      query_wait = query_finished;
+    end
+    query_wait.rd_use[NumOperands-1:0] = query_wait.rd_use[NumOperands-1:0] &
+        ~(rd_gnt_i & clear_rd);
+  end
+
+  // Step completed by its grants
+  always_comb begin
+    query_done = query_advance;
+    if (last) begin
+      query_done = uop_valid_i ? query_new : query_finished;
+    end
+  end
+
+  assign next_query = reads_done ? query_done : query_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,7 +504,7 @@ module bv_seq_front
   assign prog_eg_new[OpndVs1] = last ? egs.vs1 + 1'b1 : egs_next.vs1;
   assign prog_eg_new[OpndVs2] = last ? egs.vs2 + 1'b1 : egs_next.vs2;
   assign prog_eg_new[OpndVd] = last ? egs.vd + 1'b1 : egs_next.vd;
-  assign prog_set = (step_done && !term) ? {cur_uop_q.use_v0 && last, slot_used} : '0;
+  assign prog_set = reads_done ? {cur_uop_q.use_v0 && last, slot_used} : '0;
   assign switch_tag = (prog_set != '0) && (prog_tag_q != cur_uop_q.tag);
 
   bv_rr_arb #(
