@@ -496,6 +496,7 @@ module bv_seq_front
   logic [  NumOperands:0] old_dirty_q;
   logic [       TagW-1:0] old_tag_q;
   eg_t  [NumOperands-1:0] old_eg_q;
+  logic                   prog_write;
   logic                   switch_tag;
   logic [NumOperands-1:0] slot_used;
   eg_t  [NumOperands-1:0] prog_eg_new;
@@ -504,8 +505,9 @@ module bv_seq_front
   assign prog_eg_new[OpndVs1] = last ? egs.vs1 + 1'b1 : egs_next.vs1;
   assign prog_eg_new[OpndVs2] = last ? egs.vs2 + 1'b1 : egs_next.vs2;
   assign prog_eg_new[OpndVd] = last ? egs.vd + 1'b1 : egs_next.vd;
-  assign prog_set = reads_done ? {cur_uop_q.use_v0 && last, slot_used} : '0;
-  assign switch_tag = (prog_set != '0) && (prog_tag_q != cur_uop_q.tag);
+  assign prog_set = {cur_uop_q.use_v0 && last, slot_used};
+  assign prog_write = reads_done && (prog_set != '0);
+  assign switch_tag = (prog_tag_q != cur_uop_q.tag);
 
   bv_rr_arb #(
       .N(NumOperands + 1)
@@ -529,6 +531,7 @@ module bv_seq_front
 
   assign prog_pick = (old_dirty_q != '0) ? '0 : rr_pick;
 
+  // A completed step with reads records its progress last, so its grants select the update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prog_dirty_q <= '0;
@@ -538,13 +541,17 @@ module bv_seq_front
       old_tag_q    <= '0;
       old_eg_q     <= '0;
     end else begin
+      // Nothing is reported for a tag after its fin, which releases everything anyway
       old_dirty_q <= old_dirty_q & ~old_pick;
-      if (switch_tag) begin
-        old_dirty_q <= prog_dirty_q & ~prog_pick;
-        old_tag_q   <= prog_tag_q;
-        old_eg_q    <= prog_eg_q;
+      if (kill_i[old_tag_q] || (fin_valid_i && (fin_tag_i == old_tag_q))) begin
+        old_dirty_q <= '0;
       end
-      if (prog_set != '0) begin
+      prog_dirty_q <= prog_dirty_q & ~prog_pick;
+      if (kill_i[prog_tag_q] || (fin_valid_i && (fin_tag_i == prog_tag_q))) begin
+        prog_dirty_q <= '0;
+      end
+
+      if (prog_write) begin
         prog_tag_q <= cur_uop_q.tag;
         for (int s = 0; s < NumOperands; s++) begin
           if (prog_set[s]) begin
@@ -552,19 +559,13 @@ module bv_seq_front
           end
         end
         if (switch_tag) begin
+          old_dirty_q  <= prog_dirty_q & ~prog_pick;
+          old_tag_q    <= prog_tag_q;
+          old_eg_q     <= prog_eg_q;
           prog_dirty_q <= prog_set;
         end else begin
           prog_dirty_q <= (prog_dirty_q & ~prog_pick) | prog_set;
         end
-      end else begin
-        prog_dirty_q <= prog_dirty_q & ~prog_pick;
-      end
-      // Nothing is reported for a tag after its fin, which releases everything anyway
-      if ((kill_i[prog_tag_q] || (fin_valid_i && (fin_tag_i == prog_tag_q))) && (prog_set == '0)) begin
-        prog_dirty_q <= '0;
-      end
-      if ((kill_i[old_tag_q] || (fin_valid_i && (fin_tag_i == old_tag_q))) && !switch_tag) begin
-        old_dirty_q <= '0;
       end
     end
   end
