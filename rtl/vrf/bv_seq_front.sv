@@ -389,19 +389,30 @@ module bv_seq_front
       empty_q      <= 1'b0;
       granted_q    <= '0;
     end else begin
-      if (load) begin
+      // A step completed by its grants moves on to the next step, the next micro-op or idle
+      if (reads_done) begin
+        granted_q <= '0;
+        if (!last) begin
+          step_q <= step_q + 1'b1;
+        end else if (uop_valid_i) begin
+          cur_valid_q  <= 1'b1;
+          step_q       <= new_first;
+          first_step_q <= new_first;
+          last_step_q  <= new_last;
+          empty_q      <= new_empty;
+        end else begin
+          cur_valid_q <= 1'b0;
+        end
+      end else if (load_now) begin
         cur_valid_q  <= 1'b1;
         step_q       <= new_first;
         first_step_q <= new_first;
         last_step_q  <= new_last;
         empty_q      <= new_empty;
         granted_q    <= '0;
-      end else if (finish) begin
+      end else if (finish_now) begin
         cur_valid_q <= 1'b0;
         granted_q   <= '0;
-      end else if (step_done) begin
-        step_q    <= step_q + 1'b1;
-        granted_q <= '0;
       end else if (asking && sb_ok_i) begin
         granted_q <= granted_q | (rd_gnt_i & ask_rd);
       end
