@@ -61,10 +61,11 @@ module bv_uop_queue
       if (pop) begin
         rd_ptr_q <= next_ptr(rd_ptr_q);
       end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
+      // The pop follows the read front's grants, so it picks the count last
+      if (pop) begin
+        count_q <= push ? count_q : count_q - 1'b1;
+      end else begin
+        count_q <= push ? count_q + 1'b1 : count_q;
       end
     end
   end
