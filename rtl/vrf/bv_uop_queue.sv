@@ -27,11 +27,24 @@ module bv_uop_queue
   logic [ PtrW-1:0] wr_ptr_q;
   logic [ CntW-1:0] count_q;
   logic             push;
-  logic             pop;
+  logic             pop_ready;
+  logic             pop_dead;
   logic             head_dead;
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic logic [CntW-1:0] next_count(logic [CntW-1:0] count, logic pushed,
+                                                 logic popped);
+    logic [CntW-1:0] next;
+    next = count;
+    if (pushed && !popped) begin
+      next = count + 1'b1;
+    end else if (popped && !pushed) begin
+      next = count - 1'b1;
+    end
+    return next;
   endfunction
 
   assign head_dead    = dead_q[rd_ptr_q] || kill_i[mem_q[rd_ptr_q].tag];
@@ -40,7 +53,8 @@ module bv_uop_queue
   assign pop_uop_o    = mem_q[rd_ptr_q];
   assign empty_o      = (count_q == '0);
   assign push         = push_valid_i && push_ready_o;
-  assign pop          = (count_q != '0) && (head_dead || pop_ready_i);
+  assign pop_ready    = (count_q != '0);
+  assign pop_dead     = (count_q != '0) && head_dead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,14 +72,17 @@ module bv_uop_queue
         wr_ptr_q         <= next_ptr(wr_ptr_q);
         dead_q[wr_ptr_q] <= 1'b0;
       end
-      if (pop) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
-      end
-      // The pop follows the read front's grants, so it picks the count last
-      if (pop) begin
-        count_q <= push ? count_q : count_q - 1'b1;
+      // The front's ready follows its read grants, so it picks the pointer and count last
+      if (pop_ready_i) begin
+        if (pop_ready) begin
+          rd_ptr_q <= next_ptr(rd_ptr_q);
+        end
+        count_q <= next_count(count_q, push, pop_ready);
       end else begin
-        count_q <= push ? count_q + 1'b1 : count_q;
+        if (pop_dead) begin
+          rd_ptr_q <= next_ptr(rd_ptr_q);
+        end
+        count_q <= next_count(count_q, push, pop_dead);
       end
     end
   end
