@@ -83,6 +83,17 @@ module bv_xlane_port
     logic [DlenBytes-1:0] be;
   } wr_entry_t;
 
+  // Queue count after one entry in, one out, or both
+  function automatic logic [CountW-1:0] count_move(logic [CountW-1:0] count, logic up, logic down);
+    if (up && !down) begin
+      return count + 1'b1;
+    end
+    if (down && !up) begin
+      return count - 1'b1;
+    end
+    return count;
+  endfunction
+
   // Request register
   logic                              req_valid_q;
   logic  [       TagW-1:0]           req_tag_q;
@@ -102,6 +113,9 @@ module bv_xlane_port
   logic  [NumOperands-1:0][Dlen-1:0] opnd_q;
   logic                              req_killed;
   logic                              req_free;
+  logic                              req_free_held;
+  logic                              go_ready;
+  logic                              slots_granted;
   logic                              req_go;
   logic                              step_take;
   logic                              query_req;
@@ -127,8 +141,9 @@ module bv_xlane_port
   logic                        step_ok;
   logic                        query_next;
   logic                        query_step;
-  logic                        load_next;
-  logic                        load_step;
+  logic                        req_valid_free;
+  logic                        req_ok_free;
+  logic        [     TagW-1:0] req_tag_free;
 
   // Operand pipeline
   logic                        arrive_valid_q;
@@ -152,8 +167,18 @@ module bv_xlane_port
   logic        [   CountW-1:0] wq_count;
   logic        [   CountW-1:0] wq_ok_count;  // entries at the head that may write
   logic                        wq_push;
-  logic                        wq_pop;
   logic                        wq_drop;
+  logic                        wq_leave;
+  logic                        res_live;
+  logic                        head_req;
+  logic                        push_granted;
+  logic                        leave_granted;
+  logic                        ok_up_idle;
+  logic                        ok_up_granted;
+  logic        [   CountW-1:0] count_idle;
+  logic        [   CountW-1:0] count_granted;
+  logic        [   CountW-1:0] ok_idle;
+  logic        [   CountW-1:0] ok_granted;
   wr_entry_t                   wq_head;
 
   // Write questions and promised results
@@ -174,7 +199,6 @@ module bv_xlane_port
 
   // Write port request, announce and data
   logic                        bypass_req;
-  logic                        bypass_go;
   logic                        ann_valid_q;
   logic        [     TagW-1:0] ann_tag_q;
   logic        [          6:0] ann_eg_q;
@@ -239,9 +263,13 @@ module bv_xlane_port
   // The held step goes when its last slot is granted. The unit may hand over a step whenever the
   // waiting register is empty, so its handshake never waits on a bank grant. The grant only
   // chooses whether the new step is held at once or waits behind the held one.
-  assign req_go = req_valid_q && req_ok_q && credit_ok && !req_killed
-      && ((slot_need & ~vrf_rd_gnt_i) == '0);
-  assign req_free = !req_valid_q || req_go || req_killed;
+  // The bank grants come late from the register file's arbiter, so they only pick between
+  // request register contents formed without them
+  assign go_ready = req_valid_q && req_ok_q && credit_ok && !req_killed;
+  assign slots_granted = (slot_need & ~vrf_rd_gnt_i) == '0;
+  assign req_go = go_ready && slots_granted;
+  assign req_free_held = !req_valid_q || req_killed;
+  assign req_free = slots_granted ? (req_free_held || go_ready) : req_free_held;
   assign next_live = next_valid_q && !kill_i[next_q.tag];
   assign step_take = step_valid_i && !kill_i[step_tag_i] && !next_valid_q;
   assign step_ready_o = step_take;
@@ -258,10 +286,12 @@ module bv_xlane_port
     step_entry.info   = step_info_i;
   end
 
-  assign step_ok   = (query_step && sb_ok_i) || ((step_rd_use_i == '0) && !step_v0_i);
-  assign next_ok   = next_ok_q || (query_next && sb_ok_i);
-  assign load_next = req_free && next_live;
-  assign load_step = step_take && req_free && !next_live;
+  assign step_ok = (query_step && sb_ok_i) || ((step_rd_use_i == '0) && !step_v0_i);
+  assign next_ok = next_ok_q || (query_next && sb_ok_i);
+  // Request register once it is free: the waiting step, else the step offered now
+  assign req_valid_free = next_live || step_take;
+  assign req_ok_free = next_live ? next_ok : (step_take && step_ok);
+  assign req_tag_free = next_live ? next_q.tag : (step_take ? step_tag_i : req_tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,30 +305,26 @@ module bv_xlane_port
       next_q       <= '0;
     end else begin
       slot_gnt_q <= slot_gnt;
-      if (load_next) begin
-        req_valid_q <= 1'b1;
-        req_ok_q    <= next_ok;
-        req_tag_q   <= next_q.tag;
-        slot_got_q  <= '0;
-      end else if (load_step) begin
-        req_valid_q <= 1'b1;
-        req_ok_q    <= step_ok;
-        req_tag_q   <= step_tag_i;
-        slot_got_q  <= '0;
-      end else if (req_free) begin
-        req_valid_q <= 1'b0;
-        req_ok_q    <= 1'b0;
+      if (req_free) begin
+        req_valid_q <= req_valid_free;
+        req_ok_q    <= req_ok_free;
+        req_tag_q   <= req_tag_free;
         slot_got_q  <= '0;
       end else begin
         req_ok_q   <= req_ok_q || (query_req && sb_ok_i);
         slot_got_q <= slot_got_q | slot_gnt;
       end
 
-      if (step_take && !load_step) begin
+      // A step taken while the request register stays busy waits, and the waiting step leaves
+      // when the request register frees
+      if (req_free) begin
+        next_valid_q <= 1'b0;
+        next_ok_q    <= 1'b0;
+      end else if (step_take) begin
         next_valid_q <= 1'b1;
         next_ok_q    <= step_ok;
         next_q       <= step_entry;
-      end else if (load_next || !next_live) begin
+      end else if (!next_live) begin
         next_valid_q <= 1'b0;
         next_ok_q    <= 1'b0;
       end else begin
@@ -308,22 +334,24 @@ module bv_xlane_port
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_next) begin
-      req_use_q   <= next_q.rd_use;
-      req_eg_q    <= next_q.rd_eg;
-      req_v0_q    <= next_q.v0;
-      req_prog_q  <= next_q.prog;
-      req_wr_q    <= next_q.wr;
-      req_wr_eg_q <= next_q.wr_eg;
-      req_info_q  <= next_q.info;
-    end else if (load_step) begin
-      req_use_q   <= step_rd_use_i;
-      req_eg_q    <= step_rd_eg_i;
-      req_v0_q    <= step_v0_i;
-      req_prog_q  <= step_prog_i;
-      req_wr_q    <= step_wr_i;
-      req_wr_eg_q <= step_wr_eg_i;
-      req_info_q  <= step_info_i;
+    if (req_free) begin
+      if (next_live) begin
+        req_use_q   <= next_q.rd_use;
+        req_eg_q    <= next_q.rd_eg;
+        req_v0_q    <= next_q.v0;
+        req_prog_q  <= next_q.prog;
+        req_wr_q    <= next_q.wr;
+        req_wr_eg_q <= next_q.wr_eg;
+        req_info_q  <= next_q.info;
+      end else if (step_take) begin
+        req_use_q   <= step_rd_use_i;
+        req_eg_q    <= step_rd_eg_i;
+        req_v0_q    <= step_v0_i;
+        req_prog_q  <= step_prog_i;
+        req_wr_q    <= step_wr_i;
+        req_wr_eg_q <= step_wr_eg_i;
+        req_info_q  <= step_info_i;
+      end
     end
   end
 
@@ -413,11 +441,28 @@ module bv_xlane_port
   end
 
   // Write queue; entries of a killed tag stay in order and leave without a write
-  assign wq_push      = res_valid_i && !kill_i[res_tag_i] && !bypass_go;
-  assign wq_head      = wq_q[wq_head_q];
-  assign wq_head_tag  = wq_tag_q[wq_head_q];
-  assign wq_head_live = wq_live_q[wq_head_q] && !kill_i[wq_head_tag];
-  assign wq_drop      = (wq_count != '0) && !wq_head_live;
+  assign wq_head       = wq_q[wq_head_q];
+  assign wq_head_tag   = wq_tag_q[wq_head_q];
+  assign wq_head_live  = wq_live_q[wq_head_q] && !kill_i[wq_head_tag];
+  assign wq_drop       = (wq_count != '0) && !wq_head_live;
+
+  // The write grant comes late from the register file's arbiter, so we form each queue move
+  // for both of its values and let the grant pick. A granted head leaves, and a granted bypass
+  // takes the arriving result past the queue.
+  assign res_live      = res_valid_i && !kill_i[res_tag_i];
+  assign head_req      = (wq_count != '0) && (wq_ok_count != '0) && wq_head_live;
+  assign push_granted  = res_live && !bypass_req;
+  assign leave_granted = wq_drop || head_req;
+  assign wq_push       = vrf_wr_req_gnt_i ? push_granted : res_live;
+  assign wq_leave      = vrf_wr_req_gnt_i ? leave_granted : wq_drop;
+
+  // Counts for both grant values, from the registers and the early signals
+  assign ok_up_idle    = ok_gain || (res_live && push_ok);
+  assign ok_up_granted = ok_gain || (push_granted && push_ok);
+  assign count_idle    = count_move(wq_count, res_live, wq_drop);
+  assign count_granted = count_move(wq_count, push_granted, leave_granted);
+  assign ok_idle       = count_move(wq_ok_count, ok_up_idle, wq_drop);
+  assign ok_granted    = count_move(wq_ok_count, ok_up_granted, leave_granted);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,13 +485,12 @@ module bv_xlane_port
         wq_tag_q[wq_tail_q]  <= res_tag_i;
         wq_tail_q            <= PtrW'(32'(wq_tail_q) + 1);
       end
-      if (wq_pop || wq_drop) begin
+      if (wq_leave) begin
         wq_live_q[wq_head_q] <= 1'b0;
         wq_head_q            <= PtrW'(32'(wq_head_q) + 1);
       end
-      wq_count <= wq_count + CountW'(wq_push) - CountW'(wq_pop || wq_drop);
-      wq_ok_count <= wq_ok_count + CountW'(ok_gain) + CountW'(wq_push && push_ok)
-          - CountW'(wq_pop || wq_drop);
+      wq_count    <= vrf_wr_req_gnt_i ? count_granted : count_idle;
+      wq_ok_count <= vrf_wr_req_gnt_i ? ok_granted : ok_idle;
     end
   end
 
@@ -512,9 +556,6 @@ module bv_xlane_port
       vrf_wr_req_o.eg    = pre_eg_q;
     end
   end
-
-  assign wq_pop    = (wq_count != '0) && vrf_wr_req_o.valid && vrf_wr_req_gnt_i;
-  assign bypass_go = bypass_req && vrf_wr_req_gnt_i;
 
   // A granted request is announced in the next cycle even if its tag is killed meanwhile, and
   // then writes with no byte enables
