@@ -179,6 +179,11 @@ module bv_xlane_port
   logic        [   CountW-1:0] count_granted;
   logic        [   CountW-1:0] ok_idle;
   logic        [   CountW-1:0] ok_granted;
+  logic        [  WqDepth-1:0] fill_idle;
+  logic        [  WqDepth-1:0] fill_granted;
+  logic        [  WqDepth-1:0] fill;
+  logic        [  WqDepth-1:0] live_idle;
+  logic        [  WqDepth-1:0] live_granted;
   wr_entry_t                   wq_head;
 
   // Write questions and promised results
@@ -464,6 +469,29 @@ module bv_xlane_port
   assign ok_idle       = count_move(wq_ok_count, ok_up_idle, wq_drop);
   assign ok_granted    = count_move(wq_ok_count, ok_up_granted, leave_granted);
 
+  // Entries for both grant values: the tail entry takes the result, the head entry leaves
+  always_comb begin
+    for (int e = 0; e < WqDepth; e++) begin
+      fill_idle[e]    = res_live && (wq_tail_q == PtrW'(e));
+      fill_granted[e] = push_granted && (wq_tail_q == PtrW'(e));
+      fill[e]         = vrf_wr_req_gnt_i ? fill_granted[e] : fill_idle[e];
+      live_idle[e]    = wq_live_q[e] && !kill_i[wq_tag_q[e]];
+      live_granted[e] = live_idle[e];
+      if (fill_idle[e]) begin
+        live_idle[e] = 1'b1;
+      end
+      if (fill_granted[e]) begin
+        live_granted[e] = 1'b1;
+      end
+      if (wq_drop && (wq_head_q == PtrW'(e))) begin
+        live_idle[e] = 1'b0;
+      end
+      if (leave_granted && (wq_head_q == PtrW'(e))) begin
+        live_granted[e] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wq_head_q   <= '0;
@@ -475,19 +503,17 @@ module bv_xlane_port
         wq_tag_q[e] <= '0;
       end
     end else begin
+      wq_live_q <= vrf_wr_req_gnt_i ? live_granted : live_idle;
       for (int e = 0; e < WqDepth; e++) begin
-        if (kill_i[wq_tag_q[e]]) begin
-          wq_live_q[e] <= 1'b0;
+        if (fill[e]) begin
+          wq_tag_q[e] <= res_tag_i;
         end
       end
       if (wq_push) begin
-        wq_live_q[wq_tail_q] <= 1'b1;
-        wq_tag_q[wq_tail_q]  <= res_tag_i;
-        wq_tail_q            <= PtrW'(32'(wq_tail_q) + 1);
+        wq_tail_q <= PtrW'(32'(wq_tail_q) + 1);
       end
       if (wq_leave) begin
-        wq_live_q[wq_head_q] <= 1'b0;
-        wq_head_q            <= PtrW'(32'(wq_head_q) + 1);
+        wq_head_q <= PtrW'(32'(wq_head_q) + 1);
       end
       wq_count    <= vrf_wr_req_gnt_i ? count_granted : count_idle;
       wq_ok_count <= vrf_wr_req_gnt_i ? ok_granted : ok_idle;
