@@ -51,15 +51,6 @@ module bv_mask_dp
     return sum[0];
   endfunction
 
-  // Bit positions whose index has bit b set, for the one-hot encoder
-  function automatic logic [Dlen-1:0] index_mask(int unsigned b);
-    logic [Dlen-1:0] mask;
-    for (int unsigned k = 0; k < Dlen; k++) begin
-      mask[k] = ((k >> b) & 1) != 0;
-    end
-    return mask;
-  endfunction
-
   // Shared step positions
   logic [CountW-1:0] bit_base;
   int unsigned elem_base;
@@ -201,20 +192,31 @@ module bv_mask_dp
     endcase
   end
 
-  // First set bit of the EG
-  // The prefix OR above marks the lowest set bit as one-hot, and OR trees encode it, because a
-  // priority loop over Dlen bits synthesizes to a chain that is far too long for the clock.
-  logic [Dlen-1:0] first_hot;
+  // First set bit of the EG, by a tree that merges pairs of halves. A half takes the index of its
+  // lower part when that part has a set bit, else the index of its upper part with one more bit
+  // set. This keeps the search to one level per index bit, where encoding the one-hot of the
+  // prefix OR above would put an OR tree behind the prefix levels.
+  logic [Dlen-1:0] half_any;
+  logic [Dlen-1:0][IndexW-2:0] half_index;
   logic [IndexW-2:0] lowest;
   logic any_set;
 
-  assign first_hot = set_src & ~(seen_incl << 1);
-  assign any_set   = |set_src;
-
   always_comb begin
+    half_any   = set_src;
+    half_index = '0;
     for (int b = 0; b < IndexW - 1; b++) begin
-      lowest[b] = |(first_hot & index_mask(b));
+      for (int k = 0; k < (Dlen >> (b + 1)); k++) begin
+        if (half_any[2*k]) begin
+          half_index[k] = half_index[2*k];
+        end else begin
+          half_index[k]    = half_index[2*k+1];
+          half_index[k][b] = 1'b1;
+        end
+        half_any[k] = half_any[2*k] || half_any[2*k+1];
+      end
     end
+    lowest  = half_index[0];
+    any_set = half_any[0];
   end
 
   // Element values: running count for viota, index for vid, by a log-step prefix sum
