@@ -206,19 +206,54 @@ module bv_scoreboard
     end
   end
 
+  // Registered announces of this cycle in increasing priority: a later unit wins, and within a
+  // unit the early write wins over the fixed one
+  localparam int unsigned NumAnn = 2 * NumUnits;
+
+  logic [NumAnn-1:0]              ann_valid;
+  logic [NumAnn-1:0][UopTagW-1:0] ann_tag;
+  ptr_t [NumAnn-1:0]              ann_eg;
+  logic [NumAnn-1:0]              ann_top;
+  logic [Window-1:0][ NumAnn-1:0] ann_hit;
+  logic [Window-1:0][ NumAnn-1:0] ann_sel;
+  logic [Window-1:0]              ann_none;
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_ann
+    assign ann_valid[2*u]   = fix_ann_i[u].valid;
+    assign ann_tag[2*u]     = fix_ann_i[u].tag;
+    assign ann_eg[2*u]      = ptr_t'(fix_ann_i[u].eg);
+    assign ann_valid[2*u+1] = wr_early_i[u].valid;
+    assign ann_tag[2*u+1]   = wr_early_i[u].tag;
+    assign ann_eg[2*u+1]    = ptr_t'(wr_early_i[u].eg);
+  end
+
+  // The pointer after an announce at the top EG wraps to zero
+  for (genvar c = 0; c < NumAnn; c++) begin : g_ann_top
+    assign ann_top[c] = (ann_eg[c] == '1);
+  end
+
   // Write pointers seen by readers, with this cycle's registered announces counted as written.
-  // They are also the next write pointers, so the answer never runs ahead of the entry.
+  // They are also the next write pointers, so the answer never runs ahead of the entry. Each
+  // announce is matched on its own and the last match is picked as a flat AND-OR, because the
+  // readers compare against the picked announce rather than the picked pointer.
   for (genvar t = 0; t < Window; t++) begin : g_bypass
+    for (genvar c = 0; c < NumAnn; c++) begin : g_hit
+      assign ann_hit[t][c] = ann_valid[c] && (32'(ann_tag[c]) == t) && ordered_q[t] &&
+          (ann_eg[c] >= wr_ptr_q[t]);
+      if (c == NumAnn - 1) begin : g_last
+        assign ann_sel[t][c] = ann_hit[t][c];
+      end else begin : g_lower
+        assign ann_sel[t][c] = ann_hit[t][c] && (ann_hit[t][NumAnn-1:c+1] == '0);
+      end
+    end
+
+    assign ann_none[t] = (ann_hit[t] == '0);
+
     always_comb begin
-      wr_ptr_now[t] = wr_ptr_q[t];
-      for (int u = 0; u < NumUnits; u++) begin
-        if (fix_ann_i[u].valid && (32'(fix_ann_i[u].tag) == t) && ordered_q[t] &&
-            (ptr_t'(fix_ann_i[u].eg) >= wr_ptr_q[t])) begin
-          wr_ptr_now[t] = ptr_t'(fix_ann_i[u].eg) + 1'b1;
-        end
-        if (wr_early_i[u].valid && (32'(wr_early_i[u].tag) == t) && ordered_q[t] &&
-            (ptr_t'(wr_early_i[u].eg) >= wr_ptr_q[t])) begin
-          wr_ptr_now[t] = ptr_t'(wr_early_i[u].eg) + 1'b1;
+      wr_ptr_now[t] = ann_none[t] ? wr_ptr_q[t] : '0;
+      for (int c = 0; c < NumAnn; c++) begin
+        if (ann_sel[t][c]) begin
+          wr_ptr_now[t] = wr_ptr_now[t] | (ann_eg[c] + 1'b1);
         end
       end
     end
@@ -244,7 +279,15 @@ module bv_scoreboard
     end
   end
 
-  // Hazard check of every query against every older entry
+  // Hazard check of every query against every older entry. A tag is older than the query when
+  // it lies from the head up to the query's tag in window order: on the same side of the head,
+  // the lower tag is older, and otherwise the one at or above the head is.
+  logic [Window-1:0] head_le_t;
+
+  for (genvar t = 0; t < Window; t++) begin : g_head_le
+    assign head_le_t[t] = (TagW'(head_tag_i) <= TagW'(t));
+  end
+
   logic [NumUnits-1:0][     Window-1:0] query_older;
   logic [NumUnits-1:0][NumOperands-1:0] query_wt;
   logic [NumUnits-1:0][     Window-1:0] wr_query_older;
@@ -254,31 +297,46 @@ module bv_scoreboard
     logic [     Window-1:0] raw;
     logic [     Window-1:0] war;
     logic [     Window-1:0] waw;
-    logic [       TagW-1:0] q_age;
+    logic [     Window-1:0] hazard;
+    logic                   head_le_q;
     ptr_t [NumOperands-1:0] rd_eg;
     ptr_t                   wr_eg;
 
-    assign q_age = TagW'(query_i[u].tag) - TagW'(head_tag_i);
+    assign head_le_q = (TagW'(head_tag_i) <= TagW'(query_i[u].tag));
     assign rd_eg[OpndVs1] = ptr_t'(query_i[u].eg_vs1);
     assign rd_eg[OpndVs2] = ptr_t'(query_i[u].eg_vs2);
     assign rd_eg[OpndVd] = ptr_t'(query_i[u].eg_vd_rd);
     assign wr_eg = ptr_t'(query_i[u].eg_wr);
     assign query_older[u] = older;
 
-    for (genvar t = 0; t < Window; t++) begin : g_vs_entry
-      logic [TagW-1:0] t_age;
-      ptr_t            seen_ptr;
-      logic            v0_seen;
+    // Each source against each announce, which no entry state enters. A source at or past the
+    // pointer after an announce is past the announce itself, or the pointer wrapped.
+    logic [NumOperands-1:0][NumAnn-1:0] past_ann;
 
-      assign t_age = TagW'(t) - TagW'(head_tag_i);
-      assign older[t] = valid_q[t] && (TagW'(t) != TagW'(query_i[u].tag)) && (t_age < q_age);
-      assign seen_ptr = wr_ptr_now[t];
+    for (genvar s = 0; s < NumOperands; s++) begin : g_past
+      for (genvar c = 0; c < NumAnn; c++) begin : g_ann
+        assign past_ann[s][c] = (rd_eg[s] > ann_eg[c]) || ann_top[c];
+      end
+    end
+
+    for (genvar t = 0; t < Window; t++) begin : g_vs_entry
+      logic [NumOperands-1:0] past_ptr;
+      logic                   v0_seen;
+
+      assign older[t] = valid_q[t] && ((head_le_t[t] == head_le_q) ?
+          (TagW'(t) < TagW'(query_i[u].tag)) : head_le_t[t]);
       assign v0_seen = (u == int'(UnitLsu)) ? v0_wait_q[t] : v0_wait[t];
+
+      // Source at or past the write pointer seen by readers
+      for (genvar s = 0; s < NumOperands; s++) begin : g_src
+        assign past_ptr[s] = (ann_none[t] && (rd_eg[s] >= wr_ptr_q[t])) ||
+            ((ann_sel[t] & past_ann[s]) != '0);
+      end
 
       always_comb begin
         raw[t] = 1'b0;
         for (int s = 0; s < NumOperands; s++) begin
-          if (query_i[u].rd_use[s] && (rd_eg[s] >= seen_ptr) && (rd_eg[s] < dst_q[t].hi)) begin
+          if (query_i[u].rd_use[s] && past_ptr[s] && (rd_eg[s] < dst_q[t].hi)) begin
             raw[t] = 1'b1;
           end
         end
@@ -298,19 +356,13 @@ module bv_scoreboard
 
         waw[t] = (wr_eg >= wr_ptr_q[t]) && (wr_eg < dst_q[t].hi);
       end
+
+      assign hazard[t] = raw[t] || (query_i[u].wr_use && (war[t] || waw[t]));
     end
 
-    always_comb begin
-      ok_o[u] = query_i[u].valid && ((raw & older) == '0);
-      if (query_i[u].wr_use) begin
-        if (((war | waw) & older) != '0) begin
-          ok_o[u] = 1'b0;
-        end
-        if (!wr_perm_i[query_i[u].tag]) begin
-          ok_o[u] = 1'b0;
-        end
-      end
-    end
+    // The age compare is the latest input, so it meets the hazards in a single AND-OR
+    assign ok_o[u] = query_i[u].valid && ((hazard & older) == '0) &&
+        (!query_i[u].wr_use || wr_perm_i[query_i[u].tag]);
 
     // Sources that an older tag writes whole in the next cycle, announced from its registers now
     always_comb begin
@@ -338,18 +390,16 @@ module bv_scoreboard
     logic [Window-1:0] older;
     logic [Window-1:0] war;
     logic [Window-1:0] waw;
-    logic [  TagW-1:0] q_age;
+    logic              head_le_q;
     ptr_t              wr_eg;
 
-    assign q_age = TagW'(wr_query_i[u].tag) - TagW'(head_tag_i);
+    assign head_le_q = (TagW'(head_tag_i) <= TagW'(wr_query_i[u].tag));
     assign wr_eg = ptr_t'(wr_query_i[u].eg_wr);
     assign wr_query_older[u] = older;
 
     for (genvar t = 0; t < Window; t++) begin : g_wr_entry
-      logic [TagW-1:0] t_age;
-
-      assign t_age = TagW'(t) - TagW'(head_tag_i);
-      assign older[t] = valid_q[t] && (TagW'(t) != TagW'(wr_query_i[u].tag)) && (t_age < q_age);
+      assign older[t] = valid_q[t] && ((head_le_t[t] == head_le_q) ?
+          (TagW'(t) < TagW'(wr_query_i[u].tag)) : head_le_t[t]);
 
       always_comb begin
         war[t] = 1'b0;
