@@ -94,7 +94,8 @@ module bv_vrf_wslot
   logic                             buf_sure;
   logic                             alu_take;
   logic                             req_port_ok;
-  logic                             req_buf_ok;
+  logic                             req_take_alu;
+  logic                             req_take_none;
   logic                             req_take;
   logic                             bclaim_d;
   logic                             bclaim_q;
@@ -181,9 +182,13 @@ module bv_vrf_wslot
   assign buf_sure    = !buf_next && !bclaim_q;
   assign alu_take    = alu_hit && (!long_hit || buf_sure);
   assign req_port_ok = !long_hit && !alu_hit;
-  assign req_buf_ok  = (long_hit != alu_hit) && buf_sure;
-  assign req_take    = (req_hit_i != '0) && (req_port_ok || req_buf_ok);
   assign bclaim_d    = (alu_take && long_hit) || (req_take && !req_port_ok);
+
+  // The ALU's reservation arrives late, so it picks between the outcomes formed without it. With
+  // it the request can only take the buffer, and without it the port or the buffer.
+  assign req_take_alu = !long_hit && buf_sure;
+  assign req_take_none = !long_hit || buf_sure;
+  assign req_take = (req_hit_i != '0) && (alu_hit ? req_take_alu : req_take_none);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
