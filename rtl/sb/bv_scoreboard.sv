@@ -283,9 +283,22 @@ module bv_scoreboard
   // it lies from the head up to the query's tag in window order: on the same side of the head,
   // the lower tag is older, and otherwise the one at or above the head is.
   logic [Window-1:0] head_le_t;
+  logic [Window-1:0][NumUnits-1:0] t_below_query;
+  logic [Window-1:0][NumUnits-1:0] t_below_wr_query;
 
+  // Compares against the top tag are spelled out, as they are constant
   for (genvar t = 0; t < Window; t++) begin : g_head_le
-    assign head_le_t[t] = (TagW'(head_tag_i) <= TagW'(t));
+    if (t + 1 == 2 ** TagW) begin : g_top
+      assign head_le_t[t]        = 1'b1;
+      assign t_below_query[t]    = '0;
+      assign t_below_wr_query[t] = '0;
+    end else begin : g_below_top
+      assign head_le_t[t] = (TagW'(head_tag_i) <= TagW'(t));
+      for (genvar u = 0; u < NumUnits; u++) begin : g_unit
+        assign t_below_query[t][u]    = (TagW'(t) < TagW'(query_i[u].tag));
+        assign t_below_wr_query[t][u] = (TagW'(t) < TagW'(wr_query_i[u].tag));
+      end
+    end
   end
 
   logic [NumUnits-1:0][     Window-1:0] query_older;
@@ -324,7 +337,7 @@ module bv_scoreboard
       logic                   v0_seen;
 
       assign older[t] = valid_q[t] && ((head_le_t[t] == head_le_q) ?
-          (TagW'(t) < TagW'(query_i[u].tag)) : head_le_t[t]);
+          t_below_query[t][u] : head_le_t[t]);
       assign v0_seen = (u == int'(UnitLsu)) ? v0_wait_q[t] : v0_wait[t];
 
       // Source at or past the write pointer seen by readers
@@ -399,7 +412,7 @@ module bv_scoreboard
 
     for (genvar t = 0; t < Window; t++) begin : g_wr_entry
       assign older[t] = valid_q[t] && ((head_le_t[t] == head_le_q) ?
-          (TagW'(t) < TagW'(wr_query_i[u].tag)) : head_le_t[t]);
+          t_below_wr_query[t][u] : head_le_t[t]);
 
       always_comb begin
         war[t] = 1'b0;
