@@ -35,8 +35,19 @@ ifeq ($(BV_PNR_UNIT),bv_vrf_reduced)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The reset synchronizer's ten cells get a fixed die, because one sized by utilization has no
+# row wide enough for its registers
+ifeq ($(BV_PNR_UNIT),bv_rst_sync)
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 5 5 25 25
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
+
+# Setup is repaired to 50 ps above zero before routing, to leave room for the difference between
+# the global route's estimate and the extracted parasitics
+export SETUP_SLACK_MARGIN = 50
 
 # Worst slack per corner after extraction, for pnr/bv_pnr_check.py
 export POST_FINAL_REPORT_TCL = $(BV_ROOT)/pnr/bv_corner_slack.tcl
