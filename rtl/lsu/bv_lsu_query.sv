@@ -28,6 +28,10 @@ module bv_lsu_query #(
     input  logic [bv_pkg::tag_w(Cfg)-1:0] st_tag_i,
     input  logic [   bv_lsu_pkg::EgW-1:0] st_eg_i,
     input  logic                          st_masked_i,
+    input  logic                          st_start_i,         // the first question below instead
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] st_first_tag_i,
+    input  logic [   bv_lsu_pkg::EgW-1:0] st_first_eg_i,
+    input  logic                          st_first_masked_i,
     output logic                          st_gnt_o,
     input  logic                          el_wr_req_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] el_wr_tag_i,
@@ -85,8 +89,15 @@ module bv_lsu_query #(
   logic           [    Queriers-1:0]           req;
   logic           [    Queriers-1:0][TagW-1:0] tag;
   logic           [    Queriers-1:0]           gnt;
+  logic           [    Queriers-1:0]           first_req;
+  logic           [    Queriers-1:0][TagW-1:0] first_tag;
+  logic           [    Queriers-1:0]           first_gnt;
+  logic           [    Queriers-1:0]           run_gnt;
   bv_sb_query_t   [    Queriers-1:0]           question;
+  bv_sb_query_t                                first_question;
   bv_sb_query_t                                next_q;
+  bv_sb_query_t                                first_next;
+  bv_sb_query_t                                run_next;
   bv_sb_query_t                                query_q;
   logic           [    Queriers-1:0]           src_q;
   bv_sb_query_t   [        Kept-1:0]           kept_q;
@@ -123,6 +134,14 @@ module bv_lsu_query #(
     question[SrcElemWr].rd_use  = {el_wr_v0_i, 3'b000};
     question[SrcElemWr].wr_use  = 1'b1;
     question[SrcElemWr].eg_wr   = el_wr_eg_i;
+  end
+
+  always_comb begin
+    first_question          = '0;
+    first_question.valid    = 1'b1;
+    first_question.tag      = st_first_tag_i;
+    first_question.rd_use   = {st_first_masked_i, 3'b100};
+    first_question.eg_vd_rd = st_first_eg_i;
   end
 
   // Answers of this cycle
@@ -194,7 +213,9 @@ module bv_lsu_query #(
   assign sb_rd_prog_o = prog_q;
 
   // Next cycle's question, oldest first. A question answered ok in this cycle is not asked
-  // again.
+  // again. A starting store replaces the question of the store in work, and since the start
+  // hangs on the store data read's grant, which comes late from the bank arbiter, we arbitrate
+  // both ways and let the start pick.
   assign req[SrcWb] = wb_req_i;
   assign req[SrcStore] = st_req_i;
   assign req[SrcPrep] = prep_req_i && !prep_ok_o;
@@ -213,17 +234,41 @@ module bv_lsu_query #(
       .req_i (req),
       .tag_i (tag),
       .head_i(head_tag_i),
-      .gnt_o (gnt)
+      .gnt_o (run_gnt)
   );
 
   always_comb begin
-    next_q = '0;
+    first_req           = req;
+    first_req[SrcStore] = 1'b1;
+    first_tag           = tag;
+    first_tag[SrcStore] = st_first_tag_i;
+  end
+
+  bv_age_arb #(
+      .N   (Queriers),
+      .TagW(TagW)
+  ) u_first_arb (
+      .req_i (first_req),
+      .tag_i (first_tag),
+      .head_i(head_tag_i),
+      .gnt_o (first_gnt)
+  );
+
+  always_comb begin
+    run_next   = '0;
+    first_next = '0;
     for (int i = 0; i < Queriers; i++) begin
-      if (gnt[i]) begin
-        next_q = question[i];
+      if (run_gnt[i]) begin
+        run_next = question[i];
+      end
+      if (first_gnt[i]) begin
+        first_next = (i == SrcStore) ? first_question : question[i];
       end
     end
   end
+
+  assign gnt    = st_start_i ? first_gnt : run_gnt;
+  assign next_q = st_start_i ? first_next : run_next;
 
   // An ok stays true for a tag until the tag is killed or retires, because only older tags
   // can block it and they only move on. A new ok answer replaces the oldest kept one.

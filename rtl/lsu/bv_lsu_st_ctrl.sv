@@ -44,11 +44,16 @@ module bv_lsu_st_ctrl #(
     input  logic                            el_aw_fire_i,
     input  logic                            el_drain_i,    // a reported store sends its last piece
 
-    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
+    // Next cycle's scoreboard question of the store in the sequencer, the first one of a store
+    // that starts in this cycle instead, and the answer to the one asked in this cycle
     output logic                          q_req_o,
     output logic [   bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                          q_masked_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] q_tag_o,
+    output logic                          q_start_o,
+    output logic [   bv_lsu_pkg::EgW-1:0] q_first_eg_o,
+    output logic                          q_first_masked_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] q_first_tag_o,
     input  logic                          q_gnt_i,
     input  logic                          sb_ok_i,
 
@@ -154,8 +159,13 @@ module bv_lsu_st_ctrl #(
 
   // Store in the sequencer
   logic                        st_start;
+  logic                        st_start_ready;
+  logic                        st_start_granted;
+  logic                        st_start_ungranted;
   logic                        st_busy;
   logic                        st_fin;
+  logic                        st_fin_granted;
+  logic                        st_fin_ungranted;
   logic                        st_stopped;
   logic          [  ByteW-1:0] st_stop_byte;
   logic                        st_abort;
@@ -279,8 +289,13 @@ module bv_lsu_st_ctrl #(
   // Store queue head: start it once it may write, or end it at once when it was aborted
   // before it started
   assign head_abort = sq_head.aborting || (abort_i && (abort_tag_i == sq_head.tag));
-  assign st_start = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
-                    && (!st_busy || st_fin) && !el_drain_i;
+  // The store data read's grant ends the store in work late in the cycle, so the start is formed
+  // for both of its values and the grant picks one
+  assign st_start_ready = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
+                          && !el_drain_i;
+  assign st_start_granted = st_start_ready && (!st_busy || st_fin_granted);
+  assign st_start_ungranted = st_start_ready && (!st_busy || st_fin_ungranted);
+  assign st_start = rd_gnt_i ? st_start_granted : st_start_ungranted;
   assign sq_skip = sq_valid && head_abort && wr_perm_i[sq_head.tag] && !st_busy && rf_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +304,9 @@ module bv_lsu_st_ctrl #(
       sq_head_q <= '0;
       sq_tail_q <= '0;
     end else begin
-      sq_head_q <= sq_head_q + SqPtrW'(st_start || sq_skip);
+      if (st_start || sq_skip) begin
+        sq_head_q <= sq_head_q + 1'b1;
+      end
       sq_tail_q <= sq_head_q + sq_survivors + SqPtrW'(st_adv);
       for (int i = 0; i < SqDepth; i++) begin
         if (sq_live[i] && abort_i && (abort_tag_i == sq_q[i].tag)) begin
@@ -327,55 +344,61 @@ module bv_lsu_st_ctrl #(
   bv_lsu_store #(
       .Cfg(Cfg)
   ) u_store (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (st_start),
-      .base_i     (sq_head.base),
-      .rs_i       (sq_head.rs),
-      .r0_i       (sq_head.lim.r0),
-      .rlim_i     (sq_head.lim.rlim),
-      .eew_i      (sq_head.eew),
-      .masked_i   (sq_head.masked),
-      .eg0_i      (sq_head.eg0),
-      .cross_i    (sq_head.two_pages),
-      .split_i    (sq_head.split),
-      .ppn_i      (sq_head.ppn),
-      .abort_i    (st_abort),
-      .aborted_i  (act_abort_q),
-      .kill_i     (st_kill),
-      .v0_i       (v0_i),
-      .q_req_o    (q_req_o),
-      .q_eg_o     (q_eg_o),
-      .q_masked_o (q_masked_o),
-      .q_gnt_i    (q_gnt_i),
-      .sb_ok_i    (sb_ok_i),
-      .rd_valid_o (rd_valid_o),
-      .rd_eg_o    (rd_eg_o),
-      .rd_gnt_i   (rd_gnt_i),
-      .rd_take_o  (rd_take_o),
-      .rd_data_i  (rd_data_i),
-      .aw_valid_o (st_aw_valid),
-      .aw_ready_i (aw_ready_i),
-      .aw_addr_o  (aw_addr_o),
-      .aw_len_o   (aw_len_o),
-      .w_valid_o  (w_valid_o),
-      .w_room_i   (w_room_i),
-      .w_data_o   (w_data_o),
-      .w_strb_o   (w_strb_o),
-      .w_last_o   (w_last_o),
-      .busy_o     (st_busy),
-      .fin_o      (st_fin),
-      .stopped_o  (st_stopped),
-      .stop_byte_o(st_stop_byte)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (st_start),
+      .base_i         (sq_head.base),
+      .rs_i           (sq_head.rs),
+      .r0_i           (sq_head.lim.r0),
+      .rlim_i         (sq_head.lim.rlim),
+      .eew_i          (sq_head.eew),
+      .masked_i       (sq_head.masked),
+      .eg0_i          (sq_head.eg0),
+      .cross_i        (sq_head.two_pages),
+      .split_i        (sq_head.split),
+      .ppn_i          (sq_head.ppn),
+      .abort_i        (st_abort),
+      .aborted_i      (act_abort_q),
+      .kill_i         (st_kill),
+      .v0_i           (v0_i),
+      .q_req_o        (q_req_o),
+      .q_eg_o         (q_eg_o),
+      .q_masked_o     (q_masked_o),
+      .q_first_eg_o   (q_first_eg_o),
+      .q_gnt_i        (q_gnt_i),
+      .sb_ok_i        (sb_ok_i),
+      .rd_valid_o     (rd_valid_o),
+      .rd_eg_o        (rd_eg_o),
+      .rd_gnt_i       (rd_gnt_i),
+      .rd_take_o      (rd_take_o),
+      .rd_data_i      (rd_data_i),
+      .aw_valid_o     (st_aw_valid),
+      .aw_ready_i     (aw_ready_i),
+      .aw_addr_o      (aw_addr_o),
+      .aw_len_o       (aw_len_o),
+      .w_valid_o      (w_valid_o),
+      .w_room_i       (w_room_i),
+      .w_data_o       (w_data_o),
+      .w_strb_o       (w_strb_o),
+      .w_last_o       (w_last_o),
+      .busy_o         (st_busy),
+      .fin_o          (st_fin),
+      .fin_granted_o  (st_fin_granted),
+      .fin_ungranted_o(st_fin_ungranted),
+      .stopped_o      (st_stopped),
+      .stop_byte_o    (st_stop_byte)
   );
 
-  assign q_tag_o    = st_start ? sq_head.tag : act_tag_q;
-  assign tag_o      = act_tag_q;
-  assign aw_valid_o = st_aw_valid;
-  assign st_aw_fire = st_aw_valid && aw_ready_i;
+  assign q_tag_o          = act_tag_q;
+  assign q_start_o        = st_start;
+  assign q_first_masked_o = sq_head.masked;
+  assign q_first_tag_o    = sq_head.tag;
+  assign tag_o            = act_tag_q;
+  assign aw_valid_o       = st_aw_valid;
+  assign st_aw_fire       = st_aw_valid && aw_ready_i;
 
   // End report. A stopped store resumes at its first element whose beat was not sent.
-  assign stop_elem  = ElemW'(st_stop_byte >> act_eew_q);
+  assign stop_elem        = ElemW'(st_stop_byte >> act_eew_q);
 
   always_comb begin
     rep_d = '0;

@@ -27,10 +27,12 @@ module bv_lsu_store #(
     input logic                kill_i,
     input logic [Cfg.Vlen-1:0] v0_i,
 
-    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
+    // Next cycle's scoreboard question of the store in work and the first one of a starting
+    // store, and the answer to the one asked in this cycle
     output logic                       q_req_o,
     output logic [bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                       q_masked_o,
+    output logic [bv_lsu_pkg::EgW-1:0] q_first_eg_o,
     input  logic                       q_gnt_i,
     input  logic                       sb_ok_i,
 
@@ -54,6 +56,8 @@ module bv_lsu_store #(
 
     output logic                         busy_o,
     output logic                         fin_o,
+    output logic                         fin_granted_o,    // fin_o under a data read grant
+    output logic                         fin_ungranted_o,  // fin_o without one
     output logic                         stopped_o,
     output logic [bv_lsu_pkg::ByteW-1:0] stop_byte_o
 );
@@ -112,9 +116,12 @@ module bv_lsu_store #(
   logic                                 stop;
   logic                                 finish;
   logic                                 last_go;
+  logic                                 last_step;
   logic                                 first_q;
   logic                                 go;
-  logic                                 read_ok;
+  logic                                 go_base;
+  logic                                 go_granted;
+  logic                                 go_ungranted;
   logic                                 room_ok;
   logic [          BeatW-1:0]           k;
   logic [          BeatW-1:0]           burst_end;
@@ -168,25 +175,24 @@ module bv_lsu_store #(
   assign permitted = (k != perm_q) || answer_ok;
   assign perm_next = perm_q + BeatW'(answer_ok);
 
-  assign read_ok = permitted && rd_gnt_i;
-  assign go = busy_q && !finish && (read || emit) && room_ok && (!read || read_ok);
+  // The data read's grant arrives late from the bank arbiter, so the step is formed for both
+  // of its values and the grant only picks one
+  assign go_base = busy_q && !finish && (read || emit) && room_ok;
+  assign go_granted = go_base && (!read || permitted);
+  assign go_ungranted = go_base && !read;
+  assign go = rd_gnt_i ? go_granted : go_ungranted;
 
   // A store that was not aborted ends with the step of its last beat, and the next store may
   // start in that cycle while the beat is still in the data stage
-  assign last_go = go && emit && !pad && (beat_q == j1_q);
+  assign last_step = emit && !pad && (beat_q == j1_q);
+  assign last_go = go && last_step;
 
-  // Next cycle's question: the first EG of a starting store, else the next EG to clear, at most
-  // one ahead of the next read
-  always_comb begin
-    q_req_o    = busy_q && !kill_i && !pad_q && (perm_next <= k1_q) && (perm_next <= k + 1'b1);
-    q_eg_o     = eg0_q + 7'(perm_next);
-    q_masked_o = masked_q;
-    if (start_i) begin
-      q_req_o    = 1'b1;
-      q_eg_o     = eg0_i + 7'(start_k0);
-      q_masked_o = masked_i;
-    end
-  end
+  // Next cycle's question: the next EG to clear, at most one ahead of the next read. A starting
+  // store asks for its first EG instead, which the store queue picks.
+  assign q_req_o = busy_q && !kill_i && !pad_q && (perm_next <= k1_q) && (perm_next <= k + 1'b1);
+  assign q_eg_o = eg0_q + 7'(perm_next);
+  assign q_masked_o = masked_q;
+  assign q_first_eg_o = eg0_i + 7'(start_k0);
 
   // The read request is formed from registers and this cycle's answer only, to keep commit's
   // abort off the path into the bank arbiter. A request in the cycle of an abort or a kill goes
@@ -332,12 +338,14 @@ module bv_lsu_store #(
     end
   end
 
-  assign w_valid_o = d_valid_q && d_emit_q;
-  assign w_last_o  = d_last_q;
+  assign w_valid_o       = d_valid_q && d_emit_q;
+  assign w_last_o        = d_last_q;
 
-  assign busy_o    = busy_q;
-  assign fin_o     = (finish || last_go) && !kill_i;
-  assign stopped_o = stop;
+  assign busy_o          = busy_q;
+  assign fin_o           = (finish || last_go) && !kill_i;
+  assign fin_granted_o   = (finish || (go_granted && last_step)) && !kill_i;
+  assign fin_ungranted_o = (finish || (go_ungranted && last_step)) && !kill_i;
+  assign stopped_o       = stop;
   // First byte not written: the first padded beat, or the first beat not started
   always_comb begin
     if (!sent_q) begin
