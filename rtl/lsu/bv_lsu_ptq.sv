@@ -452,18 +452,37 @@ module bv_lsu_ptq #(
       st_q   <= '0;
       wb_q   <= '0;
     end else begin
-      // Pointers
-      head_q <= head_q + ptr_t'(pop);
+      // Pointers. Their steps come late, from the memory interface and the scoreboard answer,
+      // so each pointer is clamped for every step and the step picks the result.
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
       tail_q <= head_q + survivors + ptr_t'(intake);
       if (rewind_i && (slot_rel(rewind_idx_i, idx_t'(head_q)) < rel(xl_q, head_q))) begin
         xl_q <= clamp(head_q + slot_rel(rewind_idx_i, idx_t'(head_q)), head_q, survivors, pop);
+      end else if (xl_adv_i) begin
+        xl_q <= clamp(xl_q + 1'b1, head_q, survivors, pop);
       end else begin
-        xl_q <= clamp(xl_q + ptr_t'(xl_adv_i), head_q, survivors, pop);
+        xl_q <= clamp(xl_q, head_q, survivors, pop);
       end
       sf_q <= clamp(sf_q + ptr_t'(sf_adv), head_q, survivors, pop);
-      ld_q <= clamp(ld_q + ptr_t'(ld_adv_i), head_q, survivors, pop);
-      st_q <= clamp(st_q + ptr_t'(st_adv_i || st_step_i), head_q, survivors, pop);
-      wb_q <= clamp(wb_cand + ptr_t'(wb_skip_i), head_q, survivors, pop);
+      if (ld_adv_i) begin
+        ld_q <= clamp(ld_q + 1'b1, head_q, survivors, pop);
+      end else begin
+        ld_q <= clamp(ld_q, head_q, survivors, pop);
+      end
+      if (st_adv_i || st_step_i) begin
+        st_q <= clamp(st_q + 1'b1, head_q, survivors, pop);
+      end else begin
+        st_q <= clamp(st_q, head_q, survivors, pop);
+      end
+      if (wb_fin_i && wb_skip_i) begin
+        wb_q <= clamp(wb_q + ptr_t'(2), head_q, survivors, pop);
+      end else if (wb_fin_i || wb_skip_i) begin
+        wb_q <= clamp(wb_q + 1'b1, head_q, survivors, pop);
+      end else begin
+        wb_q <= clamp(wb_q, head_q, survivors, pop);
+      end
 
       for (int i = 0; i < Depth; i++) begin
         if (killed[i]) begin

@@ -290,12 +290,12 @@ module bv_lsu_st_ctrl #(
   // before it started
   assign head_abort = sq_head.aborting || (abort_i && (abort_tag_i == sq_head.tag));
   // The store data read's grant ends the store in work late in the cycle, so the start is formed
-  // for both of its values and the grant picks one
+  // for both of its values and the grant is the last term
   assign st_start_ready = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
                           && !el_drain_i;
   assign st_start_granted = st_start_ready && (!st_busy || st_fin_granted);
   assign st_start_ungranted = st_start_ready && (!st_busy || st_fin_ungranted);
-  assign st_start = rd_gnt_i ? st_start_granted : st_start_ungranted;
+  assign st_start = st_start_ungranted || (rd_gnt_i && st_start_granted);
   assign sq_skip = sq_valid && head_abort && wr_perm_i[sq_head.tag] && !st_busy && rf_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,10 +400,15 @@ module bv_lsu_st_ctrl #(
   // End report. A stopped store resumes at its first element whose beat was not sent.
   assign stop_elem        = ElemW'(st_stop_byte >> act_eew_q);
 
+  // The end of the busy store hangs on the data read's grant, and a skip only happens while no
+  // store is busy, so the skip picks the report fields and the end only validates them
   always_comb begin
     rep_d = '0;
-    if (st_fin) begin
-      rep_d.valid  = 1'b1;
+    if (sq_skip) begin
+      rep_d.tag    = sq_head.tag;
+      rep_d.intr   = 1'b1;
+      rep_d.vstart = sq_head.vstart;
+    end else begin
       rep_d.tag    = act_tag_q;
       rep_d.vstart = act_vstart_q;
       if (st_stopped) begin
@@ -417,12 +422,8 @@ module bv_lsu_st_ctrl #(
         rep_d.tval   = act_lim_q.tval;
         rep_d.vstart = act_lim_q.fault_elem;
       end
-    end else if (sq_skip) begin
-      rep_d.valid  = 1'b1;
-      rep_d.tag    = sq_head.tag;
-      rep_d.intr   = 1'b1;
-      rep_d.vstart = sq_head.vstart;
     end
+    rep_d.valid = st_fin || sq_skip;
   end
 
   // Report queue. The busy store's report needs a place too, so a store starts only with room
@@ -455,7 +456,8 @@ module bv_lsu_st_ctrl #(
 
   assign open_o = open;
 
-  // Store completion in program order
+  // Store completion in program order. A push that is neither st_none nor el_st_start is a
+  // store start, so those two pick the pushed fields and the late start only enables the push.
   bv_lsu_bq #(
       .Depth(BqDepth),
       .CntW (Cfg.CntW)
@@ -463,10 +465,10 @@ module bv_lsu_st_ctrl #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (st_start || st_none || el_st_start),
-      .push_lo_i    (st_start ? sq_head.lo : st_e.lo),
-      .push_hi_i    (st_start ? sq_head.hi : st_e.hi),
+      .push_lo_i    ((st_none || el_st_start) ? st_e.lo : sq_head.lo),
+      .push_hi_i    ((st_none || el_st_start) ? st_e.hi : sq_head.hi),
       .push_sealed_i(st_none),
-      .push_count_i (st_start ? !sq_head.lim.fault : !st_e.lim.fault),
+      .push_count_i ((st_none || el_st_start) ? !st_e.lim.fault : !sq_head.lim.fault),
       .push_burst_i (el_st_start && el_aw_fire_i),
       .full_o       (bq_full),
       .burst_i      (st_aw_fire || (el_aw_fire_i && !el_st_start)),

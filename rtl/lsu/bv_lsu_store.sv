@@ -176,11 +176,11 @@ module bv_lsu_store #(
   assign perm_next = perm_q + BeatW'(answer_ok);
 
   // The data read's grant arrives late from the bank arbiter, so the step is formed for both
-  // of its values and the grant only picks one
+  // of its values and the grant is the last term
   assign go_base = busy_q && !finish && (read || emit) && room_ok;
   assign go_granted = go_base && (!read || permitted);
   assign go_ungranted = go_base && !read;
-  assign go = rd_gnt_i ? go_granted : go_ungranted;
+  assign go = go_ungranted || (rd_gnt_i && go_granted);
 
   // A store that was not aborted ends with the step of its last beat, and the next store may
   // start in that cycle while the beat is still in the data stage
