@@ -104,7 +104,6 @@ module bv_lsu_est #(
   logic          [    DataW-1:0] data_q;
   logic          [    DataW-1:0] src;
   logic                          send;
-  logic                          send_unstopped;
   logic                          ws_free;
   logic                          stop_now;
   logic                          end_now;
@@ -123,11 +122,8 @@ module bv_lsu_est #(
                      && (probe_q || !ws_vld_q);
 
   // Read stage
-  assign send_unstopped = active_q && !probe_q && ws_vld_q && go_i && aw_ready_i && w_room_i;
-  assign send = send_unstopped && !stop_now;
-  // Reads and steps already wait for no abort, and without one nothing stops, so they see the
-  // write stage free without the stop. This keeps commit's late abort a single term of them.
-  assign ws_free = !ws_vld_q || send_unstopped;
+  assign send = active_q && !probe_q && ws_vld_q && !stop_now && go_i && aw_ready_i && w_room_i;
+  assign ws_free = !ws_vld_q || send;
   assign need_read = !(have_eg_q && (have_eg_q_eg == piece_i.eg));
   // The next EG is not wanted while a full write stage waits for AW or W room, because a kept
   // answer would request it in every cycle and hold its bank. Both rooms come from counter

@@ -150,11 +150,7 @@ module bv_lsu_query #(
   assign el_wr_gnt_o = src_q[SrcElemWr];
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
-  // A store data question equals the wanted one whenever the element path presents it, so it
-  // is matched in that form, which has no abort term
-  assign el_now = src_q[SrcElem] && el_req_i
-                  && (el_query_i.rd_use[OpndVd] ? (query_q == el_want_i)
-                                                : (query_q == question[SrcElem]));
+  assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
   // Kept answers are matched against the store data question before its abort, kill and go
   // terms, so the read request below depends on registers only. When the element path presents
   // a store data question, it is this same question.
