@@ -199,8 +199,8 @@ module bv_lsu #(
   logic                                       wb_q_gnt;
   logic                                       st_q_gnt;
   logic                                       prep_ok;
-  logic                                       el_q_gnt;
-  logic                                       el_ok;
+  logic                                       el_gen_gnt;
+  logic                                       el_data_ok;
 
   // Element path
   logic                                       el_ld_start;
@@ -211,6 +211,7 @@ module bv_lsu #(
   logic                                       el_q_req;
   bv_sb_query_t                               el_query;
   bv_sb_query_t                               el_data_want;
+  bv_sb_query_t                               el_gen_query;
   logic                                       el_data_gnt;
   logic                                       el_wr_q_req;
   logic           [                 TagW-1:0] el_wr_q_tag;
@@ -525,8 +526,9 @@ module bv_lsu #(
       .q_req_o        (el_q_req),
       .query_o        (el_query),
       .data_want_o    (el_data_want),
-      .q_gnt_i        (el_q_gnt),
-      .q_ok_i         (el_ok),
+      .gen_query_o    (el_gen_query),
+      .gen_gnt_i      (el_gen_gnt),
+      .data_ok_i      (el_data_ok),
       .wr_q_req_o     (el_wr_q_req),
       .wr_q_tag_o     (el_wr_q_tag),
       .wr_q_eg_o      (el_wr_q_eg),
@@ -718,8 +720,9 @@ module bv_lsu #(
       .el_wr_gnt_o       (el_wr_q_gnt),
       .el_req_i          (el_q_req),
       .el_query_i        (el_query),
-      .el_gnt_o          (el_q_gnt),
-      .el_ok_o           (el_ok),
+      .el_gen_query_i    (el_gen_query),
+      .el_gen_gnt_o      (el_gen_gnt),
+      .el_data_ok_o      (el_data_ok),
       .el_want_i         (el_data_want),
       .st_rd_valid_i     (st_rd_valid),
       .st_rd_tag_i       (st_tag),

@@ -34,8 +34,9 @@ module bv_lsu_elem #(
     output logic                                          q_req_o,
     output bv_pkg::bv_sb_query_t                          query_o,
     output bv_pkg::bv_sb_query_t                          data_want_o,    // before abort and kill
-    input  logic                                          q_gnt_i,
-    input  logic                                          q_ok_i,
+    output bv_pkg::bv_sb_query_t                          gen_query_o,    // index and v0 form
+    input  logic                                          gen_gnt_i,      // gen_query_o answered
+    input  logic                                          data_ok_i,      // data_want_o may be read
     output logic                                          wr_q_req_o,
     output logic                 [bv_pkg::tag_w(Cfg)-1:0] wr_q_tag_o,
     output logic                 [   bv_lsu_pkg::EgW-1:0] wr_q_eg_o,
@@ -257,7 +258,6 @@ module bv_lsu_elem #(
   logic          [       63:0] st_tval;
 
   // Read question selection
-  logic                        gnt_st;
   logic                        kill;
 
   // A store that has reported its end is never killed, and its tag may be in use again
@@ -390,8 +390,8 @@ module bv_lsu_elem #(
       .q_eg_o           (g_q_eg),
       .q_tag_o          (g_q_tag),
       .q_masked_o       (g_q_masked),
-      .q_gnt_i          (q_gnt_i && !st_q_req),
-      .q_ok_i           (q_ok_i),
+      .q_gnt_i          (gen_gnt_i && !st_q_req),
+      .q_ok_i           (sb_ok_i),
       .rd_valid_o       (g_rd_valid),
       .rd_gnt_i         (rd_idx_gnt_i),
       .rd_data_i        (rd_idx_i),
@@ -478,8 +478,7 @@ module bv_lsu_elem #(
       .q_req_o      (st_q_req),
       .q_want_o     (st_q_want),
       .q_eg_o       (st_q_eg),
-      .q_gnt_i      (gnt_st),
-      .sb_ok_i      (q_ok_i),
+      .q_ok_i       (data_ok_i),
       .rd_valid_o   (st_rd_valid),
       .rd_gnt_i     (rd_data_gnt_i),
       .rd_data_i    (rd_data_i),
@@ -507,23 +506,27 @@ module bv_lsu_elem #(
   assign wr_q_tag_o    = ld_wb_tag;
   assign wr_q_eg_o     = ld_q_eg;
   assign wr_q_masked_o = ld_wb_masked;
-  assign gnt_st        = q_gnt_i && st_q_req;
   assign q_req_o       = st_q_req || g_q_req;
 
+  // The store data question hangs on commit's late abort, so the generators' question is
+  // also given on its own, for their answer to be matched without the abort
   always_comb begin
-    query_o       = '0;
-    query_o.valid = q_req_o;
-    query_o.tag   = inst_q.tag;
-    if (st_q_req) begin
-      query_o.rd_use   = {inst_q.masked, 3'b100};
-      query_o.eg_vd_rd = st_q_eg;
-    end else if (g_q_v0) begin
-      query_o.tag    = g_q_tag;
-      query_o.rd_use = 4'b1000;
+    gen_query_o       = '0;
+    gen_query_o.valid = g_q_req;
+    gen_query_o.tag   = g_q_tag;
+    if (g_q_v0) begin
+      gen_query_o.rd_use = 4'b1000;
     end else begin
-      query_o.tag    = g_q_tag;
-      query_o.rd_use = {g_q_masked, 3'b010};
-      query_o.eg_vs2 = g_q_eg;
+      gen_query_o.rd_use = {g_q_masked, 3'b010};
+      gen_query_o.eg_vs2 = g_q_eg;
+    end
+  end
+
+  always_comb begin
+    query_o = gen_query_o;
+    if (st_q_req) begin
+      query_o       = data_want_o;
+      query_o.valid = 1'b1;
     end
   end
 

@@ -32,8 +32,7 @@ module bv_lsu_est #(
     output logic                         q_req_o,
     output logic                         q_want_o,    // q_req_o before abort and kill
     output logic [  bv_lsu_pkg::EgW-1:0] q_eg_o,
-    input  logic                         q_gnt_i,
-    input  logic                         sb_ok_i,
+    input  logic                         q_ok_i,      // the wanted EG may be read
     output logic                         rd_valid_o,
     input  logic                         rd_gnt_i,
     input  logic [bv_pkg::dlen(Cfg)-1:0] rd_data_i,
@@ -104,7 +103,10 @@ module bv_lsu_est #(
   logic          [    DataW-1:0] data_q;
   logic          [    DataW-1:0] src;
   logic                          send;
-  logic                          ws_free;
+  logic                          send_unstopped;
+  logic                          ws_free_unstopped;
+  logic                          req_unstopped;
+  logic                          advance_unstopped;
   logic                          stop_now;
   logic                          end_now;
   logic                          fault_now;
@@ -121,22 +123,27 @@ module bv_lsu_est #(
   assign fault_now = active_q && !stop_now && piece_valid_i && piece_fault
                      && (probe_q || !ws_vld_q);
 
-  // Read stage
-  assign send = active_q && !probe_q && ws_vld_q && !stop_now && go_i && aw_ready_i && w_room_i;
-  assign ws_free = !ws_vld_q || send;
+  // Read stage. Commit's abort arrives late, and without it nothing stops, so the read and
+  // the step are formed as if there were no abort and the abort is their last term.
+  assign send_unstopped = active_q && !probe_q && ws_vld_q && go_i && aw_ready_i && w_room_i;
+  assign send = send_unstopped && !stop_now;
+  assign ws_free_unstopped = !ws_vld_q || send_unstopped;
   assign need_read = !(have_eg_q && (have_eg_q_eg == piece_i.eg));
   // The next EG is not wanted while a full write stage waits for AW or W room, because a kept
   // answer would request it in every cycle and hold its bank. Both rooms come from counter
   // registers of the memory interface.
   assign ws_room = !ws_vld_q || (aw_ready_i && w_room_i);
   assign q_want_o = active_q && !probe_q && piece_valid_i && !piece_fault && need_read && ws_room;
-  assign q_req_o = q_want_o && !abort_i && ws_free && !kill_i;
+  assign req_unstopped = q_want_o && ws_free_unstopped && !kill_i;
+  assign q_req_o = req_unstopped && !abort_i;
   assign q_eg_o = piece_i.eg;
-  assign rd_valid_o = q_req_o && q_gnt_i && sb_ok_i;
+  assign rd_valid_o = q_req_o && q_ok_i;
   assign read_go = rd_valid_o && rd_gnt_i;
   assign rd_prog_o = (inst_q.nf == '0);
-  assign advance = active_q && !probe_q && !abort_i && piece_valid_i && !piece_fault && ws_free
-                   && (!need_read || read_go);
+  assign advance_unstopped = active_q && !probe_q && piece_valid_i && !piece_fault
+                             && ws_free_unstopped
+                             && (!need_read || (req_unstopped && q_ok_i && rd_gnt_i));
+  assign advance = advance_unstopped && !abort_i;
   assign piece_ready_o = (active_q && probe_q && piece_valid_i && !piece_fault && !stop_now)
                          || advance;
   assign gen_stop_o = stop_now || fault_now || end_now;

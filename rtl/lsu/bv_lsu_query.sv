@@ -45,8 +45,9 @@ module bv_lsu_query #(
     output logic                                          prep_ok_o,
     input  logic                                          el_req_i,
     input  bv_pkg::bv_sb_query_t                          el_query_i,
-    output logic                                          el_gnt_o,
-    output logic                                          el_ok_o,
+    input  bv_pkg::bv_sb_query_t                          el_gen_query_i,  // index and v0 form
+    output logic                                          el_gen_gnt_o,
+    output logic                                          el_data_ok_o,
 
     // Element-path store data question without its abort, kill and go terms
     input bv_pkg::bv_sb_query_t el_want_i,
@@ -105,8 +106,11 @@ module bv_lsu_query #(
   logic           [$clog2(Kept)-1:0]           kept_next_q;
   logic           [        Kept-1:0]           kept_hit;
   logic                                        prep_now;
-  logic                                        el_now;
-  logic                                        el_kept;
+  logic                                        el_ok;
+  logic                                        el_data_asked;
+  logic                                        el_data_ok;
+  logic                                        el_gen_now;
+  bv_sb_query_t                                el_gen_question;
   logic                                        want_kept;
   logic                                        want_asked;
   bv_vrf_rd_req_t [ NumOperands-1:0]           el_rd_req;
@@ -150,7 +154,6 @@ module bv_lsu_query #(
   assign el_wr_gnt_o = src_q[SrcElemWr];
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
-  assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
   // Kept answers are matched against the store data question before its abort, kill and go
   // terms, so the read request below depends on registers only. When the element path presents
   // a store data question, it is this same question.
@@ -158,19 +161,30 @@ module bv_lsu_query #(
     assign kept_hit[k] = kept_valid_q[k] && (kept_q[k] == el_want_i);
   end
 
-  assign want_kept = el_want_i.valid && (kept_hit != '0);
-  assign el_kept = el_req_i && el_query_i.rd_use[OpndVd] && want_kept;
-  assign el_gnt_o = el_now || el_kept;
-  assign el_ok_o = el_kept || (el_now && sb_ok_i);
+  assign want_kept  = el_want_i.valid && (kept_hit != '0);
+  assign want_asked = src_q[SrcElem] && (query_q == el_want_i);
+  assign el_data_ok = want_kept || (want_asked && sb_ok_i);
+
+  // The element path presents its store data question only after commit's late abort, and then
+  // it equals el_want_i. Its answers are therefore matched in both forms, from registers, and
+  // whether the store data question is presented picks one.
+  always_comb begin
+    el_gen_question       = el_gen_query_i;
+    el_gen_question.valid = 1'b1;
+  end
+
+  assign el_gen_now = src_q[SrcElem] && el_gen_query_i.valid && (query_q == el_gen_question);
+  assign el_data_asked = el_query_i.rd_use[OpndVd];
+  assign el_ok = el_data_asked ? el_data_ok : (el_gen_now && sb_ok_i);
+  assign el_gen_gnt_o = el_gen_now;
+  assign el_data_ok_o = el_data_ok;
 
   // Register reads of the element path. The store data read goes out when its question is kept
   // or was asked in the cycle before, and the index read when it was asked. An abort or kill of
   // this cycle does not withdraw them, and the element path leaves such a grant unused.
-  assign want_asked = src_q[SrcElem] && (query_q == el_want_i);
-
   always_comb begin
     el_rd_req                = '0;
-    el_rd_req[OpndVd].valid  = want_kept || (want_asked && sb_ok_i);
+    el_rd_req[OpndVd].valid  = el_data_ok;
     el_rd_req[OpndVd].tag    = el_want_i.tag;
     el_rd_req[OpndVd].eg     = el_want_i.eg_vd_rd;
     el_rd_req[OpndVs2].valid = src_q[SrcElem] && query_q.rd_use[OpndVs2] && sb_ok_i;
@@ -219,7 +233,7 @@ module bv_lsu_query #(
   assign req[SrcWb] = wb_req_i;
   assign req[SrcStore] = st_req_i;
   assign req[SrcPrep] = prep_req_i && !prep_ok_o;
-  assign req[SrcElem] = el_req_i && !el_ok_o;
+  assign req[SrcElem] = el_req_i && !el_ok;
   assign req[SrcElemWr] = el_wr_req_i;
   assign tag[SrcWb] = wb_tag_i;
   assign tag[SrcStore] = st_tag_i;
@@ -284,7 +298,8 @@ module bv_lsu_query #(
       src_q   <= gnt;
       if ((kill_i != '0) || abort_i || retire_i) begin
         kept_valid_q <= '0;
-      end else if (el_now && sb_ok_i && !el_kept && query_q.rd_use[OpndVd]) begin
+      end else if (el_data_asked && want_asked && sb_ok_i && !want_kept
+                   && query_q.rd_use[OpndVd]) begin
         kept_q[kept_next_q]       <= query_q;
         kept_valid_q[kept_next_q] <= 1'b1;
         kept_next_q               <= kept_next_q + 1'b1;
