@@ -119,6 +119,8 @@ module bv_lsu #(
   logic                                       st_skip_abort;
   idx_t                                       wb_idx;
   logic                                       wb_live;
+  idx_t                                       wb_next_idx;
+  logic                                       wb_next_live;
   logic                                       wb_skip;
 
   // Mask check and translation
@@ -321,6 +323,8 @@ module bv_lsu #(
       .st_skip_abort_i    (st_skip_abort),
       .wb_idx_o           (wb_idx),
       .wb_live_o          (wb_live),
+      .wb_next_idx_o      (wb_next_idx),
+      .wb_next_live_o     (wb_next_live),
       .wb_skip_i          (wb_skip),
       .prep_we_i          (prep_we),
       .prep_act_a_i       (prep_act_a),
@@ -458,6 +462,8 @@ module bv_lsu #(
       .entry_valid_i   (entry_valid),
       .wb_idx_i        (wb_idx),
       .wb_live_i       (wb_live),
+      .wb_next_idx_i   (wb_next_idx),
+      .wb_next_live_i  (wb_next_live),
       .wb_skip_o       (wb_skip),
       .kill_i          (kill_i),
       .v0_i            (v0_i),

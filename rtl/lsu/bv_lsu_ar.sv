@@ -89,7 +89,8 @@ module bv_lsu_ar #(
   assign idx_o       = idx_q;
   assign req_o       = ar_valid_o && ar_ready_i;
   assign last_o      = burst_end;
-  assign done_o      = busy_q && !kill_i && (abort_i || (req_o && (burst_end == end_q)));
+  // An abort ends the entry whatever the ready, so the last burst's end needs no request term
+  assign done_o      = busy_q && !kill_i && (abort_i || (ar_ready_i && (burst_end == end_q)));
   assign stopped_o   = busy_q && !kill_i && abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

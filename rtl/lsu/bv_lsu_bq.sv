@@ -8,13 +8,16 @@ module bv_lsu_bq #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Store start, sealed at once when it has no bursts
+    // Store start, sealed at once when it has no bursts. A start that waits for the store data
+    // read's late grant comes on its own, so the grant is the last term of the write enables.
     input  logic        push_i,
+    input  logic        push_granted_i,  // a push if gnt_i
+    input  logic        gnt_i,
     input  logic [63:0] push_lo_i,
     input  logic [63:0] push_hi_i,
     input  logic        push_sealed_i,
     input  logic        push_count_i,
-    input  logic        push_burst_i,   // the pushed store sends its first burst
+    input  logic        push_burst_i,    // the pushed store sends its first burst
     output logic        full_o,
 
     // Bursts and end of the youngest store before a push in the same cycle
@@ -54,11 +57,22 @@ module bv_lsu_bq #(
   logic   [ PtrW-1:0] b_idx;
   logic               b_found;
   logic               pop;
+  logic               push;
+  logic   [Depth-1:0] push_at;
 
   assign used   = tail_q - head_q;
   assign full_o = (used == (PtrW + 1)'(Depth));
   assign hidx   = head_q[PtrW-1:0];
   assign last   = tail_q[PtrW-1:0] - 1'b1;
+
+  assign push   = push_i || (gnt_i && push_granted_i);
+
+  always_comb begin
+    for (int p = 0; p < Depth; p++) begin
+      push_at[p] = ((tail_q[PtrW-1:0] == PtrW'(p)) && push_i)
+                   || (gnt_i && (tail_q[PtrW-1:0] == PtrW'(p)) && push_granted_i);
+    end
+  end
 
   // A B response belongs to the oldest store with a burst still open
   always_comb begin
@@ -99,15 +113,19 @@ module bv_lsu_bq #(
       tail_q <= '0;
       cnt_q  <= '0;
     end else begin
-      if (push_i) begin
-        q_q[tail_q[PtrW-1:0]] <= '{
-            lo: push_lo_i,
-            hi: push_hi_i,
-            issued: BurstCntW'(push_burst_i),
-            completed: '0,
-            sealed: push_sealed_i,
-            count_it: push_count_i
-        };
+      for (int p = 0; p < Depth; p++) begin
+        if (push_at[p]) begin
+          q_q[p] <= '{
+              lo: push_lo_i,
+              hi: push_hi_i,
+              issued: BurstCntW'(push_burst_i),
+              completed: '0,
+              sealed: push_sealed_i,
+              count_it: push_count_i
+          };
+        end
+      end
+      if (push) begin
         tail_q <= tail_q + 1'b1;
       end
       if (burst_i) begin
@@ -135,7 +153,7 @@ module bv_lsu_bq #(
   // The assertions sample the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !full_o);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_done_i |-> b_found);
   a_burst_open :

@@ -60,9 +60,12 @@ module bv_lsu_ptq #(
     input  logic                            st_none_i,
     input  logic                            st_skip_abort_i,
 
-    // Writeback pointer, stepped past a finished engine in the same cycle
+    // Writeback pointer, and the slot after it for a finished engine, which the engine's end
+    // picks late in the cycle
     output logic [$clog2(Cfg.PtqDepth)-1:0] wb_idx_o,
     output logic                            wb_live_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] wb_next_idx_o,
+    output logic                            wb_next_live_o,
     input  logic                            wb_skip_i,
 
     // Mask check
@@ -166,12 +169,13 @@ module bv_lsu_ptq #(
   ptr_t survivors;
   logic intake;
   bv_lsu_entry_t in_entry;
-  ptr_t wb_cand;
+  ptr_t wb_next;
   idx_t xl_idx;
   idx_t sf_idx;
   idx_t ld_idx;
   idx_t st_idx_q;
   idx_t wb_idx;
+  idx_t wb_next_idx;
   idx_t head_idx;
 
   // Engine slots
@@ -295,17 +299,22 @@ module bv_lsu_ptq #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Clamp a pointer into the surviving entries after kills and the head pop
+  // Clamp a pointer into the surviving entries after kills and the head pop. The result is
+  // picked among the pointer itself and two sums of the head, so that a late step of the
+  // pointer, which selects between two clamps, is not moved in front of an adder.
   function automatic ptr_t clamp(ptr_t p, ptr_t head, ptr_t live, logic popped);
     ptr_t r;
+    ptr_t q;
     r = p - head;
+    q = p;
     if (r > live) begin
       r = live;
+      q = head + live;
     end
     if (popped && (r == '0)) begin
-      r = 1;
+      q = head + 1'b1;
     end
-    return head + r;
+    return q;
   endfunction
 
   assign count = tail_q - head_q;
@@ -331,14 +340,16 @@ module bv_lsu_ptq #(
   assign sf_idx = idx_t'(sf_q);
   assign ld_idx = idx_t'(ld_q);
   assign st_idx_q = idx_t'(st_q);
-  assign wb_cand = wb_q + ptr_t'(wb_fin_i);
+  assign wb_next = wb_q + 1'b1;
   assign head_idx = idx_t'(head_q);
   assign xl_live_o = (rel(xl_q, head_q) < count) && vld_q[xl_idx] && !killed[xl_idx];
   assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
   assign ld_live_o = (rel(ld_q, head_q) < count) && vld_q[ld_idx] && !killed[ld_idx];
   assign st_live_o = (rel(st_q, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
-  assign wb_idx = idx_t'(wb_cand);
-  assign wb_live_o = (rel(wb_cand, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
+  assign wb_idx = idx_t'(wb_q);
+  assign wb_live_o = (rel(wb_q, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
+  assign wb_next_idx = idx_t'(wb_next);
+  assign wb_next_live_o = (wb_next - head_q < count) && vld_q[wb_next_idx] && !killed[wb_next_idx];
   assign ld_at_xl_o = (xl_q == ld_q);
   assign st_at_xl_o = (xl_q == st_q);
   assign xl_idx_o = xl_idx;
@@ -346,6 +357,7 @@ module bv_lsu_ptq #(
   assign ld_idx_o = ld_idx;
   assign st_idx_o = st_idx_q;
   assign wb_idx_o = wb_idx;
+  assign wb_next_idx_o = wb_next_idx;
 
   assign ar_idx = ar_idx_i;
   assign wb_eng_idx = wb_eng_idx_i;

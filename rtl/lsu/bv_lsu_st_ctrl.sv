@@ -462,23 +462,25 @@ module bv_lsu_st_ctrl #(
       .Depth(BqDepth),
       .CntW (Cfg.CntW)
   ) u_bq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (st_start || st_none || el_st_start),
-      .push_lo_i    ((st_none || el_st_start) ? st_e.lo : sq_head.lo),
-      .push_hi_i    ((st_none || el_st_start) ? st_e.hi : sq_head.hi),
-      .push_sealed_i(st_none),
-      .push_count_i ((st_none || el_st_start) ? !st_e.lim.fault : !sq_head.lim.fault),
-      .push_burst_i (el_st_start && el_aw_fire_i),
-      .full_o       (bq_full),
-      .burst_i      (st_aw_fire || (el_aw_fire_i && !el_st_start)),
-      .seal_i       (st_fin || (el_fin_i && el_store_i)),
-      .seal_count_i (el_fin_i ? el_normal_i : (!st_stopped && !act_lim_q.fault)),
-      .b_done_i     (b_done_i),
-      .chk_lo_i     (chk_lo_i),
-      .chk_hi_i     (chk_hi_i),
-      .chk_hit_o    (bq_hit),
-      .done_cnt_o   (done_cnt_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (st_start_ungranted || st_none || el_st_start),
+      .push_granted_i(st_start_granted),
+      .gnt_i         (rd_gnt_i),
+      .push_lo_i     ((st_none || el_st_start) ? st_e.lo : sq_head.lo),
+      .push_hi_i     ((st_none || el_st_start) ? st_e.hi : sq_head.hi),
+      .push_sealed_i (st_none),
+      .push_count_i  ((st_none || el_st_start) ? !st_e.lim.fault : !sq_head.lim.fault),
+      .push_burst_i  (el_st_start && el_aw_fire_i),
+      .full_o        (bq_full),
+      .burst_i       (st_aw_fire || (el_aw_fire_i && !el_st_start)),
+      .seal_i        (st_fin || (el_fin_i && el_store_i)),
+      .seal_count_i  (el_fin_i ? el_normal_i : (!st_stopped && !act_lim_q.fault)),
+      .b_done_i      (b_done_i),
+      .chk_lo_i      (chk_lo_i),
+      .chk_hi_i      (chk_hi_i),
+      .chk_hit_o     (bq_hit),
+      .done_cnt_o    (done_cnt_o)
   );
 
   assign chk_hit_o = bq_hit || sq_hit;

@@ -15,6 +15,8 @@ module bv_lsu_wb_ctrl #(
     input  logic                      [        Cfg.PtqDepth-1:0] entry_valid_i,
     input  logic                      [$clog2(Cfg.PtqDepth)-1:0] wb_idx_i,
     input  logic                                                 wb_live_i,
+    input  logic                      [$clog2(Cfg.PtqDepth)-1:0] wb_next_idx_i,
+    input  logic                                                 wb_next_live_i,
     output logic                                                 wb_skip_o,
 
     input logic [Cfg.Window-1:0] kill_i,
@@ -79,14 +81,19 @@ module bv_lsu_wb_ctrl #(
   import bv_lsu_pkg::*;
 
   localparam int unsigned BeatBytes = bv_pkg::dlen(Cfg) / 8;
+  localparam int unsigned IdxW = $clog2(Cfg.PtqDepth);
 
   // Entries are read field by field
   /* verilator lint_off UNUSEDSIGNAL */
   bv_lsu_entry_t                                       wb_e;
+  bv_lsu_entry_t                                       wb_cur_e;
+  bv_lsu_entry_t                                       wb_next_e;
   bv_lsu_limit_t                                       wb_lim;
   bv_lsu_entry_t                                       wb_eng_e;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic          [$clog2(Cfg.PtqDepth)-1:0]            wb_idx;
+  logic                                                wb_live;
   logic                                                wb_start;
   logic                                                wb_skip;
   logic                                                wb_busy;
@@ -115,14 +122,31 @@ module bv_lsu_wb_ctrl #(
   logic          [        Cfg.PtqDepth-1:0][ByteW-1:0] cut_byte;
   logic          [               ByteW-1:0]            err_byte;
 
-  // Writeback pointer over the loads, starting the next one in the cycle the last one ends
-  assign wb_e   = entries_i[wb_idx_i];
-  assign wb_lim = wb_e.lim;
+  // Writeback pointer over the loads, starting the next one in the cycle the last one ends.
+  // The end comes late from the scoreboard answer, so the entries at the pointer and after it
+  // are both read from registers and the end picks one.
+  always_comb begin
+    wb_cur_e  = '0;
+    wb_next_e = '0;
+    for (int i = 0; i < Cfg.PtqDepth; i++) begin
+      if (wb_idx_i == IdxW'(i)) begin
+        wb_cur_e = entries_i[i];
+      end
+      if (wb_next_idx_i == IdxW'(i)) begin
+        wb_next_e = entries_i[i];
+      end
+    end
+  end
+
+  assign wb_idx  = wb_fin ? wb_next_idx_i : wb_idx_i;
+  assign wb_live = wb_fin ? wb_next_live_i : wb_live_i;
+  assign wb_e    = wb_fin ? wb_next_e : wb_cur_e;
+  assign wb_lim  = wb_e.lim;
 
   always_comb begin
     wb_start = 1'b0;
     wb_skip  = 1'b0;
-    if (wb_live_i && (!wb_busy || wb_fin)) begin
+    if (wb_live && (!wb_busy || wb_fin)) begin
       if (wb_e.store || wb_e.finished) begin
         wb_skip = 1'b1;
       end else if (!wb_e.elem && (wb_e.any_req || wb_e.issued)) begin
@@ -141,7 +165,7 @@ module bv_lsu_wb_ctrl #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (wb_start),
-      .start_idx_i   (wb_idx_i),
+      .start_idx_i   (wb_idx),
       .tag_i         (wb_e.tag),
       .offset_i      (wb_e.base[$clog2(BeatBytes)-1:0]),
       .rs_i          (wb_e.rs),
@@ -226,7 +250,7 @@ module bv_lsu_wb_ctrl #(
 
   // Element loads take their beats once the writeback pointer reaches them, after every older
   // load has taken its own
-  assign el_wb_go_o = el_wb_busy_i && wb_live_i && (wb_idx_i == el_wb_idx_i) && !wb_busy;
+  assign el_wb_go_o = el_wb_busy_i && wb_live && (wb_idx == el_wb_idx_i) && !wb_busy;
 
   // One writer offers to the port at a time, when the port has room, and its data follows by a
   // cycle
