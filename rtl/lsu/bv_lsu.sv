@@ -259,6 +259,8 @@ module bv_lsu #(
   logic                                       ptq_idle;
   logic                                       el_issued;
   logic                                       el_fin;
+  logic                                       el_fin_granted;
+  logic                                       el_fin_ungranted;
   bv_lsu_end_e                                el_result;
   logic           [                ElemW-1:0] el_vstart;
   logic           [                      5:0] el_cause;
@@ -360,7 +362,11 @@ module bv_lsu #(
       .st_handed_o        (st_handed),
       .el_issued_i        (el_issued),
       .el_fin_i           (el_fin),
-      .el_idx_i           (el_fin ? el_fin_idx : el_idx),
+      .el_fin_granted_i   (el_fin_granted),
+      .el_fin_ungranted_i (el_fin_ungranted),
+      .el_gnt_i           (el_data_gnt),
+      .el_idx_i           (el_idx),
+      .el_fin_idx_i       (el_fin_idx),
       .el_result_i        (el_result),
       .el_vstart_i        (el_vstart),
       .el_cause_i         (el_cause),
@@ -590,6 +596,8 @@ module bv_lsu #(
       .wb_tag_o       (el_wb_tag),
       .issued_o       (el_issued),
       .fin_o          (el_fin),
+      .fin_granted_o  (el_fin_granted),
+      .fin_ungranted_o(el_fin_ungranted),
       .fin_idx_o      (el_fin_idx),
       .result_o       (el_result),
       .vstart_o       (el_vstart),

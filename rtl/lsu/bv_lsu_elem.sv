@@ -104,6 +104,8 @@ module bv_lsu_elem #(
     // Progress and outcome, issued for idx_o and finished for fin_idx_o
     output logic                                               issued_o,
     output logic                                               fin_o,
+    output logic                                               fin_granted_o,    // fin_o if granted
+    output logic                                               fin_ungranted_o,  // fin_o if not
     output logic                    [$clog2(Cfg.PtqDepth)-1:0] fin_idx_o,
     output bv_lsu_pkg::bv_lsu_end_e                            result_o,
     output logic                    [   bv_lsu_pkg::ElemW-1:0] vstart_o,
@@ -214,6 +216,8 @@ module bv_lsu_elem #(
   logic                        chain;
   logic                        drop;
   logic                        early;
+  logic                        early_granted;
+  logic                        early_ungranted;
   bv_lsu_einst_t               st_inst;
 
   // Load path
@@ -242,6 +246,8 @@ module bv_lsu_elem #(
   logic                        st_go;
   logic                        st_last;
   logic                        st_read_all;
+  logic                        st_read_all_granted;
+  logic                        st_read_all_ungranted;
   logic                        st_piece_valid;
   logic                        st_piece_ready;
   logic                        st_stop;
@@ -342,6 +348,10 @@ module bv_lsu_elem #(
   // sent whatever comes after. No earlier, because once the store retires nothing holds a
   // younger writer off its source registers.
   assign early = (state_q == StAccess) && st_read_all && !abort_i && !pfault_q && !kill;
+  assign early_granted = (state_q == StAccess) && st_read_all_granted && !abort_i && !pfault_q
+                         && !kill;
+  assign early_ungranted = (state_q == StAccess) && st_read_all_ungranted && !abort_i && !pfault_q
+                           && !kill;
 
   // Generators
   assign la_gen_idx = la_start ? next_idx : la_idx_q;
@@ -459,45 +469,47 @@ module bv_lsu_elem #(
   bv_lsu_est #(
       .Cfg(Cfg)
   ) u_est (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (st_start),
-      .probe_i      (st_probe),
-      .inst_i       (st_inst),
-      .abort_i      (abort_i && ((state_q == StProbe) || (state_q == StAccess))),
-      .kill_i       (kill || drop),
-      .go_i         (st_go),
-      .piece_valid_i(st_piece_valid),
-      .piece_i      (piece),
-      .page_i       (page),
-      .piece_ready_o(st_piece_ready),
-      .gen_done_i   (gen_done),
-      .gen_final_i  (cur_final),
-      .gen_quiet_i  (gen_quiet),
-      .gen_stop_o   (st_stop),
-      .q_req_o      (st_q_req),
-      .q_want_o     (st_q_want),
-      .q_eg_o       (st_q_eg),
-      .q_ok_i       (data_ok_i),
-      .rd_valid_o   (st_rd_valid),
-      .rd_gnt_i     (rd_data_gnt_i),
-      .rd_data_i    (rd_data_i),
-      .rd_prog_o    (st_rd_prog),
-      .aw_valid_o   (aw_valid_o),
-      .aw_ready_i   (aw_ready_i),
-      .aw_addr_o    (aw_addr_o),
-      .w_valid_o    (w_valid_o),
-      .w_room_i     (w_room_i),
-      .w_data_o     (w_data_o),
-      .w_strb_o     (w_strb_o),
-      .last_o       (st_last),
-      .read_all_o   (st_read_all),
-      .fin_o        (st_fin),
-      .fault_o      (st_fault),
-      .intr_o       (st_intr),
-      .seg_o        (st_seg),
-      .cause_o      (st_cause),
-      .tval_o       (st_tval)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (st_start),
+      .probe_i             (st_probe),
+      .inst_i              (st_inst),
+      .abort_i             (abort_i && ((state_q == StProbe) || (state_q == StAccess))),
+      .kill_i              (kill || drop),
+      .go_i                (st_go),
+      .piece_valid_i       (st_piece_valid),
+      .piece_i             (piece),
+      .page_i              (page),
+      .piece_ready_o       (st_piece_ready),
+      .gen_done_i          (gen_done),
+      .gen_final_i         (cur_final),
+      .gen_quiet_i         (gen_quiet),
+      .gen_stop_o          (st_stop),
+      .q_req_o             (st_q_req),
+      .q_want_o            (st_q_want),
+      .q_eg_o              (st_q_eg),
+      .q_ok_i              (data_ok_i),
+      .rd_valid_o          (st_rd_valid),
+      .rd_gnt_i            (rd_data_gnt_i),
+      .rd_data_i           (rd_data_i),
+      .rd_prog_o           (st_rd_prog),
+      .aw_valid_o          (aw_valid_o),
+      .aw_ready_i          (aw_ready_i),
+      .aw_addr_o           (aw_addr_o),
+      .w_valid_o           (w_valid_o),
+      .w_room_i            (w_room_i),
+      .w_data_o            (w_data_o),
+      .w_strb_o            (w_strb_o),
+      .last_o              (st_last),
+      .read_all_o          (st_read_all),
+      .read_all_granted_o  (st_read_all_granted),
+      .read_all_ungranted_o(st_read_all_ungranted),
+      .fin_o               (st_fin),
+      .fault_o             (st_fault),
+      .intr_o              (st_intr),
+      .seg_o               (st_seg),
+      .cause_o             (st_cause),
+      .tval_o              (st_tval)
   );
 
   // Scoreboard questions: register writes of the oldest load on their own, then store data,
@@ -720,6 +732,28 @@ module bv_lsu_elem #(
           result_o = EndExc;
           vstart_o = pseg_q;
         end
+      end
+      default: ;
+    endcase
+  end
+
+  // The end of an access pass that reports early hangs on the store data read's late grant, so
+  // it is also given for both values of the grant
+  always_comb begin
+    fin_granted_o   = 1'b0;
+    fin_ungranted_o = 1'b0;
+    unique case (state_q)
+      StIdle, StLoad: begin
+        fin_granted_o   = ld_fin;
+        fin_ungranted_o = ld_fin;
+      end
+      StProbe: begin
+        fin_granted_o   = st_fin && st_intr;
+        fin_ungranted_o = st_fin && st_intr;
+      end
+      StAccess: begin
+        fin_granted_o   = st_fin || early_granted;
+        fin_ungranted_o = st_fin || early_ungranted;
       end
       default: ;
     endcase

@@ -46,8 +46,10 @@ module bv_lsu_est #(
     input  logic                           w_room_i,
     output logic [  bv_pkg::dlen(Cfg)-1:0] w_data_o,
     output logic [bv_pkg::dlen(Cfg)/8-1:0] w_strb_o,
-    output logic                           last_o,      // the pass sends its last piece
-    output logic                           read_all_o,  // every piece has its data
+    output logic                           last_o,               // the pass sends its last piece
+    output logic                           read_all_o,           // every piece has its data
+    output logic                           read_all_granted_o,   // read_all_o under rd_gnt_i
+    output logic                           read_all_ungranted_o, // read_all_o without it
 
     // Outcome of the pass
     output logic                         fin_o,
@@ -107,6 +109,9 @@ module bv_lsu_est #(
   logic                          ws_free_unstopped;
   logic                          req_unstopped;
   logic                          advance_unstopped;
+  logic                          advance_granted;
+  logic                          advance_ungranted;
+  logic                          ws_last;
   logic                          stop_now;
   logic                          end_now;
   logic                          fault_now;
@@ -144,6 +149,10 @@ module bv_lsu_est #(
                              && ws_free_unstopped
                              && (!need_read || (req_unstopped && q_ok_i && rd_gnt_i));
   assign advance = advance_unstopped && !abort_i;
+  assign advance_granted = active_q && !probe_q && !abort_i && piece_valid_i && !piece_fault
+                           && ws_free_unstopped && (!need_read || (req_unstopped && q_ok_i));
+  assign advance_ungranted = active_q && !probe_q && !abort_i && piece_valid_i && !piece_fault
+                             && ws_free_unstopped && !need_read;
   assign piece_ready_o = (active_q && probe_q && piece_valid_i && !piece_fault && !stop_now)
                          || advance;
   assign gen_stop_o = stop_now || fault_now || end_now;
@@ -167,8 +176,13 @@ module bv_lsu_est #(
 
   // Last piece sent, and last piece read
   assign last_o = send && gen_done_i && !piece_valid_i;
-  assign read_all_o = active_q && !probe_q
-                      && ((advance && gen_final_i) || (ws_vld_q && gen_done_i && !piece_valid_i));
+  // The store data read's grant comes late from the bank arbiter, so the last read is also
+  // formed for both of its values
+  assign ws_last = ws_vld_q && gen_done_i && !piece_valid_i;
+  assign read_all_o = active_q && !probe_q && ((advance && gen_final_i) || ws_last);
+  assign read_all_granted_o = active_q && !probe_q && ((advance_granted && gen_final_i) || ws_last);
+  assign read_all_ungranted_o = active_q && !probe_q
+                                && ((advance_ungranted && gen_final_i) || ws_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

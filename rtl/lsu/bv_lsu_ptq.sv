@@ -113,10 +113,14 @@ module bv_lsu_ptq #(
     input  logic  [$clog2(Cfg.PtqDepth):0] st_open_i,
     output logic  [$clog2(Cfg.PtqDepth):0] st_handed_o,
 
-    // Element path
+    // Element path, with its end also given for both values of its data read's grant
     input logic                                               el_issued_i,
     input logic                                               el_fin_i,
+    input logic                                               el_fin_granted_i,
+    input logic                                               el_fin_ungranted_i,
+    input logic                                               el_gnt_i,
     input logic                    [$clog2(Cfg.PtqDepth)-1:0] el_idx_i,
+    input logic                    [$clog2(Cfg.PtqDepth)-1:0] el_fin_idx_i,
     input bv_lsu_pkg::bv_lsu_end_e                            el_result_i,
     input logic                    [   bv_lsu_pkg::ElemW-1:0] el_vstart_i,
     input logic                    [                     5:0] el_cause_i,
@@ -182,6 +186,8 @@ module bv_lsu_ptq #(
   idx_t ar_idx;
   idx_t wb_eng_idx;
   idx_t el_idx;
+  idx_t el_fin_idx;
+  logic [Depth-1:0] el_fin_at;
 
   // Ready pointer
   bv_lsu_limit_t sf_lim;
@@ -361,7 +367,19 @@ module bv_lsu_ptq #(
 
   assign ar_idx = ar_idx_i;
   assign wb_eng_idx = wb_eng_idx_i;
-  assign el_idx = el_idx_i;
+  // The element path's end comes late, so its slot is not picked by it, except for the issued
+  // bit, which an end sets as well
+  assign el_idx = el_fin_i ? el_fin_idx_i : el_idx_i;
+  assign el_fin_idx = el_fin_idx_i;
+
+  // The end of the element path hangs on its store data read's grant, which comes late from the
+  // bank arbiter, so the grant is the last term of the slot's write enable
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      el_fin_at[i] = ((el_fin_idx == idx_t'(i)) && el_fin_ungranted_i)
+                     || (el_gnt_i && (el_fin_idx == idx_t'(i)) && el_fin_granted_i);
+    end
+  end
   assign sf_e = ptq_q[sf_idx];
   assign ld_e = ptq_q[ld_idx];
   assign st_e = ptq_q[st_idx_q];
@@ -593,13 +611,15 @@ module bv_lsu_ptq #(
       if (el_issued_i) begin
         ptq_q[el_idx].issued <= 1'b1;
       end
-      if (el_fin_i) begin
-        ptq_q[el_idx].issued     <= 1'b1;
-        ptq_q[el_idx].finished   <= 1'b1;
-        ptq_q[el_idx].result     <= el_result_i;
-        ptq_q[el_idx].vstart_out <= el_vstart_i;
-        ptq_q[el_idx].lim.cause  <= el_cause_i;
-        ptq_q[el_idx].lim.tval   <= el_tval_i;
+      for (int i = 0; i < Depth; i++) begin
+        if (el_fin_at[i]) begin
+          ptq_q[i].issued     <= 1'b1;
+          ptq_q[i].finished   <= 1'b1;
+          ptq_q[i].result     <= el_result_i;
+          ptq_q[i].vstart_out <= el_vstart_i;
+          ptq_q[i].lim.cause  <= el_cause_i;
+          ptq_q[i].lim.tval   <= el_tval_i;
+        end
       end
 
       // Load and store completion
