@@ -181,6 +181,8 @@ module bv_lsu #(
   logic                                       st_q_first_masked;
   logic           [                 TagW-1:0] st_q_first_tag;
   logic                                       st_rd_valid;
+  logic                                       st_rd_ok;
+  logic                                       st_rd_no_ok;
   logic           [                  EgW-1:0] st_rd_eg;
   logic                                       st_rd_gnt;
   logic                                       st_rd_take;
@@ -661,6 +663,8 @@ module bv_lsu #(
       .q_gnt_i         (st_q_gnt),
       .sb_ok_i         (sb_ok_i),
       .rd_valid_o      (st_rd_valid),
+      .rd_valid_ok_o   (st_rd_ok),
+      .rd_valid_no_ok_o(st_rd_no_ok),
       .rd_eg_o         (st_rd_eg),
       .rd_gnt_i        (st_rd_gnt),
       .rd_take_o       (st_rd_take),
@@ -739,6 +743,8 @@ module bv_lsu #(
       .el_data_ok_o      (el_data_ok),
       .el_want_i         (el_data_want),
       .st_rd_valid_i     (st_rd_valid),
+      .st_rd_ok_i        (st_rd_ok),
+      .st_rd_no_ok_i     (st_rd_no_ok),
       .st_rd_tag_i       (st_tag),
       .st_rd_eg_i        (st_rd_eg),
       .st_rd_take_i      (st_rd_take),

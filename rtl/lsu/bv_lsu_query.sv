@@ -55,6 +55,8 @@ module bv_lsu_query #(
     // Register reads: store data of the store sequencer, and the element path's reads as it
     // saw them granted
     input  logic                                            st_rd_valid_i,
+    input  logic                                            st_rd_ok_i,
+    input  logic                                            st_rd_no_ok_i,
     input  logic                   [bv_pkg::tag_w(Cfg)-1:0] st_rd_tag_i,
     input  logic                   [   bv_lsu_pkg::EgW-1:0] st_rd_eg_i,
     input  logic                                            st_rd_take_i,
@@ -113,6 +115,8 @@ module bv_lsu_query #(
   bv_sb_query_t                                el_gen_question;
   logic                                        want_kept;
   logic                                        want_asked;
+  logic                                        vd_ok;
+  logic                                        vd_no_ok;
   bv_vrf_rd_req_t [ NumOperands-1:0]           el_rd_req;
   bv_sb_rd_prog_t                              prog_q;
 
@@ -204,9 +208,15 @@ module bv_lsu_query #(
           wt: 1'b0
       };
     end
+    vrf_rd_req_o[OpndVd].valid = vd_no_ok || (sb_ok_i && vd_ok);
   end
 
-  assign st_rd_gnt_o   = vrf_rd_vd_gnt_i && !el_want_i.valid;
+  // The vd request is formed for both values of the scoreboard answer, which arrives late, and
+  // the answer is its last term on the way to the bank arbiter
+  assign vd_ok = el_want_i.valid ? (want_kept || want_asked) : st_rd_ok_i;
+  assign vd_no_ok = el_want_i.valid ? want_kept : st_rd_no_ok_i;
+
+  assign st_rd_gnt_o = vrf_rd_vd_gnt_i && !el_want_i.valid;
   assign el_data_gnt_o = vrf_rd_vd_gnt_i && el_want_i.valid;
 
   // Read progress of the store and element paths

@@ -57,8 +57,10 @@ module bv_lsu_st_ctrl #(
     input  logic                          q_gnt_i,
     input  logic                          sb_ok_i,
 
-    // Operand read of the store data
+    // Operand read of the store data, also given for both values of this cycle's answer
     output logic                         rd_valid_o,
+    output logic                         rd_valid_ok_o,
+    output logic                         rd_valid_no_ok_o,
     output logic [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
     input  logic                         rd_gnt_i,
     output logic                         rd_take_o,
@@ -368,6 +370,8 @@ module bv_lsu_st_ctrl #(
       .q_gnt_i        (q_gnt_i),
       .sb_ok_i        (sb_ok_i),
       .rd_valid_o     (rd_valid_o),
+      .rd_ok_o        (rd_valid_ok_o),
+      .rd_no_ok_o     (rd_valid_no_ok_o),
       .rd_eg_o        (rd_eg_o),
       .rd_gnt_i       (rd_gnt_i),
       .rd_take_o      (rd_take_o),

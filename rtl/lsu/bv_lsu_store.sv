@@ -36,8 +36,10 @@ module bv_lsu_store #(
     input  logic                       q_gnt_i,
     input  logic                       sb_ok_i,
 
-    // Operand read of the store data
+    // Operand read of the store data, also given for both values of this cycle's answer
     output logic                         rd_valid_o,
+    output logic                         rd_ok_o,
+    output logic                         rd_no_ok_o,
     output logic [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
     input  logic                         rd_gnt_i,
     output logic                         rd_take_o,
@@ -201,6 +203,10 @@ module bv_lsu_store #(
   // registers of the memory interface.
   assign rd_valid_o = busy_q && !pad_q && !aborted_i && (pre_q || (emit && (beat_q <= k1_q)))
                       && room_ok && permitted;
+  assign rd_ok_o = busy_q && !pad_q && !aborted_i && (pre_q || (emit && (beat_q <= k1_q)))
+                   && room_ok && ((k != perm_q) || q_gnt_i);
+  assign rd_no_ok_o = busy_q && !pad_q && !aborted_i && (pre_q || (emit && (beat_q <= k1_q)))
+                      && room_ok && (k != perm_q);
   assign rd_eg_o = eg0_q + 7'(k);
   assign rd_take_o = read && go;
 
