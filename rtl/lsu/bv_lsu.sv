@@ -119,6 +119,8 @@ module bv_lsu #(
   logic                                       st_skip_abort;
   idx_t                                       wb_idx;
   logic                                       wb_live;
+  idx_t                                       wb_next_idx;
+  logic                                       wb_next_live;
   logic                                       wb_skip;
 
   // Mask check and translation
@@ -174,7 +176,13 @@ module bv_lsu #(
   logic           [                  EgW-1:0] st_q_eg;
   logic                                       st_q_masked;
   logic           [                 TagW-1:0] st_q_tag;
+  logic                                       st_q_start;
+  logic           [                  EgW-1:0] st_q_first_eg;
+  logic                                       st_q_first_masked;
+  logic           [                 TagW-1:0] st_q_first_tag;
   logic                                       st_rd_valid;
+  logic                                       st_rd_ok;
+  logic                                       st_rd_no_ok;
   logic           [                  EgW-1:0] st_rd_eg;
   logic                                       st_rd_gnt;
   logic                                       st_rd_take;
@@ -195,8 +203,8 @@ module bv_lsu #(
   logic                                       wb_q_gnt;
   logic                                       st_q_gnt;
   logic                                       prep_ok;
-  logic                                       el_q_gnt;
-  logic                                       el_ok;
+  logic                                       el_gen_gnt;
+  logic                                       el_data_ok;
 
   // Element path
   logic                                       el_ld_start;
@@ -207,6 +215,7 @@ module bv_lsu #(
   logic                                       el_q_req;
   bv_sb_query_t                               el_query;
   bv_sb_query_t                               el_data_want;
+  bv_sb_query_t                               el_gen_query;
   logic                                       el_data_gnt;
   logic                                       el_wr_q_req;
   logic           [                 TagW-1:0] el_wr_q_tag;
@@ -252,6 +261,8 @@ module bv_lsu #(
   logic                                       ptq_idle;
   logic                                       el_issued;
   logic                                       el_fin;
+  logic                                       el_fin_granted;
+  logic                                       el_fin_ungranted;
   bv_lsu_end_e                                el_result;
   logic           [                ElemW-1:0] el_vstart;
   logic           [                      5:0] el_cause;
@@ -316,6 +327,8 @@ module bv_lsu #(
       .st_skip_abort_i    (st_skip_abort),
       .wb_idx_o           (wb_idx),
       .wb_live_o          (wb_live),
+      .wb_next_idx_o      (wb_next_idx),
+      .wb_next_live_o     (wb_next_live),
       .wb_skip_i          (wb_skip),
       .prep_we_i          (prep_we),
       .prep_act_a_i       (prep_act_a),
@@ -351,7 +364,11 @@ module bv_lsu #(
       .st_handed_o        (st_handed),
       .el_issued_i        (el_issued),
       .el_fin_i           (el_fin),
-      .el_idx_i           (el_fin ? el_fin_idx : el_idx),
+      .el_fin_granted_i   (el_fin_granted),
+      .el_fin_ungranted_i (el_fin_ungranted),
+      .el_gnt_i           (el_data_gnt),
+      .el_idx_i           (el_idx),
+      .el_fin_idx_i       (el_fin_idx),
       .el_result_i        (el_result),
       .el_vstart_i        (el_vstart),
       .el_cause_i         (el_cause),
@@ -453,6 +470,8 @@ module bv_lsu #(
       .entry_valid_i   (entry_valid),
       .wb_idx_i        (wb_idx),
       .wb_live_i       (wb_live),
+      .wb_next_idx_i   (wb_next_idx),
+      .wb_next_live_i  (wb_next_live),
       .wb_skip_o       (wb_skip),
       .kill_i          (kill_i),
       .v0_i            (v0_i),
@@ -521,8 +540,9 @@ module bv_lsu #(
       .q_req_o        (el_q_req),
       .query_o        (el_query),
       .data_want_o    (el_data_want),
-      .q_gnt_i        (el_q_gnt),
-      .q_ok_i         (el_ok),
+      .gen_query_o    (el_gen_query),
+      .gen_gnt_i      (el_gen_gnt),
+      .data_ok_i      (el_data_ok),
       .wr_q_req_o     (el_wr_q_req),
       .wr_q_tag_o     (el_wr_q_tag),
       .wr_q_eg_o      (el_wr_q_eg),
@@ -578,6 +598,8 @@ module bv_lsu #(
       .wb_tag_o       (el_wb_tag),
       .issued_o       (el_issued),
       .fin_o          (el_fin),
+      .fin_granted_o  (el_fin_granted),
+      .fin_ungranted_o(el_fin_ungranted),
       .fin_idx_o      (el_fin_idx),
       .result_o       (el_result),
       .vstart_o       (el_vstart),
@@ -603,62 +625,68 @@ module bv_lsu #(
       .Cfg   (Cfg),
       .done_t(done_t)
   ) u_st_ctrl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .entries_i      (entries),
-      .st_idx_i       (st_idx_q),
-      .st_live_i      (st_live),
-      .st_at_xl_i     (st_at_xl),
-      .st_adv_o       (st_adv),
-      .st_step_o      (st_step),
-      .st_none_o      (st_none),
-      .st_skip_abort_o(st_skip_abort),
-      .sf_idx_i       (sf_idx),
-      .sf_ready_i     (sf_ready),
-      .sf_lim_i       (sf_lim),
-      .kill_i         (kill_i),
-      .wr_perm_i      (wr_perm_i),
-      .abort_i        (abort_i),
-      .abort_tag_i    (abort_tag_i),
-      .v0_i           (v0_i),
-      .el_busy_i      (el_busy),
-      .el_idx_i       (el_idx),
-      .el_ready_i     (el_ready),
-      .el_start_o     (el_st_start),
-      .el_fin_i       (el_seal),
-      .el_store_i     (el_store),
-      .el_normal_i    (el_seal_normal),
-      .el_aw_fire_i   (el_aw_fire),
-      .el_drain_i     (el_drain),
-      .q_req_o        (st_q_req),
-      .q_eg_o         (st_q_eg),
-      .q_masked_o     (st_q_masked),
-      .q_tag_o        (st_q_tag),
-      .q_gnt_i        (st_q_gnt),
-      .sb_ok_i        (sb_ok_i),
-      .rd_valid_o     (st_rd_valid),
-      .rd_eg_o        (st_rd_eg),
-      .rd_gnt_i       (st_rd_gnt),
-      .rd_take_o      (st_rd_take),
-      .rd_data_i      (vrf_rd_data_i[OpndVd]),
-      .aw_valid_o     (st_aw_valid),
-      .aw_ready_i     (mem2lsu_i.aw_ready),
-      .aw_addr_o      (st_aw_addr),
-      .aw_len_o       (st_aw_len),
-      .w_valid_o      (st_w_valid),
-      .w_room_i       (mem2lsu_i.w_ready),
-      .w_data_o       (st_w_data),
-      .w_strb_o       (st_w_strb),
-      .w_last_o       (st_w_last),
-      .b_done_i       (mem2lsu_i.b_done),
-      .rep_o          (st_rep),
-      .open_o         (st_open),
-      .handed_i       (st_handed),
-      .tag_o          (st_tag),
-      .chk_lo_i       (sf_e.lo),
-      .chk_hi_i       (sf_e.hi),
-      .chk_hit_o      (bq_hit),
-      .done_cnt_o     (vst_done_cnt_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entries_i       (entries),
+      .st_idx_i        (st_idx_q),
+      .st_live_i       (st_live),
+      .st_at_xl_i      (st_at_xl),
+      .st_adv_o        (st_adv),
+      .st_step_o       (st_step),
+      .st_none_o       (st_none),
+      .st_skip_abort_o (st_skip_abort),
+      .sf_idx_i        (sf_idx),
+      .sf_ready_i      (sf_ready),
+      .sf_lim_i        (sf_lim),
+      .kill_i          (kill_i),
+      .wr_perm_i       (wr_perm_i),
+      .abort_i         (abort_i),
+      .abort_tag_i     (abort_tag_i),
+      .v0_i            (v0_i),
+      .el_busy_i       (el_busy),
+      .el_idx_i        (el_idx),
+      .el_ready_i      (el_ready),
+      .el_start_o      (el_st_start),
+      .el_fin_i        (el_seal),
+      .el_store_i      (el_store),
+      .el_normal_i     (el_seal_normal),
+      .el_aw_fire_i    (el_aw_fire),
+      .el_drain_i      (el_drain),
+      .q_req_o         (st_q_req),
+      .q_eg_o          (st_q_eg),
+      .q_masked_o      (st_q_masked),
+      .q_tag_o         (st_q_tag),
+      .q_start_o       (st_q_start),
+      .q_first_eg_o    (st_q_first_eg),
+      .q_first_masked_o(st_q_first_masked),
+      .q_first_tag_o   (st_q_first_tag),
+      .q_gnt_i         (st_q_gnt),
+      .sb_ok_i         (sb_ok_i),
+      .rd_valid_o      (st_rd_valid),
+      .rd_valid_ok_o   (st_rd_ok),
+      .rd_valid_no_ok_o(st_rd_no_ok),
+      .rd_eg_o         (st_rd_eg),
+      .rd_gnt_i        (st_rd_gnt),
+      .rd_take_o       (st_rd_take),
+      .rd_data_i       (vrf_rd_data_i[OpndVd]),
+      .aw_valid_o      (st_aw_valid),
+      .aw_ready_i      (mem2lsu_i.aw_ready),
+      .aw_addr_o       (st_aw_addr),
+      .aw_len_o        (st_aw_len),
+      .w_valid_o       (st_w_valid),
+      .w_room_i        (mem2lsu_i.w_ready),
+      .w_data_o        (st_w_data),
+      .w_strb_o        (st_w_strb),
+      .w_last_o        (st_w_last),
+      .b_done_i        (mem2lsu_i.b_done),
+      .rep_o           (st_rep),
+      .open_o          (st_open),
+      .handed_i        (st_handed),
+      .tag_o           (st_tag),
+      .chk_lo_i        (sf_e.lo),
+      .chk_hi_i        (sf_e.hi),
+      .chk_hit_o       (bq_hit),
+      .done_cnt_o      (vst_done_cnt_o)
   );
 
   if (DataW < bv_mem_pkg::MemDataW) begin : g_pad_wdata
@@ -695,6 +723,10 @@ module bv_lsu #(
       .st_tag_i          (st_q_tag),
       .st_eg_i           (st_q_eg),
       .st_masked_i       (st_q_masked),
+      .st_start_i        (st_q_start),
+      .st_first_tag_i    (st_q_first_tag),
+      .st_first_eg_i     (st_q_first_eg),
+      .st_first_masked_i (st_q_first_masked),
       .st_gnt_o          (st_q_gnt),
       .prep_req_i        (prep_q_req),
       .prep_tag_i        (prep_q_tag),
@@ -706,10 +738,13 @@ module bv_lsu #(
       .el_wr_gnt_o       (el_wr_q_gnt),
       .el_req_i          (el_q_req),
       .el_query_i        (el_query),
-      .el_gnt_o          (el_q_gnt),
-      .el_ok_o           (el_ok),
+      .el_gen_query_i    (el_gen_query),
+      .el_gen_gnt_o      (el_gen_gnt),
+      .el_data_ok_o      (el_data_ok),
       .el_want_i         (el_data_want),
       .st_rd_valid_i     (st_rd_valid),
+      .st_rd_ok_i        (st_rd_ok),
+      .st_rd_no_ok_i     (st_rd_no_ok),
       .st_rd_tag_i       (st_tag),
       .st_rd_eg_i        (st_rd_eg),
       .st_rd_take_i      (st_rd_take),

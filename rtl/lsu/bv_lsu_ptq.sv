@@ -60,9 +60,12 @@ module bv_lsu_ptq #(
     input  logic                            st_none_i,
     input  logic                            st_skip_abort_i,
 
-    // Writeback pointer, stepped past a finished engine in the same cycle
+    // Writeback pointer, and the slot after it for a finished engine, which the engine's end
+    // picks late in the cycle
     output logic [$clog2(Cfg.PtqDepth)-1:0] wb_idx_o,
     output logic                            wb_live_o,
+    output logic [$clog2(Cfg.PtqDepth)-1:0] wb_next_idx_o,
+    output logic                            wb_next_live_o,
     input  logic                            wb_skip_i,
 
     // Mask check
@@ -110,10 +113,14 @@ module bv_lsu_ptq #(
     input  logic  [$clog2(Cfg.PtqDepth):0] st_open_i,
     output logic  [$clog2(Cfg.PtqDepth):0] st_handed_o,
 
-    // Element path
+    // Element path, with its end also given for both values of its data read's grant
     input logic                                               el_issued_i,
     input logic                                               el_fin_i,
+    input logic                                               el_fin_granted_i,
+    input logic                                               el_fin_ungranted_i,
+    input logic                                               el_gnt_i,
     input logic                    [$clog2(Cfg.PtqDepth)-1:0] el_idx_i,
+    input logic                    [$clog2(Cfg.PtqDepth)-1:0] el_fin_idx_i,
     input bv_lsu_pkg::bv_lsu_end_e                            el_result_i,
     input logic                    [   bv_lsu_pkg::ElemW-1:0] el_vstart_i,
     input logic                    [                     5:0] el_cause_i,
@@ -166,18 +173,21 @@ module bv_lsu_ptq #(
   ptr_t survivors;
   logic intake;
   bv_lsu_entry_t in_entry;
-  ptr_t wb_cand;
+  ptr_t wb_next;
   idx_t xl_idx;
   idx_t sf_idx;
   idx_t ld_idx;
   idx_t st_idx_q;
   idx_t wb_idx;
+  idx_t wb_next_idx;
   idx_t head_idx;
 
   // Engine slots
   idx_t ar_idx;
   idx_t wb_eng_idx;
   idx_t el_idx;
+  idx_t el_fin_idx;
+  logic [Depth-1:0] el_fin_at;
 
   // Ready pointer
   bv_lsu_limit_t sf_lim;
@@ -295,17 +305,22 @@ module bv_lsu_ptq #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Clamp a pointer into the surviving entries after kills and the head pop
+  // Clamp a pointer into the surviving entries after kills and the head pop. The result is
+  // picked among the pointer itself and two sums of the head, so that a late step of the
+  // pointer, which selects between two clamps, is not moved in front of an adder.
   function automatic ptr_t clamp(ptr_t p, ptr_t head, ptr_t live, logic popped);
     ptr_t r;
+    ptr_t q;
     r = p - head;
+    q = p;
     if (r > live) begin
       r = live;
+      q = head + live;
     end
     if (popped && (r == '0)) begin
-      r = 1;
+      q = head + 1'b1;
     end
-    return head + r;
+    return q;
   endfunction
 
   assign count = tail_q - head_q;
@@ -331,14 +346,16 @@ module bv_lsu_ptq #(
   assign sf_idx = idx_t'(sf_q);
   assign ld_idx = idx_t'(ld_q);
   assign st_idx_q = idx_t'(st_q);
-  assign wb_cand = wb_q + ptr_t'(wb_fin_i);
+  assign wb_next = wb_q + 1'b1;
   assign head_idx = idx_t'(head_q);
   assign xl_live_o = (rel(xl_q, head_q) < count) && vld_q[xl_idx] && !killed[xl_idx];
   assign sf_live = (rel(sf_q, head_q) < count) && vld_q[sf_idx] && !killed[sf_idx];
   assign ld_live_o = (rel(ld_q, head_q) < count) && vld_q[ld_idx] && !killed[ld_idx];
   assign st_live_o = (rel(st_q, head_q) < count) && vld_q[st_idx_q] && !killed[st_idx_q];
-  assign wb_idx = idx_t'(wb_cand);
-  assign wb_live_o = (rel(wb_cand, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
+  assign wb_idx = idx_t'(wb_q);
+  assign wb_live_o = (rel(wb_q, head_q) < count) && vld_q[wb_idx] && !killed[wb_idx];
+  assign wb_next_idx = idx_t'(wb_next);
+  assign wb_next_live_o = (wb_next - head_q < count) && vld_q[wb_next_idx] && !killed[wb_next_idx];
   assign ld_at_xl_o = (xl_q == ld_q);
   assign st_at_xl_o = (xl_q == st_q);
   assign xl_idx_o = xl_idx;
@@ -346,10 +363,23 @@ module bv_lsu_ptq #(
   assign ld_idx_o = ld_idx;
   assign st_idx_o = st_idx_q;
   assign wb_idx_o = wb_idx;
+  assign wb_next_idx_o = wb_next_idx;
 
   assign ar_idx = ar_idx_i;
   assign wb_eng_idx = wb_eng_idx_i;
-  assign el_idx = el_idx_i;
+  // The element path's end comes late, so its slot is not picked by it, except for the issued
+  // bit, which an end sets as well
+  assign el_idx = el_fin_i ? el_fin_idx_i : el_idx_i;
+  assign el_fin_idx = el_fin_idx_i;
+
+  // The end of the element path hangs on its store data read's grant, which comes late from the
+  // bank arbiter, so the grant is the last term of the slot's write enable
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      el_fin_at[i] = ((el_fin_idx == idx_t'(i)) && el_fin_ungranted_i)
+                     || (el_gnt_i && (el_fin_idx == idx_t'(i)) && el_fin_granted_i);
+    end
+  end
   assign sf_e = ptq_q[sf_idx];
   assign ld_e = ptq_q[ld_idx];
   assign st_e = ptq_q[st_idx_q];
@@ -452,18 +482,37 @@ module bv_lsu_ptq #(
       st_q   <= '0;
       wb_q   <= '0;
     end else begin
-      // Pointers
-      head_q <= head_q + ptr_t'(pop);
+      // Pointers. Their steps come late, from the memory interface and the scoreboard answer,
+      // so each pointer is clamped for every step and the step picks the result.
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
       tail_q <= head_q + survivors + ptr_t'(intake);
       if (rewind_i && (slot_rel(rewind_idx_i, idx_t'(head_q)) < rel(xl_q, head_q))) begin
         xl_q <= clamp(head_q + slot_rel(rewind_idx_i, idx_t'(head_q)), head_q, survivors, pop);
+      end else if (xl_adv_i) begin
+        xl_q <= clamp(xl_q + 1'b1, head_q, survivors, pop);
       end else begin
-        xl_q <= clamp(xl_q + ptr_t'(xl_adv_i), head_q, survivors, pop);
+        xl_q <= clamp(xl_q, head_q, survivors, pop);
       end
       sf_q <= clamp(sf_q + ptr_t'(sf_adv), head_q, survivors, pop);
-      ld_q <= clamp(ld_q + ptr_t'(ld_adv_i), head_q, survivors, pop);
-      st_q <= clamp(st_q + ptr_t'(st_adv_i || st_step_i), head_q, survivors, pop);
-      wb_q <= clamp(wb_cand + ptr_t'(wb_skip_i), head_q, survivors, pop);
+      if (ld_adv_i) begin
+        ld_q <= clamp(ld_q + 1'b1, head_q, survivors, pop);
+      end else begin
+        ld_q <= clamp(ld_q, head_q, survivors, pop);
+      end
+      if (st_adv_i || st_step_i) begin
+        st_q <= clamp(st_q + 1'b1, head_q, survivors, pop);
+      end else begin
+        st_q <= clamp(st_q, head_q, survivors, pop);
+      end
+      if (wb_fin_i && wb_skip_i) begin
+        wb_q <= clamp(wb_q + ptr_t'(2), head_q, survivors, pop);
+      end else if (wb_fin_i || wb_skip_i) begin
+        wb_q <= clamp(wb_q + 1'b1, head_q, survivors, pop);
+      end else begin
+        wb_q <= clamp(wb_q, head_q, survivors, pop);
+      end
 
       for (int i = 0; i < Depth; i++) begin
         if (killed[i]) begin
@@ -562,13 +611,15 @@ module bv_lsu_ptq #(
       if (el_issued_i) begin
         ptq_q[el_idx].issued <= 1'b1;
       end
-      if (el_fin_i) begin
-        ptq_q[el_idx].issued     <= 1'b1;
-        ptq_q[el_idx].finished   <= 1'b1;
-        ptq_q[el_idx].result     <= el_result_i;
-        ptq_q[el_idx].vstart_out <= el_vstart_i;
-        ptq_q[el_idx].lim.cause  <= el_cause_i;
-        ptq_q[el_idx].lim.tval   <= el_tval_i;
+      for (int i = 0; i < Depth; i++) begin
+        if (el_fin_at[i]) begin
+          ptq_q[i].issued     <= 1'b1;
+          ptq_q[i].finished   <= 1'b1;
+          ptq_q[i].result     <= el_result_i;
+          ptq_q[i].vstart_out <= el_vstart_i;
+          ptq_q[i].lim.cause  <= el_cause_i;
+          ptq_q[i].lim.tval   <= el_tval_i;
+        end
       end
 
       // Load and store completion

@@ -28,6 +28,10 @@ module bv_lsu_query #(
     input  logic [bv_pkg::tag_w(Cfg)-1:0] st_tag_i,
     input  logic [   bv_lsu_pkg::EgW-1:0] st_eg_i,
     input  logic                          st_masked_i,
+    input  logic                          st_start_i,         // the first question below instead
+    input  logic [bv_pkg::tag_w(Cfg)-1:0] st_first_tag_i,
+    input  logic [   bv_lsu_pkg::EgW-1:0] st_first_eg_i,
+    input  logic                          st_first_masked_i,
     output logic                          st_gnt_o,
     input  logic                          el_wr_req_i,
     input  logic [bv_pkg::tag_w(Cfg)-1:0] el_wr_tag_i,
@@ -41,8 +45,9 @@ module bv_lsu_query #(
     output logic                                          prep_ok_o,
     input  logic                                          el_req_i,
     input  bv_pkg::bv_sb_query_t                          el_query_i,
-    output logic                                          el_gnt_o,
-    output logic                                          el_ok_o,
+    input  bv_pkg::bv_sb_query_t                          el_gen_query_i,  // index and v0 form
+    output logic                                          el_gen_gnt_o,
+    output logic                                          el_data_ok_o,
 
     // Element-path store data question without its abort, kill and go terms
     input bv_pkg::bv_sb_query_t el_want_i,
@@ -50,6 +55,8 @@ module bv_lsu_query #(
     // Register reads: store data of the store sequencer, and the element path's reads as it
     // saw them granted
     input  logic                                            st_rd_valid_i,
+    input  logic                                            st_rd_ok_i,
+    input  logic                                            st_rd_no_ok_i,
     input  logic                   [bv_pkg::tag_w(Cfg)-1:0] st_rd_tag_i,
     input  logic                   [   bv_lsu_pkg::EgW-1:0] st_rd_eg_i,
     input  logic                                            st_rd_take_i,
@@ -85,8 +92,15 @@ module bv_lsu_query #(
   logic           [    Queriers-1:0]           req;
   logic           [    Queriers-1:0][TagW-1:0] tag;
   logic           [    Queriers-1:0]           gnt;
+  logic           [    Queriers-1:0]           first_req;
+  logic           [    Queriers-1:0][TagW-1:0] first_tag;
+  logic           [    Queriers-1:0]           first_gnt;
+  logic           [    Queriers-1:0]           run_gnt;
   bv_sb_query_t   [    Queriers-1:0]           question;
+  bv_sb_query_t                                first_question;
   bv_sb_query_t                                next_q;
+  bv_sb_query_t                                first_next;
+  bv_sb_query_t                                run_next;
   bv_sb_query_t                                query_q;
   logic           [    Queriers-1:0]           src_q;
   bv_sb_query_t   [        Kept-1:0]           kept_q;
@@ -94,10 +108,15 @@ module bv_lsu_query #(
   logic           [$clog2(Kept)-1:0]           kept_next_q;
   logic           [        Kept-1:0]           kept_hit;
   logic                                        prep_now;
-  logic                                        el_now;
-  logic                                        el_kept;
+  logic                                        el_ok;
+  logic                                        el_data_asked;
+  logic                                        el_data_ok;
+  logic                                        el_gen_now;
+  bv_sb_query_t                                el_gen_question;
   logic                                        want_kept;
   logic                                        want_asked;
+  logic                                        vd_ok;
+  logic                                        vd_no_ok;
   bv_vrf_rd_req_t [ NumOperands-1:0]           el_rd_req;
   bv_sb_rd_prog_t                              prog_q;
 
@@ -125,13 +144,20 @@ module bv_lsu_query #(
     question[SrcElemWr].eg_wr   = el_wr_eg_i;
   end
 
+  always_comb begin
+    first_question          = '0;
+    first_question.valid    = 1'b1;
+    first_question.tag      = st_first_tag_i;
+    first_question.rd_use   = {st_first_masked_i, 3'b100};
+    first_question.eg_vd_rd = st_first_eg_i;
+  end
+
   // Answers of this cycle
   assign wb_gnt_o = src_q[SrcWb];
   assign st_gnt_o = src_q[SrcStore];
   assign el_wr_gnt_o = src_q[SrcElemWr];
   assign prep_now = src_q[SrcPrep] && prep_req_i && (query_q == question[SrcPrep]);
   assign prep_ok_o = prep_now && sb_ok_i;
-  assign el_now = src_q[SrcElem] && el_req_i && (query_q == question[SrcElem]);
   // Kept answers are matched against the store data question before its abort, kill and go
   // terms, so the read request below depends on registers only. When the element path presents
   // a store data question, it is this same question.
@@ -139,19 +165,30 @@ module bv_lsu_query #(
     assign kept_hit[k] = kept_valid_q[k] && (kept_q[k] == el_want_i);
   end
 
-  assign want_kept = el_want_i.valid && (kept_hit != '0);
-  assign el_kept = el_req_i && el_query_i.rd_use[OpndVd] && want_kept;
-  assign el_gnt_o = el_now || el_kept;
-  assign el_ok_o = el_kept || (el_now && sb_ok_i);
+  assign want_kept  = el_want_i.valid && (kept_hit != '0);
+  assign want_asked = src_q[SrcElem] && (query_q == el_want_i);
+  assign el_data_ok = want_kept || (want_asked && sb_ok_i);
+
+  // The element path presents its store data question only after commit's late abort, and then
+  // it equals el_want_i. Its answers are therefore matched in both forms, from registers, and
+  // whether the store data question is presented picks one.
+  always_comb begin
+    el_gen_question       = el_gen_query_i;
+    el_gen_question.valid = 1'b1;
+  end
+
+  assign el_gen_now = src_q[SrcElem] && el_gen_query_i.valid && (query_q == el_gen_question);
+  assign el_data_asked = el_query_i.rd_use[OpndVd];
+  assign el_ok = el_data_asked ? el_data_ok : (el_gen_now && sb_ok_i);
+  assign el_gen_gnt_o = el_gen_now;
+  assign el_data_ok_o = el_data_ok;
 
   // Register reads of the element path. The store data read goes out when its question is kept
   // or was asked in the cycle before, and the index read when it was asked. An abort or kill of
   // this cycle does not withdraw them, and the element path leaves such a grant unused.
-  assign want_asked = src_q[SrcElem] && (query_q == el_want_i);
-
   always_comb begin
     el_rd_req                = '0;
-    el_rd_req[OpndVd].valid  = want_kept || (want_asked && sb_ok_i);
+    el_rd_req[OpndVd].valid  = el_data_ok;
     el_rd_req[OpndVd].tag    = el_want_i.tag;
     el_rd_req[OpndVd].eg     = el_want_i.eg_vd_rd;
     el_rd_req[OpndVs2].valid = src_q[SrcElem] && query_q.rd_use[OpndVs2] && sb_ok_i;
@@ -171,9 +208,15 @@ module bv_lsu_query #(
           wt: 1'b0
       };
     end
+    vrf_rd_req_o[OpndVd].valid = vd_no_ok || (sb_ok_i && vd_ok);
   end
 
-  assign st_rd_gnt_o   = vrf_rd_vd_gnt_i && !el_want_i.valid;
+  // The vd request is formed for both values of the scoreboard answer, which arrives late, and
+  // the answer is its last term on the way to the bank arbiter
+  assign vd_ok = el_want_i.valid ? (want_kept || want_asked) : st_rd_ok_i;
+  assign vd_no_ok = el_want_i.valid ? want_kept : st_rd_no_ok_i;
+
+  assign st_rd_gnt_o = vrf_rd_vd_gnt_i && !el_want_i.valid;
   assign el_data_gnt_o = vrf_rd_vd_gnt_i && el_want_i.valid;
 
   // Read progress of the store and element paths
@@ -194,11 +237,13 @@ module bv_lsu_query #(
   assign sb_rd_prog_o = prog_q;
 
   // Next cycle's question, oldest first. A question answered ok in this cycle is not asked
-  // again.
+  // again. A starting store replaces the question of the store in work, and since the start
+  // hangs on the store data read's grant, which comes late from the bank arbiter, we arbitrate
+  // both ways and let the start pick.
   assign req[SrcWb] = wb_req_i;
   assign req[SrcStore] = st_req_i;
   assign req[SrcPrep] = prep_req_i && !prep_ok_o;
-  assign req[SrcElem] = el_req_i && !el_ok_o;
+  assign req[SrcElem] = el_req_i && !el_ok;
   assign req[SrcElemWr] = el_wr_req_i;
   assign tag[SrcWb] = wb_tag_i;
   assign tag[SrcStore] = st_tag_i;
@@ -213,17 +258,41 @@ module bv_lsu_query #(
       .req_i (req),
       .tag_i (tag),
       .head_i(head_tag_i),
-      .gnt_o (gnt)
+      .gnt_o (run_gnt)
   );
 
   always_comb begin
-    next_q = '0;
+    first_req           = req;
+    first_req[SrcStore] = 1'b1;
+    first_tag           = tag;
+    first_tag[SrcStore] = st_first_tag_i;
+  end
+
+  bv_age_arb #(
+      .N   (Queriers),
+      .TagW(TagW)
+  ) u_first_arb (
+      .req_i (first_req),
+      .tag_i (first_tag),
+      .head_i(head_tag_i),
+      .gnt_o (first_gnt)
+  );
+
+  always_comb begin
+    run_next   = '0;
+    first_next = '0;
     for (int i = 0; i < Queriers; i++) begin
-      if (gnt[i]) begin
-        next_q = question[i];
+      if (run_gnt[i]) begin
+        run_next = question[i];
+      end
+      if (first_gnt[i]) begin
+        first_next = (i == SrcStore) ? first_question : question[i];
       end
     end
   end
+
+  assign gnt    = st_start_i ? first_gnt : run_gnt;
+  assign next_q = st_start_i ? first_next : run_next;
 
   // An ok stays true for a tag until the tag is killed or retires, because only older tags
   // can block it and they only move on. A new ok answer replaces the oldest kept one.
@@ -239,7 +308,8 @@ module bv_lsu_query #(
       src_q   <= gnt;
       if ((kill_i != '0) || abort_i || retire_i) begin
         kept_valid_q <= '0;
-      end else if (el_now && sb_ok_i && !el_kept && query_q.rd_use[OpndVd]) begin
+      end else if (el_data_asked && want_asked && sb_ok_i && !want_kept
+                   && query_q.rd_use[OpndVd]) begin
         kept_q[kept_next_q]       <= query_q;
         kept_valid_q[kept_next_q] <= 1'b1;
         kept_next_q               <= kept_next_q + 1'b1;

@@ -44,16 +44,23 @@ module bv_lsu_st_ctrl #(
     input  logic                            el_aw_fire_i,
     input  logic                            el_drain_i,    // a reported store sends its last piece
 
-    // Next cycle's scoreboard question, and the answer to the one asked in this cycle
+    // Next cycle's scoreboard question of the store in the sequencer, the first one of a store
+    // that starts in this cycle instead, and the answer to the one asked in this cycle
     output logic                          q_req_o,
     output logic [   bv_lsu_pkg::EgW-1:0] q_eg_o,
     output logic                          q_masked_o,
     output logic [bv_pkg::tag_w(Cfg)-1:0] q_tag_o,
+    output logic                          q_start_o,
+    output logic [   bv_lsu_pkg::EgW-1:0] q_first_eg_o,
+    output logic                          q_first_masked_o,
+    output logic [bv_pkg::tag_w(Cfg)-1:0] q_first_tag_o,
     input  logic                          q_gnt_i,
     input  logic                          sb_ok_i,
 
-    // Operand read of the store data
+    // Operand read of the store data, also given for both values of this cycle's answer
     output logic                         rd_valid_o,
+    output logic                         rd_valid_ok_o,
+    output logic                         rd_valid_no_ok_o,
     output logic [  bv_lsu_pkg::EgW-1:0] rd_eg_o,
     input  logic                         rd_gnt_i,
     output logic                         rd_take_o,
@@ -154,8 +161,13 @@ module bv_lsu_st_ctrl #(
 
   // Store in the sequencer
   logic                        st_start;
+  logic                        st_start_ready;
+  logic                        st_start_granted;
+  logic                        st_start_ungranted;
   logic                        st_busy;
   logic                        st_fin;
+  logic                        st_fin_granted;
+  logic                        st_fin_ungranted;
   logic                        st_stopped;
   logic          [  ByteW-1:0] st_stop_byte;
   logic                        st_abort;
@@ -279,8 +291,13 @@ module bv_lsu_st_ctrl #(
   // Store queue head: start it once it may write, or end it at once when it was aborted
   // before it started
   assign head_abort = sq_head.aborting || (abort_i && (abort_tag_i == sq_head.tag));
-  assign st_start = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
-                    && (!st_busy || st_fin) && !el_drain_i;
+  // The store data read's grant ends the store in work late in the cycle, so the start is formed
+  // for both of its values and the grant is the last term
+  assign st_start_ready = sq_valid && !head_abort && wr_perm_i[sq_head.tag] && !bq_full && rf_room
+                          && !el_drain_i;
+  assign st_start_granted = st_start_ready && (!st_busy || st_fin_granted);
+  assign st_start_ungranted = st_start_ready && (!st_busy || st_fin_ungranted);
+  assign st_start = st_start_ungranted || (rd_gnt_i && st_start_granted);
   assign sq_skip = sq_valid && head_abort && wr_perm_i[sq_head.tag] && !st_busy && rf_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +306,9 @@ module bv_lsu_st_ctrl #(
       sq_head_q <= '0;
       sq_tail_q <= '0;
     end else begin
-      sq_head_q <= sq_head_q + SqPtrW'(st_start || sq_skip);
+      if (st_start || sq_skip) begin
+        sq_head_q <= sq_head_q + 1'b1;
+      end
       sq_tail_q <= sq_head_q + sq_survivors + SqPtrW'(st_adv);
       for (int i = 0; i < SqDepth; i++) begin
         if (sq_live[i] && abort_i && (abort_tag_i == sq_q[i].tag)) begin
@@ -327,60 +346,73 @@ module bv_lsu_st_ctrl #(
   bv_lsu_store #(
       .Cfg(Cfg)
   ) u_store (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (st_start),
-      .base_i     (sq_head.base),
-      .rs_i       (sq_head.rs),
-      .r0_i       (sq_head.lim.r0),
-      .rlim_i     (sq_head.lim.rlim),
-      .eew_i      (sq_head.eew),
-      .masked_i   (sq_head.masked),
-      .eg0_i      (sq_head.eg0),
-      .cross_i    (sq_head.two_pages),
-      .split_i    (sq_head.split),
-      .ppn_i      (sq_head.ppn),
-      .abort_i    (st_abort),
-      .aborted_i  (act_abort_q),
-      .kill_i     (st_kill),
-      .v0_i       (v0_i),
-      .q_req_o    (q_req_o),
-      .q_eg_o     (q_eg_o),
-      .q_masked_o (q_masked_o),
-      .q_gnt_i    (q_gnt_i),
-      .sb_ok_i    (sb_ok_i),
-      .rd_valid_o (rd_valid_o),
-      .rd_eg_o    (rd_eg_o),
-      .rd_gnt_i   (rd_gnt_i),
-      .rd_take_o  (rd_take_o),
-      .rd_data_i  (rd_data_i),
-      .aw_valid_o (st_aw_valid),
-      .aw_ready_i (aw_ready_i),
-      .aw_addr_o  (aw_addr_o),
-      .aw_len_o   (aw_len_o),
-      .w_valid_o  (w_valid_o),
-      .w_room_i   (w_room_i),
-      .w_data_o   (w_data_o),
-      .w_strb_o   (w_strb_o),
-      .w_last_o   (w_last_o),
-      .busy_o     (st_busy),
-      .fin_o      (st_fin),
-      .stopped_o  (st_stopped),
-      .stop_byte_o(st_stop_byte)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (st_start),
+      .base_i         (sq_head.base),
+      .rs_i           (sq_head.rs),
+      .r0_i           (sq_head.lim.r0),
+      .rlim_i         (sq_head.lim.rlim),
+      .eew_i          (sq_head.eew),
+      .masked_i       (sq_head.masked),
+      .eg0_i          (sq_head.eg0),
+      .cross_i        (sq_head.two_pages),
+      .split_i        (sq_head.split),
+      .ppn_i          (sq_head.ppn),
+      .abort_i        (st_abort),
+      .aborted_i      (act_abort_q),
+      .kill_i         (st_kill),
+      .v0_i           (v0_i),
+      .q_req_o        (q_req_o),
+      .q_eg_o         (q_eg_o),
+      .q_masked_o     (q_masked_o),
+      .q_first_eg_o   (q_first_eg_o),
+      .q_gnt_i        (q_gnt_i),
+      .sb_ok_i        (sb_ok_i),
+      .rd_valid_o     (rd_valid_o),
+      .rd_ok_o        (rd_valid_ok_o),
+      .rd_no_ok_o     (rd_valid_no_ok_o),
+      .rd_eg_o        (rd_eg_o),
+      .rd_gnt_i       (rd_gnt_i),
+      .rd_take_o      (rd_take_o),
+      .rd_data_i      (rd_data_i),
+      .aw_valid_o     (st_aw_valid),
+      .aw_ready_i     (aw_ready_i),
+      .aw_addr_o      (aw_addr_o),
+      .aw_len_o       (aw_len_o),
+      .w_valid_o      (w_valid_o),
+      .w_room_i       (w_room_i),
+      .w_data_o       (w_data_o),
+      .w_strb_o       (w_strb_o),
+      .w_last_o       (w_last_o),
+      .busy_o         (st_busy),
+      .fin_o          (st_fin),
+      .fin_granted_o  (st_fin_granted),
+      .fin_ungranted_o(st_fin_ungranted),
+      .stopped_o      (st_stopped),
+      .stop_byte_o    (st_stop_byte)
   );
 
-  assign q_tag_o    = st_start ? sq_head.tag : act_tag_q;
-  assign tag_o      = act_tag_q;
-  assign aw_valid_o = st_aw_valid;
-  assign st_aw_fire = st_aw_valid && aw_ready_i;
+  assign q_tag_o          = act_tag_q;
+  assign q_start_o        = st_start;
+  assign q_first_masked_o = sq_head.masked;
+  assign q_first_tag_o    = sq_head.tag;
+  assign tag_o            = act_tag_q;
+  assign aw_valid_o       = st_aw_valid;
+  assign st_aw_fire       = st_aw_valid && aw_ready_i;
 
   // End report. A stopped store resumes at its first element whose beat was not sent.
-  assign stop_elem  = ElemW'(st_stop_byte >> act_eew_q);
+  assign stop_elem        = ElemW'(st_stop_byte >> act_eew_q);
 
+  // The end of the busy store hangs on the data read's grant, and a skip only happens while no
+  // store is busy, so the skip picks the report fields and the end only validates them
   always_comb begin
     rep_d = '0;
-    if (st_fin) begin
-      rep_d.valid  = 1'b1;
+    if (sq_skip) begin
+      rep_d.tag    = sq_head.tag;
+      rep_d.intr   = 1'b1;
+      rep_d.vstart = sq_head.vstart;
+    end else begin
       rep_d.tag    = act_tag_q;
       rep_d.vstart = act_vstart_q;
       if (st_stopped) begin
@@ -394,12 +426,8 @@ module bv_lsu_st_ctrl #(
         rep_d.tval   = act_lim_q.tval;
         rep_d.vstart = act_lim_q.fault_elem;
       end
-    end else if (sq_skip) begin
-      rep_d.valid  = 1'b1;
-      rep_d.tag    = sq_head.tag;
-      rep_d.intr   = 1'b1;
-      rep_d.vstart = sq_head.vstart;
     end
+    rep_d.valid = st_fin || sq_skip;
   end
 
   // Report queue. The busy store's report needs a place too, so a store starts only with room
@@ -432,28 +460,31 @@ module bv_lsu_st_ctrl #(
 
   assign open_o = open;
 
-  // Store completion in program order
+  // Store completion in program order. A push that is neither st_none nor el_st_start is a
+  // store start, so those two pick the pushed fields and the late start only enables the push.
   bv_lsu_bq #(
       .Depth(BqDepth),
       .CntW (Cfg.CntW)
   ) u_bq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (st_start || st_none || el_st_start),
-      .push_lo_i    (st_start ? sq_head.lo : st_e.lo),
-      .push_hi_i    (st_start ? sq_head.hi : st_e.hi),
-      .push_sealed_i(st_none),
-      .push_count_i (st_start ? !sq_head.lim.fault : !st_e.lim.fault),
-      .push_burst_i (el_st_start && el_aw_fire_i),
-      .full_o       (bq_full),
-      .burst_i      (st_aw_fire || (el_aw_fire_i && !el_st_start)),
-      .seal_i       (st_fin || (el_fin_i && el_store_i)),
-      .seal_count_i (el_fin_i ? el_normal_i : (!st_stopped && !act_lim_q.fault)),
-      .b_done_i     (b_done_i),
-      .chk_lo_i     (chk_lo_i),
-      .chk_hi_i     (chk_hi_i),
-      .chk_hit_o    (bq_hit),
-      .done_cnt_o   (done_cnt_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (st_start_ungranted || st_none || el_st_start),
+      .push_granted_i(st_start_granted),
+      .gnt_i         (rd_gnt_i),
+      .push_lo_i     ((st_none || el_st_start) ? st_e.lo : sq_head.lo),
+      .push_hi_i     ((st_none || el_st_start) ? st_e.hi : sq_head.hi),
+      .push_sealed_i (st_none),
+      .push_count_i  ((st_none || el_st_start) ? !st_e.lim.fault : !sq_head.lim.fault),
+      .push_burst_i  (el_st_start && el_aw_fire_i),
+      .full_o        (bq_full),
+      .burst_i       (st_aw_fire || (el_aw_fire_i && !el_st_start)),
+      .seal_i        (st_fin || (el_fin_i && el_store_i)),
+      .seal_count_i  (el_fin_i ? el_normal_i : (!st_stopped && !act_lim_q.fault)),
+      .b_done_i      (b_done_i),
+      .chk_lo_i      (chk_lo_i),
+      .chk_hi_i      (chk_hi_i),
+      .chk_hit_o     (bq_hit),
+      .done_cnt_o    (done_cnt_o)
   );
 
   assign chk_hit_o = bq_hit || sq_hit;
