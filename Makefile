@@ -184,9 +184,9 @@ synth:
 # and must leave reset with every control output known. Last, the routed netlist of
 # PNR_TEST_UNIT replaces its RTL in the top-level testbench for PNR_TEST.
 PNR_OUT := $(BUILD)/pnr
-PNR_UNITS ?= bv_vrf_reduced bv_perm_reduced bv_fma_lane bv_lsu_st_ctrl bv_scoreboard \
-  bv_perm_fred bv_fpu bv_mask bv_mem_if bv_mdu bv_lsu_wb_ctrl bv_perm_gather bv_alu \
-  bv_mul_lane bv_lsu_elem bv_commit bv_lsu_access bv_lsu_ptq bv_perm_red bv_issue bv_fdiv_lane \
+PNR_UNITS ?= bv_vrf_reduced bv_lsu_elem bv_perm_reduced bv_fma_lane bv_lsu_st_ctrl bv_scoreboard \
+  bv_perm_fred bv_fpu bv_mask bv_mem_if bv_lsu_ptq bv_mdu bv_lsu_wb_ctrl bv_perm_gather bv_alu \
+  bv_mul_lane bv_commit bv_lsu_access bv_perm_red bv_issue bv_fdiv_lane \
   bv_alu_lane bv_perm_slide bv_ram_1r1w bv_div_lane bv_lsu_query bv_rst_sync
 PNR_JOBS ?= 1
 PNR_CORES ?= $(shell nproc)

@@ -1350,6 +1350,16 @@ handshake, in the cycle after the handshake, and a writer that loses its port pa
 its data in the bank's write buffer and keeps its announce. The dividers, the LSU and the mask
 and permute units all follow the rule.
 
+The grant of the bank read arbiter and the scoreboard's answer arrive late in the cycle, after the
+chain above. A unit therefore forms every candidate for its next question and next state from
+its registers (the next step, the same step again, the first step of the next micro-op, a
+starting store), and the grant and the answer only pick among them in the last multiplexer. No
+adder or comparator follows them. The sequencer fronts of the ALU, multiplier and FPU, the
+cross-lane port's write queue and the LSU's queue pointers, store sequencer and question
+register are built this way. The scoreboard compares a reader's EGs against each registered
+announce directly, and decides which of two tags is older from the side of the head each one is
+on, so its answer is a flat AND-OR of the hazards.
+
 A flush names the oldest tag it kills, and commit sends its decode by age against the window
 head from a register, so every tag at or younger than the flush tag is killed, including a
 micro-op dispatched in the cycle of the fault. A kill set taken from the valid entries of
@@ -1426,15 +1436,29 @@ boxes and the net loaded by one ``BUFx2`` input per unit pin. The arrival at eve
 checked, at the slow corner. The earliest, which the layout SDC puts at 50 ps, is not.
 
 ``make pnr`` takes the design through the stock OpenROAD flow in pieces, from one config
-(``pnr/config.mk``) and one SDC (``pnr/bv_pnr.sdc``), because a layout run of about 60,000 cells
-already needs 18 GB. A unit under that size is taken whole. The lane is taken once for the four,
-as its ALU, multiplier, divider, FMA and FP divider datapaths and one register-file bank, and the
-LSU and the permute unit as their datapath submodules. Each piece is elaborated alone with its
-default parameters, which are those of the default build. The LROB's two ``fakeram7_64x256``
-macros are placed by the flow's macro placer inside ``bv_mem_if``. The logic that the LSU and
-the permute unit keep outside their submodules, and ``bv_vrf``, which is about 139,000 cells
-with no datapath submodule to take apart, are not laid out. Taking them would need the flow's
-hierarchical mode, with the submodules as hardened blocks.
+(``pnr/config.mk``) and one SDC (``pnr/bv_pnr.sdc``). Detailed routing of a piece of 30,000 cells
+peaks near 10 GB and one of 54,000 cells near 11 GB, so the pieces run one after the other on
+every core, the largest first. Every unit is laid out in one of three ways:
+
+* Whole, at full size: ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``,
+  ``bv_mem_if``, ``bv_alu``, ``bv_mdu``, ``bv_fpu`` and the top's reset synchronizer
+  (``bv_rst_sync``). The LROB's two ``fakeram7_64x256`` macros are placed by the flow's macro
+  placer inside ``bv_mem_if``.
+* As its parts, at full size: the lane as its ALU, multiplier, divider, FMA and FP divide
+  datapaths and one register-file bank (the lane has no logic of its own), and the LSU as its
+  queue, access (translation, AR and mask), writeback, element, store and question blocks.
+* Whole, at the reduced build's size: ``bv_vrf`` (about 84,000 cells there, 155,000 at full
+  size) and ``bv_perm`` (74,000 cells there), with their own logic. The full-size FP reduction,
+  gather, reduction and slide datapaths of ``bv_perm`` are laid out as parts as well.
+
+The LSU at the reduced size is still about 160,000 cells, so its own logic in ``bv_lsu`` (the
+selection of queue entries for the element path, the merge of the element path's and the
+sequencers' AR, AW and W onto the memory port, and the register that marks the first edge after
+reset) is the one part of the design that no layout takes. The register file places its 7,432
+pins at the reduced size one track apart, because the die's edge does not hold them at the
+default spacing of two tracks, and the reset synchronizer has a fixed die of 30 by 30 um.
+Setup is repaired to 50 ps above zero before routing, to leave room for the difference between
+the global route's estimate and the extracted parasitics.
 
 The per-unit results of the whole design are in the README. The table below is from the two
 control units synthesized alone (``make synth SYN_TOP=<unit>``).
