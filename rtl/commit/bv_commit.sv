@@ -374,6 +374,17 @@ module bv_commit
   logic              abort_q;
   tag_t              abort_tag_q;
 
+  // The abort tag holds the same value as the low bits of cm_q. Synthesis merges registers with
+  // one input, and the merged register's fan-out inside commit put the units' copy at the end of
+  // a long buffer chain, so this one loads only on a change and stays apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_tag_q <= '0;
+    end else if (abort_tag_q != cand_d) begin
+      abort_tag_q <= cand_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -389,7 +400,6 @@ module bv_commit
       err_q <= '0;
       wr_perm_q <= '0;
       abort_q <= 1'b0;
-      abort_tag_q <= '0;
     end else begin
       kill_q <= kill_next;
       flush_q <= do_fault || abort_start || abort_flush;
@@ -404,7 +414,6 @@ module bv_commit
       err_q <= err_d;
       wr_perm_q <= wr_perm_d;
       abort_q <= abort_d;
-      abort_tag_q <= cand_d;
     end
   end
 
