@@ -176,8 +176,8 @@ synth:
 # so it is taken piece by piece from pnr/config.mk and pnr/bv_pnr.sdc, the largest first. A
 # piece is a unit at full size, a submodule of a unit too large for one layout run, or such a
 # unit whole at the reduced build's size (a name ending in _reduced). Detailed routing of a piece
-# of 30,000 cells peaks near 10 GB, so the pieces run one at a time (PNR_JOBS) on every core
-# (PNR_CORES). Every piece must route every net with no router DRC violation and no negative
+# of 30,000 cells peaks near 10 GB, and its memory grows with its threads (17 GB for the FMA lane
+# on 8), so the pieces run one at a time (PNR_JOBS) on 4 cores (PNR_CORES). Every piece must route every net with no router DRC violation and no negative
 # setup or hold slack at either corner, as read from the flow's own reports by
 # pnr/bv_pnr_check.py. The routed netlist of every piece is then started from X in Icarus by
 # pnr/bv_gl_tb.v, with the idle inputs and control outputs of its row in pnr/bv_gl_pieces.tsv,
@@ -189,7 +189,7 @@ PNR_UNITS ?= bv_vrf_reduced bv_lsu_elem bv_perm_reduced bv_fma_lane bv_lsu_st_ct
   bv_mul_lane bv_commit bv_lsu_access bv_perm_red bv_issue bv_fdiv_lane \
   bv_alu_lane bv_perm_slide bv_ram_1r1w bv_div_lane bv_lsu_query bv_rst_sync
 PNR_JOBS ?= 1
-PNR_CORES ?= $(shell nproc)
+PNR_CORES ?= 4
 PNR_TEST_UNIT ?= bv_issue
 PNR_TEST ?= smoke
 PNR_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))

@@ -1437,8 +1437,8 @@ checked, at the slow corner. The earliest, which the layout SDC puts at 50 ps, i
 
 ``make pnr`` takes the design through the stock OpenROAD flow in pieces, from one config
 (``pnr/config.mk``) and one SDC (``pnr/bv_pnr.sdc``). Detailed routing of a piece of 30,000 cells
-peaks near 10 GB and one of 54,000 cells near 11 GB, so the pieces run one after the other on
-every core, the largest first. Every unit is laid out in one of three ways:
+peaks near 10 GB, and that of the FMA lane (56,000 cells) at 17 GB on 8 threads, so the pieces
+run one after the other on 4 cores, the largest first. Every unit is laid out in one of three ways:
 
 * Whole, at full size: ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``,
   ``bv_mem_if``, ``bv_alu``, ``bv_mdu``, ``bv_fpu`` and the top's reset synchronizer

@@ -18,8 +18,8 @@ element-path stores, the timing fault of the LSU's read requests with the faults
 it, and the cases of the store charge in the commit budget follow. The review of the LSU's
 requested writes and early read-error reports, the element path's look-ahead generator and the
 cross-lane port of the mask and permute units follows, the review of the registered scoreboard
-answer, which the second miss of the whole-design timing led to, follows, and the faults found at
-the top-level ports close the document. Test names are those of ``dv/tests/ci.list`` (``top:``) and
+answer, which the second miss of the whole-design timing led to, follows, then the faults found at
+the top-level ports, and the late grants and the layout run close the document. Test names are those of ``dv/tests/ci.list`` (``top:``) and
 of the unit testbenches in ``dv/unit`` (``unit:``).
 
 First review
@@ -939,3 +939,57 @@ worked these cases.
      - protocol violation
      - The memory interface tells the LSU from its queue count that at most the AR on the port is left (``ar_settled``), and the LSU is idle only with that flag. The queued AR is still sent, before ``quiesced_o`` rises, because the load reorder buffer has already given it a read ID and slots.
      - ``top:drain_ar_held``; ``unit:memif`` (two reads of a killed tag behind ARREADY held low); ``a_quiet_no_new_read`` in ``bv_vpu`` in every top-level test
+
+Late grants and the layout run
+------------------------------
+
+These faults were found by ``make synth`` and ``make pnr`` on commit 69ea01d, where the whole
+design missed 400 MHz by 486.8 ps and the layout target had neither finished nor covered every
+unit. Every change to the RTL keeps each register and each port of its unit, so it was proved
+equal to the RTL before it (known issues, Changes for timing proved equal only outside CI)
+besides the tests named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-117
+     - The sequencer fronts of the ALU, multiplier and FPU formed the next question after the bank read grant, which arrives at about 2,005 to 2,035 ps behind the scoreboard's answer, the LSU's read request and the arbiter. The grant fed the granted-operand mask, the choice of a partial question and the step advance, 500 to 590 ps before the question register (``bv_alu`` -81.7 ps, ``bv_mdu`` -155.5 ps, ``bv_fpu`` -37.8 ps).
+     - timing
+     - The front forms the four candidate questions (next step, same step again, first step of the next micro-op, finished) from registers, and a completed step picks one in the last multiplexer. Read progress, step state and the micro-op queue's pointer and count are formed for both values of the grant or the pop.
+     - ``make synth`` on commit df127e6 (+349.4, +244.2 and +282.9 ps); ``unit:alu``, ``unit:mul``, ``unit:div``, ``unit:fma``, ``unit:fdiv``, ``unit:ctrl``, ``unit:vrf``; proof of equality of the three units
+   * - DR-118
+     - The cross-lane port's write-queue count took the late bank and write grants into its adders, at the end of commit's abort tag through the ALU and the register file (``bv_mask`` -61.0 ps, ``bv_perm`` -15.5 ps).
+     - timing
+     - Both queue counts and the entries' tag and live bits are formed for a granted and a refused cycle, and the grant picks one. The mask datapath finds the first set bit for ``vfirst`` by a tree of halves.
+     - ``make synth`` on commit df127e6 (+157.7 and +18.7 ps); ``unit:mask``, ``unit:perm``, ``unit:perm_abort``; proof of equality of both units
+   * - DR-119
+     - The scoreboard's answer took 1,050 ps (23 cells) from a registered announce, because the announced write pointers were picked through a 12-deep chain and every reader compared against the picked pointer, and the age test used two subtractions and a compare.
+     - timing
+     - Each announce is matched on its own, readers compare their EGs against every announce, and which tag is older is decided from the side of the head each one is on. The answer is a flat AND-OR of the hazards (826 ps on the same path).
+     - ``make synth`` on commit df127e6; ``unit:sb``, ``unit:vrf``, ``formal:sb``; proof of equality of ``bv_scoreboard`` and ``bv_vrf``
+   * - DR-120
+     - In the LSU the grant and the answer reached adders and compares: the store start chose the question's tag and EG, the queue pointers were clamped after the step, the writeback's next slot was ``wb_q + wb_fin``, the element path's end picked its queue slot, and the vd read request ANDed the answer into a 40-bit compare (``bv_lsu`` -486.8 ps, 4,455 failing endpoints).
+     - timing
+     - The store start, the writeback entry, the queue pointers' clamps, the completion queue's push and the element path's end are formed for both values of their late term, which picks last, and the question register runs its age arbiter for the running and the starting store. The vd read request is formed for both answers.
+     - ``make synth`` on commit df127e6 (-10.6 ps at 7 endpoints inside the element address generator, known issues); ``unit:lsu``, ``unit:lsu_stream``, ``unit:lsu_wport``; proof of equality of ``bv_lsu``
+   * - DR-121
+     - Commit's abort tag register took the same input as the low bits of the window pointer, so synthesis merged them, and ABC put the units' copy at the end of an 18-buffer chain built for the pointer's fan-out inside commit (the abort tag reached the units at about 1,100 ps). After DR-117 to DR-120 it started the worst path of ``bv_lsu`` (-176.0 ps), ``bv_mask`` and ``bv_mdu``.
+     - timing
+     - The abort tag register loads only when its value changes, which holds the same value in every cycle and keeps it a register of its own.
+     - ``make synth`` on commit df127e6; ``unit:ctrl``; proof of equality of ``bv_commit``
+   * - DR-122
+     - ``make pnr`` ran its pieces one after the other on two cores for over 11 hours without finishing, left out ``bv_vrf``, the own logic of ``bv_perm`` and the LSU's control between its datapaths, and two layouts beside other work ran the machine out of memory in detailed routing (10.0 and 11.3 GB). At the reduced size ``bv_vrf`` has 7,432 pins, more than the die's edge holds at the default spacing, and the reset synchronizer could not be placed in a die sized by utilization.
+     - flow
+     - Each piece has its own make step, so one that stops fails the report check and the others still run, one at a time on 4 cores, the largest first. ``bv_vrf`` and ``bv_perm`` are laid out whole at the reduced size and the LSU as its six parts (the logic in ``bv_lsu`` itself stays out, known issues). The register file places its pins one track apart, the reset synchronizer has a fixed die, and utilization is 40 percent.
+     - ``make pnr`` steps of ``bv_fma_lane``, ``bv_alu_lane``, ``bv_div_lane``, ``bv_ram_1r1w``, ``bv_rst_sync`` and ``bv_perm_slide`` (README, Layout piece by piece); the bench from X on each
+   * - DR-123
+     - ``bv_perm_slide``, whose paths run from its input ports to its output ports in the 1,000 ps the port budgets leave, met at the global route's estimate and routed with -3.7 ps at the slow corner after extraction.
+     - timing
+     - The flow repairs setup to 50 ps above zero before routing.
+     - ``make pnr`` step of ``bv_perm_slide`` (+42.6 ps)

@@ -32,7 +32,7 @@ Targets not met
    * - Target
      - Best figure and reason
    * - 400 MHz on ASAP7 (``make synth``, ``make pnr``)
-     - Not met. Best figure, from ``make synth`` on this release's RTL, commit 23f2c73 (README, Timing at 400 MHz): worst slack -486.8 ps before placement at the slow corner (``bv_lsu``), then ``bv_mdu`` -155.5 ps, ``bv_alu`` -81.7 ps, ``bv_mask`` -61.0 ps, ``bv_fpu`` -37.8 ps and ``bv_perm`` -15.5 ps, while ``bv_scoreboard`` (+370.9 ps), ``bv_vrf`` (+308.1 ps), ``bv_issue``, ``bv_commit``, ``bv_mem_if`` and the lanes meet. Commit c45a021 had -887.5 ps (``bv_lsu``). The scoreboard's registered answer and the register file's registered read grant are built, but the units still read on the combinational answer and grant (see Registered read protocol not used by the units), so the chain from a registered announce or commit's abort tag through the scoreboard's answer, the LSU's read request and the read arbiter into the units' next questions remains, and every failing unit's worst path is on it. Units alone with 750 ps on every port (``make synth SYN_TOP=<unit>``): ``bv_scoreboard`` +532.0 ps on every register and -171.9 ps on the combinational ``ok_o``, ``bv_vrf`` +196.8 ps, ``bv_perm`` as pieces gather +803.7 ps, reduction +495.6 ps, port +441.0 ps and -45.6 ps on its output ports (``issue_q`` through the step EGs to ``sb_query_o``; -4.5 and +26.9 ps in two other runs of the same RTL), ``bv_mask`` +50.7 ps, against the +250 ps asked of a unit alone.
+     - Not met, and ``make synth`` fails. Best figure, from ``make synth`` on commit df127e6 (README, Timing at 400 MHz): worst slack -10.6 ps before placement at the slow corner, at 7 endpoints inside the LSU's element address generator (``field_va_q`` -10.6 ps and -3.8 ps, ``elem_va_q`` -2.4 ps). The path runs from the register that marks the second piece of a split element through the page compare of the piece's address, which ABC maps as a chain of 22 OR gates, and the piece push into the next field's address register. Every other unit meets, the closest being ``bv_perm`` (+18.7 ps) and ``bv_scoreboard`` (+146.9 ps), and no path between units fails. Commit 69ea01d had -486.8 ps (``bv_lsu``), -155.5 ps (``bv_mdu``) and four other failing units. In ``make pnr`` the 8 pieces laid out meet, and the other 19 were not laid out on this release (see ``make pnr`` below).
 
 Coverage shortfalls
 -------------------
@@ -53,7 +53,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole on this release. ``make pnr`` takes the design piece by piece from one config and one SDC: the units ``bv_issue``, ``bv_commit``, ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu`` whole (10,027 to 41,839 cells each in ``make synth``), one lane as its ALU, multiplier, divider, FMA, FP divide and bank pieces (the FMA at 56,445 cells is the largest), the LSU as its queue, mask, translation, AR, write-back, element and store pieces, and ``bv_perm`` as its FP reduction, gather, reduction and slide datapaths. ``bv_vrf`` (138,527 cells) has no datapath submodules to take and is not laid out, and neither is the own logic of the LSU (16,900 cells) or of ``bv_perm`` with its port, intake, step and setup (29,483 cells). A layout cannot share the machine with the top-level builds of the test runs. Six pieces have been through the flow, each on RTL that is the same on this release (README, Layout piece by piece, names the commits): ``bv_issue``, ``bv_commit``, the lane's FP divide, and the lane's divider, bank and ALU stage. All six routed with no DRC violation and no negative slack at either corner, their routed netlists leave reset with their control outputs known in the bench from X, ``top:smoke`` passes with the routed ``bv_issue`` and with the routed ``bv_commit``, and ``top:dr3`` with the routed FP divide in every lane. The other 20 pieces have not been laid out: ``bv_scoreboard``, ``bv_mask``, ``bv_mem_if``, ``bv_alu``, ``bv_mdu`` and ``bv_fpu``, the lane's multiplier and FMA, the eight LSU pieces and the four datapaths of ``bv_perm``. Every piece has a row in the bench's table, but the rows of those 20 were tried only on netlists from a plain Yosys synthesis to generic cells, not on routed netlists. ``bv_ram_1r1w``, ``bv_lsu_mask`` and ``bv_perm_slide`` hold no control state, so the bench checks nothing in them. The bench's model of ``fakeram7_64x256`` holds its read data during a write, as the behavioural RAM wrapper does. The platform gives only the macro's pins and timing, so that choice is not checked against the macro. On this release a ``make pnr`` of the lane's multiplier (``PNR_UNITS=bv_mul_lane``, 30,427 cells after synthesis, 4 cores) was started on a copy of main and stopped by hand after 58 minutes in the first optimization pass of detailed routing (6,442 violations at 40% of it, 8.8 GB), so that the top-level builds of this release's tests could run, which may not share the machine with a layout. It has no result.
+     - Not run whole, so it is not known to pass. It lays out every unit in 27 pieces, one at a time on 4 cores (README, Layout piece by piece), and no run of all of them fits in a working session. On this release 6 pieces went through the flow and all passed: ``bv_fma_lane`` and ``bv_perm_slide`` with this release's config, and ``bv_alu_lane``, ``bv_div_lane``, ``bv_ram_1r1w`` and ``bv_rst_sync`` without the 50 ps setup margin that came after them. ``bv_issue`` and ``bv_fdiv_lane`` passed on the release before with the config of that release (utilization 50 percent), on RTL that is the same now. The other 19 pieces have not been laid out on this release: ``bv_vrf_reduced``, ``bv_lsu_elem``, ``bv_perm_reduced``, ``bv_lsu_st_ctrl``, ``bv_scoreboard``, ``bv_perm_fred``, ``bv_fpu``, ``bv_mask``, ``bv_mem_if``, ``bv_lsu_ptq``, ``bv_mdu``, ``bv_lsu_wb_ctrl``, ``bv_perm_gather``, ``bv_alu``, ``bv_mul_lane``, ``bv_commit``, ``bv_lsu_access``, ``bv_perm_red`` and ``bv_lsu_query``. ``bv_commit`` was laid out on an older RTL and ``bv_lsu_query`` on this release's starting RTL, before the changes for timing. A run of ``bv_mul_lane`` and one of ``bv_fma_lane`` were stopped by the out-of-memory killer in detailed routing (10.0 and 11.3 GB) while other work shared the machine, and ``bv_vrf_reduced`` was stopped by hand after placement for the same reason, so none of them has a result on 4 cores. The three largest pieces (``bv_vrf_reduced`` at about 84,000 cells, ``bv_lsu_elem`` at 79,000 and ``bv_perm_reduced`` at 74,000 after the flow's synthesis) have never been through detailed routing, so their memory and time are not known. ``top:smoke`` with the routed ``bv_issue`` was not run again on this release.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 
@@ -131,11 +131,19 @@ Weaknesses found by reasoning
    * - AR of a flushed load sent under AR back-pressure
      - With ARREADY held low, the second AR in the memory interface's two-entry queue can belong to a load flushed by the abort. It is not dropped, because the LROB has already given it a read ID and slots, so the LSU reports itself idle only once that AR is being offered, and ``quiesced_o`` can wait for the handshake of the AR in front of it (interface specification, Interrupts and abort). The flushed AR is then taken after ``quiesced_o`` and its R data discarded. ``unit:memif`` holds two reads of a flushed load behind ARREADY and checks the read side's flag, and ``a_quiet_no_new_read`` in ``bv_vpu`` checks the port rule in every top-level test, and ``top:drain_ar_held`` holds ARREADY low over aborts with several loads queued.
    * - Minimum arrival of the reset at the pieces
-     - ``make synth`` times the top's reset distribution against the 750 ps that the layout SDC assumes as the latest arrival on each piece's ``rst_ni`` (146.4 ps, +603.6 ps on commit 23f2c73, README, Timing at 400 MHz), but not against the 50 ps it assumes as the earliest, so the hold side of the reset at the piece boundaries is checked by no run until the top's own logic is laid out.
+     - ``make synth`` times the top's reset distribution against the 750 ps that the layout SDC assumes as the latest arrival on each piece's ``rst_ni`` (146.4 ps, +603.6 ps on commit df127e6, README, Timing at 400 MHz), but not against the 50 ps it assumes as the earliest, so the hold side of the reset at the piece boundaries is checked by no run until the top's own logic is laid out.
    * - Testbench runs without a reset between them
      - The environment's run loop ends after it applies a cycle's handshakes and before it drives that cycle, so a second ``env.run()`` without a reset of the unit between them sees the last drive again at the next edge. Every top-level test starts each program after a reset, and the AXI model fails a B handshake with no response due, but a repeated R beat or translation response would not be caught by the models themselves.
    * - Element-path store data wanted without the step's go
      - The element path's store-data want, which the kept answers are matched against, leaves out the step's go term, because go depends on the start of the next store. A store that walked ahead and waits for go has no kept answer for its next piece, so it cannot hold a bank that way. This rests on reading the RTL, and no test checks it.
+   * - Late selects shaped for ABC without arrival times
+     - ``make synth`` maps every unit in its own ABC run with one delay target and no arrival time on the unit's inputs, so ABC sees the read grant, the scoreboard answer and the abort tag as early inputs and can fold a late select back into deeper logic. The units' late selects (architecture, Timing at the unit boundaries) were therefore measured, not derived, and the same RTL moved by 20 to 50 ps between runs in whole-design timing, and some internal paths of ``bv_mask`` by up to 200 ps. The margins of ``bv_perm`` (+18.7 ps) and of the worst LSU endpoints may not survive placement, and no unit on the chain has been laid out on this release.
+   * - Changes for timing proved equal only outside CI
+     - The restructured ``bv_alu``, ``bv_mdu``, ``bv_fpu``, ``bv_mask``, ``bv_perm``, ``bv_scoreboard``, ``bv_vrf``, ``bv_lsu`` and ``bv_commit`` were each proved equal to their RTL before the change with Yosys and ABC, every register matched by name and its next state and every output compared for all inputs and register values (asynchronous reset taken as synchronous, undriven bits as free inputs). The scripts are not in the repository and the proofs are not repeated by any target. The unit and top-level tests of CI run on the changed RTL.
+   * - Scoreboard proof time
+     - The scoreboard's answer now compares a reader's EGs against each registered announce, which made the ``formal:sb`` job take 432 s instead of 156 s when run alone on a loaded machine, against the job's 900 s limit.
+   * - Logic of ``bv_lsu`` itself not laid out
+     - ``make pnr`` lays out the LSU as its six parts, because the whole LSU is about 160,000 cells even at the reduced build's size. The logic in ``bv_lsu`` itself (the selection of queue entries for the element path, the merge of the AR, AW and W of the element path and of the sequencers onto the memory port, the idle flag and the register that marks the first edge after reset) is in no layout, so its wires between the parts are timed only by ``make synth`` before placement.
    * - Aliased virtual pages
      - Load and store overlap is decided on virtual ranges, so two virtual pages mapped to one physical page are not ordered. The interface specification (Memory ordering) forbids such aliasing between vector accesses in flight.
    * - Commit budget charge
@@ -145,7 +153,7 @@ Weaknesses found by reasoning
    * - ALU ahead of older writers on the write buffer
      - The one-stage ALU takes a bank's write buffer behind a reserved write ahead of the variable writers, the LSU included, so an older load write can wait a cycle for a younger ALU write. No test measures how often this costs a load cycle.
    * - Streams of unit-stride stores
-     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. The ``make synth`` run of commit 23f2c73 (README, Timing at 400 MHz) was not searched for these paths. The LSU's worst path there is the chain across the units.
+     - A translated unit-stride store leaves its pre-translation entry for the 4-entry store queue, and the next store starts in the cycle the sequencer ends the one before, so streams of 1, 2 and 4-EG stores move one W beat per cycle in ``unit:lsu`` and ``unit:lsu_stream`` (B responses after 2 cycles), and at the top level in ``top:store_rate`` since the store charge of design review DR-76. The path from the ready pointer's decision to the store pointer, and from there to the pop of the queue head, is longer than before. The store sequencer's registers and the store queue meet in the ``make synth`` run of commit df127e6 (README, Timing at 400 MHz), where the LSU's only failing paths are inside its element address generator.
    * - Untraced hang of ``top:intr_latency`` on a design that did not land
      - A version of the registered chain cut (the scoreboard counting only registered announces in their announce cycle, commit's abort from a register and the sequencer fronts' step EGs from a register, without the read grant formed beside the arbiter) hung ``top:intr_latency`` with its CI seed (4) at cycle 50,984. During an abort the oldest uncommitted instruction, a ``vrem.vv v8,v24,v24`` that read a committed ``vle32.v v24``, never answered. That version did not land, and its RTL was not kept in the repository, so the hang cannot be rebuilt and was never traced. Its symptom is the one design review DR-51 gives (the multiply and divide sequencer dropping a resumed instruction that reuses a stopped tag), and that version predates DR-51's fix, but this is inferred from the symptom only. The parts of it that later landed run in every ``top:intr_latency`` row of CI and in the sweep of seeds 1 to 100 (verification plan, Seed sweeps) without a hang.
    * - Hangs of ``top:intr_latency`` seen before the sequencer fixes

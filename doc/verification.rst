@@ -937,10 +937,12 @@ path, or the final report timed on estimates because no SPEF was extracted. The 
 the flow ends in an error on any unrouted net, so its report stands for every net routed. The
 target clears a piece's earlier flow output before its run, so a stopped run leaves no old
 report to read. The script was run on the reports of the ``bv_issue`` and ``bv_commit`` layouts
-of this release, which it reads as passed, and on copies of the ``bv_issue`` reports with one
+of the release before, which it reads as passed, and on copies of the ``bv_issue`` reports with one
 fault each (the slack report missing, ``INF`` or an extra line in it, a negative hold slack, a
 DRC violation in the router's format, an unknown line in the DRC report, the SPEF missing, the
-DRC metric missing, and a piece with no reports), each of which fails the piece.
+DRC metric missing, and a piece with no reports), each of which fails the piece. On this
+release it read the first layout of ``bv_perm_slide`` (-3.7 ps setup at the slow corner) as
+failed and the pieces of the README's table as passed.
 
 Every routed netlist is then started from X in Icarus by ``pnr/bv_gl_tb.v``, with the row of its
 piece in ``pnr/bv_gl_pieces.tsv`` (README, Layout piece by piece). A control output bit that is
@@ -956,13 +958,17 @@ groups and payload that travel with a valid are left out. The bench was run on t
 
    * - Netlist
      - Result
-   * - ``bv_issue``, ``bv_commit``, ``bv_div_lane``, ``bv_alu_lane`` and ``bv_fdiv_lane`` routed by ``make pnr``
+   * - ``bv_fma_lane``, ``bv_alu_lane``, ``bv_div_lane`` and ``bv_rst_sync`` routed by the steps of ``make pnr`` on this release
      - control outputs known through and after reset
-   * - ``bv_ram_1r1w`` routed by ``make pnr``
+   * - ``bv_ram_1r1w`` and ``bv_perm_slide`` routed on this release
      - simulated, no control output to check
+   * - ``bv_lsu_query`` routed from this release's starting RTL, before the LSU's changes for timing
+     - control outputs known through and after reset
+   * - ``bv_issue``, ``bv_commit`` and ``bv_fdiv_lane`` routed on the release before
+     - control outputs known through and after reset
    * - the routed ``bv_issue`` with the reset net of its 43 reset flops tied high
      - fails, ``disp_valid_o`` unknown from cycle 0 and ``issue_ready_o`` after reset
-   * - all 26 pieces, Yosys ``synth -flatten -noabc`` to generic cells
+   * - the 26 pieces of the release before, Yosys ``synth -flatten -noabc`` to generic cells
      - control outputs known through and after reset in every piece with a control output
    * - ``bv_mem_if`` to generic cells with ``BV_ASAP7_MACROS``, the LROB on two macros and the bench's model
      - control outputs known through and after reset

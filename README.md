@@ -141,50 +141,48 @@ Figures from `make test` on the default build unless stated otherwise.
 | One-line RTL faults (`dv/mutants/mutants.tsv`) | 30 rows, at most two waived | 28 killed, 2 waived as equivalent (M03, M20), none held, in the `.ci/run` of commit 3526d81 | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | 90%, every point hit | lines 97.4% (1,952 of 2,004), branches 99.5% (2,172 of 2,184), 80 of 80 cover points, from the `.ci/run` of commit 3526d81 | `make coverage` (part of `make ci`) |
 | Murphi models | no error | no error in the last run (5,885,114 and 3,234,539 states) | `make model` |
-| 400 MHz on ASAP7 | no negative slack | not met: worst slack -486.8 ps (`bv_lsu`) before placement, and -155.5 ps or better in every other unit, against -887.5 ps on commit c45a021 (see below and the known issues) | `make synth`; in `make pnr` six of the 26 pieces have been laid out, and they have no negative slack (see below) |
+| 400 MHz on ASAP7 | no negative slack | not met: worst slack -10.6 ps before placement at 7 endpoints inside `bv_lsu`, every other unit meets (against -486.8 ps on commit 69ea01d, see below and the known issues) | `make synth`; `make pnr` has not run whole, see below |
 
 ### Timing at 400 MHz
 
-Worst setup slack per unit from one `make synth` run of this release's RTL (commit 23f2c73):
-ASAP7 RVT cells at the slow corner against the 2,500 ps clock, before placement, with the SDC
-described in the architecture specification (Synthesis and timing). The netlists of all units
-are linked, so a path is charged to the unit of its endpoint wherever it starts. The run took
-17 min 38 s on 3 jobs, beside a top-level test run. `bv_perm` and the lane are synthesized as
-pieces (`SYN_SPLIT`). The earlier column is from commit c45a021, from the same flow with the SDC
-of that release, which left out every path from `rst_ni` and the reset synchronizer and gave
-every port 50 ps minimum delay.
+Worst setup slack per unit from `make synth` on this release's RTL (commit df127e6): ASAP7 RVT
+cells at the slow corner against the 2,500 ps clock, before placement, with the SDC described in
+the architecture specification (Synthesis and timing). The netlists of all units are linked, so a
+path is charged to the unit of its endpoint wherever it starts. The units were synthesized in
+two passes of the target's steps on 2 jobs, beside a layout: every unit from the RTL of commit
+e0a67e4, and `bv_commit` again after its one later change, then all of them timed together. The
+earlier column is the same flow on commit 69ea01d.
 
-| Unit | Earlier (c45a021) | Endpoints | Failing | Worst slack |
+| Unit | Earlier (69ea01d) | Endpoints | Failing | Worst slack |
 |---|---|---|---|---|
-| `bv_issue` | +634.6 ps | 1,882 | 0 | +573.4 ps |
-| `bv_commit` | +294.7 ps | 3,181 | 0 | +294.7 ps |
-| `bv_scoreboard` | +311.1 ps | 990 | 0 | +370.9 ps |
-| `bv_vrf` | +243.6 ps | 2,000 | 0 | +308.1 ps |
-| lane (each of 4) | +268.0 ps | 8,978 | 0 | +264.7 ps |
-| `bv_mem_if` | +121.4 ps | 8,213 | 0 | +178.3 ps |
-| `bv_perm` | -80.3 ps | 10,270 | 1 | -15.5 ps |
-| `bv_fpu` | -130.2 ps | 7,432 | 7 | -37.8 ps |
-| `bv_mask` | -128.4 ps | 4,925 | 11 | -61.0 ps |
-| `bv_alu` | -86.2 ps | 4,536 | 5 | -81.7 ps |
-| `bv_mdu` | +40.9 ps | 5,892 | 52 | -155.5 ps |
-| `bv_lsu` | -887.5 ps | 22,357 | 4,455 | -486.8 ps |
-| output ports | +419.6 ps | 726 | 0 | +843.9 ps |
+| `bv_issue` | +573.4 ps | 1,882 | 0 | +573.4 ps |
+| `bv_commit` | +294.7 ps | 3,185 | 0 | +259.3 ps |
+| `bv_scoreboard` | +370.9 ps | 990 | 0 | +146.9 ps |
+| `bv_vrf` | +308.1 ps | 2,000 | 0 | +716.3 ps |
+| lane (each of 4) | +264.7 ps | 8,978 | 0 | +312.4 ps |
+| `bv_mem_if` | +178.3 ps | 8,213 | 0 | +322.8 ps |
+| `bv_perm` | -15.5 ps | 10,270 | 0 | +18.7 ps |
+| `bv_fpu` | -37.8 ps | 7,432 | 0 | +282.9 ps |
+| `bv_mask` | -61.0 ps | 4,925 | 0 | +157.7 ps |
+| `bv_alu` | -81.7 ps | 4,536 | 0 | +349.4 ps |
+| `bv_mdu` | -155.5 ps | 5,892 | 0 | +244.2 ps |
+| `bv_lsu` | -486.8 ps | 22,357 | 7 | -10.6 ps |
+| output ports | +843.9 ps | 726 | 0 | +843.8 ps |
 
-The lane pieces alone: divider +682.1 ps, FP divide +613.4 ps, banks +457.3 to +514.5 ps, FMA
-+389.4 ps, multiplier +347.5 ps and ALU stage +264.7 ps, so the lane meets. In `bv_perm` the
-intake (+836.3 ps), the gather (+819.6 ps), the integer reduction (+467.3 ps) and the FP reduction
-(+274.4 ps) meet, and only the cross-lane port misses (-15.5 ps into its write-queue count).
+The lane pieces alone: divider +834.5 ps, bank +682.4 to +700.8 ps, FP divide +657.1 ps,
+multiplier +350.5 ps, FMA +348.2 ps and ALU stage +312.4 ps. In `bv_perm` the intake
+(+879.1 ps), the gather (+819.6 ps), the integer reduction (+467.3 ps) and the FP reduction
+(+312.0 ps) meet with more margin than the cross-lane port (+18.7 ps, from the instruction
+register through the step EGs, the port's question and the scoreboard's answer back into the
+port).
 
-The scoreboard's answer is registered and its write pointers move on registered announces only,
-so the scoreboard meets. The units still read on its combinational answer, which the scoreboard
-keeps until they move onto the registered read protocol (see the known issues, Registered read
-protocol not used by the units). So the chain across the units remains and ends in the units:
-from the ALU's registered announce through the scoreboard's answer, the LSU's read request and
-the register file's read arbiter into the next question of the LSU (69 cells), the multiplier and
-divider, the ALU and the FPU, and from commit's abort tag through the ALU and the register file
-into the write-queue counts of the mask and permute ports. The figures include the buffer chains
-that ABC builds on high-fanout nets, which the layout flow removes before it buffers the placed
-design.
+The units now take the late read grant and scoreboard answer only in their last multiplexers
+(architecture, Timing at the unit boundaries), and commit's abort tag register is no longer
+merged with the window pointer it copies, which had put the units' copy behind an 18-buffer
+chain. Seven endpoints still fail, all inside the LSU's element address generator: from the
+register that marks the second piece of a split element through the page compare of the piece's
+address and the piece push into the next field's address register (`field_va_q`, -10.6 ps, and
+`elem_va_q`, -2.4 ps). No path between units fails.
 
 The same run times the top's reset distribution on the top's glue alone (`syn/bv_reset_sta.tcl`):
 the synchronized reset reaches every unit's `rst_ni` 146.4 ps after the clock edge, +603.6 ps
@@ -195,23 +193,36 @@ against the 750 ps that the layout SDC assumes, and the synchronizer's second st
 
 `make pnr` runs the stock OpenROAD flow (`FLOW_HOME`, its own Makefile and `config.mk`
 variables) on ASAP7. The default build is far past 40,000 cells, so the flow takes it piece by
-piece from one config (`pnr/config.mk`) and one SDC (`pnr/bv_pnr.sdc`), on two cores
-(`PNR_CORES`). A piece is a whole unit (`bv_issue`, `bv_commit`, `bv_scoreboard`, `bv_mask`,
-`bv_mem_if`, `bv_alu`, `bv_mdu`, `bv_fpu`), or, for a unit past what one layout run holds in this
-machine's memory, its datapath submodules: one lane for the four (ALU, multiplier, divider, FMA,
-FP divide and register-file bank pieces), the LSU's queue, mask, translation, AR, write-back,
-element and store pieces, and the FP reduction, gather, reduction and slide datapaths of
-`bv_perm`. `bv_vrf` and the own logic of the LSU and of `bv_perm` are not taken. The LROB's
-`fakeram7_64x256` macros are placed as macros. The SDC sets the 2,500 ps clock and separate
-minimum and maximum delays on every port (750 ps and 50 ps on inputs, 750 ps and -50 ps on
-outputs, each with its reason in the file), with no timing exception. Setup is timed at the slow
-corner (WC) and hold at the fast one (BC).
+piece from one config (`pnr/config.mk`) and one SDC (`pnr/bv_pnr.sdc`), one piece at a time
+(`PNR_JOBS`, 1) on 4 cores (`PNR_CORES`), the largest first. Detailed routing of a piece needs
+about 10 GB at 30,000 cells and 17 GB at 56,000 cells on 8 threads, so two pieces at a time can
+run out of memory on a 24 GB machine. Every unit is laid out:
+
+| Unit | How | Pieces |
+|---|---|---|
+| `bv_issue`, `bv_commit`, `bv_scoreboard`, `bv_mask`, `bv_mem_if`, `bv_alu`, `bv_mdu`, `bv_fpu` | whole, full size | one each |
+| top | its reset synchronizer, the top's only logic | `bv_rst_sync` |
+| lane (each of 4) | its parts, full size (the lane has no logic of its own) | `bv_alu_lane`, `bv_mul_lane`, `bv_div_lane`, `bv_fma_lane`, `bv_fdiv_lane`, one bank `bv_ram_1r1w` |
+| `bv_lsu` | its parts, full size | `bv_lsu_ptq`, `bv_lsu_access`, `bv_lsu_wb_ctrl`, `bv_lsu_elem`, `bv_lsu_st_ctrl`, `bv_lsu_query` |
+| `bv_perm` | whole at the reduced build's size, and its datapaths at full size | `bv_perm_reduced`, `bv_perm_fred`, `bv_perm_gather`, `bv_perm_red`, `bv_perm_slide` |
+| `bv_vrf` | whole at the reduced build's size | `bv_vrf_reduced` |
+
+A piece named `_reduced` is its unit elaborated with the reduced build's configuration (VLEN 128,
+two lanes). The LSU is about 160,000 cells even at that size, so the logic in `bv_lsu` itself
+(the queue entry selection for the element path, the merge of the AR, AW and W of the element
+path and the sequencers, and the register that marks the first edge after reset) is not laid out
+(see the known issues). The LROB's `fakeram7_64x256` macros are placed as macros. The SDC sets
+the 2,500 ps clock and separate minimum and maximum delays on every port (750 ps and 50 ps on
+inputs, 750 ps and -50 ps on outputs, each with its reason in the file), with no timing
+exception. Setup is timed at the slow corner (WC) and hold at the fast one (BC), and the flow
+repairs setup to 50 ps above zero before routing.
 
 A piece passes when the flow routes every net, the detailed router leaves no DRC violation, and
 the worst setup and hold slack at both corners after extraction are not negative.
 `pnr/bv_pnr_check.py` reads all of this from the flow's own reports and prints one row per
 piece with cells, area, slack per corner and DRC count. A missing report, a line it cannot
-parse, a corner with no timed path or a run without extracted parasitics fails the piece.
+parse, a corner with no timed path or a run without extracted parasitics fails the piece, so a
+piece that stops in the flow fails the target while the other pieces still run.
 
 Every routed netlist is then started from X in Icarus, with the PDK's cell models, by one bench
 for all pieces (`pnr/bv_gl_tb.v`). The bench holds `rst_ni` low for 4 cycles and high for 16
@@ -220,7 +231,7 @@ piece has one row in `pnr/bv_gl_pieces.tsv`:
 
 | Column | Contents |
 |---|---|
-| held at 0 | valid, request, grant, kill and abort inputs, and neighbours' control state that is zero after reset (`head_tag_i`, the scoreboard queries) |
+| held at 0 | valid, request, grant, kill and abort inputs, and neighbours' control state that is zero after reset (`head_tag_i`, the scoreboard queries, the LSU queue entries) |
 | held at 1 | ready and idle inputs from neighbours (`unit_ready_i` and `cm2iss_i.tag_free` of `bv_issue`) |
 | control outputs | valid, ready, busy, idle and kill outputs, and state that neighbours use without a valid (`cm2iss_o`, `kill_o` and `head_tag_o` of `bv_commit`) |
 
@@ -228,35 +239,42 @@ Every other input bit is X. An entry is a port name or a glob over port names, a
 struct field: `vrf_rd_req_o.valid` is the `valid` bit of each of the three read requests. When
 the bench is built, `pnr/bv_pnr_check.py bench` writes the instance, the input values and the
 checks from the netlist's port list and the piece's row, with field offsets taken from the
-piece's RTL through slang. An entry that matches no port or field, or a netlist port whose width
-differs from the RTL, fails the piece. Three pieces hold no control state and list no control
-output: `bv_ram_1r1w` (read data only), `bv_lsu_mask` (no reset) and `bv_perm_slide`
-(combinational). Their netlists are still simulated, but nothing in them is checked. A model of
-`fakeram7_64x256` (`pnr/bv_fakeram7_64x256.v`) stands in for the LROB macros of `bv_mem_if`.
+piece's RTL through slang (with the reduced configuration for a `_reduced` piece). An entry that
+matches no port or field, or a netlist port whose width differs from the RTL, fails the piece.
+Two pieces hold no control state and list no control output: `bv_ram_1r1w` (read data only)
+and `bv_perm_slide` (combinational). Their netlists are still simulated, but nothing in them is
+checked. A model of `fakeram7_64x256` (`pnr/bv_fakeram7_64x256.v`) stands in for the LROB macros
+of `bv_mem_if`.
 
 Last, the routed netlist of `PNR_TEST_UNIT` (`bv_issue`) replaces that unit's RTL in the
-top-level testbench, which must pass `top:smoke` (`PNR_TEST`) under Verilator.
+top-level testbench, which must pass `top:smoke` (`PNR_TEST`).
 
-Six pieces have been through the whole flow. The table names the commit each piece was laid out
-from, and each piece's RTL on this release is the same as there (the `bv_issue` run took
-f4b6f10 with this release's changes to `bv_decode` and `bv_issue`, and one assertion of
-`bv_issue` has changed since). `bv_issue` (3 cores) and `bv_commit` (5 cores) ran side by side,
-`bv_issue` by the flow command with its report check, bench from X and `top:smoke` then run with
-the target's commands. `bv_fdiv_lane` ran by `make pnr` on 5 cores beside `make synth`, with the
-routed netlist in every lane for `top:dr3` (`PNR_TEST_UNIT=bv_fdiv_lane PNR_TEST=dr3`). Cells do
-not count fill cells.
+`make pnr` has not run whole. The pieces below went through the flow with the target's
+per-piece step (`make pnr-piece-<piece>`), one or two at a time beside other work, with the
+report check and the bench run by hand with the target's commands. The config column names the
+config they ran with: A is the config of this release, B the same without the 50 ps setup margin
+(commit c104648 with the reset synchronizer's die), and C the config before this release
+(utilization 50 percent, density 0.60). Every piece's RTL on this release is the same as in the
+commit named. Cells do not count fill cells.
 
-| Piece | Commit | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
-|---|---|---|---|---|---|---|---|---|---|
-| `bv_issue` | f4b6f10 and this release's issue port | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
-| `bv_commit` | f4b6f10 | 92 min | 36,154 | 4,104 µm² | +267.2 ps | +886.1 ps | +79.8 ps | +36.4 ps | 0 |
-| `bv_div_lane` | 4266858 | 9 min | 6,199 | 708 µm² | +660.8 ps | +920.3 ps | +8.8 ps | +23.4 ps | 0 |
-| `bv_ram_1r1w` | 4266858 | 8 min | 5,922 | 800 µm² | +538.4 ps | +786.7 ps | +11.5 ps | +23.4 ps | 0 |
-| `bv_alu_lane` | 4266858 | 17 min | 9,579 | 1,018 µm² | +60.0 ps | +997.5 ps | +20.1 ps | +23.8 ps | 0 |
-| `bv_fdiv_lane` | 32ff2f1 | 22 min | 10,563 | 1,237 µm² | +395.4 ps | +1,117.6 ps | +20.6 ps | +22.8 ps | 0 |
+| Piece | RTL commit | Config | Cores | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bv_fma_lane` | 69ea01d | A | 8 | 90 min | 55,721 | 6,672 µm² | +97.9 ps | +1,008.6 ps | +62.8 ps | +26.7 ps | 0 |
+| `bv_perm_slide` | 69ea01d | A | 4 | 15 min | 8,704 | 818 µm² | +42.6 ps | +530.2 ps | +108.8 ps | +50.7 ps | 0 |
+| `bv_alu_lane` | 69ea01d | B | 4 | 30 min | 9,768 | 1,025 µm² | +122.2 ps | +1,025.3 ps | +15.4 ps | +19.1 ps | 0 |
+| `bv_div_lane` | 69ea01d | B | 4 | 25 min | 6,252 | 709 µm² | +609.6 ps | +922.4 ps | +5.6 ps | +20.5 ps | 0 |
+| `bv_ram_1r1w` | 69ea01d | B | 4 | 16 min | 5,904 | 804 µm² | +515.1 ps | +772.5 ps | +15.8 ps | +21.3 ps | 0 |
+| `bv_rst_sync` | 69ea01d | B | 2 | 6 min | 160 | 6 µm² | +863.8 ps | +937.1 ps | +12.0 ps | +25.8 ps | 0 |
+| `bv_issue` | f4b6f10 and the issue port of the release before | C | 3 | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
+| `bv_fdiv_lane` | 32ff2f1 | C | 5 | 22 min | 10,563 | 1,237 µm² | +395.4 ps | +1,117.6 ps | +20.6 ps | +22.8 ps | 0 |
 
-Every routed netlist leaves reset with its control outputs known in the bench from X (the bank
-has no control output, so nothing is checked in it). `top:smoke` passes with the routed
-`bv_issue` and, in a second build, with the routed `bv_commit` in place of their RTL, and `top:dr3`
-passes with the routed `bv_fdiv_lane`. The other
-20 pieces have not been laid out (see the known issues).
+Each of these routed netlists leaves reset with its control outputs known in the bench from X
+(the bank and the slide datapath have no control output, so nothing is checked in them).
+`top:smoke` passed with the routed `bv_issue` on the release before. With config B,
+`bv_perm_slide` routed with -3.7 ps setup at the slow corner, which led to the 50 ps margin. The
+other 19 pieces have not been laid out on this release, among them every unit whose RTL changed
+for timing (`bv_alu`, `bv_mdu`, `bv_fpu`, `bv_mask`, `bv_scoreboard`, the LSU's parts, the
+reduced `bv_perm` and `bv_vrf`), and `bv_commit` and `bv_lsu_query`, whose earlier layouts are
+of older RTL (see the known issues). Runs of the multiplier lane and of the FMA lane beside
+other work were stopped by the out-of-memory killer in detailed routing at 10.0 and 11.3 GB.
+
