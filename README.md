@@ -260,13 +260,13 @@ commit named. Cells do not count fill cells.
 | Piece | RTL commit | Config | Cores | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bv_fma_lane` | 69ea01d | A | 8 | 90 min | 55,721 | 6,672 µm² | +97.9 ps | +1,008.6 ps | +62.8 ps | +26.7 ps | 0 |
+| `bv_fdiv_lane` | 69ea01d | A | 8 | 16 min | 10,729 | 1,243 µm² | +305.8 ps | +1,101.1 ps | +21.7 ps | +18.8 ps | 0 |
 | `bv_perm_slide` | 69ea01d | A | 4 | 15 min | 8,704 | 818 µm² | +42.6 ps | +530.2 ps | +108.8 ps | +50.7 ps | 0 |
 | `bv_alu_lane` | 69ea01d | B | 4 | 30 min | 9,768 | 1,025 µm² | +122.2 ps | +1,025.3 ps | +15.4 ps | +19.1 ps | 0 |
 | `bv_div_lane` | 69ea01d | B | 4 | 25 min | 6,252 | 709 µm² | +609.6 ps | +922.4 ps | +5.6 ps | +20.5 ps | 0 |
 | `bv_ram_1r1w` | 69ea01d | B | 4 | 16 min | 5,904 | 804 µm² | +515.1 ps | +772.5 ps | +15.8 ps | +21.3 ps | 0 |
 | `bv_rst_sync` | 69ea01d | B | 2 | 6 min | 160 | 6 µm² | +863.8 ps | +937.1 ps | +12.0 ps | +25.8 ps | 0 |
 | `bv_issue` | f4b6f10 and the issue port of the release before | C | 3 | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
-| `bv_fdiv_lane` | 32ff2f1 | C | 5 | 22 min | 10,563 | 1,237 µm² | +395.4 ps | +1,117.6 ps | +20.6 ps | +22.8 ps | 0 |
 
 Each of these routed netlists leaves reset with its control outputs known in the bench from X
 (the bank and the slide datapath have no control output, so nothing is checked in them).
