@@ -141,7 +141,7 @@ Weaknesses found by reasoning
    * - Changes for timing proved equal only outside CI
      - The restructured ``bv_alu``, ``bv_mdu``, ``bv_fpu``, ``bv_mask``, ``bv_perm``, ``bv_scoreboard``, ``bv_vrf``, ``bv_lsu`` and ``bv_commit`` were each proved equal to their RTL before the change with Yosys and ABC, every register matched by name and its next state and every output compared for all inputs and register values (asynchronous reset taken as synchronous, undriven bits as free inputs). The scripts are not in the repository and the proofs are not repeated by any target. The unit and top-level tests of CI run on the changed RTL.
    * - Scoreboard proof time
-     - The scoreboard's answer now compares a reader's EGs against each registered announce, which made the ``formal:sb`` job take 432 s instead of 156 s when run alone on a loaded machine, against the job's 900 s limit.
+     - The scoreboard's answer now compares a reader's EGs against each registered announce, which made the ``formal:sb`` job take 432 s instead of 156 s when run alone on a loaded machine, and 593 s instead of 221 s inside ``.ci/run`` (commit d54bc18), against the job's 900 s limit. That run took 35 min 5 s in all, against 28 min 16 s on the release before and the half hour asked.
    * - Logic of ``bv_lsu`` itself not laid out
      - ``make pnr`` lays out the LSU as its six parts, because the whole LSU is about 160,000 cells even at the reduced build's size. The logic in ``bv_lsu`` itself (the selection of queue entries for the element path, the merge of the AR, AW and W of the element path and of the sequencers onto the memory port, the idle flag and the register that marks the first edge after reset) is in no layout, so its wires between the parts are timed only by ``make synth`` before placement.
    * - Aliased virtual pages

@@ -1012,8 +1012,9 @@ a time across the tree and its mutant copies, to keep the peak memory of the run
 23 GB of the CI machine. The peak was estimated from the sizes of single compiler processes
 (up to 1.4 GB for a top-level file) and not measured.
 
-The last ``.ci/run`` on an otherwise idle machine (commit 3526d81) took 28 min 16 s in a fresh
-clone with an empty HOME, the apt and venv installs included. The peak memory of
+The last ``.ci/run`` on an otherwise idle machine (commit d54bc18) took 35 min 5 s in a fresh
+clone with an empty HOME, the apt and venv installs included, against 28 min 16 s on the
+release before. The peak memory of
 a run has not been recorded.
 
 The C++ optimization level of the model (``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``) and more
