@@ -261,6 +261,7 @@ commit named. Cells do not count fill cells.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bv_fma_lane` | 69ea01d | A | 8 | 90 min | 55,721 | 6,672 µm² | +97.9 ps | +1,008.6 ps | +62.8 ps | +26.7 ps | 0 |
 | `bv_fdiv_lane` | 69ea01d | A | 8 | 16 min | 10,729 | 1,243 µm² | +305.8 ps | +1,101.1 ps | +21.7 ps | +18.8 ps | 0 |
+| `bv_lsu_query` | d54bc18 | A | 4 | 9 min | 3,523 | 428 µm² | +414.3 ps | +728.1 ps | +7.8 ps | +18.9 ps | 0 |
 | `bv_perm_slide` | 69ea01d | A | 4 | 15 min | 8,704 | 818 µm² | +42.6 ps | +530.2 ps | +108.8 ps | +50.7 ps | 0 |
 | `bv_alu_lane` | 69ea01d | B | 4 | 30 min | 9,768 | 1,025 µm² | +122.2 ps | +1,025.3 ps | +15.4 ps | +19.1 ps | 0 |
 | `bv_div_lane` | 69ea01d | B | 4 | 25 min | 6,252 | 709 µm² | +609.6 ps | +922.4 ps | +5.6 ps | +20.5 ps | 0 |
@@ -272,9 +273,9 @@ Each of these routed netlists leaves reset with its control outputs known in the
 (the bank and the slide datapath have no control output, so nothing is checked in them).
 `top:smoke` passed with the routed `bv_issue` on the release before. With config B,
 `bv_perm_slide` routed with -3.7 ps setup at the slow corner, which led to the 50 ps margin. The
-other 19 pieces have not been laid out on this release, among them every unit whose RTL changed
-for timing (`bv_alu`, `bv_mdu`, `bv_fpu`, `bv_mask`, `bv_scoreboard`, the LSU's parts, the
-reduced `bv_perm` and `bv_vrf`), and `bv_commit` and `bv_lsu_query`, whose earlier layouts are
-of older RTL (see the known issues). Runs of the multiplier lane and of the FMA lane beside
+other 18 pieces have not been laid out on this release, among them every unit whose RTL changed
+for timing but the LSU's question block (`bv_alu`, `bv_mdu`, `bv_fpu`, `bv_mask`,
+`bv_scoreboard`, the LSU's other parts, the reduced `bv_perm` and `bv_vrf`), and `bv_commit`,
+whose earlier layout is of older RTL (see the known issues). Runs of the multiplier lane and of the FMA lane beside
 other work were stopped by the out-of-memory killer in detailed routing at 10.0 and 11.3 GB.
 
