@@ -987,7 +987,7 @@ besides the tests named.
      - ``make pnr`` ran its pieces one after the other on two cores for over 11 hours without finishing, left out ``bv_vrf``, the own logic of ``bv_perm`` and the LSU's control between its datapaths, and two layouts beside other work ran the machine out of memory in detailed routing (10.0 and 11.3 GB). At the reduced size ``bv_vrf`` has 7,432 pins, more than the die's edge holds at the default spacing, and the reset synchronizer could not be placed in a die sized by utilization.
      - flow
      - Each piece has its own make step, so one that stops fails the report check and the others still run, one at a time on 4 cores, the largest first. ``bv_vrf`` and ``bv_perm`` are laid out whole at the reduced size and the LSU as its six parts (the logic in ``bv_lsu`` itself stays out, known issues). The register file places its pins one track apart, the reset synchronizer has a fixed die, and utilization is 40 percent.
-     - ``make pnr`` steps of ``bv_fma_lane``, ``bv_fdiv_lane``, ``bv_lsu_query``, ``bv_alu_lane``, ``bv_div_lane``, ``bv_ram_1r1w``, ``bv_rst_sync`` and ``bv_perm_slide`` (README, Layout piece by piece); the bench from X on each
+     - ``make pnr`` steps of ``bv_fma_lane``, ``bv_fdiv_lane``, ``bv_lsu_query``, ``bv_issue``, ``bv_alu_lane``, ``bv_div_lane``, ``bv_ram_1r1w``, ``bv_rst_sync`` and ``bv_perm_slide`` (README, Layout piece by piece); the bench from X on each; ``top:smoke`` with the routed ``bv_issue``
    * - DR-123
      - ``bv_perm_slide``, whose paths run from its input ports to its output ports in the 1,000 ps the port budgets leave, met at the global route's estimate and routed with -3.7 ps at the slow corner after extraction.
      - timing

@@ -53,7 +53,7 @@ Features not built
    * - Feature
      - Reason
    * - ``make pnr``
-     - Not run whole, so it is not known to pass. It lays out every unit in 27 pieces, one at a time on 4 cores (README, Layout piece by piece), and no run of all of them fits in a working session. On this release 8 pieces went through the flow and all passed: ``bv_fma_lane``, ``bv_fdiv_lane``, ``bv_perm_slide`` and ``bv_lsu_query`` (on the RTL of this release) with this release's config, and ``bv_alu_lane``, ``bv_div_lane``, ``bv_ram_1r1w`` and ``bv_rst_sync`` without the 50 ps setup margin that came after them. ``bv_issue`` passed on the release before with the config of that release (utilization 50 percent), on RTL that is the same now. The other 18 pieces have not been laid out on this release: ``bv_vrf_reduced``, ``bv_lsu_elem``, ``bv_perm_reduced``, ``bv_lsu_st_ctrl``, ``bv_scoreboard``, ``bv_perm_fred``, ``bv_fpu``, ``bv_mask``, ``bv_mem_if``, ``bv_lsu_ptq``, ``bv_mdu``, ``bv_lsu_wb_ctrl``, ``bv_perm_gather``, ``bv_alu``, ``bv_mul_lane``, ``bv_commit``, ``bv_lsu_access`` and ``bv_perm_red``. ``bv_commit`` was laid out on an older RTL. The rows of the bench's table for ``bv_scoreboard`` and for the LSU's parts were checked against their RTL ports through slang, but not on routed netlists. A run of ``bv_mul_lane`` and one of ``bv_fma_lane`` were stopped by the out-of-memory killer in detailed routing (10.0 and 11.3 GB) while other work shared the machine, and ``bv_vrf_reduced`` was stopped by hand after placement for the same reason, so none of them has a result on 4 cores. The three largest pieces (``bv_vrf_reduced`` at about 84,000 cells, ``bv_lsu_elem`` at 79,000 and ``bv_perm_reduced`` at 74,000 after the flow's synthesis) have never been through detailed routing, so their memory and time are not known. ``top:smoke`` with the routed ``bv_issue`` was not run again on this release.
+     - Not run whole, so it is not known to pass. It lays out every unit in 27 pieces, one at a time on 4 cores (README, Layout piece by piece), and no run of all of them fits in a working session. On this release 9 pieces went through the flow and all passed: ``bv_fma_lane``, ``bv_fdiv_lane``, ``bv_perm_slide``, ``bv_lsu_query`` and ``bv_issue`` with this release's config, and ``bv_alu_lane``, ``bv_div_lane``, ``bv_ram_1r1w`` and ``bv_rst_sync`` without the 50 ps setup margin that came after them. The other 18 pieces have not been laid out on this release: ``bv_vrf_reduced``, ``bv_lsu_elem``, ``bv_perm_reduced``, ``bv_lsu_st_ctrl``, ``bv_scoreboard``, ``bv_perm_fred``, ``bv_fpu``, ``bv_mask``, ``bv_mem_if``, ``bv_lsu_ptq``, ``bv_mdu``, ``bv_lsu_wb_ctrl``, ``bv_perm_gather``, ``bv_alu``, ``bv_mul_lane``, ``bv_commit``, ``bv_lsu_access`` and ``bv_perm_red``. ``bv_commit`` was laid out on an older RTL. The rows of the bench's table for ``bv_scoreboard`` and for the LSU's parts were checked against their RTL ports through slang, but not on routed netlists. A run of ``bv_mul_lane`` and one of ``bv_fma_lane`` were stopped by the out-of-memory killer in detailed routing (10.0 and 11.3 GB) while other work shared the machine, and ``bv_vrf_reduced`` was stopped by hand after placement for the same reason, so none of them has a result on 4 cores. The three largest pieces (``bv_vrf_reduced`` at about 84,000 cells, ``bv_lsu_elem`` at 79,000 and ``bv_perm_reduced`` at 74,000 after the flow's synthesis) have never been through detailed routing, so their memory and time are not known. ``top:smoke`` passes with this release's routed ``bv_issue``, built and run with the target's commands.
    * - Gate-level ``top:smoke`` on the synthesized ``bv_vpu``
      - Not run. The whole-design netlist of ``make synth`` is about 1.17 million cells. A step that runs ``top:smoke`` on it with the platform's cell models and a ``fakeram7_64x256`` model was written but not built, because its build never got a top-level build slot on the shared machine, so it is not in the Makefile and its build time and memory are not known.
 

@@ -958,11 +958,11 @@ groups and payload that travel with a valid are left out. The bench was run on t
 
    * - Netlist
      - Result
-   * - ``bv_fma_lane``, ``bv_fdiv_lane``, ``bv_alu_lane``, ``bv_div_lane``, ``bv_lsu_query`` and ``bv_rst_sync`` routed by the steps of ``make pnr`` on this release
+   * - ``bv_fma_lane``, ``bv_fdiv_lane``, ``bv_alu_lane``, ``bv_div_lane``, ``bv_lsu_query``, ``bv_issue`` and ``bv_rst_sync`` routed by the steps of ``make pnr`` on this release
      - control outputs known through and after reset
    * - ``bv_ram_1r1w`` and ``bv_perm_slide`` routed on this release
      - simulated, no control output to check
-   * - ``bv_issue`` and ``bv_commit`` routed on the release before
+   * - ``bv_commit`` routed on the release before
      - control outputs known through and after reset
    * - the routed ``bv_issue`` with the reset net of its 43 reset flops tied high
      - fails, ``disp_valid_o`` unknown from cycle 0 and ``issue_ready_o`` after reset

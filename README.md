@@ -252,9 +252,8 @@ top-level testbench, which must pass `top:smoke` (`PNR_TEST`).
 `make pnr` has not run whole. The pieces below went through the flow with the target's
 per-piece step (`make pnr-piece-<piece>`), one or two at a time beside other work, with the
 report check and the bench run by hand with the target's commands. The config column names the
-config they ran with: A is the config of this release, B the same without the 50 ps setup margin
-(commit c104648 with the reset synchronizer's die), and C the config before this release
-(utilization 50 percent, density 0.60). Every piece's RTL on this release is the same as in the
+config they ran with: A is the config of this release, and B the same without the 50 ps setup
+margin (commit c104648 with the reset synchronizer's die). Every piece's RTL on this release is the same as in the
 commit named. Cells do not count fill cells.
 
 | Piece | RTL commit | Config | Cores | Flow time | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC |
@@ -267,11 +266,11 @@ commit named. Cells do not count fill cells.
 | `bv_div_lane` | 69ea01d | B | 4 | 25 min | 6,252 | 709 µm² | +609.6 ps | +922.4 ps | +5.6 ps | +20.5 ps | 0 |
 | `bv_ram_1r1w` | 69ea01d | B | 4 | 16 min | 5,904 | 804 µm² | +515.1 ps | +772.5 ps | +15.8 ps | +21.3 ps | 0 |
 | `bv_rst_sync` | 69ea01d | B | 2 | 6 min | 160 | 6 µm² | +863.8 ps | +937.1 ps | +12.0 ps | +25.8 ps | 0 |
-| `bv_issue` | f4b6f10 and the issue port of the release before | C | 3 | 59 min | 14,138 | 1,795 µm² | +362.1 ps | +847.3 ps | +21.9 ps | +10.8 ps | 0 |
+| `bv_issue` | d54bc18 | A | 4 | 29 min | 14,310 | 1,805 µm² | +346.8 ps | +816.6 ps | +16.0 ps | +10.8 ps | 0 |
 
 Each of these routed netlists leaves reset with its control outputs known in the bench from X
 (the bank and the slide datapath have no control output, so nothing is checked in them).
-`top:smoke` passed with the routed `bv_issue` on the release before. With config B,
+`top:smoke` passes with this routed `bv_issue` in place of its RTL. With config B,
 `bv_perm_slide` routed with -3.7 ps setup at the slow corner, which led to the 50 ps margin. The
 other 18 pieces have not been laid out on this release, among them every unit whose RTL changed
 for timing but the LSU's question block (`bv_alu`, `bv_mdu`, `bv_fpu`, `bv_mask`,
