@@ -19,6 +19,7 @@ rtl/commit/bv_commit_ld_err.sv
 rtl/commit/bv_commit_entry.sv
 rtl/common/bv_age_arb.sv
 rtl/common/bv_fifo.sv
+rtl/common/bv_late_sel.sv
 rtl/common/bv_ram_1r1w.sv
 rtl/common/bv_ram_1rw.sv
 rtl/common/bv_rr_arb.sv

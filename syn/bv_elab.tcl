@@ -19,7 +19,7 @@ proc read_list {file} {
 
 # Children of a module, each renamed to its source name and given its own checkpoint later.
 # Every instance of one source module shares the first instance's module, so the four lanes
-# are synthesized once.
+# are synthesized once. Late selects stay inside the module around them.
 proc split_children {parent elab} {
   set children {}
   select -write $elab/cells.txt $parent/c:*
@@ -27,7 +27,7 @@ proc split_children {parent elab} {
     set cell [string range $path [expr {[string length $parent] + 1}] end]
     tee -q -o $elab/module.txt select -list-mod $parent/$cell %M
     set module [lindex [read_list $elab/module.txt] 0]
-    if {$module eq {}} {
+    if {$module eq {} || [string match bv_late_sel* $module]} {
       continue
     }
     set base [lindex [split $module \$] 0]

@@ -49,9 +49,13 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0"] {
   }
 }
 
-# Pieces of split units, timed as rows of their own below their unit
+# Pieces of split units, timed as rows of their own below their unit. The late selects that
+# synthesis keeps whole are part of the unit around them.
 set pieces {}
 foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1"] {
+  if {[string match bv_late_sel* [get_property $cell ref_name]]} {
+    continue
+  }
   set name [string map {\\ {}} [get_full_name $cell]]
   if {[string match */* $name] || !$full} {
     lappend pieces $name

@@ -5,6 +5,7 @@ rtl/lsu/bv_mem_pkg.sv
 rtl/lsu/bv_lsu_pkg.sv
 rtl/common/bv_fifo.sv
 rtl/common/bv_age_arb.sv
+rtl/common/bv_late_sel.sv
 rtl/common/bv_ram_1rw.sv
 rtl/lsu/bv_lsu_mask.sv
 rtl/lsu/bv_lsu_xlat.sv
